@@ -1,0 +1,217 @@
+Design review findings
+======================
+
+The plan of the slice was reviewed before design work by reviewers who had no
+part in it. They worked concrete cases through it (operations that meet on the
+same state, full queues, errors and resets in mid-operation) and recomputed its
+budgets. A second reading of the plan added the cases R2-1 to R2-6. Each
+finding below gives the failing case, its severity, the fix now in the
+design, and the test or run that covers it. A finding whose part is not built
+yet has its rule in the specification and its test in the known-issues list.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-1
+     - A write allocates the way of dirty line V and reaches the bank before
+       V's victim read, so V is written back with the new line's bytes. The
+       same happens after a clean-invalidate frees a way.
+     - High
+     - The evicting commit places the victim reads in the bank queues ahead
+       of its own access. Maintenance write-backs will do the same.
+     - Top-level ``dr1_victim_order``; data-array unit test of victim reads
+       ahead of a write to the same row. The maintenance half waits for the
+       maintenance engine.
+   * - DR-2
+     - Dirty X is evicted into entry E1. Another partition writes X, which
+       allocates with no check, and evicts it again into E2. Memory takes E2
+       before E1 and keeps the older data.
+     - High
+     - Any allocation of a line that is in the write-back buffer or its
+       in-flight table waits for that line's B. The buffer sends a line's
+       write only after the B of the previous write of that line.
+     - Top-level ``dr2_writeback_order`` with B delayed and reordered;
+       write-back buffer unit test.
+   * - DR-3
+     - A partition's MSHR quota is lowered to zero while its waiters are
+       parked, then raised, and no event wakes them. Or the one woken waiter
+       hits, takes no MSHR, and the next waiter is never woken.
+     - High
+     - Resource waits are level-sensitive: while a partition has waiters and
+       a free resource under its quota, its oldest waiter is woken, and this
+       is checked again after every free, quota write and failed retry.
+     - Ordering-queue unit test of both cases; top-level quota changes under
+       traffic with the watchdog; ordering-queue proof.
+   * - DR-4
+     - An atomic sees MSHR m pending in the RAM stage, m is freed before the
+       atomic commits, and the atomic parks on an event that has passed. A
+       read can also merge into an MSHR that has already answered.
+     - High
+     - MSHR, B and recall events are forwarded into the operations between
+       the RAM stage and commit, and an operation whose event has passed goes
+       back ready. Merging stops once the half's fill is merged, and a merge
+       that meets the fill in the same cycle is answered by a data-array
+       read.
+     - Top-level ``dr4_event_sweep``: a read, a write and an atomic to a line
+       at every cycle offset around its fill and around a B, with the
+       watchdog; ordering-queue unit test of events at every offset.
+   * - DR-5
+     - Two host ReadShared requests to one directory set are in flight
+       together, both pick way 5, and the host then holds a line with no
+       directory entry.
+     - High
+     - Directory writes and directory victim choices are forwarded to younger
+       operations of the same set.
+     - Not built yet: the directory. The pipeline model of the host protocol
+       includes the bypass; the directed test waits in the known-issues list.
+   * - DR-6
+     - A partition idles while another at weight 1 gains 2^16 per grant.
+       After 2^17 grants the signed compare wraps and the returning partition
+       starves.
+     - High
+     - Every cycle the partitions that are not eligible are raised to the
+       smallest eligible virtual time. Increments are 18 bits and virtual
+       times 19 bits.
+     - ``dsy_wfq`` unit test with a partition returning after 300,000 idle
+       cycles; bounded-grant proof from any reachable state.
+   * - DR-7
+     - The scheduler loop of minimum, grant, add and residue over 34-bit
+       values takes about 3.6 ns against 3.0 ns.
+     - High
+     - 19-bit values, next virtual time and residue computed ahead, so the
+       loop is compare, grant and select.
+     - Synthesis of ``dsy_wfq`` alone at 333 MHz; the full ``make synth``
+       report.
+   * - DR-8
+     - With mixed hits and equal MSHR quotas the weight-4 partition is
+       capped by its own quota and shares end near 30:30:20:20.
+     - High
+     - Shares hold while quotas are in proportion to the weights, and a
+       memory share is measured while the memory port is the bottleneck. The
+       specification says so.
+     - The 4:2:1:1 fair-share test with quotas 64:32:16:16 (known-issues
+       list until it runs at the top level); memory-scheduler unit test of
+       shares.
+   * - DR-9
+     - Reserving response space at issue holds it for a whole miss, so two
+       streaming ports need about 6 KiB of buffer each and streaming falls
+       to about a third.
+     - Medium
+     - A miss returns its reservation at commit, the MSHR reserves again when
+       the fill arrives, and a read whose port is full is answered later by
+       the MSHR's own data-array read while its sectors stay pending.
+     - The streaming-miss target; top-level ``dr9_blocked_port``: a response
+       port held not ready during its fills, then writes to the same lines.
+   * - DR-10
+     - One shared in-order bank queue lets a partition hammering one bank stop
+       every partition's issue.
+     - High
+     - One in-order queue per bank, issue gated by the credits of the banks
+       used, and the bank taken from the sector and way bit 0 XOR set bit 0.
+     - Top-level ``dr10_bank_isolation`` with the busy partition's way mask on
+       even ways; the isolation target once atomics exist.
+   * - DR-11
+     - A read finds a correctable error, a younger write commits to the word,
+       and the repair writes the old value over it. An atomic on an
+       uncorrectable word re-encodes the garbage and hides the poison.
+     - High
+     - The repair is a scrub read-modify-write appended to the bank queue,
+       which reads again at its turn. A read-modify-write over an
+       uncorrectable word writes the poison codeword.
+     - Data-array unit tests with injected single and double bit errors.
+   * - DR-12
+     - The slice is reset while the memory still owes a read beat, and after
+       the clearing walk the old beat fills a new MSHR with another line's
+       data.
+     - Medium
+     - The memory controller and the host agent are in the slice's reset
+       domain. The specification says so.
+     - Top-level ``reset_mid_traffic`` with the models reset together, then an
+       access in the first cycle after the walk.
+   * - DR-13
+     - A directory parity error is treated as invalid, so a write to a line
+       the host holds exclusive skips the recall.
+     - Medium
+     - The entry is dropped, the requested line is recalled to invalid first,
+       and the error is logged as uncorrectable with an interrupt.
+     - Not built yet: the directory. The test waits in the known-issues list.
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R2-1
+     - Dirty line X is the victim when a write to Y in the same set commits.
+       A read of X two cycles behind it looks up the write-back buffer before
+       X is in it, then misses through tag forwarding and fetches X while the
+       write-back is outstanding, so X's dirty bytes can be lost.
+     - High
+     - The tag pipeline forwards every write-back line, from victim choice
+       on, to younger operations between the RAM stage and commit, and a
+       match waits for that line's B.
+     - Top-level ``r2_evict_then_read`` sweeping the read's offset; tag
+       pipeline unit test.
+   * - R2-2
+     - The copy engine reads a burst whose first chunk misses and the rest
+       hit. The hits fill the reorder buffer, the miss's fill finds no space,
+       and the port and the MSHR wait for each other.
+     - High
+     - AXI ports allocate reorder space in request order when the chunk is
+       cut and keep it through a miss. Client ports keep the rule of
+       response space reserved at issue.
+     - Top-level ``r2_axi_miss_then_hits`` with RREADY high and with
+       backpressure.
+   * - R2-3
+     - A recall for a line overtakes the grant that it revokes on another
+       channel, the host answers "not held", and the slice waits for data
+       nobody sends, or loses track of an exclusive copy.
+     - High
+     - The host acknowledges every grant with GrantAck on the write-back
+       channel, and the slice sends no recall for a line until the latest
+       grant of that line is acknowledged.
+     - Not built yet: the rule is in the host-channel protocol and checked by
+       the message model; the directed test waits in the known-issues list.
+   * - R2-4
+     - A clean reports done while an earlier eviction of a line in its range
+       still waits for memory, so software that then resets the slice loses
+       acknowledged writes.
+     - Medium
+     - Done is reported only after every write-back that was in the buffer
+       or its in-flight table when the walk ended has its B.
+     - Not built yet: the maintenance engine. The rule is in the
+       specification and the test in the known-issues list.
+   * - R2-5
+     - Sys-scope requests parked on slow recalls fill a partition's
+       ordering-queue quota, so gpu-scope traffic to lines the host never held
+       cannot be admitted.
+     - High
+     - Not built yet: the directory. The rule to be built is a cap on
+       host-waiting entries below the partition quota; see the known-issues
+       list.
+     - Known-issues list.
+   * - R2-6
+     - A dirty word with an uncorrectable error is evicted, the memory port
+       carries only data and strobes, and a later fill re-encodes the bad
+       word with fresh check bits, so the client gets it without poison.
+     - High
+     - The memory port carries one poison bit per 64-bit word on WUSER and
+       RUSER, the memory stores it, and a poisoned fill word is written into
+       the array as the poison codeword.
+     - Top-level ``r2_poison_writeback``.

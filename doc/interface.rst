@@ -1,0 +1,342 @@
+Dursey-L2 slice interface specification
+=======================================
+
+The slice is a memory-side cache for one address range of GPU memory. Every
+agent that reaches the range goes through it: eight client ports from the GPU
+network, a copy-engine port, a host I/O port and the host's coherent cache. The
+slice decides the order of all accesses to a line and is the only writer of
+the memory behind it. It runs on one clock (``clk``, 333 MHz in the ASAP7
+build) with one active-low asynchronous reset (``rst_n``) whose release is
+synchronized inside the block.
+
+This document specifies what is seen at the ports and registers, fully enough
+to verify the slice from. The internal contract between units is in the
+microarchitecture document.
+
+Parameters
+----------
+
+All sizes are parameters of ``dsy_l2_slice``. The default build is the first
+value of each row.
+
+================  ========  ===========  =============================================
+Parameter         Default   Supported    Notes
+================  ========  ===========  =============================================
+CAPACITY_KIB      1024      128 to 1024  sets = capacity / (128 B x ways)
+NUM_WAYS          16        8, 16
+NUM_PORTS         8         4 to 8       client ports, plus the copy engine and host I/O
+NUM_MSHRS         128       32 to 128    two 64-byte memory reads each
+NUM_PARTS         8         1 to 8       partitions 0 to NUM_PARTS-1
+================  ========  ===========  =============================================
+
+Fixed sizes: 48-bit byte addresses, 128-byte lines of four 32-byte sectors,
+a 128-entry ordering queue, 16 write-back entries and 32 write-back lines
+awaiting their B response, up to 128 outstanding requests per client port.
+
+Addresses
+---------
+
+A line is addressed by byte-address bits 47:7, a half line by bit 6 and a
+sector by bits 6:5. Every request is cut into chunks that stay inside one
+64-byte half line. A chunk is the unit of ordering and of the commit stream.
+
+Reset and initialization
+------------------------
+
+Reset is one domain. The memory controller and the host agent belong to it and
+must be reset together with the slice: a read beat or a host line from before
+the reset would otherwise be taken for new state. Resetting the slice alone
+while the memory still owes it a response is not allowed.
+
+While ``rst_n`` is low no port is ready, and no output valid is high. After
+``rst_n`` rises the slice clears its tag, byte-mask and replacement state by
+walking the sets (one set per cycle, so NUM_SETS cycles plus a few), and every
+port stays not ready until the walk is done. The first request may be taken in
+the first cycle in which a ready rises. Reset discards the cache contents, all
+dirty data and everything in flight. Configuration registers return to their
+reset values.
+
+Ordering and visibility
+-----------------------
+
+The slice serializes every chunk at one point, the commit stage of the tag
+pipeline. The commit order is the serialization order of the slice:
+
+* Every read returns, for each byte in its mask, the value of the last write
+  to that byte before the read in the commit order, or the memory contents if
+  there is none.
+* A write is visible from its commit, and its acknowledgement (a client write
+  response, or an AXI B) is sent only after it has committed. A client that
+  has seen the acknowledgement of a write can rely on every later read of the
+  slice returning it. This is how clients build release semantics, and the
+  memory-order field has no other effect at the slice.
+* Chunks of the same line leave in arrival order: two chunks of one line from
+  one source commit in the order that source's port accepted them.
+
+Where requests meet on one address or resource the outcome is as follows.
+
+=============================================  ================================================
+Case                                           Outcome
+=============================================  ================================================
+Same line from two ports                       Order free: the ingress arbiter decides. Each
+                                               chunk is atomic, so a read sees either all or
+                                               none of the bytes of a concurrent write chunk.
+Same line from one port                        Arrival order.
+Host I/O writes to different lines             Arrival order (AW order, then address order
+                                               within a burst), whether they hit or miss. A
+                                               host write that must wait holds back every
+                                               younger host write.
+Host I/O reads, and reads against writes on    Order free across lines (AXI does not order
+an AXI port                                    them); same-line chunks in arrival order.
+A read behind a pending fill of its sectors    The read joins the miss and returns the filled
+                                               data, merged with every byte written before the
+                                               fill was requested.
+A write behind a pending fill of its sectors   The write waits until the fill is complete and
+                                               every read waiting for it has its data, then
+                                               commits.
+A write or miss to a line whose write-back     Waits until memory has acknowledged the
+is outstanding                                 write-back (B), then allocates.
+Two write-backs of one line                    The second is sent only after the B of the
+                                               first.
+Copy-engine and host I/O reads of one burst    Returned in AXI order per ID.
+Client responses                               Any order, named by client ID and tag.
+=============================================  ================================================
+
+Client ports
+------------
+
+Each client port has a request channel and a response channel. Port ``i``
+uses slice ``i`` of every ``cp_*`` bus (for example ``cp_req_addr[48*i +: 48]``).
+
+Request channel
+~~~~~~~~~~~~~~~
+
+=================  =====  ======  ==========================================================
+Signal             Width  Dir     Meaning
+=================  =====  ======  ==========================================================
+cp_req_valid       1      in      a request beat is offered
+cp_req_ready       8      out     one ready bit per partition
+cp_req_opcode      4      in      READ (0), WRITE (1), ATOMIC (2)
+cp_req_size        1      in      0: 32 bytes, 1: 64 bytes
+cp_req_addr        48     in      byte address, aligned to the size
+cp_req_mask        64     in      byte mask (see below)
+cp_req_data        256    in      write data, or atomic operands
+cp_req_last        1      in      last beat of the request
+cp_req_part        3      in      partition
+cp_req_scope       1      in      gpu (0) or sys (1)
+cp_req_order       2      in      memory order, returned with the response
+cp_req_cid         8      in      client ID, returned with the response
+cp_req_tag         8      in      client tag, returned with the response
+cp_req_aop         4      in      atomic operation
+cp_req_atype       3      in      atomic operand type
+=================  =====  ======  ==========================================================
+
+A beat transfers in a cycle where ``cp_req_valid`` and
+``cp_req_ready[cp_req_part]`` are both high. Ready is one bit per partition, so
+a partition that has used its ordering-queue quota never blocks another
+partition on the same port. The client may offer a beat without looking at
+ready, and must hold it until it transfers.
+
+* A read is one beat with ``cp_req_last`` high. Its mask is relative to the
+  aligned address: a 32-byte read uses bits 31:0 (bits 63:32 must be zero), a
+  64-byte read all 64 bits. Only the masked bytes are read, so a read of
+  bytes that are not cached fetches only what is missing.
+* A 32-byte write is one beat. A 64-byte write is two beats, the lower 32 bytes
+  first, with ``cp_req_last`` on the second. Each beat's mask is
+  ``cp_req_mask[31:0]`` over its 32 data bytes. Only data, mask and last are
+  taken from the second beat, and it is accepted on the ready bit of the
+  partition of the first beat.
+* An atomic is one beat. The address is aligned to the operand size (2 bytes
+  for F16 and BF16, 4 for I32 and F32, 8 for I64). The operand is in
+  ``cp_req_data[63:0]`` low-aligned, and a compare-swap's compare value in
+  ``cp_req_data[127:64]``. Size and mask are ignored.
+
+Atomic operations are ADD (0), SMIN (1), SMAX (2), UMIN (3), UMAX (4), AND (5),
+OR (6), XOR (7), XCHG (8) and CAS (9) on I32 (0) and I64 (1), and FADD (10),
+FMIN (11) and FMAX (12) on F32 (2), F16 (3) and BF16 (4). In this release the
+atomic ALU is not built, and every well-formed atomic is answered with ERR and
+changes no state.
+
+A request is malformed when its opcode is not one of the three, its size or
+alignment is wrong, a read mask is zero or sets bits beyond its size, its
+partition is NUM_PARTS or above or not enabled, or an atomic names an
+operation and type that do not go together. A malformed request is accepted,
+answered with ERR by the port, counted in the error log, and changes no state.
+
+Response channel
+~~~~~~~~~~~~~~~~
+
+=================  =====  ======  ==========================================================
+Signal             Width  Dir     Meaning
+=================  =====  ======  ==========================================================
+cp_rsp_valid       1      out     a response beat is offered
+cp_rsp_ready       1      in      the client takes it
+cp_rsp_data        256    out     read data, or the atomic's old value in bits 63:0
+cp_rsp_status      2      out     OK (0), ERR (1), POISON (2)
+cp_rsp_poison      4      out     poisoned 64-bit words of this beat
+cp_rsp_last        1      out     last beat of the response
+cp_rsp_opcode      4      out     opcode of the request
+cp_rsp_cid         8      out     client ID of the request
+cp_rsp_tag         8      out     client tag of the request
+cp_rsp_order       2      out     memory order of the request
+=================  =====  ======  ==========================================================
+
+A read gets one beat per 32 bytes (the lower half first), a write one beat
+with zero data, an atomic one beat, and every error one beat. The beats of one
+response are consecutive. Responses of different requests may come in any
+order. The valid stays high and the beat stable until ``cp_rsp_ready``. A port
+whose client holds ``cp_rsp_ready`` low stops only its own traffic, because an
+operation issues only with response space reserved for it at its port.
+
+Copy-engine and host I/O ports
+------------------------------
+
+Both are AXI4 slaves with 256-bit data, 8-bit IDs and a 4-bit AxUSER carrying
+``{scope, partition[2:0]}``. Signals follow the AXI4 names with the prefixes
+``ce_`` and ``hio_``. There are no lock, cache, protection, QoS or region
+signals.
+
+Supported bursts are INCR with full-width beats (AxSIZE = 5), a start address
+aligned to 32 bytes, AxLEN up to 255, and no 4 KiB crossing. Every other burst
+(FIXED, WRAP, another size, an unaligned start, a 4 KiB crossing, a partition
+that is NUM_PARTS or above or disabled) gets SLVERR and changes no state: a
+write still takes all its W beats and returns one B with SLVERR, and a read
+returns AxLEN+1 beats with SLVERR.
+
+A burst is cut into chunks at 64-byte boundaries. Write strobes become the
+chunk's byte mask, and a chunk with no strobe set is dropped. The B of a write
+burst is sent only after every chunk of the burst has committed. Read data are
+returned in AXI order per ID (this release returns all reads of a port in AR
+order), with RRESP SLVERR on a beat whose data is poisoned or whose memory
+read failed. Reorder space is allocated when a chunk is cut and held until its
+data are delivered, so a master that stops taking R data stops only that port.
+
+The host I/O port makes its writes visible in arrival order: every write chunk
+takes a sequence number when it is admitted and commits only in sequence.
+
+Memory port
+-----------
+
+The memory port is an AXI4 master with 512-bit data, 8-bit IDs and an 8-bit
+WUSER and RUSER (prefix ``m_``).
+
+* Reads are single 64-byte beats (ARLEN 0, ARSIZE 6, INCR) of a half line, with
+  ARID = {MSHR index, half}. Up to 2 x NUM_MSHRS reads are in flight. The
+  slice accepts R at one beat per cycle while it has fill buffer space.
+* Writes are one beat for a half line or two beats for a whole line, with
+  WSTRB covering only the bytes to write and AWID naming the write-back slot.
+  The slice never has two writes of one line outstanding.
+* WUSER and RUSER carry one poison bit per 64-bit word. The memory must store
+  it with the data and return it, so that a word that was uncorrectable in the
+  cache stays poisoned in memory. A poisoned word read from memory is written
+  into the cache as poison and returned poisoned.
+* R and B may return in any order across IDs. RRESP other than OKAY answers the
+  waiting reads with an error, and BRESP other than OKAY is logged with its
+  address.
+
+Host ownership channels
+-----------------------
+
+The host caches lines of the range over four channels:
+
+==========  =============  ==================================================
+Channel     Direction      Messages
+==========  =============  ==================================================
+Request     host to slice  ReadShared, ReadUnique (``ho_req_*``)
+Write-back  host to slice  CleanEvict, DirtyEvict, RecallAck, RecallAckData,
+                           GrantAck (``ho_wb_*``)
+Recall      slice to host  Recall to invalid, Recall to shared (``ho_rcl_*``)
+Grant       slice to host  GrantShared, GrantExclusive, EvictAck (``ho_gnt_*``)
+==========  =============  ==================================================
+
+The host-ownership directory is not built in this release. The slice holds
+``ho_req_ready`` and ``ho_wb_ready`` low and never raises ``ho_rcl_valid`` or
+``ho_gnt_valid``, and no line is treated as held by the host.
+
+Configuration
+-------------
+
+The APB slave is 32 bits wide with a 12-bit address. PREADY is always high,
+and an access to an unmapped address gets PSLVERR (a read returns zero, a
+write has no effect). ``irq`` is the OR of the enabled interrupt status bits.
+The register map is in the register specification (``doc/registers.rst``).
+Configuration writes take effect in the next cycle, under traffic.
+
+Partitions
+----------
+
+Each partition has an enable, a way mask, quotas of ordering-queue entries,
+MSHRs and write-back entries, an ingress weight and a memory weight (1 to
+255). A partition allocates only in the ways of its mask, but hits in any way,
+so lines are shared by address. Reset gives every partition below NUM_PARTS
+all ways, equal weights and equal quotas. A partition is isolated from
+another when their masks are disjoint and every quota sum fits its resource.
+Weighted shares of tag slots and memory beats hold while no partition is held
+back by its own quotas, so quotas should be set in proportion to the weights.
+Lowering a quota below the current occupancy stops new allocations until the
+occupancy falls. A way-mask change takes effect for allocation at once.
+
+Errors
+------
+
+================================  =======================================================
+Error                             Action
+================================  =======================================================
+Malformed client request          ERR response, no state change, counted
+Unsupported AXI burst             SLVERR, no state change, counted
+Correctable data error            corrected data used, word rewritten, logged
+Uncorrectable data error          POISON on client responses, SLVERR on AXI, logged
+Tag parity error                  way treated as invalid, logged; uncorrectable if the
+                                  line may have been dirty
+Memory read error                 ERR to the waiting reads, sectors restored, logged
+Memory write error                logged with its address
+Unmapped APB access               PSLVERR
+================================  =======================================================
+
+Commit stream
+-------------
+
+The testbench observes the serialization order at one internal point, the
+commit stage of ``dsy_tag_pipe``, through a monitor bound to that module. It
+reads the following signals. There is one record per operation, in the cycle
+it commits or is sent back, and every signal is zero when its valid is low.
+
+=============  ========  =================================================================
+Signal         Width     Meaning
+=============  ========  =================================================================
+cs_valid       1         an operation commits in this cycle; its outcome is final
+cs_opc         4         operation code (READ 0, WRITE 1, ATOMIC 2, REPAIR 7)
+cs_outcome     3         HIT (0), MISS (1), WRITE (2), ATOMIC (3), ERROR (4), REPAIR (5)
+cs_src         4         source: client port number, copy engine (NUM_PORTS), host I/O
+                         (NUM_PORTS+1), MSHR repair (15)
+cs_rid         7         the source port's response identifier
+cs_part        3         partition
+cs_line        41        line address (byte address bits 47:7)
+cs_half        1         half line (byte address bit 6)
+cs_mask        64        bytes read or written within the half
+cs_data        512       write data in its byte lanes
+cs_hwr         1         a host I/O write with a sequence number
+cs_hseq        8         its sequence number
+cs_sb_valid    1         an operation is sent back to wait; it will be issued again
+cs_sb_reason   3         why it waits
+=============  ========  =================================================================
+
+A read that commits as HIT or MISS is serialized at this point: its data are
+the values of the serialization order at its commit, whenever they reach the
+port. A WRITE is visible from this point. An ERROR changes no state.
+
+Figures
+-------
+
+==========================================  ===========  =======================
+Figure                                      Value        Measured by
+==========================================  ===========  =======================
+Unloaded hit latency, handshake to first    at most 14   ``make test``
+response beat                               cycles
+Lookups per cycle, eight ports of random    at least     ``make test``
+sector reads that hit                       0.95
+Streaming misses, R bandwidth against a     at least     ``make test``
+200-cycle memory                            90 %
+==========================================  ===========  =======================
+
+The measured values are in the README.
