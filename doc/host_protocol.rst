@@ -1,0 +1,105 @@
+Host ownership protocol
+=======================
+
+The host caches lines of the slice's range and the slice tracks them in its
+directory. The rules below were settled by model checking the protocol with
+rumur before the directory is written (``make model``). The directory RTL is
+not built yet, so these rules are the specification it will be built to.
+
+Channels and messages
+---------------------
+
+There are four channels. Each one delivers its messages in order, and there is
+no order between channels.
+
+==========  =============  =====================  ==============================
+Channel     Direction      Message                Fields
+==========  =============  =====================  ==============================
+Request     host to slice  ReadShared             line, transaction
+Request     host to slice  ReadUnique             line, transaction
+Write-back  host to slice  CleanEvict             line
+Write-back  host to slice  DirtyEvict             line, 128 bytes of data
+Write-back  host to slice  RecallAck              line
+Write-back  host to slice  RecallAckData          line, 128 bytes of data
+Write-back  host to slice  GrantAck               line
+Recall      slice to host  RecallToInvalid        line
+Recall      slice to host  RecallToShared         line
+Grant       slice to host  GrantShared            line, transaction, data
+Grant       slice to host  GrantExclusive         line, transaction, data
+Grant       slice to host  EvictAck               line
+==========  =============  =====================  ==============================
+
+A line of data takes two 512-bit beats, with ``last`` on the second.
+
+Rules
+-----
+
+1. The host keeps at most one request per line outstanding. It acknowledges
+   every grant with GrantAck on the write-back channel.
+2. The slice sends no recall for a line until the latest grant of that line has
+   been acknowledged. Without this rule a recall can overtake its grant on the
+   other channel. The host then answers "not held", keeps the line when the
+   grant arrives, and the directory no longer knows about an exclusive copy
+   (the model finds this in a few steps with the rule switched off).
+3. The host answers every recall at once, whatever it has pending. It answers
+   RecallAckData when it holds the line dirty, and RecallAck otherwise, also
+   when it does not hold the line at all. A RecallToShared leaves a clean
+   shared copy, and a RecallToInvalid leaves none.
+4. A recall that crosses an evict needs no special case. The evict was sent
+   first on the write-back channel, so the slice takes its data, then the
+   RecallAck that says the line is not held completes the recall.
+5. Write-back channel messages are completions. The slice takes them into a
+   dedicated buffer and processes them in order. They never wait behind
+   requests, and the buffer drains without help from the host because the
+   write-back buffer drains to memory.
+6. An operation of any kind on a line whose recall is outstanding waits for
+   that recall (the recall table is looked up in the RAM stage). Without this
+   rule a request for the victim of a directory eviction can be granted while
+   the eviction's recall is still on its way, and the recall then takes the
+   fresh copy without the directory knowing (found by the pipeline model).
+7. When a host request finds its directory set full, the slice recalls a victim
+   entry to invalid and the request waits for that recall. The wait therefore
+   names a line that is not the request's own, so the send-back of the tag
+   pipeline will carry the awaited line when the directory is built.
+8. Directory writes at commit and directory victim choices are forwarded to
+   younger operations of the same set. Without forwarding two requests to one
+   set in flight together both take the same way (review finding DR-5, found
+   by the pipeline model with forwarding switched off).
+
+A GPU operation waits for the host as the architecture states: a sys-scope
+read of an exclusive line recalls it to shared, a write or atomic of any scope
+to a held line recalls it to invalid, and a gpu-scope read is served from the
+slice's copy. Other operations never look at the host channel.
+
+Models
+------
+
+``model/host_msgs.m`` models the messages: one host cache, two lines that share
+a one-way directory set, in-order channels four deep, the host's requests,
+writes, evicts and recall answers, and GPU sys-scope reads and writes at the
+slice, with two GPU operations and one host write per run. It checks that the
+directory records every host copy, that an exclusive host copy is exclusive in
+the directory, that a shared copy and every sys-scope read return the latest
+data, that no dirty data is lost, that a message a state does not expect is an
+error, and that from every state every run can still finish (liveness).
+
+``model/host_pipe.m`` models the tag pipeline cycle by cycle: four stages from
+the RAM read to commit, an ordering queue of three entries with per-line order
+and parking, a completion buffer issued first, the directory read in the RAM
+stage and written at commit, and the forwarding of directory writes and of
+recall events. It checks the directory against the host's copies, one
+operation per line between issue and commit, and that every run can finish.
+
+Both models leave out the data array, the MSHRs and the write-back buffer,
+message payloads other than a small data value, more than one host agent, and
+directory parity errors. Each finishes in seconds. ``make model`` also runs
+each model with one of its rules switched off and expects the counterexample,
+so the rules above stay justified.
+
+Counterexamples as tests
+------------------------
+
+Each counterexample is kept as a directed test case in ``dv/tests/cases`` for
+the directory RTL: ``host_recall_before_grant_ack.txt``,
+``host_directory_set_race.txt`` and ``host_request_under_recall.txt``. They are
+listed in the known-issues file until the directory exists.
