@@ -249,7 +249,10 @@ Recall      slice to host  Recall to invalid, Recall to shared (``ho_rcl_*``)
 Grant       slice to host  GrantShared, GrantExclusive, EvictAck (``ho_gnt_*``)
 ==========  =============  ==================================================
 
-The host-ownership directory is not built in this release. The slice holds
+Each channel is in order, and there is no order between channels. The
+messages, their fields and the rules both sides follow are in the host
+ownership protocol specification. The host-ownership directory is not built
+in this release. The slice holds
 ``ho_req_ready`` and ``ho_wb_ready`` low and never raises ``ho_rcl_valid`` or
 ``ho_gnt_valid``, and no line is treated as held by the host.
 
