@@ -279,6 +279,30 @@ back by its own quotas, so quotas should be set in proportion to the weights.
 Lowering a quota below the current occupancy stops new allocations until the
 occupancy falls. A way-mask change takes effect for allocation at once.
 
+Maintenance
+-----------
+
+The maintenance engine is not built in this release. When it is, a clean,
+invalidate or clean-invalidate command reports done only when its walk is over
+and every write-back that was in the write-back buffer or its in-flight table
+when the walk ended has its B response, whatever caused that write-back. Done
+therefore means that all dirty data in the command's scope that was
+acknowledged before the command started has reached memory, including lines
+evicted by ordinary traffic just before the walk found them absent.
+
+Recall waits and queue quotas
+-----------------------------
+
+Recalls are not built in this release. When they are, an entry that waits for
+a recall must not keep gpu-scope traffic of its partition out of the queue.
+The queue sets aside a pool of 16 entries for recall waiters, the
+ordering-queue quotas are set against the other 112 entries, and each
+partition may hold at most a quarter of its queue quota in the pool. An entry
+that parks on a recall moves from its partition's quota to the pool. When the
+pool or the partition's share of it is full, an operation that needs a recall
+goes back ready and is retried only in issue slots that no other operation
+wants, so it cannot start a retry storm.
+
 Errors
 ------
 
