@@ -41,11 +41,12 @@ module dsy_ram_1p (
       genvar row;
       genvar col;
 
-      assign tile_addr = addr[TILE_ADDR_W-1:0];
       if (ROWS > 1) begin : g_rows
         assign tile_row = addr[ADDR_W-1:TILE_ADDR_W];
+        assign tile_addr = addr[TILE_ADDR_W-1:0];
       end else begin : g_one_row
         assign tile_row = 1'b0;
+        assign tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, addr};
       end
       assign wdata_pad = {{(COLS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
 

@@ -43,12 +43,19 @@ module dsy_ram_1r1w (
       genvar row;
       genvar col;
 
+      wire [TILE_ADDR_W-1:0] wr_tile_addr;
+      wire [TILE_ADDR_W-1:0] rd_tile_addr;
+
       if (ROWS > 1) begin : g_rows
         assign wr_row = waddr[ADDR_W-1:TILE_ADDR_W];
         assign rd_row = raddr[ADDR_W-1:TILE_ADDR_W];
+        assign wr_tile_addr = waddr[TILE_ADDR_W-1:0];
+        assign rd_tile_addr = raddr[TILE_ADDR_W-1:0];
       end else begin : g_one_row
         assign wr_row = 1'b0;
         assign rd_row = 1'b0;
+        assign wr_tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, waddr};
+        assign rd_tile_addr = {{(TILE_ADDR_W - ADDR_W) {1'b0}}, raddr};
       end
       assign wdata_pad = {{(COLS * TILE_WIDTH - WIDTH) {1'b0}}, wdata};
 
@@ -65,11 +72,11 @@ module dsy_ram_1r1w (
                 .wclk(clk),
                 .rclk(clk),
                 .wen_in(we && (wr_row == row)),
-                .waddr_in(waddr[TILE_ADDR_W-1:0]),
+                .waddr_in(wr_tile_addr),
                 .wdata_in(wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in({TILE_WIDTH{1'b1}}),
                 .ren_in(re && (rd_row == row)),
-                .raddr_in(raddr[TILE_ADDR_W-1:0]),
+                .raddr_in(rd_tile_addr),
                 .rdata_out(rdata_tiles[(row*COLS+col)*TILE_WIDTH+:TILE_WIDTH])
             );
           end else if (TILE_DEPTH == 64) begin : g_64x64
@@ -77,11 +84,11 @@ module dsy_ram_1r1w (
                 .wclk(clk),
                 .rclk(clk),
                 .wen_in(we && (wr_row == row)),
-                .waddr_in(waddr[TILE_ADDR_W-1:0]),
+                .waddr_in(wr_tile_addr),
                 .wdata_in(wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in({TILE_WIDTH{1'b1}}),
                 .ren_in(re && (rd_row == row)),
-                .raddr_in(raddr[TILE_ADDR_W-1:0]),
+                .raddr_in(rd_tile_addr),
                 .rdata_out(rdata_tiles[(row*COLS+col)*TILE_WIDTH+:TILE_WIDTH])
             );
           end else begin : g_32x46
@@ -89,11 +96,11 @@ module dsy_ram_1r1w (
                 .wclk(clk),
                 .rclk(clk),
                 .wen_in(we && (wr_row == row)),
-                .waddr_in(waddr[TILE_ADDR_W-1:0]),
+                .waddr_in(wr_tile_addr),
                 .wdata_in(wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in({TILE_WIDTH{1'b1}}),
                 .ren_in(re && (rd_row == row)),
-                .raddr_in(raddr[TILE_ADDR_W-1:0]),
+                .raddr_in(rd_tile_addr),
                 .rdata_out(rdata_tiles[(row*COLS+col)*TILE_WIDTH+:TILE_WIDTH])
             );
           end
