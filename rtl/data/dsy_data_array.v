@@ -1,3 +1,7 @@
+// Banked data array. Every commit-stage access is split into per-sector work for the
+// eight bank queues, victim reads first, and the banks return sectors that are joined
+// into one read response per cycle. MSHR fills and reads wait in their own table and
+// take bank cycles the queues leave free. Victim data and ECC events leave one per cycle.
 module dsy_data_array (
     clk,
     rst_n,
@@ -58,10 +62,13 @@ module dsy_data_array (
   parameter NUM_WAYS = 16;
   parameter NUM_PORTS = 8;
   parameter NUM_MSHRS = 128;
+  // Kept for the common parameter list; the array does not depend on partitions
+  /* verilator lint_off UNUSEDPARAM */
   parameter NUM_PARTS = 8;
+  /* verilator lint_on UNUSEDPARAM */
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   // Clock and reset
   input clk;
@@ -127,5 +134,373 @@ module dsy_data_array (
   output err_uncorr;
   output [ADDR_W-1:0] err_addr;
   output [ERR_SYN_W-1:0] err_syn;
+
+
+  localparam QUEUE_DEPTH = 4;
+  localparam RSP_SLOTS = 8;
+  localparam RSP_SLOT_W = 3;
+  localparam MOP_SLOTS = 6;
+  localparam MOP_W = 3;
+  localparam VIC_DEPTH = 2;
+  localparam FILL_WAIT = 16;
+  localparam SCRUB_WAIT = 64;
+  localparam [7:0] POISON_CHECK = 8'h03;
+
+  integer b;
+  genvar gb;
+
+  // Ports open one cycle after reset
+  reg live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // Atomic operands reach the modify stage once the atomic ALU is placed there
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AOP_W+ATYPE_W+64+PART_W-1:0] atomic_unused;
+  assign atomic_unused = {dop_aop, dop_atype, dop_cmp, dop_part};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Commit-stage work per bank
+  wire dop_bank_x;
+  wire [BANK_ROW_W-1:0] dop_row;
+  wire dop_rd;
+  wire dop_wr;
+  wire [2-1:0] dop_need;
+  wire [RSP_SLOT_W-1:0] rsp_alloc_idx;
+  wire rsp_slot_free;
+
+  assign dop_bank_x = dop_way[0] ^ dop_set[0];
+  assign dop_row = {dop_set, dop_way[WAY_W-1:1]};
+  assign dop_rd = (dop_kind == DOP_READ);
+  assign dop_wr = (dop_kind == DOP_WRITE);
+  assign dop_need = {|dop_mask[32+:32], |dop_mask[0+:32]};
+
+  wire [  NUM_BANKS-1:0] in_valid;
+  wire [  NUM_BANKS-1:0] in_vic;
+  wire [NUM_BANKS*4-1:0] in_vic_check;
+  wire [  NUM_BANKS-1:0] in_rd;
+  wire [  NUM_BANKS-1:0] in_wr;
+  wire [  NUM_BANKS-1:0] in_rmw;
+  wire [NUM_BANKS*4-1:0] in_check;
+
+  generate
+    for (gb = 0; gb < NUM_BANKS; gb = gb + 1) begin : gen_in
+      localparam [BANK_W-1:0] BANK = gb;
+      localparam [1:0] SECTOR = BANK[2:1];
+      localparam PART = BANK[1];
+      wire [SECTOR_BYTES-1:0] mask;
+      wire [SECTOR_BYTES-1:0] vmask;
+      wire [SECTOR_BYTES-1:0] vic_vmask;
+      wire own;
+      wire [4-1:0] word_rmw;
+
+      assign mask = dop_mask[SECTOR_BYTES*PART+:SECTOR_BYTES];
+      assign vmask = dop_vmask[SECTOR_BYTES*PART+:SECTOR_BYTES];
+      assign vic_vmask = dop_vic_vmask[SECTOR_BYTES*SECTOR+:SECTOR_BYTES];
+      assign own = (dop_rd || dop_wr) && (dop_half == BANK[2]) && (|mask);
+      assign in_vic[gb] = dop_vic_valid && dop_vic_sectors[SECTOR];
+      assign in_valid[gb] = dop_valid && (dop_bank_x == BANK[0]) && (own || in_vic[gb]);
+      assign in_rd[gb] = own && dop_rd;
+      assign in_wr[gb] = own && dop_wr;
+
+      // A write that leaves valid bytes of a word unwritten must read the word first
+      genvar gw;
+      for (gw = 0; gw < 4; gw = gw + 1) begin : gen_word
+        wire [7:0] m;
+        wire [7:0] v;
+        assign m = mask[8*gw+:8];
+        assign v = vmask[8*gw+:8];
+        assign word_rmw[gw] = (m != 8'h00) && (m != 8'hff) && ((v & ~m) != 8'h00);
+        assign in_check[4*gb+gw] = (v != 8'h00);
+        assign in_vic_check[4*gb+gw] = (vic_vmask[8*gw+:8] != 8'h00);
+      end
+
+      assign in_rmw[gb] = |word_rmw;
+    end
+  endgenerate
+
+  // Response slots
+  wire [NUM_BANKS-1:0] rsp_wr_valid;
+  wire [NUM_BANKS*RSP_SLOT_W-1:0] rsp_wr_slot;
+  wire [NUM_BANKS*SECTOR_W-1:0] rsp_wr_data;
+  wire [NUM_BANKS*4-1:0] rsp_wr_poison;
+
+  dsy_data_rsp_join #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .SLOTS(RSP_SLOTS),
+      .SLOT_W(RSP_SLOT_W)
+  ) u_rsp_join (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_valid(dop_valid && dop_rd),
+      .alloc_need(dop_need),
+      .alloc_src(dop_src),
+      .alloc_rid(dop_rid),
+      .alloc_idx(rsp_alloc_idx),
+      .slot_free(rsp_slot_free),
+      .wr_valid(rsp_wr_valid),
+      .wr_slot(rsp_wr_slot),
+      .wr_data(rsp_wr_data),
+      .wr_poison(rsp_wr_poison),
+      .da_rsp_valid(da_rsp_valid),
+      .da_rsp_src(da_rsp_src),
+      .da_rsp_rid(da_rsp_rid),
+      .da_rsp_data(da_rsp_data),
+      .da_rsp_poison(da_rsp_poison)
+  );
+
+  // MSHR work
+  wire [NUM_BANKS-1:0] mop_cand_valid;
+  wire [NUM_BANKS*MOP_W-1:0] mop_cand_idx;
+  wire [NUM_BANKS-1:0] mop_cand_read;
+  wire [NUM_BANKS*BANK_ROW_W-1:0] mop_cand_row;
+  wire [NUM_BANKS*LINE_W-1:0] mop_cand_line;
+  wire [NUM_BANKS*SECTOR_W-1:0] mop_cand_data;
+  wire [NUM_BANKS*SECTOR_BYTES-1:0] mop_cand_keep;
+  wire [NUM_BANKS*4-1:0] mop_cand_poison;
+  wire [NUM_BANKS-1:0] mop_take;
+  wire [NUM_BANKS-1:0] mop_block;
+  wire [NUM_BANKS-1:0] mop_wr_valid;
+  wire [NUM_BANKS*MOP_W-1:0] mop_wr_idx;
+  wire [NUM_BANKS*SECTOR_W-1:0] mop_wr_data;
+  wire [NUM_BANKS*4-1:0] mop_wr_poison;
+
+  dsy_data_mop #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .SLOTS(MOP_SLOTS),
+      .MOP_W(MOP_W),
+      .FILL_WAIT(FILL_WAIT)
+  ) u_mop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .live(live_q),
+      .mop_valid(mop_valid),
+      .mop_ready(mop_ready),
+      .mop_kind(mop_kind),
+      .mop_tag(mop_tag),
+      .mop_set(mop_set),
+      .mop_way(mop_way),
+      .mop_line(mop_line),
+      .mop_half(mop_half),
+      .mop_data(mop_data),
+      .mop_poison(mop_poison),
+      .mop_keep(mop_keep),
+      .cand_valid(mop_cand_valid),
+      .cand_idx(mop_cand_idx),
+      .cand_read(mop_cand_read),
+      .cand_row(mop_cand_row),
+      .cand_line(mop_cand_line),
+      .cand_data(mop_cand_data),
+      .cand_keep(mop_cand_keep),
+      .cand_poison(mop_cand_poison),
+      .take(mop_take),
+      .block(mop_block),
+      .wr_valid(mop_wr_valid),
+      .wr_idx(mop_wr_idx),
+      .wr_data(mop_wr_data),
+      .wr_poison(mop_wr_poison),
+      .mrs_valid(mrs_valid),
+      .mrs_tag(mrs_tag),
+      .mrs_half(mrs_half),
+      .mrs_data(mrs_data),
+      .mrs_poison(mrs_poison)
+  );
+
+  // Banks
+  wire [NUM_BANKS-1:0] bank_ready;
+  wire [NUM_BANKS-1:0] vic_avail;
+  wire [NUM_BANKS-1:0] vic_pop;
+  wire [NUM_BANKS*WBB_W-1:0] vic_idx;
+  wire [NUM_BANKS*SECTOR_W-1:0] vic_data;
+  wire [NUM_BANKS*4-1:0] vic_poison;
+  wire [NUM_BANKS-1:0] ev_valid;
+  wire [NUM_BANKS-1:0] ev_ack;
+  wire [NUM_BANKS-1:0] ev_uncorr;
+  wire [NUM_BANKS*ADDR_W-1:0] ev_addr;
+  wire [NUM_BANKS*ERR_SYN_W-1:0] ev_syn;
+
+  generate
+    for (gb = 0; gb < NUM_BANKS; gb = gb + 1) begin : gen_bank
+      localparam [BANK_W-1:0] BANK_ID = gb;
+
+      dsy_data_bank #(
+          .CAPACITY_KIB(CAPACITY_KIB),
+          .NUM_WAYS(NUM_WAYS),
+          .NUM_PORTS(NUM_PORTS),
+          .NUM_MSHRS(NUM_MSHRS),
+          .BANK(gb),
+          .QUEUE_DEPTH(QUEUE_DEPTH),
+          .RSP_SLOT_W(RSP_SLOT_W),
+          .MOP_W(MOP_W),
+          .VIC_DEPTH(VIC_DEPTH),
+          .SCRUB_WAIT(SCRUB_WAIT),
+          .POISON_CHECK(POISON_CHECK)
+      ) u_bank (
+          .clk(clk),
+          .rst_n(rst_n),
+          .bank_ready(bank_ready[gb]),
+          .in_valid(in_valid[gb]),
+          .in_row(dop_row),
+          .in_vic(in_vic[gb]),
+          .in_vic_check(in_vic_check[4*gb+:4]),
+          .in_vic_idx(dop_vic_idx),
+          .in_vic_line(dop_vic_line),
+          .in_rd(in_rd[gb]),
+          .in_wr(in_wr[gb]),
+          .in_rmw(in_rmw[gb]),
+          .in_mask(dop_mask[SECTOR_BYTES*BANK_ID[1]+:SECTOR_BYTES]),
+          .in_check(in_check[4*gb+:4]),
+          .in_data(dop_data[SECTOR_W*BANK_ID[1]+:SECTOR_W]),
+          .in_slot(rsp_alloc_idx),
+          .in_line(dop_line),
+          .mop_cand_valid(mop_cand_valid[gb]),
+          .mop_cand_idx(mop_cand_idx[MOP_W*gb+:MOP_W]),
+          .mop_cand_read(mop_cand_read[gb]),
+          .mop_cand_row(mop_cand_row[BANK_ROW_W*gb+:BANK_ROW_W]),
+          .mop_cand_line(mop_cand_line[LINE_W*gb+:LINE_W]),
+          .mop_cand_data(mop_cand_data[SECTOR_W*gb+:SECTOR_W]),
+          .mop_cand_keep(mop_cand_keep[SECTOR_BYTES*gb+:SECTOR_BYTES]),
+          .mop_cand_poison(mop_cand_poison[4*gb+:4]),
+          .mop_take(mop_take[gb]),
+          .mop_block(mop_block[gb]),
+          .rsp_wr_valid(rsp_wr_valid[gb]),
+          .rsp_wr_slot(rsp_wr_slot[RSP_SLOT_W*gb+:RSP_SLOT_W]),
+          .rsp_wr_data(rsp_wr_data[SECTOR_W*gb+:SECTOR_W]),
+          .rsp_wr_poison(rsp_wr_poison[4*gb+:4]),
+          .mop_wr_valid(mop_wr_valid[gb]),
+          .mop_wr_idx(mop_wr_idx[MOP_W*gb+:MOP_W]),
+          .mop_wr_data(mop_wr_data[SECTOR_W*gb+:SECTOR_W]),
+          .mop_wr_poison(mop_wr_poison[4*gb+:4]),
+          .vic_avail(vic_avail[gb]),
+          .vic_pop(vic_pop[gb]),
+          .vic_idx(vic_idx[WBB_W*gb+:WBB_W]),
+          .vic_data(vic_data[SECTOR_W*gb+:SECTOR_W]),
+          .vic_poison(vic_poison[4*gb+:4]),
+          .ev_valid(ev_valid[gb]),
+          .ev_ack(ev_ack[gb]),
+          .ev_uncorr(ev_uncorr[gb]),
+          .ev_addr(ev_addr[ADDR_W*gb+:ADDR_W]),
+          .ev_syn(ev_syn[ERR_SYN_W*gb+:ERR_SYN_W])
+      );
+    end
+  endgenerate
+
+  // A read needs a response slot, so every bank closes when none is left
+  assign da_bank_ready = {NUM_BANKS{live_q && rsp_slot_free}} & bank_ready;
+
+  // Victim sectors, round robin over the banks
+  reg [BANK_W-1:0] vic_rr_q;
+  reg vic_any;
+  reg [BANK_W-1:0] vic_pick;
+  reg vd_valid_q;
+  reg [WBB_W-1:0] vd_idx_q;
+  reg [2-1:0] vd_sector_q;
+  reg [SECTOR_W-1:0] vd_data_q;
+  reg [4-1:0] vd_poison_q;
+
+  always @(*) begin : vic_scan
+    reg [BANK_W-1:0] bank;
+    vic_any = 1'b0;
+    vic_pick = vic_rr_q;
+    bank = vic_rr_q;
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      if (!vic_any && vic_avail[bank]) begin
+        vic_any  = 1'b1;
+        vic_pick = bank;
+      end
+      bank = bank + 1'b1;
+    end
+  end
+
+  assign vic_pop = vic_any ? ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << vic_pick) : {NUM_BANKS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_rr_q   <= {BANK_W{1'b0}};
+      vd_valid_q <= 1'b0;
+    end else begin
+      vd_valid_q <= vic_any;
+      if (vic_any) begin
+        vic_rr_q <= vic_pick + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vic_any) begin
+      vd_idx_q <= vic_idx[WBB_W*vic_pick+:WBB_W];
+      vd_sector_q <= vic_pick[BANK_W-1:1];
+      vd_data_q <= vic_data[SECTOR_W*vic_pick+:SECTOR_W];
+      vd_poison_q <= vic_poison[4*vic_pick+:4];
+    end
+  end
+
+  assign vd_valid = vd_valid_q;
+  assign vd_idx = vd_idx_q;
+  assign vd_sector = vd_sector_q;
+  assign vd_data = vd_data_q;
+  assign vd_poison = vd_poison_q;
+
+  // Error events, round robin over the banks
+  reg [BANK_W-1:0] ev_rr_q;
+  reg ev_any;
+  reg [BANK_W-1:0] ev_pick;
+  reg err_valid_q;
+  reg err_uncorr_q;
+  reg [ADDR_W-1:0] err_addr_q;
+  reg [ERR_SYN_W-1:0] err_syn_q;
+
+  always @(*) begin : ev_scan
+    reg [BANK_W-1:0] bank;
+    ev_any = 1'b0;
+    ev_pick = ev_rr_q;
+    bank = ev_rr_q;
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      if (!ev_any && ev_valid[bank]) begin
+        ev_any  = 1'b1;
+        ev_pick = bank;
+      end
+      bank = bank + 1'b1;
+    end
+  end
+
+  assign ev_ack = ev_any ? ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << ev_pick) : {NUM_BANKS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ev_rr_q <= {BANK_W{1'b0}};
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= ev_any;
+      if (ev_any) begin
+        ev_rr_q <= ev_pick + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ev_any) begin
+      err_uncorr_q <= ev_uncorr[ev_pick];
+      err_addr_q <= ev_addr[ADDR_W*ev_pick+:ADDR_W];
+      err_syn_q <= ev_syn[ERR_SYN_W*ev_pick+:ERR_SYN_W];
+    end
+  end
+
+  assign err_valid = err_valid_q;
+  assign err_uncorr = err_uncorr_q;
+  assign err_addr = err_addr_q;
+  assign err_syn = err_syn_q;
 
 endmodule

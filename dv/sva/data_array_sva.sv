@@ -1,0 +1,346 @@
+// Checkers bound into the data array and its bank, fill table and response join
+
+module dsy_data_array_sva #(
+    parameter int SET_W = 9,
+    parameter int WAY_W = 4,
+    parameter int MSHR_W = 7,
+    parameter int LINE_W = 41
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic live_q,
+    input logic [7:0] da_bank_ready,
+    input logic dop_valid,
+    input logic [1:0] dop_kind,
+    input logic [SET_W-1:0] dop_set,
+    input logic [WAY_W-1:0] dop_way,
+    input logic dop_half,
+    input logic [63:0] dop_mask,
+    input logic dop_vic_valid,
+    input logic [3:0] dop_vic_sectors,
+    input logic rsp_slot_free,
+    input logic mop_valid,
+    input logic mop_ready,
+    input logic mop_kind,
+    input logic [MSHR_W-1:0] mop_tag,
+    input logic [SET_W-1:0] mop_set,
+    input logic [WAY_W-1:0] mop_way,
+    input logic [LINE_W-1:0] mop_line,
+    input logic mop_half,
+    input logic [511:0] mop_data,
+    input logic [7:0] mop_poison,
+    input logic [63:0] mop_keep,
+    input logic da_rsp_valid,
+    input logic vd_valid,
+    input logic mrs_valid,
+    input logic err_valid
+);
+
+  localparam logic [1:0] KIND_READ = 2'd1;
+  localparam logic [1:0] KIND_WRITE = 2'd2;
+  localparam logic [1:0] KIND_ATOMIC = 2'd3;
+
+  // Banks this commit uses
+  logic [3:0] own_sectors;
+  logic [3:0] sectors;
+  logic [7:0] banks;
+
+  always_comb begin
+    own_sectors = 4'b0000;
+    if (dop_kind == KIND_READ || dop_kind == KIND_WRITE) begin
+      own_sectors[{dop_half, 1'b0}] = |dop_mask[31:0];
+      own_sectors[{dop_half, 1'b1}] = |dop_mask[63:32];
+    end
+    sectors = own_sectors | (dop_vic_valid ? dop_vic_sectors : 4'b0000);
+    banks = 8'h00;
+    for (int s = 0; s < 4; s++) banks[2*s+(dop_way[0]^dop_set[0])] = sectors[s];
+  end
+
+  // Commit-stage contract
+  assert property (@(posedge clk) disable iff (!rst_n) dop_valid |-> ((banks & ~da_bank_ready) == 8'h00))
+  else $fatal(1, "data array: commit uses a bank that was not ready");
+  assert property (@(posedge clk) disable iff (!rst_n) dop_valid |-> (dop_kind != KIND_ATOMIC))
+  else $fatal(1, "data array: atomic reached the array");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dop_valid && (dop_kind == KIND_READ) |-> (dop_mask != 64'h0) && rsp_slot_free)
+  else $fatal(1, "data array: read with an empty mask or without a response slot");
+
+  // MSHR handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mop_valid && !mop_ready |=> mop_valid && $stable({mop_kind, mop_tag, mop_set, mop_way, mop_line,
+                                                       mop_half, mop_data, mop_poison, mop_keep}))
+  else $fatal(1, "data array: MSHR operation dropped or changed while waiting");
+
+  // Nothing is taken before the array is live
+  assert property (@(posedge clk) disable iff (!rst_n) !live_q |-> (da_bank_ready == 8'h00) && !mop_ready)
+  else $fatal(1, "data array: ready in its first cycle out of reset");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !live_q |-> !da_rsp_valid && !vd_valid && !mrs_valid && !err_valid)
+  else $fatal(1, "data array: output in its first cycle out of reset");
+
+endmodule
+
+module dsy_data_bank_sva #(
+    parameter int ROW_W = 12
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input logic bank_ready,
+    input logic fifo_push,
+    input logic fifo_pop,
+    input logic fifo_full,
+    input logic fifo_empty,
+    input logic vic_done_q,
+    input logic vic_push,
+    input logic vic_pop,
+    input logic vic_full,
+    input logic vic_empty,
+    input logic [2:0] vic_count,
+    input logic [2:0] vic_rsv_q,
+    input logic issue,
+    input logic sel_wdirect,
+    input logic [ROW_W-1:0] sel_row,
+    input logic op_valid_s1,
+    input logic op_rmw_s1,
+    input logic [ROW_W-1:0] op_row_s1,
+    input logic op_valid_s2,
+    input logic op_rmw_s2,
+    input logic [ROW_W-1:0] op_row_s2,
+    input logic wr_valid_w,
+    input logic mop_take,
+    input logic mop_cand_valid,
+    input logic scrub_take,
+    input logic scrub_valid_q
+);
+
+  // Queue and victim buffer
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> bank_ready)
+  else $fatal(1, "bank: entry for a bank that was not ready");
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
+  else $fatal(1, "bank: queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty)
+  else $fatal(1, "bank: queue underflow");
+  assert property (@(posedge clk) disable iff (!rst_n) vic_done_q |-> !fifo_empty)
+  else $fatal(1, "bank: victim step recorded for an empty queue");
+  assert property (@(posedge clk) disable iff (!rst_n) vic_push |-> !vic_full)
+  else $fatal(1, "bank: victim buffer overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) vic_pop |-> !vic_empty)
+  else $fatal(1, "bank: victim buffer underflow");
+  assert property (@(posedge clk) disable iff (!rst_n) vic_count <= vic_rsv_q)
+  else $fatal(1, "bank: victim sector without a reservation");
+
+  // RAM port and write ordering
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !wr_valid_w)
+  else $fatal(1, "bank: issue in the cycle of a read-modify-write's write");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && sel_wdirect |-> !(op_valid_s1 && op_rmw_s1 && op_row_s1 == sel_row) &&
+                               !(op_valid_s2 && op_rmw_s2 && op_row_s2 == sel_row))
+  else $fatal(1, "bank: plain write overtook a read-modify-write of its row");
+  assert property (@(posedge clk) disable iff (!rst_n) mop_take |-> mop_cand_valid)
+  else $fatal(1, "bank: took MSHR work that was not offered");
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_take |-> scrub_valid_q)
+  else $fatal(1, "bank: scrub issued from an empty slot");
+
+  // Progress: the queue head leaves within a bounded time
+  assert property (@(posedge clk) disable iff (!rst_n) !fifo_empty |-> ##[0:12] fifo_pop)
+  else $fatal(1, "bank: queue head stuck");
+
+endmodule
+
+module dsy_data_mop_sva #(
+    parameter int SLOTS = 6,
+    parameter int MOP_W = 3,
+    parameter int FILL_WAIT = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic accept,
+    input logic pop,
+    input logic [3:0] count_q,
+    input logic [SLOTS-1:0] ent_valid_q,
+    input logic [2*SLOTS-1:0] ent_issued_q,
+    input logic [2*SLOTS-1:0] ent_done_q,
+    input logic [MOP_W-1:0] head_q,
+    input logic head_issued,
+    input logic [7:0] take,
+    input logic [7:0] cand_valid,
+    input logic [8*MOP_W-1:0] cand_idx,
+    input logic [7:0] wr_valid,
+    input logic [8*MOP_W-1:0] wr_idx
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> (count_q < SLOTS))
+  else $fatal(1, "fill table: overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ent_valid_q) == count_q)
+  else $fatal(1, "fill table: count does not match the entries");
+
+  for (genvar b = 0; b < 8; b++) begin : gen_bank
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take[b] |-> cand_valid[b] && ent_valid_q[cand_idx[MOP_W*b+:MOP_W]] &&
+                    !ent_issued_q[2*cand_idx[MOP_W*b+:MOP_W]+((b >> 1) & 1)])
+    else $fatal(1, "fill table: bank %0d took a sector that is not waiting", b);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid[b] |-> ent_valid_q[wr_idx[MOP_W*b+:MOP_W]] &&
+                        ent_issued_q[2*wr_idx[MOP_W*b+:MOP_W]+((b >> 1) & 1)] &&
+                        !ent_done_q[2*wr_idx[MOP_W*b+:MOP_W]+((b >> 1) & 1)])
+    else $fatal(1, "fill table: bank %0d returned a sector twice or unasked", b);
+  end
+
+  // A waiting head is issued within its wait limit plus the drain of its banks
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ent_valid_q[head_q] && !head_issued |-> ##[0:FILL_WAIT+32] head_issued)
+  else $fatal(1, "fill table: head starved");
+
+endmodule
+
+module dsy_data_rsp_join_sva #(
+    parameter int SLOTS = 8,
+    parameter int SLOT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic alloc_valid,
+    input logic [SLOT_W-1:0] alloc_idx,
+    input logic slot_free,
+    input logic [SLOTS-1:0] valid_q,
+    input logic [2*SLOTS-1:0] need_q,
+    input logic [2*SLOTS-1:0] got_q,
+    input logic [7:0] wr_valid,
+    input logic [8*SLOT_W-1:0] wr_slot,
+    input logic out_valid_q,
+    input logic [SLOT_W-1:0] out_slot_q
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> slot_free && !valid_q[alloc_idx])
+  else $fatal(1, "response join: allocation without a free slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid_q |-> valid_q[out_slot_q] &&
+                      ((got_q[2*out_slot_q+:2] | ~need_q[2*out_slot_q+:2]) == 2'b11))
+  else $fatal(1, "response join: response before both sectors");
+
+  for (genvar b = 0; b < 8; b++) begin : gen_bank
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_valid[b] |-> valid_q[wr_slot[SLOT_W*b+:SLOT_W]] &&
+                        need_q[2*wr_slot[SLOT_W*b+:SLOT_W]+((b >> 1) & 1)] &&
+                        !got_q[2*wr_slot[SLOT_W*b+:SLOT_W]+((b >> 1) & 1)])
+    else $fatal(1, "response join: bank %0d wrote a sector twice or unasked", b);
+  end
+
+  // Every read is answered within a bounded time
+  for (genvar s = 0; s < SLOTS; s++) begin : gen_slot
+    assert property (@(posedge clk) disable iff (!rst_n) valid_q[s] |-> ##[0:64] !valid_q[s])
+    else $fatal(1, "response join: slot %0d held too long", s);
+  end
+
+endmodule
+
+bind dsy_data_array dsy_data_array_sva #(
+    .SET_W (SET_W),
+    .WAY_W (WAY_W),
+    .MSHR_W(MSHR_W),
+    .LINE_W(LINE_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .live_q(live_q),
+    .da_bank_ready(da_bank_ready),
+    .dop_valid(dop_valid),
+    .dop_kind(dop_kind),
+    .dop_set(dop_set),
+    .dop_way(dop_way),
+    .dop_half(dop_half),
+    .dop_mask(dop_mask),
+    .dop_vic_valid(dop_vic_valid),
+    .dop_vic_sectors(dop_vic_sectors),
+    .rsp_slot_free(rsp_slot_free),
+    .mop_valid(mop_valid),
+    .mop_ready(mop_ready),
+    .mop_kind(mop_kind),
+    .mop_tag(mop_tag),
+    .mop_set(mop_set),
+    .mop_way(mop_way),
+    .mop_line(mop_line),
+    .mop_half(mop_half),
+    .mop_data(mop_data),
+    .mop_poison(mop_poison),
+    .mop_keep(mop_keep),
+    .da_rsp_valid(da_rsp_valid),
+    .vd_valid(vd_valid),
+    .mrs_valid(mrs_valid),
+    .err_valid(err_valid)
+);
+
+bind dsy_data_bank dsy_data_bank_sva #(
+    .ROW_W(BANK_ROW_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(in_valid),
+    .bank_ready(bank_ready),
+    .fifo_push(fifo_push),
+    .fifo_pop(fifo_pop),
+    .fifo_full(fifo_full),
+    .fifo_empty(fifo_empty),
+    .vic_done_q(vic_done_q),
+    .vic_push(vic_push),
+    .vic_pop(vic_pop),
+    .vic_full(vic_full),
+    .vic_empty(vic_empty),
+    .vic_count(3'(vic_count)),
+    .vic_rsv_q(3'(vic_rsv_q)),
+    .issue(issue),
+    .sel_wdirect(sel_wdirect),
+    .sel_row(sel_row),
+    .op_valid_s1(op_valid_s1),
+    .op_rmw_s1(op_rmw_s1),
+    .op_row_s1(op_row_s1),
+    .op_valid_s2(op_valid_s2),
+    .op_rmw_s2(op_rmw_s2),
+    .op_row_s2(op_row_s2),
+    .wr_valid_w(wr_valid_w),
+    .mop_take(mop_take),
+    .mop_cand_valid(mop_cand_valid),
+    .scrub_take(scrub_take),
+    .scrub_valid_q(scrub_valid_q)
+);
+
+bind dsy_data_mop dsy_data_mop_sva #(
+    .SLOTS(SLOTS),
+    .MOP_W(MOP_W),
+    .FILL_WAIT(FILL_WAIT)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .accept(accept),
+    .pop(pop),
+    .count_q(4'(count_q)),
+    .ent_valid_q(ent_valid_q),
+    .ent_issued_q(ent_issued_q),
+    .ent_done_q(ent_done_q),
+    .head_q(head_q),
+    .head_issued(head_issued),
+    .take(take),
+    .cand_valid(cand_valid),
+    .cand_idx(cand_idx),
+    .wr_valid(wr_valid),
+    .wr_idx(wr_idx)
+);
+
+bind dsy_data_rsp_join dsy_data_rsp_join_sva #(
+    .SLOTS (SLOTS),
+    .SLOT_W(SLOT_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_valid(alloc_valid),
+    .alloc_idx(alloc_idx),
+    .slot_free(slot_free),
+    .valid_q(valid_q),
+    .need_q(need_q),
+    .got_q(got_q),
+    .wr_valid(wr_valid),
+    .wr_slot(wr_slot),
+    .out_valid_q(out_valid_q),
+    .out_slot_q(out_slot_q)
+);
