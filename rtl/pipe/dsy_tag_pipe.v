@@ -1,3 +1,8 @@
+// Tag pipeline of the slice: one lookup per cycle through issue, RAM read, compare,
+// mask read with victim choice, and commit, which is the serialization point.
+// Younger operations of a set track the ways that older operations in flight have
+// touched or replaced, so a set conflict is resolved by forwarding and never stalls.
+// Anything that cannot proceed at commit goes back to its ordering-queue entry.
 module dsy_tag_pipe (
     clk,
     rst_n,
@@ -104,8 +109,20 @@ module dsy_tag_pipe (
   parameter NUM_MSHRS = 128;
   parameter NUM_PARTS = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
+
+  // Tag entry: tag, owner, sector states, dirty sectors, parity over each group
+  localparam TE_STATE_LO = TAG_W + PART_W;
+  localparam TE_DIRTY_LO = TE_STATE_LO + 8;
+  localparam TE_PAR_MAIN = TE_DIRTY_LO + 4;
+  localparam TE_PAR_DIRTY = TE_PAR_MAIN + 1;
+  localparam TE_W = TE_PAR_DIRTY + 1;
+
+  localparam SEC_ILLEGAL = 2'd3;
+
+  localparam MASK_ADDR_W = SET_W + WAY_W;
+  localparam MASK_DEPTH = NUM_SETS * NUM_WAYS;
 
   // Clock and reset
   input clk;
@@ -120,7 +137,10 @@ module dsy_tag_pipe (
   input [CLS_W-1:0] iss_cls;
   input [HNQ_W-1:0] iss_idx;
   input [OP_W-1:0] iss_op;
+  // Retries need nothing that a new issue does not
+  /* verilator lint_off UNUSEDSIGNAL */
   input iss_retry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Commit feedback
   output cmt_valid;
@@ -155,7 +175,10 @@ module dsy_tag_pipe (
   // Directory lookup
   output dir_lk_valid;
   output [LINE_W-1:0] dir_lk_line;
+  // Every line reads as not held until the recall waits are added
+  /* verilator lint_off UNUSEDSIGNAL */
   input [2-1:0] dir_lk_state;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Unit events
   input ev_ms_fill_valid;
@@ -229,5 +252,550 @@ module dsy_tag_pipe (
   output err_uncorr;
   output [ADDR_W-1:0] err_addr;
   output [ERR_SYN_W-1:0] err_syn;
+
+  // Commit stream, read only by the bound testbench monitor
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire cs_valid;
+  wire [OPC_W-1:0] cs_opc;
+  wire [CS_OUT_W-1:0] cs_outcome;
+  wire [SRC_W-1:0] cs_src;
+  wire [RID_W-1:0] cs_rid;
+  wire [PART_W-1:0] cs_part;
+  wire [LINE_W-1:0] cs_line;
+  wire cs_half;
+  wire [64-1:0] cs_mask;
+  wire [HALF_W-1:0] cs_data;
+  wire cs_hwr;
+  wire [HSEQ_W-1:0] cs_hseq;
+  wire cs_sb_valid;
+  wire [WAIT_W-1:0] cs_sb_reason;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Commit-stage view for forwarding and RAM writes
+  wire tp_valid_s4;
+  wire [SET_W-1:0] tp_set_s4;
+  wire [WAY_W-1:0] tp_way_s4;
+  wire tp_has_way_s4;
+  wire tp_alloc_s4;
+  wire tp_vic_wb_s4;
+  wire tp_touch_s4;
+  wire [PLRU_W-1:0] tp_plru_new_s4;
+  wire tp_commit_s4;
+  wire tp_tag_we_s4;
+  wire [TE_W-1:0] tp_tag_wdata_s4;
+  wire tp_mask_we_s4;
+  wire [128-1:0] tp_mask_wdata_s4;
+
+  // Reset walk over every mask entry, clearing tags and PLRU on the way
+  reg tp_walk_busy_q;
+  reg tp_init_done_q;
+  reg [MASK_ADDR_W-1:0] tp_walk_idx_q;
+  wire [SET_W-1:0] tp_walk_set = tp_walk_idx_q[MASK_ADDR_W-1:WAY_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_walk_busy_q <= 1'b1;
+      tp_init_done_q <= 1'b0;
+      tp_walk_idx_q  <= {MASK_ADDR_W{1'b0}};
+    end else if (tp_walk_busy_q) begin
+      tp_walk_idx_q <= tp_walk_idx_q + 1'b1;
+      if (&tp_walk_idx_q) begin
+        tp_walk_busy_q <= 1'b0;
+        tp_init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done = tp_init_done_q;
+
+  // Issue stage
+  wire [SET_W-1:0] tp_set_s0 = iss_op[OP_LINE_LO+:SET_W];
+
+  // A younger operation of the same set never picks the way of the operation in commit.
+  // A replaced line and a PLRU update count only if the commit happens.
+  wire [NUM_WAYS-1:0] tp_way_onehot_s4 = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << tp_way_s4;
+  wire tp_fwd_excl_s4 = tp_valid_s4 & tp_has_way_s4;
+  wire tp_fwd_repl_s4 = tp_commit_s4 & tp_alloc_s4;
+  wire tp_fwd_plru_s4 = tp_commit_s4 & tp_touch_s4;
+
+  wire tp_same_s0 = tp_set_s0 == tp_set_s4;
+
+  reg tp_valid_s1;
+  reg [CLS_W-1:0] tp_cls_s1;
+  reg [HNQ_W-1:0] tp_idx_s1;
+  reg [OP_W-1:0] tp_op_s1;
+  reg [NUM_WAYS-1:0] tp_excl_s1;
+  reg [NUM_WAYS-1:0] tp_repl_s1;
+  reg [NUM_WAYS-1:0] tp_repl_wb_s1;
+  reg tp_plru_fwd_s1;
+  reg [PLRU_W-1:0] tp_plru_fwd_data_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_valid_s1 <= 1'b0;
+    end else begin
+      tp_valid_s1 <= iss_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_cls_s1 <= iss_cls;
+    tp_idx_s1 <= iss_idx;
+    tp_op_s1 <= iss_op;
+    tp_excl_s1 <= (tp_fwd_excl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
+    tp_repl_s1 <= (tp_fwd_repl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
+    tp_repl_wb_s1 <= (tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s0) ?
+        tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
+    tp_plru_fwd_s1 <= tp_fwd_plru_s4 & tp_same_s0;
+    tp_plru_fwd_data_s1 <= tp_plru_new_s4;
+  end
+
+  // Tag, PLRU and mask RAMs
+  wire [NUM_WAYS*TE_W-1:0] tp_tag_rdata;
+  wire [PLRU_W-1:0] tp_plru_rdata;
+  wire [128-1:0] tp_mask_rdata;
+  wire [MASK_ADDR_W-1:0] tp_mask_raddr_s3;
+  wire tp_valid_s3_w;
+
+  genvar gw;
+  generate
+    for (gw = 0; gw < NUM_WAYS; gw = gw + 1) begin : g_way
+      dsy_ram_1r1w #(
+          .DEPTH(NUM_SETS),
+          .WIDTH(TE_W)
+      ) u_tag_ram (
+          .clk(clk),
+          .we(tp_walk_busy_q | (tp_tag_we_s4 & (tp_way_s4 == gw))),
+          .waddr(tp_walk_busy_q ? tp_walk_set : tp_set_s4),
+          .wdata(tp_walk_busy_q ? {TE_W{1'b0}} : tp_tag_wdata_s4),
+          .re(iss_valid),
+          .raddr(tp_set_s0),
+          .rdata(tp_tag_rdata[gw*TE_W+:TE_W])
+      );
+    end
+  endgenerate
+
+  dsy_ram_1r1w #(
+      .DEPTH(NUM_SETS),
+      .WIDTH(PLRU_W)
+  ) u_plru_ram (
+      .clk(clk),
+      .we(tp_walk_busy_q | tp_fwd_plru_s4),
+      .waddr(tp_walk_busy_q ? tp_walk_set : tp_set_s4),
+      .wdata(tp_walk_busy_q ? {PLRU_W{1'b0}} : tp_plru_new_s4),
+      .re(iss_valid),
+      .raddr(tp_set_s0),
+      .rdata(tp_plru_rdata)
+  );
+
+  dsy_ram_1r1w #(
+      .DEPTH(MASK_DEPTH),
+      .WIDTH(128)
+  ) u_mask_ram (
+      .clk(clk),
+      .we(tp_walk_busy_q | tp_mask_we_s4),
+      .waddr(tp_walk_busy_q ? tp_walk_idx_q : {tp_set_s4, tp_way_s4}),
+      .wdata(tp_walk_busy_q ? 128'd0 : tp_mask_wdata_s4),
+      .re(tp_valid_s3_w),
+      .raddr(tp_mask_raddr_s3),
+      .rdata(tp_mask_rdata)
+  );
+
+  // RAM read stage
+  wire [LINE_W-1:0] tp_line_s1 = tp_op_s1[OP_LINE_LO+:LINE_W];
+  wire [SET_W-1:0] tp_set_s1 = tp_line_s1[SET_W-1:0];
+  wire tp_same_s1 = tp_set_s1 == tp_set_s4;
+  wire [PLRU_W-1:0] tp_plru_s1 = tp_plru_fwd_s1 ? tp_plru_fwd_data_s1 : tp_plru_rdata;
+
+  assign lk_valid = tp_valid_s1;
+  assign lk_line = tp_line_s1;
+  assign dir_lk_valid = tp_valid_s1;
+  assign dir_lk_line = tp_line_s1;
+
+  reg tp_valid_s2;
+  reg [CLS_W-1:0] tp_cls_s2;
+  reg [HNQ_W-1:0] tp_idx_s2;
+  reg [OP_W-1:0] tp_op_s2;
+  reg [NUM_WAYS-1:0] tp_excl_s2;
+  reg [NUM_WAYS-1:0] tp_repl_s2;
+  reg [NUM_WAYS-1:0] tp_repl_wb_s2;
+  reg [PLRU_W-1:0] tp_plru_s2;
+  reg [NUM_WAYS*TE_W-1:0] tp_ways_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_valid_s2 <= 1'b0;
+    end else begin
+      tp_valid_s2 <= tp_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_cls_s2 <= tp_cls_s1;
+    tp_idx_s2 <= tp_idx_s1;
+    tp_op_s2 <= tp_op_s1;
+    tp_excl_s2 <= tp_excl_s1 | ((tp_fwd_excl_s4 & tp_same_s1) ?
+        tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_repl_s2 <= tp_repl_s1 | ((tp_fwd_repl_s4 & tp_same_s1) ?
+        tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_repl_wb_s2 <= tp_repl_wb_s1 | ((tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s1) ?
+        tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_plru_s2 <= (tp_fwd_plru_s4 & tp_same_s1) ? tp_plru_new_s4 : tp_plru_s1;
+    tp_ways_s2 <= tp_tag_rdata;
+  end
+
+  // Compare and way select
+  wire [LINE_W-1:0] tp_line_s2 = tp_op_s2[OP_LINE_LO+:LINE_W];
+  wire [SET_W-1:0] tp_set_s2 = tp_line_s2[SET_W-1:0];
+  wire [TAG_W-1:0] tp_tag_s2 = tp_line_s2[LINE_W-1:SET_W];
+  wire tp_same_s2 = tp_set_s2 == tp_set_s4;
+
+  // Parity, sector occupancy and tag match per way
+  reg [NUM_WAYS-1:0] tp_way_valid_s2;
+  reg [NUM_WAYS-1:0] tp_match_s2;
+  reg [NUM_WAYS-1:0] tp_err_main_s2;
+  reg [NUM_WAYS-1:0] tp_err_dirty_s2;
+  reg [TE_W-1:0] tp_entry_s2;
+  reg [7:0] tp_states_s2;
+  reg tp_illegal_s2;
+  integer wi;
+  integer si;
+
+  always @(*) begin
+    tp_way_valid_s2 = {NUM_WAYS{1'b0}};
+    tp_match_s2 = {NUM_WAYS{1'b0}};
+    tp_err_main_s2 = {NUM_WAYS{1'b0}};
+    tp_err_dirty_s2 = {NUM_WAYS{1'b0}};
+    for (wi = 0; wi < NUM_WAYS; wi = wi + 1) begin
+      tp_entry_s2   = tp_ways_s2[wi*TE_W+:TE_W];
+      tp_states_s2  = tp_entry_s2[TE_STATE_LO+:8];
+      tp_illegal_s2 = 1'b0;
+      for (si = 0; si < 4; si = si + 1) begin
+        tp_illegal_s2 = tp_illegal_s2 | (tp_states_s2[2*si+:2] == SEC_ILLEGAL);
+      end
+      tp_err_main_s2[wi] = (^tp_entry_s2[TE_DIRTY_LO-1:0]) ^ tp_entry_s2[TE_PAR_MAIN] |
+          tp_illegal_s2;
+      tp_err_dirty_s2[wi] = (^tp_entry_s2[TE_DIRTY_LO+:4]) ^ tp_entry_s2[TE_PAR_DIRTY];
+      tp_way_valid_s2[wi] = ~tp_err_main_s2[wi] & ~tp_err_dirty_s2[wi] & (|tp_states_s2);
+      tp_match_s2[wi] = tp_way_valid_s2[wi] & (tp_entry_s2[TAG_W-1:0] == tp_tag_s2);
+    end
+  end
+
+  // Hit way, lowest if a corrupted set matches twice
+  reg [WAY_W-1:0] tp_hit_way_s2;
+
+  always @(*) begin
+    tp_hit_way_s2 = {WAY_W{1'b0}};
+    for (wi = NUM_WAYS - 1; wi >= 0; wi = wi - 1) begin
+      if (tp_match_s2[wi]) begin
+        tp_hit_way_s2 = wi[WAY_W-1:0];
+      end
+    end
+  end
+
+  // Lookup answers with the events of this cycle applied
+  wire tp_ms_free_now_s2 = ev_ms_free_valid & (ev_ms_free_idx == lk_ms_idx);
+  wire tp_ms_fill_now_s2 = ev_ms_fill_valid & (ev_ms_fill_idx == lk_ms_idx);
+  wire tp_ms_hit_s2 = lk_ms_hit & ~tp_ms_free_now_s2;
+  // A fill also closes the halves that could only add a fetch, because the entry may be
+  // ending (after a memory read error it will not fetch again)
+  wire [1:0] tp_add_only_s2 = ~{|lk_ms_pend[3:2], |lk_ms_pend[1:0]};
+  wire [1:0] tp_fill_half_s2 = (ev_ms_fill_half ? 2'b10 : 2'b01) | tp_add_only_s2;
+  wire tp_wb_done_now_s2 = ev_wb_done_valid & (ev_wb_done_line == tp_line_s2);
+
+  reg tp_valid_s3;
+  reg [CLS_W-1:0] tp_cls_s3;
+  reg [HNQ_W-1:0] tp_idx_s3;
+  reg [OP_W-1:0] tp_op_s3;
+  reg [NUM_WAYS-1:0] tp_excl_s3;
+  reg [NUM_WAYS-1:0] tp_repl_s3;
+  reg [NUM_WAYS-1:0] tp_repl_wb_s3;
+  reg [PLRU_W-1:0] tp_plru_s3;
+  reg [NUM_WAYS*TE_W-1:0] tp_ways_s3;
+  reg [NUM_WAYS-1:0] tp_way_valid_s3;
+  reg [NUM_WAYS-1:0] tp_err_main_s3;
+  reg [NUM_WAYS-1:0] tp_err_dirty_s3;
+  reg tp_hit_s3;
+  reg [WAY_W-1:0] tp_hit_way_s3;
+  reg tp_ms_hit_s3;
+  reg [MSHR_W-1:0] tp_ms_idx_s3;
+  reg [3:0] tp_ms_pend_s3;
+  reg [1:0] tp_ms_merge_ok_s3;
+  reg tp_ms_full_s3;
+  reg [NUM_WAYS-1:0] tp_way_lock_s3;
+  reg tp_wb_hit_s3;
+  reg tp_wb_done_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_valid_s3 <= 1'b0;
+    end else begin
+      tp_valid_s3 <= tp_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_cls_s3 <= tp_cls_s2;
+    tp_idx_s3 <= tp_idx_s2;
+    tp_op_s3 <= tp_op_s2;
+    tp_excl_s3 <= tp_excl_s2 | ((tp_fwd_excl_s4 & tp_same_s2) ?
+        tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_repl_s3 <= tp_repl_s2 | ((tp_fwd_repl_s4 & tp_same_s2) ?
+        tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_repl_wb_s3 <= tp_repl_wb_s2 | ((tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s2) ?
+        tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_plru_s3 <= (tp_fwd_plru_s4 & tp_same_s2) ? tp_plru_new_s4 : tp_plru_s2;
+    tp_ways_s3 <= tp_ways_s2;
+    tp_way_valid_s3 <= tp_way_valid_s2;
+    tp_err_main_s3 <= tp_err_main_s2;
+    tp_err_dirty_s3 <= tp_err_dirty_s2;
+    tp_hit_s3 <= |tp_match_s2;
+    tp_hit_way_s3 <= tp_hit_way_s2;
+    tp_ms_hit_s3 <= tp_ms_hit_s2;
+    tp_ms_idx_s3 <= lk_ms_idx;
+    tp_ms_pend_s3 <= tp_ms_hit_s2 ? lk_ms_pend : 4'd0;
+    tp_ms_merge_ok_s3 <= lk_ms_merge_ok & ~(tp_ms_fill_now_s2 ? tp_fill_half_s2 : 2'b00);
+    tp_ms_full_s3 <= lk_ms_full;
+    tp_way_lock_s3 <= lk_ms_way_lock;
+    tp_wb_hit_s3 <= lk_wb_hit;
+    tp_wb_done_s3 <= tp_wb_done_now_s2;
+  end
+
+  // Mask read and victim choice
+  wire [LINE_W-1:0] tp_line_s3 = tp_op_s3[OP_LINE_LO+:LINE_W];
+  wire [SET_W-1:0] tp_set_s3 = tp_line_s3[SET_W-1:0];
+  wire [OPC_W-1:0] tp_opc_s3 = tp_op_s3[OP_CODE_LO+:OPC_W];
+  wire [PART_W-1:0] tp_part_s3 = tp_op_s3[OP_PART_LO+:PART_W];
+  wire tp_half_s3 = tp_op_s3[OP_HALF];
+  wire [63:0] tp_mask_s3 = tp_op_s3[OP_MASK_LO+:64];
+  wire tp_queue_s3 = tp_cls_s3 == CLS_QUEUE;
+  wire tp_rw_s3 = tp_queue_s3 & ((tp_opc_s3 == OPC_READ) | (tp_opc_s3 == OPC_WRITE));
+
+  // The operation in commit is assumed to go ahead. If it replaces our line and
+  // is then sent back, we are sent back too (see the dependency flag below).
+  wire tp_same_s3 = tp_valid_s4 & tp_has_way_s4 & (tp_set_s3 == tp_set_s4);
+  wire [NUM_WAYS-1:0] tp_excl_eff_s3 = tp_excl_s3 | (tp_same_s3 ? tp_way_onehot_s4 :
+      {NUM_WAYS{1'b0}});
+  wire tp_evict_tent_s3 = tp_same_s3 & tp_alloc_s4 & tp_hit_s3 & (tp_way_s4 == tp_hit_way_s3);
+  wire tp_evict_done_s3 = tp_hit_s3 & tp_repl_s3[tp_hit_way_s3];
+  wire tp_present_s3 = tp_hit_s3 & ~tp_evict_done_s3 & ~tp_evict_tent_s3;
+  wire tp_wb_eff_s3 = tp_wb_hit_s3 | (tp_evict_done_s3 & tp_repl_wb_s3[tp_hit_way_s3]) |
+      (tp_evict_tent_s3 & tp_vic_wb_s4);
+  wire [PLRU_W-1:0] tp_plru_eff_s3 = (tp_same_s3 & tp_touch_s4) ? tp_plru_new_s4 : tp_plru_s3;
+
+  // Eligible victims are own ways held by no MSHR and by no older operation
+  wire tp_part_ok_s3 = {29'd0, tp_part_s3} < NUM_PARTS;
+  wire [NUM_WAYS-1:0] tp_part_ways_s3 = tp_part_ok_s3 ?
+      cfg_way_mask[tp_part_s3*NUM_WAYS+:NUM_WAYS] : {NUM_WAYS{1'b0}};
+  wire [NUM_WAYS-1:0] tp_eligible_s3 = tp_part_ways_s3 & ~tp_way_lock_s3 & ~tp_excl_eff_s3;
+  wire tp_vic_ok_s3;
+  wire [WAY_W-1:0] tp_vic_way_s3;
+
+  dsy_tag_victim #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_victim (
+      .eligible(tp_eligible_s3),
+      .invalid(~tp_way_valid_s3),
+      .plru(tp_plru_eff_s3),
+      .victim_valid(tp_vic_ok_s3),
+      .victim_way(tp_vic_way_s3)
+  );
+
+  wire [WAY_W-1:0] tp_way_s3 = tp_present_s3 ? tp_hit_way_s3 : tp_vic_way_s3;
+  wire [7:0] tp_line_states_s3 = tp_ways_s3[tp_hit_way_s3*TE_W+TE_STATE_LO+:8];
+  wire [3:0] tp_line_dirty_s3 = tp_ways_s3[tp_hit_way_s3*TE_W+TE_DIRTY_LO+:4];
+  wire [PART_W-1:0] tp_line_part_s3 = tp_ways_s3[tp_hit_way_s3*TE_W+TAG_W+:PART_W];
+  wire [TAG_W-1:0] tp_vic_tag_s3 = tp_ways_s3[tp_vic_way_s3*TE_W+:TAG_W];
+  wire [7:0] tp_vic_states_s3 = tp_ways_s3[tp_vic_way_s3*TE_W+TE_STATE_LO+:8];
+  wire [3:0] tp_vic_dirty_raw_s3 = tp_ways_s3[tp_vic_way_s3*TE_W+TE_DIRTY_LO+:4];
+
+  assign tp_valid_s3_w = tp_valid_s3;
+  assign tp_mask_raddr_s3 = {tp_set_s3, tp_way_s3};
+
+  // Planned allocation and write-back
+  wire tp_alloc_s3 = tp_rw_s3 & ~tp_present_s3 & tp_vic_ok_s3 & ~tp_ms_hit_s3 & ~tp_wb_eff_s3;
+  wire tp_vic_valid_s3 = tp_way_valid_s3[tp_vic_way_s3];
+  wire [3:0] tp_vic_dirty_s3 = tp_vic_valid_s3 ? tp_vic_dirty_raw_s3 : 4'd0;
+  wire tp_vic_wb_s3 = tp_alloc_s3 & (|tp_vic_dirty_s3);
+
+  // Banks used by the access and by the victim reads
+  wire [3:0] tp_sectors_s3 = tp_half_s3 ? {|tp_mask_s3[63:32], |tp_mask_s3[31:0], 2'b00} :
+      {2'b00, |tp_mask_s3[63:32], |tp_mask_s3[31:0]};
+  wire tp_bank_lsb_s3 = tp_way_s3[0] ^ tp_set_s3[0];
+  reg [NUM_BANKS-1:0] tp_bank_op_s3;
+  reg [NUM_BANKS-1:0] tp_bank_vic_s3;
+
+  always @(*) begin
+    tp_bank_op_s3  = {NUM_BANKS{1'b0}};
+    tp_bank_vic_s3 = {NUM_BANKS{1'b0}};
+    for (si = 0; si < 4; si = si + 1) begin
+      tp_bank_op_s3[2*si+tp_bank_lsb_s3]  = tp_sectors_s3[si];
+      tp_bank_vic_s3[2*si+tp_bank_lsb_s3] = tp_vic_dirty_s3[si];
+    end
+  end
+
+  // Lowest way with a tag parity error, ignoring ways that older operations rewrote
+  wire [NUM_WAYS-1:0] tp_err_ways_s3 = (tp_err_main_s3 | tp_err_dirty_s3) & ~tp_excl_eff_s3;
+  reg [WAY_W-1:0] tp_err_way_s3;
+
+  always @(*) begin
+    tp_err_way_s3 = {WAY_W{1'b0}};
+    for (wi = NUM_WAYS - 1; wi >= 0; wi = wi - 1) begin
+      if (tp_err_ways_s3[wi]) begin
+        tp_err_way_s3 = wi[WAY_W-1:0];
+      end
+    end
+  end
+
+  // The line may have been dirty when its dirty bits are unreadable or show a dirty sector
+  wire [TAG_W-1:0] tp_err_tag_s3 = tp_ways_s3[tp_err_way_s3*TE_W+:TAG_W];
+  wire [3:0] tp_err_dirty_bits_s3 = tp_ways_s3[tp_err_way_s3*TE_W+TE_DIRTY_LO+:4];
+  wire tp_err_uncorr_s3 = tp_err_dirty_s3[tp_err_way_s3] | (|tp_err_dirty_bits_s3);
+
+  // Events of this cycle reach the commit decision through registered flags
+  wire tp_late_free_s3 = tp_ms_hit_s3 & ev_ms_free_valid & (ev_ms_free_idx == tp_ms_idx_s3);
+  wire tp_late_fill_s3 = tp_ms_hit_s3 & ev_ms_fill_valid & (ev_ms_fill_idx == tp_ms_idx_s3);
+  wire tp_late_fill_half_s3 = ev_ms_fill_half;
+  wire tp_wb_done_eff_s3 = tp_wb_done_s3 | (ev_wb_done_valid & (ev_wb_done_line == tp_line_s3));
+
+  // Commit
+  dsy_tag_commit #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_commit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid_s3(tp_valid_s3),
+      .cls_s3(tp_cls_s3),
+      .idx_s3(tp_idx_s3),
+      .op_s3(tp_op_s3),
+      .present_s3(tp_present_s3),
+      .alloc_s3(tp_alloc_s3),
+      .way_s3(tp_way_s3),
+      .vic_ok_s3(tp_vic_ok_s3),
+      .line_states_s3(tp_line_states_s3),
+      .line_dirty_s3(tp_line_dirty_s3),
+      .line_part_s3(tp_line_part_s3),
+      .vic_tag_s3(tp_vic_tag_s3),
+      .vic_states_s3(tp_vic_states_s3),
+      .vic_dirty_s3(tp_vic_wb_s3 ? tp_vic_dirty_s3 : 4'd0),
+      .ms_hit_s3(tp_ms_hit_s3),
+      .ms_idx_s3(tp_ms_idx_s3),
+      .ms_pend_s3(tp_ms_pend_s3),
+      .ms_merge_ok_s3(tp_ms_merge_ok_s3),
+      .ms_full_s3(tp_ms_full_s3),
+      .wb_hit_s3(tp_wb_eff_s3),
+      .wb_done_s3(tp_wb_done_eff_s3),
+      .late_free_s3(tp_late_free_s3),
+      .late_fill_s3(tp_late_fill_s3),
+      .late_fill_half_s3(tp_late_fill_half_s3),
+      .depend_s3(tp_evict_tent_s3),
+      .plru_s3(tp_plru_s3),
+      .bank_op_s3(tp_bank_op_s3),
+      .bank_vic_s3(tp_bank_vic_s3),
+      .err_s3(|tp_err_ways_s3),
+      .err_uncorr_s3(tp_err_uncorr_s3),
+      .err_way_s3(tp_err_way_s3),
+      .err_tag_s3(tp_err_tag_s3),
+      .mask_rdata(tp_mask_rdata),
+      .valid_s4(tp_valid_s4),
+      .set_s4(tp_set_s4),
+      .way_s4(tp_way_s4),
+      .has_way_s4(tp_has_way_s4),
+      .alloc_s4(tp_alloc_s4),
+      .vic_wb_s4(tp_vic_wb_s4),
+      .touch_s4(tp_touch_s4),
+      .plru_new_s4(tp_plru_new_s4),
+      .commit_s4(tp_commit_s4),
+      .tag_we_s4(tp_tag_we_s4),
+      .tag_wdata_s4(tp_tag_wdata_s4),
+      .mask_we_s4(tp_mask_we_s4),
+      .mask_wdata_s4(tp_mask_wdata_s4),
+      .cmt_valid(cmt_valid),
+      .cmt_cls(cmt_cls),
+      .cmt_idx(cmt_idx),
+      .cmt_src(cmt_src),
+      .cmt_rid(cmt_rid),
+      .cmt_done(cmt_done),
+      .cmt_reason(cmt_reason),
+      .cmt_mshr(cmt_mshr),
+      .ev_hseq_valid(ev_hseq_valid),
+      .ev_hseq_next(ev_hseq_next),
+      .cmt_rel(cmt_rel),
+      .cm_rsp_valid(cm_rsp_valid),
+      .cm_rsp_src(cm_rsp_src),
+      .cm_rsp_rid(cm_rsp_rid),
+      .cm_rsp_err(cm_rsp_err),
+      .ms_free_valid(ms_free_valid),
+      .ms_free_idx(ms_free_idx),
+      .ms_part_avail(ms_part_avail),
+      .ma_valid(ma_valid),
+      .ma_new(ma_new),
+      .ma_idx(ma_idx),
+      .ma_line(ma_line),
+      .ma_way(ma_way),
+      .ma_part(ma_part),
+      .ma_pend(ma_pend),
+      .ma_fetch(ma_fetch),
+      .ma_keep(ma_keep),
+      .ma_rd_valid(ma_rd_valid),
+      .ma_rd_src(ma_rd_src),
+      .ma_rd_rid(ma_rd_rid),
+      .ma_rd_half(ma_rd_half),
+      .wb_free_valid(wb_free_valid),
+      .wb_free_idx(wb_free_idx),
+      .wb_part_avail(wb_part_avail),
+      .wa_valid(wa_valid),
+      .wa_idx(wa_idx),
+      .wa_line(wa_line),
+      .wa_part(wa_part),
+      .wa_sectors(wa_sectors),
+      .wa_strb(wa_strb),
+      .da_bank_ready(da_bank_ready),
+      .dop_valid(dop_valid),
+      .dop_kind(dop_kind),
+      .dop_set(dop_set),
+      .dop_way(dop_way),
+      .dop_line(dop_line),
+      .dop_half(dop_half),
+      .dop_mask(dop_mask),
+      .dop_vmask(dop_vmask),
+      .dop_data(dop_data),
+      .dop_src(dop_src),
+      .dop_rid(dop_rid),
+      .dop_aop(dop_aop),
+      .dop_atype(dop_atype),
+      .dop_cmp(dop_cmp),
+      .dop_part(dop_part),
+      .dop_vic_valid(dop_vic_valid),
+      .dop_vic_idx(dop_vic_idx),
+      .dop_vic_line(dop_vic_line),
+      .dop_vic_sectors(dop_vic_sectors),
+      .dop_vic_vmask(dop_vic_vmask),
+      .st_slot_valid(st_slot_valid),
+      .st_slot_part(st_slot_part),
+      .st_hit(st_hit),
+      .st_miss(st_miss),
+      .err_valid(err_valid),
+      .err_uncorr(err_uncorr),
+      .err_addr(err_addr),
+      .err_syn(err_syn),
+      .cs_valid(cs_valid),
+      .cs_opc(cs_opc),
+      .cs_outcome(cs_outcome),
+      .cs_src(cs_src),
+      .cs_rid(cs_rid),
+      .cs_part(cs_part),
+      .cs_line(cs_line),
+      .cs_half(cs_half),
+      .cs_mask(cs_mask),
+      .cs_data(cs_data),
+      .cs_hwr(cs_hwr),
+      .cs_hseq(cs_hseq),
+      .cs_sb_valid(cs_sb_valid),
+      .cs_sb_reason(cs_sb_reason)
+  );
 
 endmodule

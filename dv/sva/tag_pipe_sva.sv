@@ -1,0 +1,246 @@
+// Tag pipeline checker, bound into every dsy_tag_pipe
+module dsy_tag_pipe_sva #(
+    parameter int NUM_WAYS = 16,
+    parameter int SET_W = 9,
+    parameter int LINE_W = 41,
+    parameter int OP_W = 719,
+    parameter int OP_LINE_LO = 641,
+    parameter int HNQ_W = 7,
+    parameter int NUM_SRCS = 10,
+    parameter int WAIT_W = 3,
+    parameter int WAY_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic iss_valid,
+    input logic [1:0] iss_cls,
+    input logic [HNQ_W-1:0] iss_idx,
+    input logic [OP_W-1:0] iss_op,
+    input logic cmt_valid,
+    input logic [1:0] cmt_cls,
+    input logic [HNQ_W-1:0] cmt_idx,
+    input logic cmt_done,
+    input logic [WAIT_W-1:0] cmt_reason,
+    input logic [NUM_SRCS-1:0] cmt_rel,
+    input logic ev_hseq_valid,
+    input logic cm_rsp_valid,
+    input logic lk_valid,
+    input logic ms_free_valid,
+    input logic [7:0] ms_part_avail,
+    input logic ma_valid,
+    input logic ma_new,
+    input logic [2:0] ma_part,
+    input logic wb_free_valid,
+    input logic [7:0] wb_part_avail,
+    input logic wa_valid,
+    input logic [2:0] wa_part,
+    input logic dop_valid,
+    input logic [1:0] dop_kind,
+    input logic [SET_W-1:0] dop_set,
+    input logic [WAY_W-1:0] dop_way,
+    input logic dop_half,
+    input logic [63:0] dop_mask,
+    input logic dop_vic_valid,
+    input logic [3:0] dop_vic_sectors,
+    input logic [7:0] da_bank_ready,
+    input logic cs_valid,
+    input logic cs_sb_valid,
+    input logic [WAIT_W-1:0] cs_sb_reason,
+    input logic tp_alloc_s3,
+    input logic tp_valid_s3,
+    input logic [WAY_W-1:0] tp_vic_way_s3,
+    input logic [NUM_WAYS-1:0] tp_eligible_s3,
+    input logic [NUM_WAYS-1:0] tp_way_lock_s3,
+    input logic [NUM_WAYS-1:0] tp_excl_eff_s3,
+    input logic tp_tag_we_s4,
+    input logic tp_walk_busy_q
+);
+
+  // Issue history, used as the expected commit order
+  logic [4:1] hist_valid;
+  logic [LINE_W-1:0] hist_line[1:4];
+  logic [HNQ_W-1:0] hist_idx[1:4];
+  logic [1:0] hist_cls[1:4];
+  wire [LINE_W-1:0] iss_line = iss_op[OP_LINE_LO+:LINE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_valid <= '0;
+    end else begin
+      hist_valid <= {hist_valid[3:1], iss_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hist_line[1] <= iss_line;
+    hist_idx[1] <= iss_idx;
+    hist_cls[1] <= iss_cls;
+    for (int k = 2; k <= 4; k++) begin
+      hist_line[k] <= hist_line[k-1];
+      hist_idx[k] <= hist_idx[k-1];
+      hist_cls[k] <= hist_cls[k-1];
+    end
+  end
+
+  // Banks used by a data-array operation and its victim reads
+  logic [7:0] dop_banks;
+  always_comb begin
+    dop_banks = '0;
+    for (int s = 0; s < 4; s++) begin
+      if ((s / 2 == int'(dop_half)) && (dop_kind != 2'd0) && (|dop_mask[32*(s%2)+:32]))
+        dop_banks[2*s+(dop_way[0]^dop_set[0])] = 1'b1;
+      if (dop_vic_valid && dop_vic_sectors[s]) dop_banks[2*s+(dop_way[0]^dop_set[0])] = 1'b1;
+    end
+  end
+
+  // One operation per line between issue and commit
+  for (genvar k = 1; k <= 4; k++) begin : g_line
+    a_one_per_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        iss_valid && hist_valid[k] |-> hist_line[k] != iss_line)
+    else $error("two operations of line %h in the tag pipeline", iss_line);
+  end
+
+  // Exactly one commit feedback per issue, in issue order
+  a_cmt_per_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid == hist_valid[4])
+  else $error("commit feedback does not match the issue four cycles earlier");
+
+  a_cmt_idx :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_valid |-> cmt_idx == hist_idx[4] && cmt_cls == hist_cls[4])
+  else $error("commit feedback names another entry");
+
+  a_done_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_done |-> cmt_valid && cmt_reason == 0)
+  else $error("committed operation carries a wait reason");
+
+  // Unit requests only from a committing operation
+  a_req_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ma_valid || wa_valid || dop_valid || cm_rsp_valid || ev_hseq_valid) |-> cmt_done)
+  else $error("unit request without a commit");
+
+  a_ma_new_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ma_valid && ma_new |-> ms_free_valid && ms_part_avail[ma_part])
+  else $error("MSHR allocated without a free entry under quota");
+
+  a_wa_avail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wa_valid |-> wb_free_valid && wb_part_avail[wa_part])
+  else $error("write-back entry allocated without a free entry under quota");
+
+  a_vic_with_wa :
+  assert property (@(posedge clk) disable iff (!rst_n) dop_vic_valid == wa_valid)
+  else $error("victim reads and write-back allocation disagree");
+
+  a_vic_with_dop :
+  assert property (@(posedge clk) disable iff (!rst_n) dop_vic_valid |-> dop_valid)
+  else $error("victim reads without a data-array operation");
+
+  a_bank_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dop_valid |-> (dop_banks & ~da_bank_ready) == '0)
+  else $error("data-array operation without bank credits");
+
+  a_rel_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_rel != '0 |-> cmt_valid && cmt_cls == 2'd0 && $onehot(cmt_rel))
+  else $error("response credit released outside a queue commit");
+
+  // At most one tag write per cycle and only one allocation per commit
+  a_one_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_tag_we_s4 |-> cmt_done && !tp_walk_busy_q)
+  else $error("tag write without a commit");
+
+  a_victim_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_valid_s3 && tp_alloc_s3 |-> tp_eligible_s3[tp_vic_way_s3] &&
+      !tp_way_lock_s3[tp_vic_way_s3] && !tp_excl_eff_s3[tp_vic_way_s3])
+  else $error("victim way is locked or outside the partition");
+
+  // Lookups follow the RAM stage, and nothing issues before the reset walk ends
+  a_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lk_valid == hist_valid[1])
+  else $error("lookup does not follow the RAM stage");
+
+  a_init :
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> init_done)
+  else $error("issue before the reset walk ended");
+
+  a_init_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done)
+  else $error("init_done fell without a reset");
+
+  // Commit stream matches the commit feedback
+  a_cs_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cs_valid == (cmt_valid && cmt_done) && cs_sb_valid == (cmt_valid && !cmt_done))
+  else $error("commit stream disagrees with the commit feedback");
+
+  a_cs_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) cs_sb_valid |-> cs_sb_reason == cmt_reason)
+  else $error("commit stream reason disagrees with the commit feedback");
+
+endmodule
+
+bind dsy_tag_pipe dsy_tag_pipe_sva #(
+    .NUM_WAYS(NUM_WAYS),
+    .SET_W(SET_W),
+    .LINE_W(LINE_W),
+    .OP_W(OP_W),
+    .OP_LINE_LO(OP_LINE_LO),
+    .HNQ_W(HNQ_W),
+    .NUM_SRCS(NUM_SRCS),
+    .WAIT_W(WAIT_W),
+    .WAY_W(WAY_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .iss_valid(iss_valid),
+    .iss_cls(iss_cls),
+    .iss_idx(iss_idx),
+    .iss_op(iss_op),
+    .cmt_valid(cmt_valid),
+    .cmt_cls(cmt_cls),
+    .cmt_idx(cmt_idx),
+    .cmt_done(cmt_done),
+    .cmt_reason(cmt_reason),
+    .cmt_rel(cmt_rel),
+    .ev_hseq_valid(ev_hseq_valid),
+    .cm_rsp_valid(cm_rsp_valid),
+    .lk_valid(lk_valid),
+    .ms_free_valid(ms_free_valid),
+    .ms_part_avail(ms_part_avail),
+    .ma_valid(ma_valid),
+    .ma_new(ma_new),
+    .ma_part(ma_part),
+    .wb_free_valid(wb_free_valid),
+    .wb_part_avail(wb_part_avail),
+    .wa_valid(wa_valid),
+    .wa_part(wa_part),
+    .dop_valid(dop_valid),
+    .dop_kind(dop_kind),
+    .dop_set(dop_set),
+    .dop_way(dop_way),
+    .dop_half(dop_half),
+    .dop_mask(dop_mask),
+    .dop_vic_valid(dop_vic_valid),
+    .dop_vic_sectors(dop_vic_sectors),
+    .da_bank_ready(da_bank_ready),
+    .cs_valid(cs_valid),
+    .cs_sb_valid(cs_sb_valid),
+    .cs_sb_reason(cs_sb_reason),
+    .tp_alloc_s3(tp_alloc_s3),
+    .tp_valid_s3(tp_valid_s3),
+    .tp_vic_way_s3(tp_vic_way_s3),
+    .tp_eligible_s3(tp_eligible_s3),
+    .tp_way_lock_s3(tp_way_lock_s3),
+    .tp_excl_eff_s3(tp_excl_eff_s3),
+    .tp_tag_we_s4(tp_tag_we_s4),
+    .tp_walk_busy_q(tp_walk_busy_q)
+);

@@ -1,0 +1,309 @@
+// Tag pipeline unit tests, included in tb_tag_pipe
+
+localparam logic [63:0] FULL_HALF = '1;
+
+// Writes allocate without a fill, then reads of the written bytes hit and reads of the
+// other half miss once and hit after the fill
+task automatic test_smoke();
+  int id[16];
+  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_WRITE, mk_line(100 + i, 5), 1'b0, FULL_HALF, 0, i % 8, 0);
+  wait_idle(500);
+  for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_WRITE);
+  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b0, FULL_HALF, 0, i % 8, 0);
+  wait_idle(500);
+  for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_HIT);
+  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b1, FULL_HALF, 0, i % 8, 0);
+  wait_idle(500);
+  for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_MISS);
+  wait_units(2000);
+  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b1, 64'hff, 0, i % 8, 0);
+  wait_idle(500);
+  for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_HIT);
+  if (n_hit != 16 || n_miss != 8 || n_write != 8) fail("smoke counts");
+endtask
+
+// Partial-sector writes, then reads of written bytes (hit) and of missing bytes (fill
+// merged under the mask); a whole-sector write never fetches
+task automatic test_partial();
+  int a, b, c, d, e, f;
+  logic [LINE_W-1:0] l = mk_line(7, 9);
+  a = add_op(OPC_WRITE, l, 1'b0, 64'h0000_0000_0000_00ff, 1, 0, 0);
+  b = add_op(OPC_READ, l, 1'b0, 64'h0000_0000_0000_000f, 1, 1, 0);
+  c = add_op(OPC_READ, l, 1'b0, 64'h0000_0000_0000_ffff, 1, 2, 0);
+  wait_idle(500);
+  expect_outcome(a, CS_WRITE);
+  expect_outcome(b, CS_HIT);
+  expect_outcome(c, CS_MISS);
+  wait_units(2000);
+  d = add_op(OPC_READ, l, 1'b0, 64'h0000_0000_ffff_0000, 1, 3, 0);
+  e = add_op(OPC_WRITE, l, 1'b1, sector_mask(1), 1, 4, 0);
+  f = add_op(OPC_READ, l, 1'b1, sector_mask(1), 1, 5, 0);
+  wait_idle(500);
+  expect_outcome(d, CS_HIT);
+  expect_outcome(e, CS_WRITE);
+  expect_outcome(f, CS_HIT);
+
+  // Byte by byte until the sector turns valid, never fetching
+  for (int i = 0; i < 32; i++) begin
+    a = add_op(OPC_WRITE, mk_line(8, 9), 1'b1, 64'h1 << i, 1, 0, 0);
+  end
+  a = add_op(OPC_READ, mk_line(8, 9), 1'b1, 64'hffff_ffff, 1, 0, 0);
+  wait_idle(2000);
+  expect_outcome(a, CS_HIT);
+  if (n_miss != 1) fail("a full-sector write fetched");
+endtask
+
+// Dirty lines evicted from a partition's few ways go to the write-back buffer with their
+// strobes; reads of the victims wait for their B, then miss
+task automatic test_dirty_evict();
+  int r[8];
+  way_mask[2] = 16'h000f;
+  wb_lat_min = 150;
+  wb_lat_max = 200;
+  for (int i = 0; i < 8; i++) begin
+    void'(add_op(OPC_WRITE, mk_line(40 + i, 17), i % 2, 64'h0000_ffff_0000_00ff << i, 2, 0, 0));
+  end
+  wait_idle(1000);
+  for (int i = 0; i < 4; i++) r[i] = add_op(OPC_READ, mk_line(40 + i, 17), i % 2, 64'h1, 2, 1, 0);
+  wait_idle(3000);
+  for (int i = 0; i < 4; i++) expect_outcome(r[i], CS_MISS);
+  if (n_wait_wb == 0) fail("no read waited for its write-back");
+endtask
+
+// Partitions allocate only in their own ways and hit in any way
+task automatic test_way_mask();
+  int r;
+  way_mask[0] = {(NUM_WAYS / 2) {1'b1}};
+  way_mask[1] = ~way_mask[0];
+  for (int i = 0; i < NUM_WAYS; i++) void'(add_op(OPC_WRITE, mk_line(200 + i, 33), 1'b0, 64'hff, 0, 0, 0));
+  for (int i = 0; i < NUM_WAYS; i++) void'(add_op(OPC_WRITE, mk_line(300 + i, 33), 1'b0, 64'hff, 1, 1, 0));
+  wait_idle(2000);
+  for (int w = 0; w < NUM_WAYS; w++) begin
+    if (r_part[33][w] != (w < NUM_WAYS / 2 ? 0 : 1)) fail("line allocated outside its partition's ways");
+  end
+  r = add_op(OPC_READ, mk_line(200 + NUM_WAYS - 1, 33), 1'b0, 64'hff, 1, 2, 0);
+  wait_idle(500);
+  expect_outcome(r, CS_HIT);
+endtask
+
+// Victims follow the tree PLRU among valid ways, with operations spaced so that every
+// choice is checked exactly
+task automatic test_plru();
+  for (int i = 0; i < NUM_WAYS; i++) void'(add_op(OPC_WRITE, mk_line(500 + i, 3), 1'b0, 64'h1, 0, 0, 6 * i));
+  wait_idle(1000);
+  for (int i = 0; i < 40; i++) begin
+    int t = (i % 3 == 0) ? 600 + i : 500 + $urandom_range(NUM_WAYS - 1);
+    void'(add_op((i % 2) ? OPC_WRITE : OPC_READ, mk_line(t, 3), 1'b0, 64'h1, 0, 0, 6 * i));
+  end
+  wait_idle(3000);
+  wait_units(3000);
+  if (n_exact_victim < 25) fail("too few victim choices checked exactly");
+endtask
+
+// Tag parity errors make a way invalid and are logged, uncorrectable when the line may
+// have been dirty
+task automatic test_parity();
+  int r;
+  for (int i = 0; i < 6; i++) void'(add_op(i < 3 ? OPC_READ : OPC_WRITE, mk_line(700 + i, 11), 1'b0, 64'h3, 0, 0, 0));
+  wait_idle(1000);
+  wait_units(2000);
+  inject(11, 1, 0, 1);
+  inject(11, 4, TE_DIRTY_LO + 1, 2);
+  r = add_op(OPC_READ, mk_line(701, 11), 1'b0, 64'h3, 0, 0, 0);
+  wait_idle(500);
+  expect_outcome(r, CS_MISS);
+  r = add_op(OPC_READ, mk_line(704, 11), 1'b0, 64'h3, 0, 0, 0);
+  wait_idle(500);
+  expect_outcome(r, CS_MISS);
+  inject(11, 5, 3, 1);
+  r = add_op(OPC_READ, mk_line(703, 11), 1'b0, 64'h3, 0, 0, 0);
+  wait_idle(500);
+  wait_units(2000);
+  if (n_err_ev < 3) fail("tag parity errors were not logged");
+endtask
+
+// A write to an absent line evicts dirty X while a read of X follows it by a few cycles.
+// The read must see X absent and waiting for its B, whatever its distance.
+task automatic test_evict_race();
+  int w, r;
+  way_mask[0] = 16'h0003;
+  wb_lat_min = 60;
+  wb_lat_max = 60;
+  for (int d = 1; d <= 6; d++) begin
+    int set = 40 + d;
+    void'(add_op(OPC_WRITE, mk_line(1, set), 1'b0, 64'hf, 0, 0, 0));
+    void'(add_op(OPC_WRITE, mk_line(2, set), 1'b0, 64'hf, 0, 0, 6));
+    void'(add_op(OPC_READ, mk_line(2, set), 1'b0, 64'h1, 0, 0, 12));
+    wait_idle(500);
+    w = add_op(OPC_WRITE, mk_line(3, set), 1'b0, 64'hf, 0, 1, 5);
+    r = add_op(OPC_READ, mk_line(1, set), 1'b0, 64'h1, 0, 2, 5 + d);
+    wait_idle(1000);
+    expect_outcome(w, CS_WRITE);
+    expect_outcome(r, CS_MISS);
+    wait_units(2000);
+  end
+  if (n_wait_wb < 6) fail("a read of an evicted line did not wait for its write-back");
+
+  // The evicting write is sent back for write-back space: the read right behind it must retry
+  for (int d = 1; d <= 3; d++) begin
+    int set = 60 + d;
+    void'(add_op(OPC_WRITE, mk_line(1, set), 1'b0, 64'hf, 0, 0, 0));
+    void'(add_op(OPC_WRITE, mk_line(2, set), 1'b0, 64'hf, 0, 0, 6));
+    void'(add_op(OPC_READ, mk_line(2, set), 1'b0, 64'h1, 0, 0, 12));
+    wait_idle(500);
+    wb_quota[0] = 0;
+    w = add_op(OPC_WRITE, mk_line(3, set), 1'b0, 64'hf, 0, 1, 5);
+    r = add_op(OPC_READ, mk_line(1, set), 1'b0, 64'h1, 0, 2, 5 + d);
+    repeat (40) @(posedge clk);
+    expect_outcome(r, CS_HIT);
+    wb_quota[0] = WBB_ENTRIES;
+    wait_idle(1000);
+    expect_outcome(w, CS_WRITE);
+    wait_units(2000);
+  end
+endtask
+
+// Host writes commit in sequence order; early ones go back and wake in turn
+task automatic test_hseq();
+  int id[8];
+  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_WRITE, mk_line(800 + i, 20 + i), 1'b0, 64'hff, 0, SRC_HIO, 3 * (7 - i));
+  wait_idle(2000);
+  for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_WRITE);
+
+  // A host write parked on a pending fill holds back the younger ones
+  void'(add_op(OPC_READ, mk_line(900, 30), 1'b0, 64'hff, 0, 0, 0));
+  for (int i = 0; i < 4; i++) id[i] = add_op(OPC_WRITE, mk_line(900 + i, 30), 1'b0, 64'hff00, 0, SRC_HIO, 8 + i);
+  wait_idle(3000);
+  for (int i = 0; i < 4; i++) expect_outcome(id[i], CS_WRITE);
+  if (hseq_exp != 8'd12) fail("host-write sequence did not advance");
+endtask
+
+// Reads and writes of a line issued at every offset around its fill and its B
+task automatic test_events();
+  ms_lat_min = 30;
+  ms_lat_max = 30;
+  wb_lat_min = 30;
+  wb_lat_max = 30;
+  for (int d = 20; d <= 44; d++) begin
+    int set = 100 + d;
+    void'(add_op(OPC_READ, mk_line(1, set), 1'b0, 64'hffff, 0, 0, 0));
+    void'(add_op(d % 2 ? OPC_READ : OPC_WRITE, mk_line(1, set), d % 3 == 0, 64'hff, 0, 1, d));
+    wait_idle(500);
+    wait_units(1000);
+  end
+  way_mask[0] = 16'h0001;
+  for (int d = 20; d <= 44; d++) begin
+    int set = 200 + d;
+    void'(add_op(OPC_WRITE, mk_line(1, set), 1'b0, 64'hff, 0, 0, 0));
+    wait_idle(500);
+    void'(add_op(OPC_WRITE, mk_line(2, set), 1'b0, 64'hff, 0, 1, 0));
+    void'(add_op(d % 2 ? OPC_READ : OPC_WRITE, mk_line(1, set), 1'b0, 64'hff, 0, 2, d));
+    wait_idle(500);
+    wait_units(1000);
+  end
+endtask
+
+// A memory read error sends a repair that puts the sectors back as they were
+task automatic test_repair();
+  int r;
+  logic [LINE_W-1:0] l = mk_line(55, 77);
+  ms_err_pct = 100;
+  void'(add_op(OPC_WRITE, l, 1'b0, 64'h0f, 0, 0, 0));
+  r = add_op(OPC_READ, l, 1'b0, 64'hff, 0, 1, 0);
+  void'(add_op(OPC_READ, mk_line(56, 77), 1'b1, 64'hff, 0, 2, 0));
+  wait_idle(1000);
+  expect_outcome(r, CS_MISS);
+  wait_units(2000);
+  if (r_state[77][r_find(l)][0] != SP) fail("repair did not restore the partial sector");
+  ms_err_pct = 0;
+  r = add_op(OPC_READ, l, 1'b0, 64'hff, 0, 1, 0);
+  wait_idle(1000);
+  expect_outcome(r, CS_MISS);
+  wait_units(2000);
+  r = add_op(OPC_READ, l, 1'b0, 64'hff, 0, 1, 0);
+  wait_idle(1000);
+  expect_outcome(r, CS_HIT);
+endtask
+
+// Quotas at zero park misses and evictions until they rise again
+task automatic test_resources();
+  int r, w;
+  ms_quota[3] = 0;
+  r = add_op(OPC_READ, mk_line(5, 90), 1'b0, 64'hff, 3, 0, 0);
+  repeat (50) @(posedge clk);
+  if (ops[r].st != ST_PARKED || ops[r].reason != WAIT_MSHR_RES) fail("miss did not wait for an MSHR");
+  ms_quota[3] = 4;
+  wait_idle(500);
+  expect_outcome(r, CS_MISS);
+  way_mask[3] = 16'h0001;
+  void'(add_op(OPC_WRITE, mk_line(6, 91), 1'b0, 64'hff, 3, 0, 0));
+  wait_idle(500);
+  wb_quota[3] = 0;
+  w = add_op(OPC_WRITE, mk_line(7, 91), 1'b0, 64'hff, 3, 0, 0);
+  repeat (50) @(posedge clk);
+  if (ops[w].st != ST_PARKED || ops[w].reason != WAIT_WBB_RES) fail("eviction did not wait for a write-back entry");
+  wb_quota[3] = 2;
+  wait_idle(500);
+  expect_outcome(w, CS_WRITE);
+  wait_units(2000);
+endtask
+
+// Random traffic on a few crowded sets from four partitions
+task automatic test_random();
+  int n_ops;
+  if (!$value$plusargs("ops=%d", n_ops)) n_ops = 3000;
+  bank_ready_pct = 85;
+  ms_max_reads = 2;
+  ms_err_pct = 3;
+  ms_lat_min = 10;
+  ms_lat_max = 80;
+  wb_lat_min = 5;
+  wb_lat_max = 60;
+  for (int p = 0; p < 4; p++) begin
+    ms_quota[p] = 6;
+    wb_quota[p] = 3;
+    way_mask[p] = NUM_WAYS'($urandom() | (1 << (p * NUM_WAYS / 4)));
+  end
+  for (int i = 0; i < n_ops; i++) begin
+    int kind = $urandom_range(99);
+    int set = 400 + $urandom_range(2);
+    int t = $urandom_range(23);
+    int part = $urandom_range(3);
+    logic half = $urandom_range(1);
+    logic [63:0] mask;
+    case ($urandom_range(3))
+      0: mask = FULL_HALF;
+      1: mask = sector_mask($urandom_range(1));
+      2: mask = {$urandom(), $urandom()};
+      default: mask = 64'hff << (8 * $urandom_range(7));
+    endcase
+    if (mask == 0) mask = 64'h1;
+    while (outstanding() > 40) @(posedge clk);
+    if (kind < 50) void'(add_op(OPC_READ, mk_line(t, set), half, mask, part, $urandom_range(7), 0));
+    else if (kind < 88) void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, $urandom_range(7), 0));
+    else if (kind < 95) void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, SRC_HIO, 0));
+    else void'(add_op(OPC_ATOMIC, mk_line(t, set), half, 64'hf, part, SRC_CE, 0));
+    if ($urandom_range(3) == 0) @(posedge clk);
+  end
+  wait_idle(20000);
+  wait_units(5000);
+  if (n_miss == 0 || n_hit == 0 || n_wait_wb == 0 || n_wait_mshr == 0) fail("random run missed a basic case");
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "partial": test_partial();
+    "dirty_evict": test_dirty_evict();
+    "way_mask": test_way_mask();
+    "plru": test_plru();
+    "parity": test_parity();
+    "evict_race": test_evict_race();
+    "hseq": test_hseq();
+    "events": test_events();
+    "repair": test_repair();
+    "resources": test_resources();
+    "random": test_random();
+    default: fail({"unknown test ", name});
+  endcase
+endtask

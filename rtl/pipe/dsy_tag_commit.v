@@ -1,0 +1,733 @@
+// Commit stage of the tag pipeline: final outcome, unit requests and RAM updates.
+// Everything that depends only on the line is settled one stage earlier. Here we add the
+// byte masks, the status inputs of this cycle and the host-write sequence, then either
+// commit the operation or send it back with the reason it waits on.
+module dsy_tag_commit (
+    clk,
+    rst_n,
+    valid_s3,
+    cls_s3,
+    idx_s3,
+    op_s3,
+    present_s3,
+    alloc_s3,
+    way_s3,
+    vic_ok_s3,
+    line_states_s3,
+    line_dirty_s3,
+    line_part_s3,
+    vic_tag_s3,
+    vic_states_s3,
+    vic_dirty_s3,
+    ms_hit_s3,
+    ms_idx_s3,
+    ms_pend_s3,
+    ms_merge_ok_s3,
+    ms_full_s3,
+    wb_hit_s3,
+    wb_done_s3,
+    late_free_s3,
+    late_fill_s3,
+    late_fill_half_s3,
+    depend_s3,
+    plru_s3,
+    bank_op_s3,
+    bank_vic_s3,
+    err_s3,
+    err_uncorr_s3,
+    err_way_s3,
+    err_tag_s3,
+    mask_rdata,
+    valid_s4,
+    set_s4,
+    way_s4,
+    has_way_s4,
+    alloc_s4,
+    vic_wb_s4,
+    touch_s4,
+    plru_new_s4,
+    commit_s4,
+    tag_we_s4,
+    tag_wdata_s4,
+    mask_we_s4,
+    mask_wdata_s4,
+    cmt_valid,
+    cmt_cls,
+    cmt_idx,
+    cmt_src,
+    cmt_rid,
+    cmt_done,
+    cmt_reason,
+    cmt_mshr,
+    ev_hseq_valid,
+    ev_hseq_next,
+    cmt_rel,
+    cm_rsp_valid,
+    cm_rsp_src,
+    cm_rsp_rid,
+    cm_rsp_err,
+    ms_free_valid,
+    ms_free_idx,
+    ms_part_avail,
+    ma_valid,
+    ma_new,
+    ma_idx,
+    ma_line,
+    ma_way,
+    ma_part,
+    ma_pend,
+    ma_fetch,
+    ma_keep,
+    ma_rd_valid,
+    ma_rd_src,
+    ma_rd_rid,
+    ma_rd_half,
+    wb_free_valid,
+    wb_free_idx,
+    wb_part_avail,
+    wa_valid,
+    wa_idx,
+    wa_line,
+    wa_part,
+    wa_sectors,
+    wa_strb,
+    da_bank_ready,
+    dop_valid,
+    dop_kind,
+    dop_set,
+    dop_way,
+    dop_line,
+    dop_half,
+    dop_mask,
+    dop_vmask,
+    dop_data,
+    dop_src,
+    dop_rid,
+    dop_aop,
+    dop_atype,
+    dop_cmp,
+    dop_part,
+    dop_vic_valid,
+    dop_vic_idx,
+    dop_vic_line,
+    dop_vic_sectors,
+    dop_vic_vmask,
+    st_slot_valid,
+    st_slot_part,
+    st_hit,
+    st_miss,
+    err_valid,
+    err_uncorr,
+    err_addr,
+    err_syn,
+    cs_valid,
+    cs_opc,
+    cs_outcome,
+    cs_src,
+    cs_rid,
+    cs_part,
+    cs_line,
+    cs_half,
+    cs_mask,
+    cs_data,
+    cs_hwr,
+    cs_hseq,
+    cs_sb_valid,
+    cs_sb_reason
+);
+
+  parameter CAPACITY_KIB = 1024;
+  parameter NUM_WAYS = 16;
+  parameter NUM_PORTS = 8;
+  parameter NUM_MSHRS = 128;
+
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
+
+  // Tag entry as in the tag RAM
+  localparam TE_MAIN_W = TAG_W + PART_W + 8;
+  localparam TE_W = TE_MAIN_W + 4 + 2;
+
+  localparam SEC_INVALID = 2'd0;
+  localparam SEC_VALID = 2'd1;
+  localparam SEC_PARTIAL = 2'd2;
+
+  input clk;
+  input rst_n;
+
+  // From the mask-read stage
+  input valid_s3;
+  input [CLS_W-1:0] cls_s3;
+  input [HNQ_W-1:0] idx_s3;
+  input [OP_W-1:0] op_s3;
+  input present_s3;
+  input alloc_s3;
+  input [WAY_W-1:0] way_s3;
+  input vic_ok_s3;
+  input [7:0] line_states_s3;
+  input [3:0] line_dirty_s3;
+  input [PART_W-1:0] line_part_s3;
+  input [TAG_W-1:0] vic_tag_s3;
+  input [7:0] vic_states_s3;
+  input [3:0] vic_dirty_s3;
+  input ms_hit_s3;
+  input [MSHR_W-1:0] ms_idx_s3;
+  input [3:0] ms_pend_s3;
+  input [1:0] ms_merge_ok_s3;
+  input ms_full_s3;
+  input wb_hit_s3;
+  input wb_done_s3;
+  input late_free_s3;
+  input late_fill_s3;
+  input late_fill_half_s3;
+  input depend_s3;
+  input [PLRU_W-1:0] plru_s3;
+  input [NUM_BANKS-1:0] bank_op_s3;
+  input [NUM_BANKS-1:0] bank_vic_s3;
+  input err_s3;
+  input err_uncorr_s3;
+  input [WAY_W-1:0] err_way_s3;
+  input [TAG_W-1:0] err_tag_s3;
+  input [127:0] mask_rdata;
+
+  // Commit-stage view for forwarding and RAM writes
+  output valid_s4;
+  output [SET_W-1:0] set_s4;
+  output [WAY_W-1:0] way_s4;
+  output has_way_s4;
+  output alloc_s4;
+  output vic_wb_s4;
+  output touch_s4;
+  output [PLRU_W-1:0] plru_new_s4;
+  output commit_s4;
+  output tag_we_s4;
+  output [TE_W-1:0] tag_wdata_s4;
+  output mask_we_s4;
+  output [127:0] mask_wdata_s4;
+
+  // Commit feedback
+  output cmt_valid;
+  output [CLS_W-1:0] cmt_cls;
+  output [HNQ_W-1:0] cmt_idx;
+  output [SRC_W-1:0] cmt_src;
+  output [RID_W-1:0] cmt_rid;
+  output cmt_done;
+  output reg [WAIT_W-1:0] cmt_reason;
+  output [MSHR_W-1:0] cmt_mshr;
+  output ev_hseq_valid;
+  output [HSEQ_W-1:0] ev_hseq_next;
+  output [NUM_SRCS-1:0] cmt_rel;
+  output cm_rsp_valid;
+  output [SRC_W-1:0] cm_rsp_src;
+  output [RID_W-1:0] cm_rsp_rid;
+  output cm_rsp_err;
+
+  // MSHR allocate or merge
+  input ms_free_valid;
+  input [MSHR_W-1:0] ms_free_idx;
+  input [MAX_PARTS-1:0] ms_part_avail;
+  output ma_valid;
+  output ma_new;
+  output [MSHR_W-1:0] ma_idx;
+  output [LINE_W-1:0] ma_line;
+  output [WAY_W-1:0] ma_way;
+  output [PART_W-1:0] ma_part;
+  output [3:0] ma_pend;
+  output [1:0] ma_fetch;
+  output [127:0] ma_keep;
+  output ma_rd_valid;
+  output [SRC_W-1:0] ma_rd_src;
+  output [RID_W-1:0] ma_rd_rid;
+  output ma_rd_half;
+
+  // Write-back allocate
+  input wb_free_valid;
+  input [WBB_W-1:0] wb_free_idx;
+  input [MAX_PARTS-1:0] wb_part_avail;
+  output wa_valid;
+  output [WBB_W-1:0] wa_idx;
+  output [LINE_W-1:0] wa_line;
+  output [PART_W-1:0] wa_part;
+  output [3:0] wa_sectors;
+  output [127:0] wa_strb;
+
+  // Data-array operation
+  input [NUM_BANKS-1:0] da_bank_ready;
+  output dop_valid;
+  output [DOP_W-1:0] dop_kind;
+  output [SET_W-1:0] dop_set;
+  output [WAY_W-1:0] dop_way;
+  output [LINE_W-1:0] dop_line;
+  output dop_half;
+  output [63:0] dop_mask;
+  output [63:0] dop_vmask;
+  output [HALF_W-1:0] dop_data;
+  output [SRC_W-1:0] dop_src;
+  output [RID_W-1:0] dop_rid;
+  output [AOP_W-1:0] dop_aop;
+  output [ATYPE_W-1:0] dop_atype;
+  output [63:0] dop_cmp;
+  output [PART_W-1:0] dop_part;
+  output dop_vic_valid;
+  output [WBB_W-1:0] dop_vic_idx;
+  output [LINE_W-1:0] dop_vic_line;
+  output [3:0] dop_vic_sectors;
+  output [127:0] dop_vic_vmask;
+
+  // Statistics and tag parity event
+  output st_slot_valid;
+  output [PART_W-1:0] st_slot_part;
+  output st_hit;
+  output st_miss;
+  output err_valid;
+  output err_uncorr;
+  output [ADDR_W-1:0] err_addr;
+  output [ERR_SYN_W-1:0] err_syn;
+
+  // Commit stream
+  output cs_valid;
+  output [OPC_W-1:0] cs_opc;
+  output [CS_OUT_W-1:0] cs_outcome;
+  output [SRC_W-1:0] cs_src;
+  output [RID_W-1:0] cs_rid;
+  output [PART_W-1:0] cs_part;
+  output [LINE_W-1:0] cs_line;
+  output cs_half;
+  output [63:0] cs_mask;
+  output [HALF_W-1:0] cs_data;
+  output cs_hwr;
+  output [HSEQ_W-1:0] cs_hseq;
+  output cs_sb_valid;
+  output [WAIT_W-1:0] cs_sb_reason;
+
+  // Stage register
+  reg tp_valid_s4;
+  reg [CLS_W-1:0] tp_cls_s4;
+  reg [HNQ_W-1:0] tp_idx_s4;
+  reg [OP_W-1:0] tp_op_s4;
+  reg tp_present_s4;
+  reg tp_alloc_s4;
+  reg [WAY_W-1:0] tp_way_s4;
+  reg tp_vic_ok_s4;
+  reg [7:0] tp_line_states_s4;
+  reg [3:0] tp_line_dirty_s4;
+  reg [PART_W-1:0] tp_line_part_s4;
+  reg [TAG_W-1:0] tp_vic_tag_s4;
+  reg [7:0] tp_vic_states_s4;
+  reg [3:0] tp_vic_dirty_s4;
+  reg tp_ms_hit_s4;
+  reg [MSHR_W-1:0] tp_ms_idx_s4;
+  reg [3:0] tp_ms_pend_s4;
+  reg [1:0] tp_ms_merge_ok_s4;
+  reg tp_ms_full_s4;
+  reg tp_wb_hit_s4;
+  reg tp_wb_done_s4;
+  reg tp_late_free_s4;
+  reg tp_late_fill_s4;
+  reg tp_late_fill_half_s4;
+  reg tp_dep_fail_s4;
+  reg [PLRU_W-1:0] tp_plru_s4;
+  reg [NUM_BANKS-1:0] tp_bank_op_s4;
+  reg [NUM_BANKS-1:0] tp_bank_vic_s4;
+  reg tp_err_s4;
+  reg tp_err_uncorr_s4;
+  reg [WAY_W-1:0] tp_err_way_s4;
+  reg [TAG_W-1:0] tp_err_tag_s4;
+  reg [HSEQ_W-1:0] tp_hseq_exp_q;
+
+  wire [SET_W-1:0] tp_set_s3 = op_s3[OP_LINE_LO+:SET_W];
+  wire tp_commit;
+  wire tp_touch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_valid_s4 <= 1'b0;
+      tp_dep_fail_s4 <= 1'b0;
+    end else begin
+      tp_valid_s4 <= valid_s3;
+      tp_dep_fail_s4 <= depend_s3 & ~tp_commit;
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_cls_s4 <= cls_s3;
+    tp_idx_s4 <= idx_s3;
+    tp_op_s4 <= op_s3;
+    tp_present_s4 <= present_s3;
+    tp_alloc_s4 <= alloc_s3;
+    tp_way_s4 <= way_s3;
+    tp_vic_ok_s4 <= vic_ok_s3;
+    tp_line_states_s4 <= line_states_s3;
+    tp_line_dirty_s4 <= line_dirty_s3;
+    tp_line_part_s4 <= line_part_s3;
+    tp_vic_tag_s4 <= vic_tag_s3;
+    tp_vic_states_s4 <= vic_states_s3;
+    tp_vic_dirty_s4 <= vic_dirty_s3;
+    tp_ms_hit_s4 <= ms_hit_s3;
+    tp_ms_idx_s4 <= ms_idx_s3;
+    tp_ms_pend_s4 <= ms_pend_s3;
+    tp_ms_merge_ok_s4 <= ms_merge_ok_s3;
+    tp_ms_full_s4 <= ms_full_s3;
+    tp_wb_hit_s4 <= wb_hit_s3;
+    tp_wb_done_s4 <= wb_done_s3;
+    tp_late_free_s4 <= late_free_s3;
+    tp_late_fill_s4 <= late_fill_s3;
+    tp_late_fill_half_s4 <= late_fill_half_s3;
+    tp_plru_s4 <= (tp_commit & tp_touch & (tp_set_s3 == set_s4)) ? plru_new_s4 : plru_s3;
+    tp_bank_op_s4 <= bank_op_s3;
+    tp_bank_vic_s4 <= bank_vic_s3;
+    tp_err_s4 <= err_s3;
+    tp_err_uncorr_s4 <= err_uncorr_s3;
+    tp_err_way_s4 <= err_way_s3;
+    tp_err_tag_s4 <= err_tag_s3;
+  end
+
+  // Operation fields
+  wire [LINE_W-1:0] tp_line = tp_op_s4[OP_LINE_LO+:LINE_W];
+  wire [SET_W-1:0] tp_set = tp_line[SET_W-1:0];
+  wire [TAG_W-1:0] tp_tag = tp_line[LINE_W-1:SET_W];
+  wire [OPC_W-1:0] tp_opc = tp_op_s4[OP_CODE_LO+:OPC_W];
+  wire [PART_W-1:0] tp_part = tp_op_s4[OP_PART_LO+:PART_W];
+  wire [SRC_W-1:0] tp_src = tp_op_s4[OP_SRC_LO+:SRC_W];
+  wire [RID_W-1:0] tp_rid = tp_op_s4[OP_RID_LO+:RID_W];
+  wire tp_half = tp_op_s4[OP_HALF];
+  wire [63:0] tp_mask = tp_op_s4[OP_MASK_LO+:64];
+  wire tp_hwr = tp_op_s4[OP_HWR];
+  wire [HSEQ_W-1:0] tp_hseq = tp_op_s4[OP_HSEQ_LO+:HSEQ_W];
+
+  wire tp_queue = tp_cls_s4 == CLS_QUEUE;
+  wire tp_is_read = tp_queue & (tp_opc == OPC_READ);
+  wire tp_is_write = tp_queue & (tp_opc == OPC_WRITE);
+  wire tp_is_repair = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_REPAIR);
+  wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_repair;
+
+  // Line state before the access (empty for an allocation)
+  wire [7:0] tp_states = tp_present_s4 ? tp_line_states_s4 : 8'd0;
+  wire [3:0] tp_dirty = tp_present_s4 ? tp_line_dirty_s4 : 4'd0;
+  wire [PART_W-1:0] tp_owner = tp_present_s4 ? tp_line_part_s4 : tp_part;
+
+  // Byte-valid masks of the line and of the victim
+  reg [127:0] tp_line_bytes;
+  reg [127:0] tp_vic_bytes;
+  integer si;
+
+  always @(*) begin
+    for (si = 0; si < 4; si = si + 1) begin
+      case (tp_states[2*si+:2])
+        SEC_VALID: tp_line_bytes[32*si+:32] = {32{1'b1}};
+        SEC_PARTIAL: tp_line_bytes[32*si+:32] = mask_rdata[32*si+:32];
+        default: tp_line_bytes[32*si+:32] = 32'd0;
+      endcase
+      case (tp_vic_states_s4[2*si+:2])
+        SEC_VALID: tp_vic_bytes[32*si+:32] = {32{tp_vic_dirty_s4[si]}};
+        SEC_PARTIAL: tp_vic_bytes[32*si+:32] = mask_rdata[32*si+:32] & {32{tp_vic_dirty_s4[si]}};
+        default: tp_vic_bytes[32*si+:32] = 32'd0;
+      endcase
+    end
+  end
+
+  // An MSHR freed in the last cycle has its sectors in the array, so it no longer counts
+  wire tp_ms_hit = tp_ms_hit_s4 & ~tp_late_free_s4;
+  wire [3:0] tp_ms_pend = tp_late_free_s4 ? 4'd0 : tp_ms_pend_s4;
+
+  wire [63:0] tp_half_bytes = tp_half ? tp_line_bytes[127:64] : tp_line_bytes[63:0];
+  wire [1:0] tp_half_pend = tp_half ? tp_ms_pend[3:2] : tp_ms_pend[1:0];
+  wire [1:0] tp_half_need = {|tp_mask[63:32], |tp_mask[31:0]};
+  wire [3:0] tp_need = tp_half ? {tp_half_need, 2'b00} : {2'b00, tp_half_need};
+  wire tp_merge_ok = tp_half ? tp_ms_merge_ok_s4[1] : tp_ms_merge_ok_s4[0];
+  wire tp_can_merge = tp_merge_ok & ~tp_ms_full_s4;
+  wire tp_bytes_ok = &(tp_half_bytes | ~tp_mask);
+  wire [WAIT_W-1:0] tp_wb_reason = tp_wb_done_s4 ? WAIT_NONE : WAIT_WB;
+
+  // Outcome from the line state
+  reg tp_pre_sb;
+  reg [WAIT_W-1:0] tp_pre_reason;
+  reg tp_act_hit;
+  reg tp_act_merge;
+  reg tp_act_add;
+  reg tp_act_new;
+  reg tp_act_write;
+
+  always @(*) begin
+    tp_pre_sb = 1'b0;
+    tp_pre_reason = WAIT_NONE;
+    tp_act_hit = 1'b0;
+    tp_act_merge = 1'b0;
+    tp_act_add = 1'b0;
+    tp_act_new = 1'b0;
+    tp_act_write = 1'b0;
+
+    if ((tp_is_read | tp_is_write) & ~tp_present_s4) begin
+      // An MSHR on an absent line only follows a tag parity error
+      if (tp_ms_hit) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = WAIT_MSHR;
+      end else if (tp_wb_hit_s4) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = tp_wb_reason;
+      end else if (~tp_vic_ok_s4) begin
+        tp_pre_sb = 1'b1;
+      end else begin
+        tp_act_new   = tp_is_read;
+        tp_act_write = tp_is_write;
+      end
+    end else if (tp_is_read) begin
+      if (|(tp_half_need & tp_half_pend)) begin
+        tp_act_merge = tp_can_merge;
+        tp_pre_sb = ~tp_can_merge;
+        tp_pre_reason = WAIT_MSHR;
+      end else if (tp_bytes_ok) begin
+        tp_act_hit = 1'b1;
+      end else if (tp_wb_hit_s4) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = tp_wb_reason;
+      end else if (tp_ms_hit) begin
+        tp_act_add = tp_can_merge;
+        tp_pre_sb = ~tp_can_merge;
+        tp_pre_reason = WAIT_MSHR;
+      end else begin
+        tp_act_new = 1'b1;
+      end
+    end else if (tp_is_write) begin
+      if (|(tp_half_need & tp_half_pend)) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = WAIT_MSHR;
+      end else begin
+        tp_act_write = 1'b1;
+      end
+    end
+
+    // A fill of the entry last cycle is too late for a merge into that half or for an
+    // added fetch
+    if (tp_late_fill_s4 & ((tp_act_merge & (tp_late_fill_half_s4 == tp_half)) | tp_act_add)) begin
+      tp_pre_sb = 1'b1;
+      tp_pre_reason = WAIT_MSHR;
+      tp_act_merge = 1'b0;
+      tp_act_add = 1'b0;
+    end
+  end
+
+  // Resources of this cycle
+  wire tp_need_wb = tp_alloc_s4 & (|tp_vic_dirty_s4);
+  wire tp_hseq_bad = tp_hwr & (tp_hseq != tp_hseq_exp_q);
+  wire tp_ms_ok = ms_free_valid & ms_part_avail[tp_part];
+  wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_part];
+  wire [NUM_BANKS-1:0] tp_banks = ((tp_act_hit | tp_act_write) ? tp_bank_op_s4 : {NUM_BANKS{1'b0}}) |
+      (tp_need_wb ? tp_bank_vic_s4 : {NUM_BANKS{1'b0}});
+  wire tp_banks_ok = ~|(tp_banks & ~da_bank_ready);
+
+  always @(*) begin
+    if (tp_hseq_bad) begin
+      cmt_reason = WAIT_HSEQ;
+    end else if (tp_dep_fail_s4) begin
+      cmt_reason = WAIT_NONE;
+    end else if (tp_pre_sb) begin
+      cmt_reason = tp_pre_reason;
+    end else if (tp_act_new & ~tp_ms_ok) begin
+      cmt_reason = WAIT_MSHR_RES;
+    end else if (tp_need_wb & ~tp_wb_ok) begin
+      cmt_reason = WAIT_WBB_RES;
+    end else begin
+      cmt_reason = WAIT_NONE;
+    end
+  end
+
+  wire tp_send_back = tp_hseq_bad | tp_dep_fail_s4 | tp_pre_sb | (tp_act_new & ~tp_ms_ok) |
+      (tp_need_wb & ~tp_wb_ok) | ~tp_banks_ok;
+  assign tp_commit = tp_valid_s4 & ~tp_send_back;
+  wire tp_read_miss = tp_act_merge | tp_act_add | tp_act_new;
+  wire tp_fetch = tp_act_add | tp_act_new;
+
+  assign cmt_valid = tp_valid_s4;
+  assign cmt_cls   = tp_cls_s4;
+  assign cmt_idx   = tp_idx_s4;
+  assign cmt_src   = tp_src;
+  assign cmt_rid   = tp_rid;
+  assign cmt_done  = tp_commit;
+  assign cmt_mshr  = (tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}};
+
+  // Response credit back for a send-back or a read that now waits in an MSHR
+  wire tp_release = tp_valid_s4 & tp_queue & (tp_send_back | tp_read_miss);
+  wire [NUM_SRCS-1:0] tp_src_onehot = {{(NUM_SRCS - 1) {1'b0}}, 1'b1} << tp_src;
+  assign cmt_rel = tp_release ? tp_src_onehot : {NUM_SRCS{1'b0}};
+
+  assign cm_rsp_valid = tp_commit & tp_queue & (tp_is_write | tp_is_error);
+  assign cm_rsp_src = tp_src;
+  assign cm_rsp_rid = tp_rid;
+  assign cm_rsp_err = tp_is_error;
+
+  // Host-write sequence
+  wire tp_hseq_step = tp_commit & tp_is_write & tp_hwr;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_hseq_exp_q <= {HSEQ_W{1'b0}};
+    end else if (tp_hseq_step) begin
+      tp_hseq_exp_q <= tp_hseq_exp_q + 1'b1;
+    end
+  end
+
+  assign ev_hseq_valid = tp_hseq_step;
+  assign ev_hseq_next  = tp_hseq_exp_q + 1'b1;
+
+  // MSHR request: a new entry, a merge into a pending half, or a fetch added to the other half
+  wire [3:0] tp_half_sectors = tp_half ? 4'b1100 : 4'b0011;
+  reg  [3:0] tp_not_valid;
+
+  always @(*) begin
+    for (si = 0; si < 4; si = si + 1) begin
+      tp_not_valid[si] = tp_states[2*si+:2] != SEC_VALID;
+    end
+  end
+
+  assign ma_valid = tp_commit & tp_read_miss;
+  assign ma_new = tp_act_new;
+  assign ma_idx = tp_act_new ? ms_free_idx : tp_ms_idx_s4;
+  assign ma_line = tp_line;
+  assign ma_way = tp_way_s4;
+  assign ma_part = tp_part;
+  assign ma_pend = tp_fetch ? (tp_half_sectors & tp_not_valid) : 4'd0;
+  assign ma_fetch = tp_fetch ? (tp_half ? 2'b10 : 2'b01) : 2'b00;
+  assign ma_keep = tp_fetch ? (tp_half ? {tp_half_bytes, 64'd0} : {64'd0, tp_half_bytes}) : 128'd0;
+  assign ma_rd_valid = ma_valid;
+  assign ma_rd_src = tp_src;
+  assign ma_rd_rid = tp_rid;
+  assign ma_rd_half = tp_half;
+
+  // Dirty victim
+  wire [LINE_W-1:0] tp_vic_line = {tp_vic_tag_s4, tp_set};
+
+  assign wa_valid = tp_commit & tp_need_wb;
+  assign wa_idx = wb_free_idx;
+  assign wa_line = tp_vic_line;
+  assign wa_part = tp_part;
+  assign wa_sectors = tp_vic_dirty_s4;
+  assign wa_strb = tp_vic_bytes;
+
+  // Data-array operation. A read miss with a dirty victim sends only the victim reads.
+  assign dop_valid = tp_commit & (tp_act_hit | tp_act_write | tp_need_wb);
+  assign dop_kind = tp_act_hit ? DOP_READ : (tp_act_write ? DOP_WRITE : DOP_NONE);
+  assign dop_set = tp_set;
+  assign dop_way = tp_way_s4;
+  assign dop_line = tp_line;
+  assign dop_half = tp_half;
+  assign dop_mask = tp_mask;
+  assign dop_vmask = tp_half_bytes & ~{{32{tp_half_pend[1]}}, {32{tp_half_pend[0]}}};
+  assign dop_data = tp_op_s4[OP_DATA_LO+:OP_DATA_W];
+  assign dop_src = tp_src;
+  assign dop_rid = tp_rid;
+  assign dop_aop = tp_op_s4[OP_AOP_LO+:AOP_W];
+  assign dop_atype = tp_op_s4[OP_ATYPE_LO+:ATYPE_W];
+  assign dop_cmp = tp_op_s4[OP_CMP_LO+:OP_CMP_W];
+  assign dop_part = tp_part;
+  assign dop_vic_valid = wa_valid;
+  assign dop_vic_idx = wb_free_idx;
+  assign dop_vic_line = tp_vic_line;
+  assign dop_vic_sectors = tp_vic_dirty_s4;
+  assign dop_vic_vmask = tp_vic_bytes;
+
+  // New sector states, dirty bits and byte masks
+  wire [63:0] tp_new_half_bytes = tp_half_bytes | tp_mask;
+  wire [127:0] tp_new_bytes = tp_half ? {tp_new_half_bytes, tp_line_bytes[63:0]} :
+      {tp_line_bytes[127:64], tp_new_half_bytes};
+  wire [3:0] tp_repair_sectors = tp_op_s4[OP_MASK_LO+:4];
+  wire [3:0] tp_repair_partial = tp_op_s4[OP_MASK_LO+4+:4];
+  reg [7:0] tp_new_states;
+  reg [3:0] tp_new_dirty;
+  reg [127:0] tp_new_mask;
+
+  always @(*) begin
+    tp_new_states = tp_states;
+    tp_new_dirty  = tp_dirty;
+    for (si = 0; si < 4; si = si + 1) begin
+      if (tp_act_write & tp_need[si]) begin
+        tp_new_states[2*si+:2] = (&tp_new_bytes[32*si+:32]) ? SEC_VALID : SEC_PARTIAL;
+        tp_new_dirty[si] = 1'b1;
+      end
+      if (tp_fetch & tp_half_sectors[si]) begin
+        tp_new_states[2*si+:2] = SEC_VALID;
+      end
+      if (tp_is_repair & tp_repair_sectors[si]) begin
+        tp_new_states[2*si+:2] = tp_repair_partial[si] ? SEC_PARTIAL : SEC_INVALID;
+        tp_new_dirty[si] = tp_dirty[si] & tp_repair_partial[si];
+      end
+      tp_new_mask[32*si+:32] = (tp_new_states[2*si+:2] == SEC_PARTIAL) ?
+          tp_new_bytes[32*si+:32] : mask_rdata[32*si+:32];
+    end
+  end
+
+  // Repairs keep the stored partial masks, which no access has rewritten since the miss
+  wire [TE_MAIN_W-1:0] tp_new_main = {tp_new_states, tp_owner, tp_tag};
+
+  assign tag_we_s4 = tp_commit & (tp_act_write | tp_fetch | (tp_is_repair & tp_present_s4));
+  assign tag_wdata_s4 = {^tp_new_dirty, ^tp_new_main, tp_new_dirty, tp_new_main};
+  assign mask_we_s4 = tp_commit & tp_act_write;
+  assign mask_wdata_s4 = tp_new_mask;
+
+  // Forwarding view
+  assign tp_touch = (tp_is_read | tp_is_write) & (tp_present_s4 | tp_alloc_s4);
+  assign valid_s4 = tp_valid_s4;
+  assign set_s4 = tp_set;
+  assign way_s4 = tp_way_s4;
+  assign has_way_s4 = tp_present_s4 | tp_alloc_s4;
+  assign alloc_s4 = tp_alloc_s4;
+  assign vic_wb_s4 = tp_need_wb;
+  assign touch_s4 = tp_touch;
+  assign commit_s4 = tp_commit;
+
+  dsy_tag_plru_touch #(
+      .NUM_WAYS(NUM_WAYS)
+  ) u_plru_touch (
+      .plru_in(tp_plru_s4),
+      .way(tp_way_s4),
+      .plru_out(plru_new_s4)
+  );
+
+  // Statistics
+  assign st_slot_valid = tp_valid_s4 & tp_queue;
+  assign st_slot_part = tp_part;
+  assign st_hit = tp_commit & tp_act_hit;
+  assign st_miss = tp_commit & tp_read_miss;
+
+  // Tag parity event, logged by a committing operation that saw it
+  assign err_valid = tp_commit & tp_err_s4;
+  assign err_uncorr = tp_err_uncorr_s4;
+  assign err_addr = {tp_err_tag_s4, tp_set, 7'd0};
+  assign err_syn = {{(ERR_SYN_W - WAY_W) {1'b0}}, tp_err_way_s4};
+
+  // Commit stream
+  reg [CS_OUT_W-1:0] tp_outcome;
+
+  always @(*) begin
+    if (tp_is_repair) begin
+      tp_outcome = CS_REPAIR;
+    end else if (tp_is_error) begin
+      tp_outcome = CS_ERROR;
+    end else if (tp_is_write) begin
+      tp_outcome = CS_WRITE;
+    end else if (tp_act_hit) begin
+      tp_outcome = CS_HIT;
+    end else begin
+      tp_outcome = CS_MISS;
+    end
+  end
+
+  wire tp_rec = tp_valid_s4;
+  wire tp_has_data = tp_is_write | (tp_opc == OPC_ATOMIC);
+
+  assign cs_valid = tp_commit;
+  assign cs_sb_valid = tp_valid_s4 & tp_send_back;
+  assign cs_sb_reason = cs_sb_valid ? cmt_reason : {WAIT_W{1'b0}};
+  assign cs_opc = tp_rec ? tp_opc : {OPC_W{1'b0}};
+  assign cs_outcome = tp_commit ? tp_outcome : {CS_OUT_W{1'b0}};
+  assign cs_src = tp_rec ? tp_src : {SRC_W{1'b0}};
+  assign cs_rid = tp_rec ? tp_rid : {RID_W{1'b0}};
+  assign cs_part = tp_rec ? tp_part : {PART_W{1'b0}};
+  assign cs_line = tp_rec ? tp_line : {LINE_W{1'b0}};
+  assign cs_half = tp_rec & tp_half;
+  assign cs_mask = tp_rec ? tp_mask : 64'd0;
+  assign cs_data = (tp_rec & tp_has_data) ? dop_data : {HALF_W{1'b0}};
+  assign cs_hwr = tp_rec & tp_hwr;
+  assign cs_hseq = tp_rec ? tp_hseq : {HSEQ_W{1'b0}};
+
+endmodule
