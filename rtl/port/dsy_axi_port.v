@@ -70,8 +70,8 @@ module dsy_axi_port (
   parameter NUM_PARTS = 8;
   parameter SRC_ID = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   // Clock and reset
   input clk;
@@ -154,5 +154,235 @@ module dsy_axi_port (
   // Unsupported burst event
   output err_valid;
   output [ADDR_W-1:0] err_addr;
+
+  localparam [MAX_PARTS-1:0] PARTS_BUILT = (1 << NUM_PARTS) - 1;
+  localparam BT_W = 4;
+  localparam SLOT_W = 6;
+
+  reg hold_q;
+  reg [OP_W-1:0] op_q;
+  reg prefer_wr_q;
+  reg err_valid_q;
+  reg [ADDR_W-1:0] err_addr_q;
+  reg err_pend_q;
+  reg [ADDR_W-1:0] err_pend_addr_q;
+
+  // A second unsupported burst in one cycle waits in err_pend_q, and both
+  // address channels stall meanwhile so that no event is lost.
+  wire [MAX_PARTS-1:0] part_live = cfg_part_en & PARTS_BUILT;
+  wire intake_ok = init_done && !err_pend_q;
+
+  // Responses for this port; RID bit 6 marks a write burst
+  wire da_in = da_rsp_valid && (da_rsp_src == SRC_ID[SRC_W-1:0]);
+  wire ms_in = ms_rsp_valid && (ms_rsp_src == SRC_ID[SRC_W-1:0]);
+  wire cm_in = cm_rsp_valid && (cm_rsp_src == SRC_ID[SRC_W-1:0]);
+  wire cm_write = cm_rsp_rid[RID_W-1];
+
+  // Write path
+  wire wc_valid;
+  wire wc_take;
+  wire [LINE_W-1:0] wc_line;
+  wire wc_half;
+  wire [63:0] wc_mask;
+  wire [HALF_W-1:0] wc_data;
+  wire [PART_W-1:0] wc_part;
+  wire wc_scope;
+  wire [BT_W-1:0] wc_burst;
+  wire aw_bad;
+  wire [ADDR_W-1:0] aw_bad_addr;
+
+  dsy_axi_wr #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PARTS(NUM_PARTS)
+  ) u_wr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .intake_ok(intake_ok),
+      .part_live(part_live),
+      .s_awvalid(s_awvalid),
+      .s_awready(s_awready),
+      .s_awid(s_awid),
+      .s_awaddr(s_awaddr),
+      .s_awlen(s_awlen),
+      .s_awsize(s_awsize),
+      .s_awburst(s_awburst),
+      .s_awuser(s_awuser),
+      .s_wvalid(s_wvalid),
+      .s_wready(s_wready),
+      .s_wdata(s_wdata),
+      .s_wstrb(s_wstrb),
+      .s_wlast(s_wlast),
+      .s_bvalid(s_bvalid),
+      .s_bready(s_bready),
+      .s_bid(s_bid),
+      .s_bresp(s_bresp),
+      .wc_valid(wc_valid),
+      .wc_take(wc_take),
+      .wc_line(wc_line),
+      .wc_half(wc_half),
+      .wc_mask(wc_mask),
+      .wc_data(wc_data),
+      .wc_part(wc_part),
+      .wc_scope(wc_scope),
+      .wc_burst(wc_burst),
+      .ack_valid(cm_in && cm_write),
+      .ack_burst(cm_rsp_rid[BT_W-1:0]),
+      .ack_err(cm_rsp_err),
+      .bad_valid(aw_bad),
+      .bad_addr(aw_bad_addr)
+  );
+
+  // Read path
+  wire rc_valid;
+  wire rc_take;
+  wire [LINE_W-1:0] rc_line;
+  wire rc_half;
+  wire [63:0] rc_mask;
+  wire [PART_W-1:0] rc_part;
+  wire rc_scope;
+  wire [SLOT_W-1:0] rc_slot;
+  wire ar_bad;
+  wire [ADDR_W-1:0] ar_bad_addr;
+
+  dsy_axi_rd #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PARTS(NUM_PARTS)
+  ) u_rd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .intake_ok(intake_ok),
+      .part_live(part_live),
+      .s_arvalid(s_arvalid),
+      .s_arready(s_arready),
+      .s_arid(s_arid),
+      .s_araddr(s_araddr),
+      .s_arlen(s_arlen),
+      .s_arsize(s_arsize),
+      .s_arburst(s_arburst),
+      .s_aruser(s_aruser),
+      .s_rvalid(s_rvalid),
+      .s_rready(s_rready),
+      .s_rid(s_rid),
+      .s_rdata(s_rdata),
+      .s_rresp(s_rresp),
+      .s_rlast(s_rlast),
+      .rc_valid(rc_valid),
+      .rc_take(rc_take),
+      .rc_line(rc_line),
+      .rc_half(rc_half),
+      .rc_mask(rc_mask),
+      .rc_part(rc_part),
+      .rc_scope(rc_scope),
+      .rc_slot(rc_slot),
+      .da_valid(da_in && !da_rsp_rid[RID_W-1]),
+      .da_slot(da_rsp_rid[SLOT_W-1:0]),
+      .da_data(da_rsp_data),
+      .da_poison(da_rsp_poison),
+      .ms_valid(ms_in && !ms_rsp_rid[RID_W-1]),
+      .ms_slot(ms_rsp_rid[SLOT_W-1:0]),
+      .ms_data(ms_rsp_data),
+      .ms_poison(ms_rsp_poison),
+      .ms_err(ms_rsp_err),
+      .cm_valid(cm_in && !cm_write),
+      .cm_slot(cm_rsp_rid[SLOT_W-1:0]),
+      .bad_valid(ar_bad),
+      .bad_addr(ar_bad_addr)
+  );
+
+  // Holding register, shared by read and write chunks in turn
+  wire reg_free = !hold_q || chk_admit;
+  wire rd_can = rc_valid && load_ok[rc_part] && init_done && reg_free;
+  wire wr_can = wc_valid && load_ok[wc_part] && init_done && reg_free;
+  assign wc_take = wr_can && (!rd_can || prefer_wr_q);
+  assign rc_take = rd_can && !wc_take;
+
+  reg [OP_W-1:0] chunk_op;
+
+  always @(*) begin
+    chunk_op = {OP_W{1'b0}};
+    chunk_op[OP_SRC_LO+:SRC_W] = SRC_ID[SRC_W-1:0];
+    if (wc_take) begin
+      chunk_op[OP_DATA_LO+:OP_DATA_W] = wc_data;
+      chunk_op[OP_MASK_LO+:OP_MASK_W] = wc_mask;
+      chunk_op[OP_HALF] = wc_half;
+      chunk_op[OP_LINE_LO+:LINE_W] = wc_line;
+      chunk_op[OP_SCOPE] = wc_scope;
+      chunk_op[OP_PART_LO+:PART_W] = wc_part;
+      chunk_op[OP_RID_LO+:RID_W] = {1'b1, {(RID_W - 1 - BT_W) {1'b0}}, wc_burst};
+      chunk_op[OP_CODE_LO+:OPC_W] = OPC_WRITE;
+    end else begin
+      chunk_op[OP_MASK_LO+:OP_MASK_W] = rc_mask;
+      chunk_op[OP_HALF] = rc_half;
+      chunk_op[OP_LINE_LO+:LINE_W] = rc_line;
+      chunk_op[OP_SCOPE] = rc_scope;
+      chunk_op[OP_PART_LO+:PART_W] = rc_part;
+      chunk_op[OP_RID_LO+:RID_W] = {1'b0, {(RID_W - 1 - SLOT_W) {1'b0}}, rc_slot};
+      chunk_op[OP_CODE_LO+:OPC_W] = OPC_READ;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      prefer_wr_q <= 1'b0;
+    end else begin
+      if (wc_take || rc_take) begin
+        hold_q <= 1'b1;
+        prefer_wr_q <= rc_take;
+      end else if (chk_admit) begin
+        hold_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wc_take || rc_take) begin
+      op_q <= chunk_op;
+    end
+  end
+
+  // Unsupported-burst events, one per cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_addr_q <= {ADDR_W{1'b0}};
+      err_pend_q <= 1'b0;
+      err_pend_addr_q <= {ADDR_W{1'b0}};
+    end else begin
+      err_valid_q <= aw_bad || ar_bad || err_pend_q;
+      err_pend_q  <= aw_bad && ar_bad;
+      if (err_pend_q) begin
+        err_addr_q <= err_pend_addr_q;
+      end else if (aw_bad) begin
+        err_addr_q <= aw_bad_addr;
+      end else if (ar_bad) begin
+        err_addr_q <= ar_bad_addr;
+      end
+      if (aw_bad && ar_bad) begin
+        err_pend_addr_q <= ar_bad_addr;
+      end
+    end
+  end
+
+  // Reorder space is allocated as chunks are cut, so the reservation inputs
+  // carry nothing for this port and the credit never runs out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_rsv = rsv_iss ^ rsv_mshr ^ rel_cmt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Outputs
+  assign hold = hold_q;
+  assign hold_part = op_q[OP_PART_LO+:PART_W];
+  assign chk_valid = hold_q;
+  assign chk_op = op_q;
+  assign rsp_credit = {RSP_CREDIT_W{1'b1}};
+  assign err_valid = err_valid_q;
+  assign err_addr = err_addr_q;
 
 endmodule
