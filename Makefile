@@ -13,7 +13,7 @@ BUILD_DEFAULT :=
 BUILD_SMALL := -GCAPACITY_KIB=128 -GNUM_WAYS=8 -GNUM_PORTS=4 -GNUM_MSHRS=32 -GNUM_PARTS=1
 BUILDS := default small
 
-VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) lint/waivers.vlt -f $(RTL_F)
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 SLANG := slang --top $(TOP) -f $(RTL_F) --error-limit=50
 
 .PHONY: all lint test elab formal model synth pnr mutants clean

@@ -11,7 +11,10 @@ module dsy_reset_sync (
   input rst_n;
   output rst_sync_n;
 
+  // The last stage drives asynchronous resets by design
+  /* verilator lint_off SYNCASYNCNET */
   reg [STAGES-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

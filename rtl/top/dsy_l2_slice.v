@@ -292,7 +292,8 @@ module dsy_l2_slice (
   input [POISON_W-1:0] m_ruser;
   input m_rlast;
 
-  // Host ownership channels
+  // Host ownership channels, held idle until the directory is built
+  /* verilator lint_off UNUSEDSIGNAL */
   input ho_req_valid;
   output ho_req_ready;
   input ho_req_op;
@@ -316,6 +317,7 @@ module dsy_l2_slice (
   output [HTXN_W-1:0] ho_gnt_txn;
   output [MEM_DATA_W-1:0] ho_gnt_data;
   output ho_gnt_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Configuration
   input apb_psel;
@@ -388,7 +390,12 @@ module dsy_l2_slice (
   wire aux_valid;
   wire [OP_W-1:0] aux_op;
   wire aux_ready;
+  // Maintenance class and directory lookup stay unconnected until their units exist
+  /* verilator lint_off UNUSEDSIGNAL */
   wire mnt_ready;
+  wire dir_lk_valid;
+  wire [LINE_W-1:0] dir_lk_line;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire iss_valid;
   wire [CLS_W-1:0] iss_cls;
   wire [HNQ_W-1:0] iss_idx;
@@ -415,8 +422,6 @@ module dsy_l2_slice (
   wire lk_ms_full;
   wire [NUM_WAYS-1:0] lk_ms_way_lock;
   wire lk_wb_hit;
-  wire dir_lk_valid;
-  wire [LINE_W-1:0] dir_lk_line;
 
   // Unit events
   wire ev_ms_fill_valid;
