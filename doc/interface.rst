@@ -50,8 +50,9 @@ while the memory still owes it a response is not allowed.
 
 While ``rst_n`` is low no port is ready, and no output valid is high. After
 ``rst_n`` rises the slice clears its tag, byte-mask and replacement state by
-walking the sets (one set per cycle, so NUM_SETS cycles plus a few), and every
-port stays not ready until the walk is done. The first request may be taken in
+walking every set and way, one entry per cycle. The walk takes NUM_SETS x
+NUM_WAYS cycles plus at most 16 (8,192 cycles at the default build and 1,024
+at 128 KiB with 8 ways), and every port stays not ready until it is done. The first request may be taken in
 the first cycle in which a ready rises. Reset discards the cache contents, all
 dirty data and everything in flight. Configuration registers return to their
 reset values.
