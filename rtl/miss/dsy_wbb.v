@@ -1,3 +1,8 @@
+// Write-back buffer. A dirty victim takes a data entry for its bytes and an in-flight
+// table slot for its line, and the slot number is the write's AWID. The data entry frees
+// once the scheduler has read its last W beat, and the slot stays until the B, so the
+// lookup is one CAM over the table. Writes of one line are chained through a tail flag,
+// and a write is offered only after the B of the one before it.
 module dsy_wbb (
     clk,
     rst_n,
@@ -49,8 +54,8 @@ module dsy_wbb (
   parameter NUM_MSHRS = 128;
   parameter NUM_PARTS = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   // Clock and reset
   input clk;
@@ -101,7 +106,10 @@ module dsy_wbb (
 
   // Write responses
   input b_valid;
+  // AWIDs are table slots, so only the low bits of a B's ID carry information
+  /* verilator lint_off UNUSEDSIGNAL */
   input [MEM_ID_W-1:0] b_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   input b_err;
   output ev_wb_done_valid;
   output [LINE_W-1:0] ev_wb_done_line;
@@ -109,5 +117,358 @@ module dsy_wbb (
   // Memory write error event
   output err_valid;
   output [ADDR_W-1:0] err_addr;
+
+
+  localparam SECTOR_MASK_W = SECTOR_BYTES;
+  localparam WORDS_PER_SECTOR = 4;
+
+  integer i;
+  integer p;
+
+  // Data entries
+  reg [WBB_ENTRIES-1:0] ent_valid_q;
+  reg [WBB_ENTRIES-1:0] ent_offered_q;
+  reg [WBB_ENTRIES-1:0] ent_dep_valid_q;
+  reg [3:0] ent_need_q[0:WBB_ENTRIES-1];
+  reg [WBB_IFT_W-1:0] ent_slot_q[0:WBB_ENTRIES-1];
+  reg [WBB_IFT_W-1:0] ent_dep_slot_q[0:WBB_ENTRIES-1];
+  reg [1:0] ent_halves_q[0:WBB_ENTRIES-1];
+  reg [PART_W-1:0] ent_part_q[0:WBB_ENTRIES-1];
+
+  // In-flight table
+  reg [WBB_IFT_ENTRIES-1:0] slot_valid_q;
+  reg [WBB_IFT_ENTRIES-1:0] slot_tail_q;
+  reg [LINE_W-1:0] slot_line_q[0:WBB_IFT_ENTRIES-1];
+  reg [PART_W-1:0] slot_part_q[0:WBB_IFT_ENTRIES-1];
+
+  // Allocation state
+  reg wb_free_valid_q;
+  reg [WBB_W-1:0] wb_free_idx_q;
+  reg [WBB_IFT_W-1:0] slot_free_idx_q;
+  reg [MAX_PARTS-1:0] wb_part_avail_q;
+  reg [WBB_CNT_W-1:0] data_occ_q[0:MAX_PARTS-1];
+  reg [WBB_IFT_W:0] slot_occ_q[0:MAX_PARTS-1];
+
+  // Write offer, W data and events
+  reg wr_valid_q;
+  reg [WBB_W-1:0] wr_ent_q;
+  reg [WBB_W-1:0] rr_q;
+  reg wd_half_q;
+  reg lk_wb_hit_q;
+  reg ev_valid_q;
+  reg [LINE_W-1:0] b_line_q;
+  reg err_valid_q;
+
+  // Write response slot
+  wire [WBB_IFT_W-1:0] b_slot = b_id[WBB_IFT_W-1:0];
+  wire [WBB_IFT_ENTRIES-1:0] b_free_vec = {{(WBB_IFT_ENTRIES - 1) {1'b0}}, b_valid} << b_slot;
+
+  // Lookup and allocation CAMs
+  reg [WBB_IFT_ENTRIES-1:0] lk_match;
+  reg [WBB_IFT_ENTRIES-1:0] pred_match;
+  reg [WBB_IFT_W-1:0] pred_slot;
+
+  always @(*) begin
+    pred_slot = {WBB_IFT_W{1'b0}};
+    for (i = 0; i < WBB_IFT_ENTRIES; i = i + 1) begin
+      lk_match[i] = slot_valid_q[i] & ~b_free_vec[i] & (slot_line_q[i] == lk_line);
+      pred_match[i] = slot_valid_q[i] & slot_tail_q[i] & (slot_line_q[i] == wa_line);
+      pred_slot = pred_slot | ({WBB_IFT_W{pred_match[i]}} & i[WBB_IFT_W-1:0]);
+    end
+  end
+
+  wire pred_hit = wa_valid & (|pred_match);
+  wire wa_lk_same = wa_valid & (wa_line == lk_line);
+
+  // A B that retires the youngest write of its line ends the line's wait, unless a new
+  // write of the line takes over the tail in the same cycle.
+  wire b_last_of_line = b_valid & slot_tail_q[b_slot] & ~(pred_hit & (pred_slot == b_slot));
+
+  // Dirty bytes and beats of the new entry
+  wire [LINE_BYTES-1:0] wa_strb_dirty = wa_strb & {
+    {SECTOR_MASK_W{wa_sectors[3]}},
+    {SECTOR_MASK_W{wa_sectors[2]}},
+    {SECTOR_MASK_W{wa_sectors[1]}},
+    {SECTOR_MASK_W{wa_sectors[0]}}
+  };
+  wire wa_low_any = |wa_strb_dirty[HALF_BYTES-1:0];
+  wire wa_high_any = |wa_strb_dirty[LINE_BYTES-1:HALF_BYTES];
+
+  // An entry with no strobe at all still sends one empty beat so that its slot gets a B.
+  wire [1:0] wa_halves = {wa_high_any, wa_low_any | ~wa_high_any};
+
+  // Entries ready to offer
+  reg [WBB_ENTRIES-1:0] ent_ready;
+
+  always @(*) begin
+    for (i = 0; i < WBB_ENTRIES; i = i + 1) begin
+      ent_ready[i] = ent_valid_q[i] & ~ent_offered_q[i] & ~ent_dep_valid_q[i] & (ent_need_q[i] == 4'd0);
+    end
+  end
+
+  // Round-robin pick
+  reg [WBB_W-1:0] pick_idx;
+  wire pick_any = |ent_ready;
+  wire wr_load = ~wr_valid_q | wr_ready;
+
+  always @(*) begin
+    pick_idx = {WBB_W{1'b0}};
+    for (i = WBB_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (ent_ready[i]) begin
+        pick_idx = i[WBB_W-1:0];
+      end
+    end
+    for (i = WBB_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (ent_ready[i] && (i[WBB_W-1:0] >= rr_q)) begin
+        pick_idx = i[WBB_W-1:0];
+      end
+    end
+  end
+
+  // Next occupancy. Every result is worked out both with and without this cycle's
+  // allocation, because wa_valid comes late from the commit stage and should only select.
+  wire [WBB_ENTRIES-1:0] done_vec = {{(WBB_ENTRIES - 1) {1'b0}}, wd_done_valid} << wd_done_idx;
+  wire [WBB_ENTRIES-1:0] ent_take_vec = {{(WBB_ENTRIES - 1) {1'b0}}, 1'b1} << wb_free_idx_q;
+  wire [WBB_IFT_ENTRIES-1:0] slot_take_vec = {{(WBB_IFT_ENTRIES - 1) {1'b0}}, 1'b1} << slot_free_idx_q;
+  wire [WBB_ENTRIES-1:0] ent_busy_keep = ent_valid_q & ~done_vec;
+  wire [WBB_ENTRIES-1:0] ent_busy_take = ent_busy_keep | ent_take_vec;
+  wire [WBB_IFT_ENTRIES-1:0] slot_busy_keep = slot_valid_q & ~b_free_vec;
+  wire [WBB_IFT_ENTRIES-1:0] slot_busy_take = slot_busy_keep | slot_take_vec;
+  wire free_keep = ~(&ent_busy_keep) & ~(&slot_busy_keep);
+  wire free_take = ~(&ent_busy_take) & ~(&slot_busy_take);
+  wire [PART_W-1:0] done_part = ent_part_q[wd_done_idx];
+  wire [PART_W-1:0] b_part = slot_part_q[b_slot];
+
+  reg [WBB_W-1:0] ent_first_keep;
+  reg [WBB_W-1:0] ent_first_take;
+  reg [WBB_IFT_W-1:0] slot_first_keep;
+  reg [WBB_IFT_W-1:0] slot_first_take;
+
+  always @(*) begin
+    ent_first_keep = {WBB_W{1'b0}};
+    ent_first_take = {WBB_W{1'b0}};
+    for (i = WBB_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!ent_busy_keep[i]) begin
+        ent_first_keep = i[WBB_W-1:0];
+      end
+      if (!ent_busy_take[i]) begin
+        ent_first_take = i[WBB_W-1:0];
+      end
+    end
+    slot_first_keep = {WBB_IFT_W{1'b0}};
+    slot_first_take = {WBB_IFT_W{1'b0}};
+    for (i = WBB_IFT_ENTRIES - 1; i >= 0; i = i - 1) begin
+      if (!slot_busy_keep[i]) begin
+        slot_first_keep = i[WBB_IFT_W-1:0];
+      end
+      if (!slot_busy_take[i]) begin
+        slot_first_take = i[WBB_IFT_W-1:0];
+      end
+    end
+  end
+
+  // Quota check. A partition may hold its quota in data entries and twice that in table
+  // slots, so a partition whose B responses are slow cannot fill the table for the others.
+  reg [WBB_CNT_W-1:0] data_base;
+  reg [WBB_IFT_W:0] slot_base;
+  reg [QUOTA_W:0] quota;
+  reg [WBB_CNT_W-1:0] data_occ_d[0:MAX_PARTS-1];
+  reg [WBB_IFT_W:0] slot_occ_d[0:MAX_PARTS-1];
+  reg [MAX_PARTS-1:0] avail_keep;
+  reg [MAX_PARTS-1:0] avail_take;
+
+  always @(*) begin
+    for (p = 0; p < MAX_PARTS; p = p + 1) begin
+      data_base = data_occ_q[p]
+        - {{(WBB_CNT_W - 1) {1'b0}}, wd_done_valid && (done_part == p[PART_W-1:0])};
+      slot_base = slot_occ_q[p] - {{WBB_IFT_W{1'b0}}, b_valid && (b_part == p[PART_W-1:0])};
+      quota = {1'b0, cfg_wb_quota[p*QUOTA_W+:QUOTA_W]};
+      avail_keep[p] = (p < NUM_PARTS) & free_keep
+        & ({{(QUOTA_W + 1 - WBB_CNT_W) {1'b0}}, data_base} < quota)
+        & ({{(QUOTA_W - WBB_IFT_W) {1'b0}}, slot_base} < {quota[QUOTA_W-1:0], 1'b0});
+      if (wa_part == p[PART_W-1:0]) begin
+        avail_take[p] = (p < NUM_PARTS) & free_take
+          & ({{(QUOTA_W + 1 - WBB_CNT_W) {1'b0}}, data_base} + 1'b1 < quota)
+          & ({{(QUOTA_W - WBB_IFT_W) {1'b0}}, slot_base} + 1'b1 < {quota[QUOTA_W-1:0], 1'b0});
+      end else begin
+        avail_take[p] = avail_keep[p] & free_take;
+      end
+      data_occ_d[p] = data_base + {{(WBB_CNT_W - 1) {1'b0}}, wa_valid && (wa_part == p[PART_W-1:0])};
+      slot_occ_d[p] = slot_base + {{WBB_IFT_W{1'b0}}, wa_valid && (wa_part == p[PART_W-1:0])};
+    end
+  end
+
+  wire [WBB_ENTRIES-1:0] ent_valid_d = wa_valid ? ent_busy_take : ent_busy_keep;
+  wire [WBB_IFT_ENTRIES-1:0] slot_valid_d = wa_valid ? slot_busy_take : slot_busy_keep;
+
+  // Control state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_q <= {WBB_ENTRIES{1'b0}};
+      ent_offered_q <= {WBB_ENTRIES{1'b0}};
+      ent_dep_valid_q <= {WBB_ENTRIES{1'b0}};
+      for (i = 0; i < WBB_ENTRIES; i = i + 1) begin
+        ent_need_q[i] <= 4'd0;
+      end
+      slot_valid_q <= {WBB_IFT_ENTRIES{1'b0}};
+      slot_tail_q  <= {WBB_IFT_ENTRIES{1'b0}};
+      for (p = 0; p < MAX_PARTS; p = p + 1) begin
+        data_occ_q[p] <= {WBB_CNT_W{1'b0}};
+        slot_occ_q[p] <= {(WBB_IFT_W + 1) {1'b0}};
+      end
+      wb_free_valid_q <= 1'b0;
+      wb_free_idx_q <= {WBB_W{1'b0}};
+      slot_free_idx_q <= {WBB_IFT_W{1'b0}};
+      wb_part_avail_q <= {MAX_PARTS{1'b0}};
+      wr_valid_q <= 1'b0;
+      wr_ent_q <= {WBB_W{1'b0}};
+      rr_q <= {WBB_W{1'b0}};
+      wd_half_q <= 1'b0;
+      lk_wb_hit_q <= 1'b0;
+      ev_valid_q <= 1'b0;
+      err_valid_q <= 1'b0;
+    end else begin
+      ent_valid_q  <= ent_valid_d;
+      slot_valid_q <= slot_valid_d;
+      for (p = 0; p < MAX_PARTS; p = p + 1) begin
+        data_occ_q[p] <= data_occ_d[p];
+        slot_occ_q[p] <= slot_occ_d[p];
+      end
+
+      // Earlier write of the same line answered
+      if (b_valid) begin
+        for (i = 0; i < WBB_ENTRIES; i = i + 1) begin
+          if (ent_dep_slot_q[i] == b_slot) begin
+            ent_dep_valid_q[i] <= 1'b0;
+          end
+        end
+      end
+
+      // Allocate, after the B clears above so a new entry keeps its own dependency
+      if (wa_valid) begin
+        ent_offered_q[wa_idx] <= 1'b0;
+        ent_need_q[wa_idx] <= wa_sectors;
+        ent_dep_valid_q[wa_idx] <= pred_hit & ~b_free_vec[pred_slot];
+        slot_tail_q[slot_free_idx_q] <= 1'b1;
+        if (pred_hit) begin
+          slot_tail_q[pred_slot] <= 1'b0;
+        end
+      end
+
+      // Victim data
+      if (vd_valid) begin
+        ent_need_q[vd_idx][vd_sector] <= 1'b0;
+      end
+
+      // Offer to the scheduler
+      if (wr_load) begin
+        wr_valid_q <= pick_any;
+        if (pick_any) begin
+          wr_ent_q <= pick_idx;
+          rr_q <= pick_idx + 1'b1;
+          ent_offered_q[pick_idx] <= 1'b1;
+        end
+      end
+
+      if (wd_rd_valid) begin
+        wd_half_q <= wd_rd_half;
+      end
+
+      wb_free_valid_q <= wa_valid ? free_take : free_keep;
+      wb_free_idx_q <= wa_valid ? ent_first_take : ent_first_keep;
+      slot_free_idx_q <= wa_valid ? slot_first_take : slot_first_keep;
+      wb_part_avail_q <= wa_valid ? avail_take : avail_keep;
+      lk_wb_hit_q <= lk_valid & ((|lk_match) | wa_lk_same);
+      ev_valid_q <= b_last_of_line;
+      err_valid_q <= b_valid & b_err;
+    end
+  end
+
+  // Entry and slot payload
+  always @(posedge clk) begin
+    if (wa_valid) begin
+      ent_slot_q[wa_idx] <= slot_free_idx_q;
+      ent_dep_slot_q[wa_idx] <= pred_slot;
+      ent_halves_q[wa_idx] <= wa_halves;
+      ent_part_q[wa_idx] <= wa_part;
+      slot_line_q[slot_free_idx_q] <= wa_line;
+      slot_part_q[slot_free_idx_q] <= wa_part;
+    end
+    if (b_valid) begin
+      b_line_q <= slot_line_q[b_slot];
+    end
+  end
+
+  // Victim bytes, one RAM per sector with the poison bits of its four words
+  wire [SECTOR_W+WORDS_PER_SECTOR-1:0] sector_rdata[0:3];
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < 4; gs = gs + 1) begin : g_sector
+      localparam [1:0] SECTOR = gs;
+      localparam SECTOR_HALF = SECTOR[1];
+
+      dsy_ram_1r1w #(
+          .DEPTH(WBB_ENTRIES),
+          .WIDTH(SECTOR_W + WORDS_PER_SECTOR)
+      ) u_data_ram (
+          .clk(clk),
+          .we(vd_valid && (vd_sector == SECTOR)),
+          .waddr(vd_idx),
+          .wdata({vd_poison, vd_data}),
+          .re(wd_rd_valid && (wd_rd_half == SECTOR_HALF)),
+          .raddr(wd_rd_idx),
+          .rdata(sector_rdata[gs])
+      );
+    end
+  endgenerate
+
+  // Byte strobes
+  wire [LINE_BYTES-1:0] strb_rdata;
+
+  dsy_ram_1r1w #(
+      .DEPTH(WBB_ENTRIES),
+      .WIDTH(LINE_BYTES)
+  ) u_strb_ram (
+      .clk(clk),
+      .we(wa_valid),
+      .waddr(wa_idx),
+      .wdata(wa_strb_dirty),
+      .re(wd_rd_valid),
+      .raddr(wd_rd_idx),
+      .rdata(strb_rdata)
+  );
+
+  // W beat of the half read last cycle
+  wire [SECTOR_W+WORDS_PER_SECTOR-1:0] beat_low = wd_half_q ? sector_rdata[2] : sector_rdata[0];
+  wire [SECTOR_W+WORDS_PER_SECTOR-1:0] beat_high = wd_half_q ? sector_rdata[3] : sector_rdata[1];
+  wire [HALF_BYTES-1:0] beat_strb = wd_half_q ? strb_rdata[LINE_BYTES-1:HALF_BYTES] : strb_rdata[HALF_BYTES-1:0];
+  reg [POISON_W-1:0] beat_word_strobed;
+
+  always @(*) begin
+    for (i = 0; i < POISON_W; i = i + 1) begin
+      beat_word_strobed[i] = |beat_strb[i*8+:8];
+    end
+  end
+
+  assign wd_data = {beat_high[SECTOR_W-1:0], beat_low[SECTOR_W-1:0]};
+  assign wd_strb = beat_strb;
+  assign wd_poison = {beat_high[SECTOR_W+:WORDS_PER_SECTOR], beat_low[SECTOR_W+:WORDS_PER_SECTOR]} & beat_word_strobed;
+
+  // Outputs
+  assign lk_wb_hit = lk_wb_hit_q;
+  assign wb_free_valid = wb_free_valid_q;
+  assign wb_free_idx = wb_free_idx_q;
+  assign wb_part_avail = wb_part_avail_q;
+  assign wr_valid = wr_valid_q;
+  assign wr_idx = wr_ent_q;
+  assign wr_id = {{(MEM_ID_W - WBB_IFT_W) {1'b0}}, ent_slot_q[wr_ent_q]};
+  assign wr_line = slot_line_q[ent_slot_q[wr_ent_q]];
+  assign wr_halves = ent_halves_q[wr_ent_q];
+  assign wr_part = ent_part_q[wr_ent_q];
+  assign ev_wb_done_valid = ev_valid_q;
+  assign ev_wb_done_line = b_line_q;
+  assign err_valid = err_valid_q;
+  assign err_addr = {b_line_q, {(ADDR_W - LINE_W) {1'b0}}};
 
 endmodule

@@ -1,0 +1,1190 @@
+// Unit testbench of the write-back buffer and the memory-port scheduler together
+module tb_wbb;
+
+  parameter int CAPACITY_KIB = 1024;
+  parameter int NUM_WAYS = 16;
+  parameter int NUM_PORTS = 8;
+  parameter int NUM_MSHRS = 128;
+  parameter int NUM_PARTS = 8;
+
+`include "dsy_params.vh"
+`include "dsy_defs.vh"
+
+  localparam int READ_IDS = 2 * NUM_MSHRS;
+  localparam longint WRITE_BASE = 64'h100_0000;
+  localparam longint READ_BASE = 64'h200_0000;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Configuration
+  logic [MAX_PARTS*QUOTA_W-1:0] cfg_wb_quota;
+  logic [MAX_PARTS*WEIGHT_W-1:0] cfg_mem_weight;
+
+  // Tag pipeline and data array side of the buffer
+  logic lk_valid;
+  logic [LINE_W-1:0] lk_line;
+  wire lk_wb_hit;
+  wire wb_free_valid;
+  wire [WBB_W-1:0] wb_free_idx;
+  wire [MAX_PARTS-1:0] wb_part_avail;
+  logic wa_want;
+  wire wa_valid;
+  wire [WBB_W-1:0] wa_idx;
+  logic [LINE_W-1:0] wa_line;
+  logic [PART_W-1:0] wa_part;
+  logic [3:0] wa_sectors;
+  logic [127:0] wa_strb;
+  logic vd_valid;
+  logic [WBB_W-1:0] vd_idx;
+  logic [1:0] vd_sector;
+  logic [SECTOR_W-1:0] vd_data;
+  logic [3:0] vd_poison;
+  wire ev_wb_done_valid;
+  wire [LINE_W-1:0] ev_wb_done_line;
+  wire err_valid;
+  wire [ADDR_W-1:0] err_addr;
+
+  // Between the two units
+  wire wr_valid;
+  wire wr_ready;
+  wire [WBB_W-1:0] wr_idx;
+  wire [MEM_ID_W-1:0] wr_id;
+  wire [LINE_W-1:0] wr_line;
+  wire [1:0] wr_halves;
+  wire [PART_W-1:0] wr_part;
+  wire wd_rd_valid;
+  wire [WBB_W-1:0] wd_rd_idx;
+  wire wd_rd_half;
+  wire [MEM_DATA_W-1:0] wd_data;
+  wire [63:0] wd_strb;
+  wire [POISON_W-1:0] wd_poison;
+  wire wd_done_valid;
+  wire [WBB_W-1:0] wd_done_idx;
+  wire b_valid;
+  wire [MEM_ID_W-1:0] b_id;
+  wire b_err;
+
+  // MSHR side of the scheduler
+  logic rd_valid;
+  wire rd_ready;
+  logic [MEM_ID_W-1:0] rd_id;
+  logic [LINE_W-1:0] rd_line;
+  logic rd_half;
+  logic [PART_W-1:0] rd_part;
+  wire mr_valid;
+  logic mr_ready;
+  wire [MEM_ID_W-1:0] mr_id;
+  wire [MEM_DATA_W-1:0] mr_data;
+  wire [POISON_W-1:0] mr_poison;
+  wire mr_err;
+  wire st_rbeat_valid;
+  wire [PART_W-1:0] st_rbeat_part;
+  wire st_wbeat_valid;
+  wire [PART_W-1:0] st_wbeat_part;
+
+  // Memory AXI
+  wire m_awvalid;
+  logic m_awready;
+  wire [MEM_ID_W-1:0] m_awid;
+  wire [ADDR_W-1:0] m_awaddr;
+  wire [7:0] m_awlen;
+  wire [2:0] m_awsize;
+  wire [1:0] m_awburst;
+  wire m_wvalid;
+  logic m_wready;
+  wire [MEM_DATA_W-1:0] m_wdata;
+  wire [63:0] m_wstrb;
+  wire [POISON_W-1:0] m_wuser;
+  wire m_wlast;
+  logic m_bvalid;
+  wire m_bready;
+  logic [MEM_ID_W-1:0] m_bid;
+  logic [1:0] m_bresp;
+  wire m_arvalid;
+  logic m_arready;
+  wire [MEM_ID_W-1:0] m_arid;
+  wire [ADDR_W-1:0] m_araddr;
+  wire [7:0] m_arlen;
+  wire [2:0] m_arsize;
+  wire [1:0] m_arburst;
+  logic m_rvalid;
+  wire m_rready;
+  logic [MEM_ID_W-1:0] m_rid;
+  logic [MEM_DATA_W-1:0] m_rdata;
+  logic [1:0] m_rresp;
+  logic [POISON_W-1:0] m_ruser;
+  logic m_rlast;
+
+  // The tag pipeline takes the offered entry in the cycle it decides to
+  assign wa_valid = wa_want && wb_free_valid && wb_part_avail[wa_part];
+  assign wa_idx = wb_free_idx;
+
+  dsy_wbb #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PARTS(NUM_PARTS)
+  ) u_wbb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_wb_quota(cfg_wb_quota),
+      .lk_valid(lk_valid),
+      .lk_line(lk_line),
+      .lk_wb_hit(lk_wb_hit),
+      .wb_free_valid(wb_free_valid),
+      .wb_free_idx(wb_free_idx),
+      .wb_part_avail(wb_part_avail),
+      .wa_valid(wa_valid),
+      .wa_idx(wa_idx),
+      .wa_line(wa_line),
+      .wa_part(wa_part),
+      .wa_sectors(wa_sectors),
+      .wa_strb(wa_strb),
+      .vd_valid(vd_valid),
+      .vd_idx(vd_idx),
+      .vd_sector(vd_sector),
+      .vd_data(vd_data),
+      .vd_poison(vd_poison),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr_idx(wr_idx),
+      .wr_id(wr_id),
+      .wr_line(wr_line),
+      .wr_halves(wr_halves),
+      .wr_part(wr_part),
+      .wd_rd_valid(wd_rd_valid),
+      .wd_rd_idx(wd_rd_idx),
+      .wd_rd_half(wd_rd_half),
+      .wd_data(wd_data),
+      .wd_strb(wd_strb),
+      .wd_poison(wd_poison),
+      .wd_done_valid(wd_done_valid),
+      .wd_done_idx(wd_done_idx),
+      .b_valid(b_valid),
+      .b_id(b_id),
+      .b_err(b_err),
+      .ev_wb_done_valid(ev_wb_done_valid),
+      .ev_wb_done_line(ev_wb_done_line),
+      .err_valid(err_valid),
+      .err_addr(err_addr)
+  );
+
+  dsy_mem_sched #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PARTS(NUM_PARTS)
+  ) u_mem_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_mem_weight(cfg_mem_weight),
+      .rd_valid(rd_valid),
+      .rd_ready(rd_ready),
+      .rd_id(rd_id),
+      .rd_line(rd_line),
+      .rd_half(rd_half),
+      .rd_part(rd_part),
+      .mr_valid(mr_valid),
+      .mr_ready(mr_ready),
+      .mr_id(mr_id),
+      .mr_data(mr_data),
+      .mr_poison(mr_poison),
+      .mr_err(mr_err),
+      .wr_valid(wr_valid),
+      .wr_ready(wr_ready),
+      .wr_idx(wr_idx),
+      .wr_id(wr_id),
+      .wr_line(wr_line),
+      .wr_halves(wr_halves),
+      .wr_part(wr_part),
+      .wd_rd_valid(wd_rd_valid),
+      .wd_rd_idx(wd_rd_idx),
+      .wd_rd_half(wd_rd_half),
+      .wd_data(wd_data),
+      .wd_strb(wd_strb),
+      .wd_poison(wd_poison),
+      .wd_done_valid(wd_done_valid),
+      .wd_done_idx(wd_done_idx),
+      .b_valid(b_valid),
+      .b_id(b_id),
+      .b_err(b_err),
+      .m_awvalid(m_awvalid),
+      .m_awready(m_awready),
+      .m_awid(m_awid),
+      .m_awaddr(m_awaddr),
+      .m_awlen(m_awlen),
+      .m_awsize(m_awsize),
+      .m_awburst(m_awburst),
+      .m_wvalid(m_wvalid),
+      .m_wready(m_wready),
+      .m_wdata(m_wdata),
+      .m_wstrb(m_wstrb),
+      .m_wuser(m_wuser),
+      .m_wlast(m_wlast),
+      .m_bvalid(m_bvalid),
+      .m_bready(m_bready),
+      .m_bid(m_bid),
+      .m_bresp(m_bresp),
+      .m_arvalid(m_arvalid),
+      .m_arready(m_arready),
+      .m_arid(m_arid),
+      .m_araddr(m_araddr),
+      .m_arlen(m_arlen),
+      .m_arsize(m_arsize),
+      .m_arburst(m_arburst),
+      .m_rvalid(m_rvalid),
+      .m_rready(m_rready),
+      .m_rid(m_rid),
+      .m_rdata(m_rdata),
+      .m_rresp(m_rresp),
+      .m_ruser(m_ruser),
+      .m_rlast(m_rlast),
+      .st_rbeat_valid(st_rbeat_valid),
+      .st_rbeat_part(st_rbeat_part),
+      .st_wbeat_valid(st_wbeat_valid),
+      .st_wbeat_part(st_wbeat_part)
+  );
+
+  //--------------------------------------------------------------------------
+  // Test knobs
+  //--------------------------------------------------------------------------
+  string test_name;
+  int wb_total;  // write-backs to issue
+  int wb_pct;  // chance per cycle that the tag pipeline wants an entry
+  int line_pool;  // distinct write-back lines
+  int rd_total;  // reads to issue
+  int rd_pct;
+  int active_parts;
+  int mem_lat_min;
+  int mem_lat_max;
+  int b_lat_min;
+  int b_lat_max;
+  int arready_pct;
+  int awready_pct;
+  int wready_pct;
+  int mr_ready_pct;
+  int b_err_pct;
+  int r_err_pct;
+  int poison_pct;
+  int quota_churn;  // change write-back quotas under traffic
+  int share_cycles;  // measure memory shares over this many cycles
+  int split_beats;  // even partitions write one beat, odd partitions two
+  int port_pct;  // when set, the memory takes one AR or W beat a cycle at this rate
+  int inflight_cycles;  // measure reads in flight over this many cycles
+  int reset_at;  // reset in mid traffic at this cycle
+  longint watchdog;
+
+  //--------------------------------------------------------------------------
+  // Independent model state
+  //--------------------------------------------------------------------------
+  typedef struct {
+    longint line;
+    int part;
+    logic [127:0] strb;
+    logic [1023:0] data;
+    logic [15:0] poison;
+  } wb_rec_t;
+
+  wb_rec_t wb_recs[int];
+  int wb_by_line[longint][$];  // write-backs in allocation order, not yet seen on W
+  int wb_outstanding[longint];  // allocated and not yet answered by a B at the buffer
+  int wb_issued;
+  int wb_written;
+  int wb_answered;
+  int entry_part[int];
+  int data_occ[MAX_PARTS];
+  int slot_occ[MAX_PARTS];
+
+  typedef struct {
+    longint due;
+    int entry;
+    int sector;
+    logic [255:0] data;
+    logic [3:0] poison;
+  } vd_item_t;
+  vd_item_t vd_q[$];
+
+  // Memory write side
+  typedef struct {
+    int id;
+    longint line;
+    int half;
+    int len;
+  } aw_item_t;
+  typedef struct {
+    logic [511:0] data;
+    logic [63:0] strb;
+    logic [7:0] user;
+    logic last;
+  } w_item_t;
+  typedef struct {
+    longint due;
+    int id;
+    logic [1:0] resp;
+  } b_item_t;
+  aw_item_t aw_q[$];
+  w_item_t w_q[$];
+  b_item_t b_q[$];
+  int mem_open_writes[longint];
+  longint awid_line[int];
+  int awid_seq[int];
+  logic awid_err[int];
+  bit b_cur;
+
+  // Memory read side and the MSHR model
+  typedef struct {
+    longint line;
+    int half;
+    int part;
+    bit issued;
+  } rd_rec_t;
+  typedef struct {
+    longint due;
+    int id;
+    logic [511:0] data;
+    logic [7:0] user;
+    logic [1:0] resp;
+  } r_item_t;
+  rd_rec_t rd_recs[int];
+  r_item_t r_q[$];
+  int id_pool[MAX_PARTS][$];
+  int rd_issued;
+  int rd_answered;
+  bit r_cur;
+  int rr_part;
+
+  // Measurements
+  longint cycle;
+  longint ar_total;
+  longint r_total;
+  longint share_count[MAX_PARTS];
+  longint share_window;
+  longint inflight_sum;
+  longint inflight_min;
+  longint inflight_samples;
+  longint w_beats;
+  longint st_wbeats;
+  longint last_progress;
+
+  // Expectations for the next cycle
+  bit exp_lk_valid;
+  bit exp_lk_hit;
+  bit exp_ev_valid;
+  longint exp_ev_line;
+  bit exp_err_valid;
+  longint exp_err_line;
+  logic [MAX_PARTS-1:0] exp_avail;
+  bit exp_st_r;
+  int exp_st_r_part;
+  int checks_armed;
+
+  //--------------------------------------------------------------------------
+  // Helpers
+  //--------------------------------------------------------------------------
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  function automatic logic [255:0] rand256();
+    logic [255:0] v;
+    for (int i = 0; i < 8; i++) v[i*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  // Contents of the read region, a fixed function of the address
+  function automatic logic [511:0] mem_read_data(longint line, int half);
+    logic [511:0] v;
+    for (int i = 0; i < 16; i++) begin
+      v[i*32+:32] = 32'(line * 32'h9E37_79B1) ^ 32'(half * 32'h85EB_CA6B) ^ 32'(i * 32'hC2B2_AE35);
+    end
+    return v;
+  endfunction
+
+  function automatic int quota_of(int p);
+    return int'(cfg_wb_quota[p*QUOTA_W+:QUOTA_W]);
+  endfunction
+
+  task automatic fail(string msg);
+    $fatal(1, "FAIL %s cycle %0d: %s", test_name, cycle, msg);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Model reset, also used for a reset in mid traffic
+  //--------------------------------------------------------------------------
+  task automatic model_reset();
+    wb_by_line.delete();
+    wb_outstanding.delete();
+    entry_part.delete();
+    vd_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    b_q.delete();
+    mem_open_writes.delete();
+    awid_line.delete();
+    awid_seq.delete();
+    awid_err.delete();
+    rd_recs.delete();
+    r_q.delete();
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      data_occ[p] = 0;
+      slot_occ[p] = 0;
+      id_pool[p].delete();
+    end
+    // Read IDs are shared out among the active partitions
+    for (int id = 0; id < READ_IDS; id++) begin
+      id_pool[id % active_parts].push_back(id);
+    end
+    b_cur = 0;
+    r_cur = 0;
+    exp_lk_valid = 0;
+    exp_ev_valid = 0;
+    exp_err_valid = 0;
+    exp_st_r = 0;
+    checks_armed = 0;
+    rr_part = 0;
+  endtask
+
+  task automatic drive_idle();
+    lk_valid <= 1'b0;
+    lk_line <= '0;
+    wa_want <= 1'b0;
+    wa_line <= '0;
+    wa_part <= '0;
+    wa_sectors <= '0;
+    wa_strb <= '0;
+    vd_valid <= 1'b0;
+    vd_idx <= '0;
+    vd_sector <= '0;
+    vd_data <= '0;
+    vd_poison <= '0;
+    rd_valid <= 1'b0;
+    rd_id <= '0;
+    rd_line <= '0;
+    rd_half <= 1'b0;
+    rd_part <= '0;
+    mr_ready <= 1'b0;
+    m_awready <= 1'b0;
+    m_wready <= 1'b0;
+    m_arready <= 1'b0;
+    m_bvalid <= 1'b0;
+    m_bid <= '0;
+    m_bresp <= '0;
+    m_rvalid <= 1'b0;
+    m_rid <= '0;
+    m_rdata <= '0;
+    m_rresp <= '0;
+    m_ruser <= '0;
+    m_rlast <= 1'b0;
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Checks of the outputs of this cycle against last cycle's expectations
+  //--------------------------------------------------------------------------
+  task automatic check_outputs();
+    if (checks_armed < 2) return;
+    if (lk_wb_hit !== (exp_lk_valid && exp_lk_hit)) begin
+      fail($sformatf("lk_wb_hit %0b, expected %0b", lk_wb_hit, exp_lk_valid && exp_lk_hit));
+    end
+    if (ev_wb_done_valid !== exp_ev_valid) begin
+      fail($sformatf("ev_wb_done_valid %0b, expected %0b", ev_wb_done_valid, exp_ev_valid));
+    end
+    if (exp_ev_valid && (longint'(ev_wb_done_line) != exp_ev_line)) begin
+      fail($sformatf("ev_wb_done_line %h, expected %h", ev_wb_done_line, exp_ev_line));
+    end
+    if (err_valid !== exp_err_valid) begin
+      fail($sformatf("err_valid %0b, expected %0b", err_valid, exp_err_valid));
+    end
+    if (exp_err_valid && (err_addr != {exp_err_line[LINE_W-1:0], 7'b0})) begin
+      fail($sformatf("err_addr %h for line %h", err_addr, exp_err_line));
+    end
+    if (wb_part_avail !== exp_avail) begin
+      fail($sformatf("wb_part_avail %b, expected %b", wb_part_avail, exp_avail));
+    end
+    if (st_rbeat_valid !== exp_st_r) fail("st_rbeat_valid does not follow AR");
+    if (exp_st_r && (int'(st_rbeat_part) != exp_st_r_part)) fail("st_rbeat_part is wrong");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Buffer side: allocation, victim data, completions and lookups
+  //--------------------------------------------------------------------------
+  task automatic observe_buffer();
+    bit b_now;
+    longint b_line;
+    bit ev_now;
+
+    // Allocation
+    if (wa_valid) begin
+      wb_rec_t rec;
+      int seq = wb_issued;
+      logic [127:0] dirty;
+      dirty = '0;
+      for (int s = 0; s < 4; s++) if (wa_sectors[s]) dirty[s*32+:32] = wa_strb[s*32+:32];
+      rec.line = longint'(wa_line);
+      rec.part = int'(wa_part);
+      rec.strb = dirty;
+      rec.poison = '0;
+      for (int s = 0; s < 4; s++) begin
+        vd_item_t item;
+        rec.data[s*256+:256] = rand256();
+        for (int w = 0; w < 4; w++) rec.poison[s*4+w] = chance(poison_pct);
+        if (wa_sectors[s]) begin
+          item.due = cycle + 1 + $urandom_range(6);
+          item.entry = int'(wa_idx);
+          item.sector = s;
+          item.data = rec.data[s*256+:256];
+          item.poison = rec.poison[s*4+:4];
+          vd_q.push_back(item);
+        end
+      end
+      wb_recs[seq] = rec;
+      wb_by_line[rec.line].push_back(seq);
+      if (!wb_outstanding.exists(rec.line)) wb_outstanding[rec.line] = 0;
+      wb_outstanding[rec.line]++;
+      entry_part[int'(wa_idx)] = rec.part;
+      data_occ[rec.part]++;
+      slot_occ[rec.part]++;
+      if (data_occ[rec.part] > quota_of(rec.part) && !quota_churn) fail("data entries above quota");
+      wb_issued++;
+    end
+
+    // Data entry read out
+    if (wd_done_valid) begin
+      if (!entry_part.exists(int'(wd_done_idx))) fail("completion of an unknown entry");
+      data_occ[entry_part[int'(wd_done_idx)]]--;
+      entry_part.delete(int'(wd_done_idx));
+    end
+
+    // B at the buffer
+    b_now = b_valid;
+    ev_now = 0;
+    exp_err_valid = 0;
+    if (b_now) begin
+      int id = int'(b_id);
+      if (!awid_line.exists(id) || !awid_seq.exists(id)) fail($sformatf("B for unknown AWID %0d", id));
+      b_line = awid_line[id];
+      wb_outstanding[b_line]--;
+      slot_occ[wb_recs[awid_seq[id]].part]--;
+      if (b_err !== awid_err[id]) fail("b_err does not follow BRESP");
+      if (wb_outstanding[b_line] == 0) ev_now = 1;
+      if (awid_err[id]) begin
+        exp_err_valid = 1;
+        exp_err_line = b_line;
+      end
+      wb_recs.delete(awid_seq[id]);
+      awid_seq.delete(id);
+      wb_answered++;
+    end
+    exp_ev_valid = ev_now;
+    exp_ev_line = b_line;
+
+    // Lookup answered next cycle with this cycle's changes
+    exp_lk_valid = lk_valid;
+    exp_lk_hit = wb_outstanding.exists(longint'(lk_line)) && (wb_outstanding[longint'(lk_line)] > 0);
+
+    // Room per partition next cycle
+    begin
+      int data_all = 0;
+      int slot_all = 0;
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        data_all += data_occ[p];
+        slot_all += slot_occ[p];
+      end
+      for (int p = 0; p < MAX_PARTS; p++) begin
+        exp_avail[p] = (p < NUM_PARTS) && (data_all < WBB_ENTRIES) && (slot_all < WBB_IFT_ENTRIES)
+            && (data_occ[p] < quota_of(p)) && (slot_occ[p] < 2 * quota_of(p));
+      end
+    end
+  endtask
+
+  task automatic drive_buffer();
+    // Allocation wish for next cycle, on a fresh partition every cycle
+    if (wb_issued < wb_total && chance(wb_pct)) begin
+      logic [3:0] sectors;
+      logic [127:0] strb;
+      int part = $urandom_range(active_parts - 1);
+      do sectors = 4'($urandom); while (sectors == 4'd0);
+      if (split_beats && part % 2 == 0) begin
+        sectors = chance(50) ? {2'b00, sectors[1:0] | 2'b01} : {sectors[3:2] | 2'b01, 2'b00};
+      end else if (split_beats) begin
+        sectors = sectors | 4'b0101;
+      end
+      for (int s = 0; s < 4; s++) begin
+        logic [31:0] m;
+        if (!sectors[s] || chance(50)) m = $urandom;
+        else m = '1;
+        if (sectors[s] && m == '0) m = 32'h1;
+        strb[s*32+:32] = m;
+      end
+      wa_want <= 1'b1;
+      wa_part <= PART_W'(part);
+      wa_line <= LINE_W'(WRITE_BASE + $urandom_range(line_pool - 1));
+      wa_sectors <= sectors;
+      wa_strb <= strb;
+    end else begin
+      wa_want <= 1'b0;
+    end
+
+    // One victim sector a cycle, due ones in random order
+    begin
+      int due_idx[$];
+      for (int i = 0; i < vd_q.size(); i++) if (vd_q[i].due <= cycle) due_idx.push_back(i);
+      if (due_idx.size() != 0) begin
+        int k = due_idx[$urandom_range(due_idx.size() - 1)];
+        vd_valid <= 1'b1;
+        vd_idx <= WBB_W'(vd_q[k].entry);
+        vd_sector <= 2'(vd_q[k].sector);
+        vd_data <= vd_q[k].data;
+        vd_poison <= vd_q[k].poison;
+        vd_q.delete(k);
+      end else begin
+        vd_valid <= 1'b0;
+      end
+    end
+
+    // Lookups of lines around the write-back lines
+    lk_valid <= chance(70);
+    lk_line <= LINE_W'(WRITE_BASE + $urandom_range(line_pool));
+
+    // Quotas change under traffic
+    if (quota_churn && chance(2)) begin
+      int p = $urandom_range(active_parts - 1);
+      cfg_wb_quota[p*QUOTA_W+:QUOTA_W] <= QUOTA_W'($urandom_range(5));
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Memory: writes
+  //--------------------------------------------------------------------------
+  task automatic match_writes();
+    while (aw_q.size() != 0 && w_q.size() > aw_q[0].len) begin
+      aw_item_t aw = aw_q.pop_front();
+      int seq;
+      wb_rec_t rec;
+      logic lo_any;
+      logic hi_any;
+      b_item_t b;
+      if (!wb_by_line.exists(aw.line) || wb_by_line[aw.line].size() == 0) begin
+        fail($sformatf("write of line %h with no write-back waiting", aw.line));
+      end
+      seq = wb_by_line[aw.line].pop_front();
+      rec = wb_recs[seq];
+      lo_any = |rec.strb[63:0];
+      hi_any = |rec.strb[127:64];
+      if (lo_any && hi_any) begin
+        if (aw.len != 1) fail("line with strobes in both halves not written as two beats");
+      end else begin
+        if (aw.len != 0) fail("line with strobes in one half written as two beats");
+        if (aw.half != (hi_any ? 1 : 0)) fail("one-beat write addresses the wrong half");
+      end
+      for (int beat = 0; beat <= aw.len; beat++) begin
+        w_item_t w = w_q.pop_front();
+        int half = (aw.len == 1) ? beat : aw.half;
+        if (w.last !== (beat == aw.len)) fail("WLAST wrong");
+        if (w.strb !== rec.strb[half*64+:64]) begin
+          fail($sformatf("line %h half %0d strobes %h, expected %h", aw.line, half, w.strb,
+                         rec.strb[half*64+:64]));
+        end
+        for (int byte_i = 0; byte_i < 64; byte_i++) begin
+          if (w.strb[byte_i] && (w.data[byte_i*8+:8] !== rec.data[half*512+byte_i*8+:8])) begin
+            fail($sformatf("line %h half %0d byte %0d data wrong", aw.line, half, byte_i));
+          end
+        end
+        for (int word = 0; word < 8; word++) begin
+          if ((|w.strb[word*8+:8]) && (w.user[word] !== rec.poison[half*8+word])) begin
+            fail($sformatf("line %h half %0d word %0d poison wrong", aw.line, half, word));
+          end
+        end
+      end
+      awid_seq[aw.id] = seq;
+      awid_err[aw.id] = chance(b_err_pct);
+      b.due = cycle + $urandom_range(b_lat_max, b_lat_min);
+      b.id = aw.id;
+      b.resp = awid_err[aw.id] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      b_q.push_back(b);
+      wb_written++;
+      if (share_window > 0) share_count[rec.part] += aw.len + 1;
+    end
+  endtask
+
+  task automatic observe_memory_writes();
+    if (m_awvalid && m_awready) begin
+      aw_item_t aw;
+      if (m_awsize != 3'd6 || m_awburst != AXI_BURST_INCR || m_awlen > 8'd1) fail("AW shape");
+      if (m_awaddr[5:0] != 0 || (m_awlen == 8'd1 && m_awaddr[6])) fail("AW alignment");
+      aw.id = int'(m_awid);
+      aw.line = longint'(m_awaddr[ADDR_W-1:7]);
+      aw.half = int'(m_awaddr[6]);
+      aw.len = int'(m_awlen);
+      if (mem_open_writes.exists(aw.line) && mem_open_writes[aw.line] != 0) begin
+        fail($sformatf("write of line %h overtakes an earlier write with no B", aw.line));
+      end
+      if (awid_line.exists(aw.id) && awid_seq.exists(aw.id)) fail("AWID reused before its B");
+      mem_open_writes[aw.line] = 1;
+      awid_line[aw.id] = aw.line;
+      aw_q.push_back(aw);
+    end
+    if (m_wvalid && m_wready) begin
+      w_item_t w;
+      w.data = m_wdata;
+      w.strb = m_wstrb;
+      w.user = m_wuser;
+      w.last = m_wlast;
+      w_q.push_back(w);
+      w_beats++;
+    end
+    if (st_wbeat_valid) st_wbeats++;
+    match_writes();
+
+    // B handshake
+    if (m_bvalid && m_bready) begin
+      mem_open_writes[awid_line[int'(m_bid)]] = 0;
+      b_cur = 0;
+    end
+  endtask
+
+  task automatic drive_memory_writes();
+    m_awready <= chance(awready_pct);
+    if (port_pct > 0) begin
+      // One beat a cycle for reads and writes together
+      bit token = chance(port_pct);
+      bit to_write = m_wvalid && (!m_arvalid || chance(50));
+      m_wready <= token && to_write;
+      m_arready <= token && !to_write;
+    end else begin
+      m_wready <= chance(wready_pct);
+    end
+    if (!b_cur) begin
+      int due_idx[$];
+      for (int i = 0; i < b_q.size(); i++) if (b_q[i].due <= cycle) due_idx.push_back(i);
+      if (due_idx.size() != 0) begin
+        int k = due_idx[$urandom_range(due_idx.size() - 1)];
+        m_bvalid <= 1'b1;
+        m_bid <= MEM_ID_W'(b_q[k].id);
+        m_bresp <= b_q[k].resp;
+        b_q.delete(k);
+        b_cur = 1;
+      end else begin
+        m_bvalid <= 1'b0;
+      end
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Memory: reads, and the MSHR file that issues them
+  //--------------------------------------------------------------------------
+  task automatic observe_reads();
+    exp_st_r = 0;
+    if (rd_valid && rd_ready) begin
+      rd_rec_t rec;
+      rec.line = longint'(rd_line);
+      rec.half = int'(rd_half);
+      rec.part = int'(rd_part);
+      rec.issued = 0;
+      rd_recs[int'(rd_id)] = rec;
+      rd_issued++;
+    end
+    if (m_arvalid && m_arready) begin
+      int id = int'(m_arid);
+      r_item_t r;
+      rd_rec_t rec;
+      if (m_arlen != 0 || m_arsize != 3'd6 || m_arburst != AXI_BURST_INCR || m_araddr[5:0] != 0) begin
+        fail("AR shape");
+      end
+      if (!rd_recs.exists(id) || rd_recs[id].issued) fail($sformatf("AR with ARID %0d not waiting", id));
+      rec = rd_recs[id];
+      if (longint'(m_araddr >> 7) != rec.line || int'(m_araddr[6]) != rec.half) begin
+        fail($sformatf("AR address %h for ARID %0d", m_araddr, id));
+      end
+      rec.issued = 1;
+      rd_recs[id] = rec;
+      r.due = cycle + $urandom_range(mem_lat_max, mem_lat_min);
+      r.id = id;
+      r.data = mem_read_data(rd_recs[id].line, rd_recs[id].half);
+      r.user = chance(poison_pct) ? 8'($urandom) : 8'h00;
+      r.resp = chance(r_err_pct) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      r_q.push_back(r);
+      ar_total++;
+      exp_st_r = 1;
+      exp_st_r_part = rd_recs[id].part;
+      if (share_window > 0) share_count[rd_recs[id].part]++;
+    end
+    if (m_rvalid && m_rready) begin
+      int id = int'(m_rid);
+      if (!mr_valid || mr_id !== m_rid || mr_data !== m_rdata || mr_poison !== m_ruser) begin
+        fail("R not passed to the MSHR file");
+      end
+      if (mr_err !== (m_rresp != AXI_RESP_OKAY)) fail("mr_err does not follow RRESP");
+      if (!rd_recs.exists(id) || !rd_recs[id].issued) fail($sformatf("R for ARID %0d not issued", id));
+      if (mr_data !== mem_read_data(rd_recs[id].line, rd_recs[id].half)) fail("read data wrong");
+      id_pool[rd_recs[id].part % active_parts].push_back(id);
+      rd_recs.delete(id);
+      r_total++;
+      rd_answered++;
+      r_cur = 0;
+    end
+    if (mr_valid !== m_rvalid) fail("mr_valid does not follow RVALID");
+  endtask
+
+  task automatic drive_reads();
+    // Next read, held until taken
+    if (!rd_valid || rd_ready) begin
+      int pick = -1;
+      if (rd_issued < rd_total && chance(rd_pct)) begin
+        for (int k = 0; k < active_parts; k++) begin
+          int p = (rr_part + k) % active_parts;
+          if (pick < 0 && id_pool[p].size() != 0) pick = p;
+        end
+      end
+      if (pick >= 0) begin
+        int id = id_pool[pick].pop_front();
+        rr_part = (pick + 1) % active_parts;
+        rd_valid <= 1'b1;
+        rd_id <= MEM_ID_W'(id);
+        rd_line <= LINE_W'(READ_BASE + $urandom_range(1 << 20));
+        rd_half <= 1'($urandom);
+        rd_part <= PART_W'(pick);
+      end else begin
+        rd_valid <= 1'b0;
+      end
+    end
+    mr_ready <= chance(mr_ready_pct);
+    if (port_pct == 0) m_arready <= chance(arready_pct);
+
+    // R beats, due ones in random order
+    if (!r_cur) begin
+      int due_idx[$];
+      for (int i = 0; i < r_q.size(); i++) if (r_q[i].due <= cycle) due_idx.push_back(i);
+      if (due_idx.size() != 0) begin
+        int k = due_idx[(mem_lat_min == mem_lat_max) ? 0 : $urandom_range(due_idx.size() - 1)];
+        m_rvalid <= 1'b1;
+        m_rid <= MEM_ID_W'(r_q[k].id);
+        m_rdata <= r_q[k].data;
+        m_ruser <= r_q[k].user;
+        m_rresp <= r_q[k].resp;
+        m_rlast <= 1'b1;
+        r_q.delete(k);
+        r_cur = 1;
+      end else begin
+        m_rvalid <= 1'b0;
+      end
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // One clock edge of the whole environment
+  //--------------------------------------------------------------------------
+  bit running;
+  bit first_access_pending;
+  logic [MAX_PARTS*QUOTA_W-1:0] quota_start;
+  logic [MAX_PARTS*WEIGHT_W-1:0] weight_start;
+
+  always @(posedge clk) begin
+    if (!running) begin
+      drive_idle();
+      cfg_wb_quota <= quota_start;
+      cfg_mem_weight <= weight_start;
+
+      // An access is offered in the first cycle after reset ends
+      if (first_access_pending) begin
+        rd_valid <= 1'b1;
+        rd_id <= MEM_ID_W'(id_pool[0].pop_front());
+        rd_line <= LINE_W'(READ_BASE + $urandom_range(1 << 20));
+        rd_half <= 1'($urandom);
+        rd_part <= '0;
+        first_access_pending = 0;
+      end
+    end else begin
+      check_outputs();
+      observe_buffer();
+      observe_memory_writes();
+      observe_reads();
+
+      if (inflight_cycles > 0 && cycle >= 1000 && cycle < 1000 + inflight_cycles) begin
+        inflight_sum += ar_total - r_total;
+        inflight_samples++;
+        if (ar_total - r_total < inflight_min) inflight_min = ar_total - r_total;
+      end
+      if (share_window > 0) share_window--;
+
+      drive_buffer();
+      drive_memory_writes();
+      drive_reads();
+      if (checks_armed < 2) checks_armed++;
+      cycle++;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Tests
+  //--------------------------------------------------------------------------
+  task automatic set_defaults();
+    wb_total = 0;
+    wb_pct = 30;
+    line_pool = 64;
+    rd_total = 0;
+    rd_pct = 50;
+    active_parts = 4;
+    mem_lat_min = 20;
+    mem_lat_max = 80;
+    b_lat_min = 10;
+    b_lat_max = 60;
+    arready_pct = 80;
+    awready_pct = 80;
+    wready_pct = 80;
+    mr_ready_pct = 80;
+    b_err_pct = 0;
+    r_err_pct = 0;
+    poison_pct = 0;
+    quota_churn = 0;
+    share_cycles = 0;
+    split_beats = 0;
+    port_pct = 0;
+    inflight_cycles = 0;
+    reset_at = 0;
+    watchdog = 400_000;
+  endtask
+
+  task automatic configure(string name);
+    set_defaults();
+    case (name)
+      "wb_basic": begin
+        wb_total = 200;
+        rd_total = 200;
+        active_parts = 2;
+      end
+      "wb_same_line": begin
+        // Few lines and slow, reordered B responses, so writes of one line queue up behind each other
+        wb_total = 1500;
+        wb_pct = 60;
+        line_pool = 4;
+        b_lat_min = 1;
+        b_lat_max = 300;
+        awready_pct = 60;
+        wready_pct = 60;
+        rd_total = 500;
+      end
+      "wb_random": begin
+        wb_total = 3000;
+        wb_pct = 70;
+        line_pool = 40;
+        b_lat_min = 1;
+        b_lat_max = 200;
+        awready_pct = 50;
+        wready_pct = 70;
+        rd_total = 3000;
+        rd_pct = 60;
+        mr_ready_pct = 60;
+        poison_pct = 10;
+        active_parts = 8;
+      end
+      "wb_error": begin
+        wb_total = 1500;
+        wb_pct = 50;
+        line_pool = 16;
+        b_lat_min = 1;
+        b_lat_max = 150;
+        b_err_pct = 20;
+        r_err_pct = 20;
+        poison_pct = 20;
+        rd_total = 1500;
+      end
+      "wb_quota": begin
+        wb_total = 3000;
+        wb_pct = 80;
+        b_lat_min = 50;
+        b_lat_max = 250;
+        quota_churn = 1;
+        rd_total = 500;
+      end
+      "rd_inflight": begin
+        rd_total = 8000;
+        rd_pct = 100;
+        active_parts = 1;
+        mem_lat_min = 200;
+        mem_lat_max = 200;
+        arready_pct = 100;
+        mr_ready_pct = 100;
+        inflight_cycles = 4000;
+      end
+      "mem_share": begin
+        // The memory takes an AR every other cycle on average, so it is the bottleneck
+        rd_total = 1_000_000;
+        rd_pct = 100;
+        active_parts = 4;
+        mem_lat_min = 60;
+        mem_lat_max = 140;
+        arready_pct = 50;
+        mr_ready_pct = 100;
+        share_cycles = 40_000;
+      end
+      "mem_share_mixed": begin
+        // Reads and write-backs from every partition. The memory takes one AR or W beat in
+        // most cycles, and the partitions differ in beats per write.
+        wb_total = 1_000_000;
+        wb_pct = 100;
+        rd_total = 1_000_000;
+        rd_pct = 100;
+        active_parts = 4;
+        mem_lat_min = 60;
+        mem_lat_max = 140;
+        b_lat_min = 10;
+        b_lat_max = 40;
+        port_pct = 80;
+        awready_pct = 100;
+        mr_ready_pct = 100;
+        split_beats = 1;
+        share_cycles = 40_000;
+      end
+      "reset_mid": begin
+        wb_total = 1500;
+        wb_pct = 60;
+        line_pool = 16;
+        b_lat_min = 1;
+        b_lat_max = 200;
+        rd_total = 2000;
+        reset_at = 1500 + $urandom_range(1000);
+      end
+      default: $fatal(1, "FAIL unknown test %s", name);
+    endcase
+    if (active_parts > NUM_PARTS) active_parts = NUM_PARTS;
+  endtask
+
+  task automatic apply_reset();
+    running = 0;
+    rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    model_reset();
+    first_access_pending = 1;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    running = 1;
+  endtask
+
+  function automatic bit drained();
+    return wb_issued >= wb_total && wb_answered == wb_issued && vd_q.size() == 0 && rd_issued >= rd_total &&
+        rd_answered == rd_issued && !rd_valid;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "wb_basic";
+    configure(test_name);
+    running = 0;
+    cycle = 0;
+    wb_issued = 0;
+    wb_written = 0;
+    wb_answered = 0;
+    rd_issued = 0;
+    rd_answered = 0;
+    ar_total = 0;
+    r_total = 0;
+    w_beats = 0;
+    st_wbeats = 0;
+    inflight_sum = 0;
+    inflight_samples = 0;
+    inflight_min = 1 << 30;
+    share_window = 0;
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      quota_start[p*QUOTA_W+:QUOTA_W] = (p < NUM_PARTS) ? QUOTA_W'(WBB_ENTRIES / active_parts) : '0;
+      weight_start[p*WEIGHT_W+:WEIGHT_W] = 8'd1;
+    end
+    if (test_name == "mem_share" || test_name == "mem_share_mixed") begin
+      weight_start[0*WEIGHT_W+:WEIGHT_W] = 8'd4;
+      weight_start[1*WEIGHT_W+:WEIGHT_W] = 8'd2;
+
+      // Write-back quotas in proportion to the weights, so no partition is held by its own quota
+      quota_start[0*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES / 2);
+      quota_start[1*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES / 4);
+      quota_start[2*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES / 8);
+      quota_start[3*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES / 8);
+    end
+    if (rd_total == 0) rd_total = 1;
+    first_access_pending = 0;
+    apply_reset();
+
+    if (share_cycles > 0) begin
+      repeat (2000) @(posedge clk);
+      share_window = share_cycles;
+      wait (share_window == 0);
+      rd_total = rd_issued;
+      wb_total = wb_issued;
+    end
+
+    if (reset_at > 0) begin
+      wait (cycle >= reset_at);
+      @(negedge clk);
+      $display("reset in mid traffic at cycle %0d, %0d write-backs and %0d reads outstanding", cycle,
+               wb_issued - wb_answered, rd_issued - rd_answered);
+      wb_total = wb_total - wb_issued;
+      wb_issued = 0;
+      wb_answered = 0;
+      wb_written = 0;
+      wb_recs.delete();
+      rd_total = rd_total - rd_issued + 1;
+      rd_issued = 0;
+      rd_answered = 0;
+      w_beats = 0;
+      st_wbeats = 0;
+      apply_reset();
+    end
+
+    // Run until everything has drained, or the watchdog fires
+    last_progress = 0;
+    while (!drained()) begin
+      @(posedge clk);
+      if (cycle > watchdog) begin
+        fail($sformatf("watchdog: write-backs %0d/%0d/%0d/%0d, reads %0d/%0d/%0d, victim sectors %0d",
+                       wb_total, wb_issued, wb_written, wb_answered, rd_total, rd_issued, rd_answered,
+                       vd_q.size()));
+      end
+    end
+    repeat (20) @(posedge clk);
+
+    // Final checks
+    if (wb_written != wb_issued) fail($sformatf("%0d writes seen for %0d write-backs", wb_written, wb_issued));
+    if (w_beats != st_wbeats) fail("st_wbeat pulses do not match W beats");
+    foreach (wb_by_line[line]) if (wb_by_line[line].size() != 0) fail("write-back never written");
+    if (inflight_cycles > 0) begin
+      real avg;
+      avg = real'(inflight_sum) / real'(inflight_samples);
+      $display("reads in flight over %0d cycles: min %0d, mean %.1f", inflight_samples, inflight_min, avg);
+      // Small builds have fewer read IDs than the round trip needs, so all of them must be out
+      if (inflight_min < ((READ_IDS >= 256) ? 180 : READ_IDS - 8)) fail("too few reads in flight");
+    end
+    if (share_cycles > 0) begin
+      longint total;
+      int weight_sum;
+      bit share_bad;
+      share_bad = 0;
+      total = 0;
+      weight_sum = 0;
+      for (int p = 0; p < active_parts; p++) begin
+        total += share_count[p];
+        weight_sum += int'(cfg_mem_weight[p*WEIGHT_W+:WEIGHT_W]);
+      end
+      $display("memory beats over %0d cycles: %0d", share_cycles, total);
+      for (int p = 0; p < active_parts; p++) begin
+        real share;
+        real expect_share;
+        share = real'(share_count[p]) / real'(total);
+        expect_share = real'(cfg_mem_weight[p*WEIGHT_W+:WEIGHT_W]) / real'(weight_sum);
+        $display("partition %0d: %0d beats, share %.4f, expected %.4f", p, share_count[p], share, expect_share);
+        if (share < expect_share * 0.98 || share > expect_share * 1.02) share_bad = 1;
+      end
+      if (share_bad) fail("memory share off by more than 2%");
+    end
+    $display("PASS %s: %0d write-backs, %0d reads, %0d cycles", test_name, wb_issued, rd_issued, cycle);
+    $finish;
+  end
+
+endmodule
