@@ -1,0 +1,170 @@
+Weighted fair sharing
+=====================
+
+Three places in the slice share a resource between partitions by weight: the
+ingress arbiter admits one chunk per cycle into the ordering queue, the
+ordering queue issues one operation per cycle into the tag pipeline, and the
+memory-port scheduler sends one 64-byte beat per cycle. All three use the same
+scheduler, ``dsy_wfq``, and differ only in what they charge for a grant.
+
+========================  ================  ===================  ==========
+User                      Weight register   Unit of charge       Cost
+========================  ================  ===================  ==========
+Ingress admission         PART_WEIGHT.ING   one admitted chunk   1
+Ordering-queue issue      PART_WEIGHT.ING   one tag slot         1
+Memory port               PART_WEIGHT.MEM   one 64-byte beat     1 or 2
+========================  ================  ===================  ==========
+
+How the scheduler works
+-----------------------
+
+Every partition has a virtual time, which you can think of as the service it
+has received divided by its weight. Each cycle the scheduler looks at the
+partitions that are eligible (``req``), and grants the one with the smallest
+virtual time. When two virtual times are equal, the lower partition number
+wins, so the grant is a pure function of the state and the requests. The grant
+``gnt`` is combinational from the registered virtual times and ``req``, and it
+is zero when nothing is requested. If the user raises ``take`` in the same
+cycle, the grant is used and the partition is charged.
+
+A grant of cost c charges c x 2^16 / w to a partition of weight w. The integer
+part of 2^16 / w comes from a constant table of 255 entries (a script
+generates it, and the generated file is committed with it). The remainder
+r = 2^16 mod w is not dropped. Each partition carries a residue below w, and
+every grant adds c x r to it. When the residue reaches w, it loses w and the
+virtual time gains one, which can happen twice for a cost of 2. Take weight 3
+as an example: 2^16 / 3 is 21845 with remainder 1. Three grants add
+3 x 21845 = 65535 plus one carry from the residue, so exactly 65536, and the
+partition is charged exactly three weight-3 grants worth.
+
+The residue matters because dropping the remainder is a truncation, and a
+truncation bias adds up linearly with the number of grants (Fixed-point and
+rounding, "Why does truncation hurt so much more than its magnitude
+suggests?"). At weight 171, for instance, the remainder is 43, so a truncating
+scheduler would undercharge every grant by a quarter of a unit out of 383 and
+give that partition 0.07% more than its share, growing without limit over a
+run. With the residue carried, the charge over any run of grants is exact.
+
+A partition that is not eligible must not collect credit while it is idle.
+Every cycle in which something is granted, each partition that is not
+eligible and has a smaller virtual time than the granted one is raised to the
+granted one (which is the smallest eligible virtual time). A partition that
+comes back after a long idle period therefore starts level with the others:
+it gets its share at once, and it cannot starve them by spending credit it
+collected while away.
+
+Width of the virtual time
+-------------------------
+
+The largest single charge is 2 x 2^16 (cost 2 at weight 1), which needs
+W = 18 bits. Because of the raising, no virtual time is ever more than one
+largest charge above the smallest one, and none is below it. A comparison
+between two virtual times must therefore resolve a spread of one increment on
+either side of a reference, N = 2 increments. Following the accumulator-width
+rule W + ceil(log2 N) (Fixed-point and rounding, "The core mental model"), the
+virtual times are 19 bits wide.
+
+The virtual times themselves wrap around freely. Only differences are used,
+and a 19-bit signed difference is correct as long as the two values are less
+than 2^18 apart, which the spread bound guarantees with a factor of two to
+spare. The slice can therefore run for any length of time without a
+renormalization step. Without the raising, an idle partition would fall behind
+by 2^17 per grant of a busy weight-1 partition, and after 2^17 such grants the
+signed comparison would wrap and starve it.
+
+Timing
+------
+
+The loop that must close in one 3.0 ns cycle is compare, grant and select. We
+compare every pair of virtual times with one 19-bit adder each (28 at eight
+partitions), and a partition is granted when it is requested and ahead of every
+other requested partition. The same comparison matrix tells which idle
+partitions lie below the granted one, so the raising needs no second compare.
+
+Everything else is computed ahead. For each partition the charge for cost 1
+and for cost 2, and the residue after each, sit in registers. The two charged
+virtual times (the old value plus each charge) are added in parallel with the
+compare, and the grant only selects among them. The registers for the next
+cycle are prepared from the three residues the partition can end the cycle
+with (uncharged, charged 1, charged 2), and the grant selects one of those as
+well. The reciprocal table is built as decoded logic, not as a ROM, so
+synthesis does not treat it as a memory.
+
+Weight changes and reset
+------------------------
+
+The weight inputs come straight from the registers. A grant is charged at the
+weight of the previous cycle, because the prepared charges were built from
+it, so a new weight is charged from the second cycle after it appears. The
+residue is cleared when the weight changes, which moves the partition's
+service by less than one grant.
+
+After reset every virtual time and residue is zero, and the prepared charges
+are those of weight 1. In the first cycle after reset the scheduler grants
+nothing, so that the first grant is already charged at the configured weight.
+
+Guarantees
+----------
+
+These numbers hold from any reachable state, for any weights from 0 (taken as
+1) to 255 and any costs of 1 or 2, with weights allowed to change at any time.
+
+========================================  ==========================================
+Property                                  Bound
+========================================  ==========================================
+Spread of the virtual times               at most 2^17 between any two partitions
+Wait of a requesting partition            at most 511 used grants to each other
+                                          partition before its own grant
+Share over any window, all backlogged     error below the bound given next
+========================================  ==========================================
+
+The wait bound comes from the smallest charge. A grant costs at least
+floor(2^16 / 255) = 257, and a partition that starts waiting is at most 2^17
+ahead of any other, so another partition can be granted at most 511 times
+before it has passed the waiting one. Extreme weights set this bound. With
+equal weights and equal costs, a requesting partition waits for at most two
+grants to each other partition.
+
+For the share, let S_i be the service (in cost units) that a continuously
+backlogged partition i receives in a window, T the total over the backlogged
+partitions, w_i the weights, W their sum, and inc_i = c_max x (2^16 / w_i + 1)
+the largest charge of i. Partition i is only granted while it holds the
+smallest virtual time, so its exact virtual time (residue included) stays
+below the smallest one plus inc_i + 1. Over the window, the difference
+S_i / w_i - S_j / w_j therefore moves by less than (inc_i + inc_j + 2) / 2^16,
+and
+
+  | S_i - w_i T / W | < sum over j of w_i w_j (inc_i + inc_j + 2) / (W 2^16)
+
+whatever the length of the window. For weights 4:2:1:1 with cost 1 this gives
+2.0, 1.5, 1.25 and 1.25 tag slots, so over 100,000 cycles the shares are
+exact to better than 0.01%.
+
+Verification
+------------
+
+The unit testbench drives eight requesters and checks every grant, cycle by
+cycle, against an independent model of the rules above, and then checks each
+share against the bound. Separately bound assertions check the grant shape,
+the spread and the wait bound in every simulation that instantiates the
+scheduler. The ingress testbench checks admission shares at 4:2:1:1 to 2%.
+
+================  ======================================================  ======
+Test              What it checks                                          Result
+================  ======================================================  ======
+weights_low       weights 1 and 2 (and 0 as 1), 200,000 cycles           pass
+weights_high      weights 254 and 255, 10% of grants not taken            pass
+weights_mixed     weights 1 to 255, random cost 1 or 2, 20% not taken     pass
+cost_two          cost 2 everywhere, weights 1 to 255                     pass
+idle_return       a partition returns after 300,000 idle cycles           pass
+churn             random requests, weights, costs and take                pass
+================  ======================================================  ======
+
+The grant shape, the spread bound and the wait bound of 511 are also proved
+with SymbiYosys at two partitions, by k-induction, so from any reachable
+state and for any weights, costs and take. The proof at three partitions was
+tried and did not finish within 20 minutes, so it is not part of the suite.
+The ingress proofs show that the queue quota and capacity are never exceeded
+(k-induction) and that, with equal weights and a queue that frees an entry
+within three cycles, every complete chunk at a port is admitted within 16
+cycles (bounded check, depth 40).

@@ -1,0 +1,221 @@
+Register specification
+======================
+
+Software configures the slice and reads its error log and statistics through a
+32-bit APB slave with a 12-bit byte address. Every register is one 32-bit word
+at a word-aligned offset. The C header ``sw/dsy_l2_regs.h`` carries the same
+map.
+
+Access rules
+------------
+
+PREADY is always high, so every transfer takes exactly the setup and the access
+phase. The value returned by a read is the register contents at the end of the
+setup phase. A write takes effect at the end of its access phase, so the
+configuration outputs show the new value from the next cycle on, also under
+traffic.
+
+An unaligned address, or an offset that is not in the tables below, gets
+PSLVERR. Such a read returns zero and such a write has no effect. The
+registers of partitions at or above NUM_PARTS are not built and are unmapped in
+the same way. A write to a read-only register is ignored without an error.
+Reserved bits read as zero, and writes to them are ignored.
+
+Access types used below:
+
+======  ===========================================================
+Type    Meaning
+======  ===========================================================
+RO      read only
+RW      read and write
+W1C     read; writing 1 to a bit clears it, writing 0 has no effect
+WO      write only, reads return zero
+======  ===========================================================
+
+Register map
+------------
+
+======================  ===========  ======  ===========  =========================================
+Offset                  Name         Access  Reset        Description
+======================  ===========  ======  ===========  =========================================
+0x000                   ID           RO      0x44534C32   Block identification ("DSL2")
+0x004                   VERSION      RO      0x00010000   Register map version 1.0
+0x008                   BUILD0       RO      build        Capacity, ways and client ports
+0x00C                   BUILD1       RO      build        MSHRs, partitions, write-back entries
+0x010                   BUILD2       RO      build        Ordering-queue entries
+0x014                   STATUS       RO      0            Initialization status
+0x018                   MNT_INTERVAL RW      16           Maintenance issue interval
+0x020                   IRQ_STATUS   W1C     0            Interrupt status
+0x024                   IRQ_ENABLE   RW      0x1          Interrupt enable
+0x030                   ERR_CTRL     WO      0            Error log control
+0x034                   ERR_CORR     RO      0            Correctable error count
+0x038                   ERR_UNCORR   RO      0            Uncorrectable error count
+0x03C                   ERR_REQ      RO      0            Malformed request count
+0x040                   ERR_ADDR_LO  RO      0            Last error address, bits 31:0
+0x044                   ERR_ADDR_HI  RO      0            Last error address, bits 47:32
+0x048                   ERR_INFO     RO      0            Last error source, syndrome and kind
+0x050                   STAT_CTRL    WO      0            Statistics control
+0x100 + 0x10 * p        PART_CTRL    RW      see below    Partition p enable
+0x104 + 0x10 * p        PART_WAYS    RW      see below    Partition p way mask
+0x108 + 0x10 * p        PART_QUOTA   RW      see below    Partition p quotas
+0x10C + 0x10 * p        PART_WEIGHT  RW      see below    Partition p weights
+0x200 + 0x20 * p        STAT_SLOTS   RO      0            Partition p tag slots
+0x204 + 0x20 * p        STAT_HITS    RO      0            Partition p hits
+0x208 + 0x20 * p        STAT_MISSES  RO      0            Partition p read misses
+0x20C + 0x20 * p        STAT_RBEATS  RO      0            Partition p memory read beats
+0x210 + 0x20 * p        STAT_WBEATS  RO      0            Partition p memory write beats
+======================  ===========  ======  ===========  =========================================
+
+Here p runs from 0 to NUM_PARTS-1.
+
+Identification and status
+-------------------------
+
+The build registers report the parameters the slice was built with, so one
+driver can serve every build.
+
+========  =======  ============  ====================================
+Register  Bits     Field         Value
+========  =======  ============  ====================================
+BUILD0    15:0     CAPACITY_KIB  capacity in KiB (1024 by default)
+BUILD0    23:16    NUM_WAYS      ways per set
+BUILD0    31:24    NUM_PORTS     client ports
+BUILD1    15:0     NUM_MSHRS     MSHRs
+BUILD1    23:16    NUM_PARTS     partitions
+BUILD1    31:24    WBB_ENTRIES   write-back buffer entries
+BUILD2    15:0     HNQ_ENTRIES   ordering-queue entries
+STATUS    0        INIT_DONE     1 once the reset walk is done
+========  =======  ============  ====================================
+
+Ports stay not ready until INIT_DONE is 1. Configuration registers can be
+written before that.
+
+``MNT_INTERVAL`` (bits 15:0) is N in the rule that maintenance gets at most one
+issue slot in every N cycles.
+
+Partition configuration
+-----------------------
+
+Each partition below NUM_PARTS has four registers. Reset gives every built
+partition the same share of every resource, as in this table for the default
+build (NUM_PARTS = 8, NUM_WAYS = 16, NUM_MSHRS = 128).
+
+===========  =======  ==========  ===============================  ========================
+Register     Bits     Field       Reset                            Default build
+===========  =======  ==========  ===============================  ========================
+PART_CTRL    0        ENABLE      1                                1
+PART_WAYS    W-1:0    WAY_MASK    all NUM_WAYS ways                0xFFFF
+PART_QUOTA   7:0      HNQ         HNQ_ENTRIES / NUM_PARTS          16
+PART_QUOTA   15:8     MSHR        NUM_MSHRS / NUM_PARTS            16
+PART_QUOTA   23:16    WBB         WBB_ENTRIES / NUM_PARTS          2
+PART_WEIGHT  7:0      ING         1                                1
+PART_WEIGHT  15:8     MEM         1                                1
+===========  =======  ==========  ===============================  ========================
+
+W is NUM_WAYS, and a quota that would come out as zero is reset to 1.
+
+A disabled partition gets error responses at the ports. A partition allocates
+only in the ways of its mask, and the change applies to the next allocation.
+The quotas bound the ordering-queue entries, the MSHRs and the write-back
+entries that the partition may hold. Lowering a quota below what the
+partition holds stops its new allocations until the count falls below the new
+quota. Nothing that is already held is taken away.
+
+``ING`` weights the partition at ingress admission and at ordering-queue issue,
+and ``MEM`` weights it at the memory port. Weights run from 1 to 255, and a
+weight of 0 acts as 1. Shares follow the weights only while no partition is
+held back by its own quotas first, so quotas should be set in the same
+proportion. For example, weights 4:2:1:1 on partitions 0 to 3 go with MSHR
+quotas 64:32:16:16:
+
+.. code-block:: c
+
+   dsy_write(DSY_PART_WEIGHT(0), DSY_WEIGHT(4, 4));
+   dsy_write(DSY_PART_WEIGHT(1), DSY_WEIGHT(2, 2));
+   dsy_write(DSY_PART_WEIGHT(2), DSY_WEIGHT(1, 1));
+   dsy_write(DSY_PART_WEIGHT(3), DSY_WEIGHT(1, 1));
+   dsy_write(DSY_PART_QUOTA(0), DSY_QUOTA(32, 64, 4));
+
+A weight change is charged from the second cycle after the register changes.
+The scheduler drops the partition's fractional credit at that point, which
+moves its share by less than one grant.
+
+Error log
+---------
+
+Every error event from the slice is counted, and one per cycle is kept as the
+last error. The sources are numbered as follows.
+
+======  ==========  ===============================================
+Source  Name        Events
+======  ==========  ===============================================
+0       REQ         malformed client request or unsupported burst
+1       DATA        data-array ECC error
+2       TAG         tag parity error
+3       DIR         directory parity error
+4       MEMRD       memory read error
+5       MEMWR       memory write error
+======  ==========  ===============================================
+
+``ERR_CORR`` and ``ERR_UNCORR`` count correctable and uncorrectable events of
+sources 1 to 5, one per source and cycle. ``ERR_REQ`` counts malformed requests,
+all ports together, so it can grow by more than one in a cycle. The counters
+stop at 0xFFFFFFFF.
+
+When several sources report in one cycle, the last-error registers take one of
+them: an uncorrectable event before a correctable one, a correctable one before
+a malformed request, and the lowest source number within a kind. A later event
+overwrites the log.
+
+========  =====  ========  ==========================================
+Register  Bits   Field     Meaning
+========  =====  ========  ==========================================
+ERR_INFO  7:0    SYNDROME  syndrome of the logged event, 0 if none
+ERR_INFO  10:8   SOURCE    source number from the table above
+ERR_INFO  16     UNCORR    the logged event was uncorrectable
+ERR_INFO  31     VALID     an event has been logged since the clear
+ERR_CTRL  0      CLEAR     write 1 to zero the three counters and VALID
+========  =====  ========  ==========================================
+
+A clear takes priority over the events of the same cycle, which are not counted.
+The address and syndrome keep their last values until the next event.
+
+Interrupt
+---------
+
+``irq`` is high while any bit set in both ``IRQ_STATUS`` and ``IRQ_ENABLE`` is
+set. A status bit is set by its event and cleared by writing 1 to it. If an
+event arrives in the same cycle as the clear, the bit stays set.
+
+===========  ====  ======  ============================================
+Register     Bit   Name    Set by
+===========  ====  ======  ============================================
+IRQ_STATUS   0     UNCORR  an uncorrectable event of sources 1 to 5
+IRQ_STATUS   1     CORR    a correctable event of sources 1 to 5
+IRQ_ENABLE   0     UNCORR  enables bit 0, set at reset
+IRQ_ENABLE   1     CORR    enables bit 1
+===========  ====  ======  ============================================
+
+Statistics
+----------
+
+Each partition has five 32-bit counters. A tag slot is counted for every
+ordering-queue operation that reaches the commit stage of the tag pipeline,
+retries included, and a hit or a read miss is counted when such an operation
+commits as one. The memory counters count 64-byte beats on the read and write
+data channels of the memory port. The counters stop at 0xFFFFFFFF, which is
+far beyond a 100,000-cycle measurement.
+
+Writing 1 to ``STAT_CTRL`` bit 0 zeroes every counter of every partition in the
+next cycle, and events of that cycle are not counted. To measure shares over a
+window, clear the counters, wait, and read them:
+
+.. code-block:: c
+
+   dsy_write(DSY_STAT_CTRL, DSY_STAT_CTRL_CLEAR);
+   wait_cycles(100000);
+   for (p = 0; p < 4; p++)
+     slots[p] = dsy_read(DSY_STAT_SLOTS(p));
+
+The counters are read one at a time, so counters read later have run a few
+cycles longer. Over a long window the difference is negligible.

@@ -1,0 +1,126 @@
+// Checker bound into dsy_regs
+module dsy_regs_sva #(
+    parameter int CAPACITY_KIB = 1024,
+    parameter int NUM_WAYS = 16,
+    parameter int NUM_PORTS = 8,
+    parameter int NUM_MSHRS = 128,
+    parameter int NUM_PARTS = 8
+) (
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_pready,
+    apb_pslverr,
+    irq,
+    irq_status,
+    irq_enable,
+    cfg_part_en,
+    cfg_way_mask,
+    cfg_hnq_quota,
+    cfg_ms_quota,
+    cfg_wb_quota,
+    cfg_ing_weight,
+    cfg_mem_weight,
+    cfg_mnt_interval
+);
+
+`include "dsy_params.vh"
+`include "dsy_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic apb_psel;
+  input logic apb_penable;
+  input logic apb_pwrite;
+  input logic apb_pready;
+  input logic apb_pslverr;
+  input logic irq;
+  input logic [1:0] irq_status;
+  input logic [1:0] irq_enable;
+  input logic [MAX_PARTS-1:0] cfg_part_en;
+  input logic [MAX_PARTS*NUM_WAYS-1:0] cfg_way_mask;
+  input logic [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
+  input logic [MAX_PARTS*QUOTA_W-1:0] cfg_ms_quota;
+  input logic [MAX_PARTS*QUOTA_W-1:0] cfg_wb_quota;
+  input logic [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
+  input logic [MAX_PARTS*WEIGHT_W-1:0] cfg_mem_weight;
+  input logic [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
+
+  wire [MAX_PARTS*(1+NUM_WAYS+3*QUOTA_W+2*WEIGHT_W)+MNT_INTERVAL_W-1:0] cfg_all = {
+    cfg_part_en,
+    cfg_way_mask,
+    cfg_hnq_quota,
+    cfg_ms_quota,
+    cfg_wb_quota,
+    cfg_ing_weight,
+    cfg_mem_weight,
+    cfg_mnt_interval
+  };
+
+  // APB slave shape
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready)
+  else $error("regs: PREADY low");
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable)
+  else $error("regs: PSLVERR outside an access phase");
+
+  // Configuration changes only in the cycle after an APB write
+  logic write_q;
+  logic [$bits(cfg_all)-1:0] cfg_q;
+  logic past_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q <= 1'b0;
+      past_valid <= 1'b0;
+    end else begin
+      write_q <= apb_psel && apb_penable && apb_pwrite;
+      past_valid <= 1'b1;
+    end
+  end
+  always_ff @(posedge clk) cfg_q <= cfg_all;
+
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && !write_q |-> cfg_all == cfg_q)
+  else $error("regs: configuration changed without a write");
+
+  // Interrupt
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
+  else $error("regs: irq is not the OR of the enabled status bits");
+
+  // Partitions that are not built stay off
+  for (genvar gp = NUM_PARTS; gp < MAX_PARTS; gp++) begin : g_absent
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !cfg_part_en[gp] && cfg_way_mask[gp*NUM_WAYS+:NUM_WAYS] == '0
+        && cfg_hnq_quota[gp*QUOTA_W+:QUOTA_W] == '0 && cfg_ms_quota[gp*QUOTA_W+:QUOTA_W] == '0
+        && cfg_wb_quota[gp*QUOTA_W+:QUOTA_W] == '0)
+    else $error("regs: partition %0d is not built but configured", gp);
+  end
+
+endmodule
+
+bind dsy_regs dsy_regs_sva #(
+    .CAPACITY_KIB(CAPACITY_KIB),
+    .NUM_WAYS(NUM_WAYS),
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_MSHRS(NUM_MSHRS),
+    .NUM_PARTS(NUM_PARTS)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apb_psel(apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pwrite(apb_pwrite),
+    .apb_pready(apb_pready),
+    .apb_pslverr(apb_pslverr),
+    .irq(irq),
+    .irq_status(reg_irq_status_q),
+    .irq_enable(reg_irq_enable_q),
+    .cfg_part_en(cfg_part_en),
+    .cfg_way_mask(cfg_way_mask),
+    .cfg_hnq_quota(cfg_hnq_quota),
+    .cfg_ms_quota(cfg_ms_quota),
+    .cfg_wb_quota(cfg_wb_quota),
+    .cfg_ing_weight(cfg_ing_weight),
+    .cfg_mem_weight(cfg_mem_weight),
+    .cfg_mnt_interval(cfg_mnt_interval)
+);

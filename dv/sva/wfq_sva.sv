@@ -1,0 +1,83 @@
+// Checker bound into every dsy_wfq instance
+module dsy_wfq_sva #(
+    parameter int N = 8,
+    parameter int COST_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [N-1:0] req,
+    input logic [N*COST_W-1:0] cost,
+    input logic [N-1:0] gnt,
+    input logic take,
+    input logic [N*19-1:0] vt
+);
+
+  localparam int VT_W = 19;
+  localparam int SPREAD = 1 << 17;
+
+  // A requester that waits sees at most this many used grants go to any one other
+  // requester, because each of them adds at least 2^16 / 255 rounded down (257) to its
+  // virtual time and it starts at most 2^17 behind.
+  localparam int WAIT_BOUND = 511;
+
+  function automatic logic signed [VT_W-1:0] vt_diff(int a, int b);
+    return $signed(vt[a*VT_W+:VT_W] - vt[b*VT_W+:VT_W]);
+  endfunction
+
+  // Grant shape
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt))
+  else $error("wfq: more than one grant");
+  assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~req) == '0)
+  else $error("wfq: grant without request");
+  logic ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready <= 1'b0;
+    else ready <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ready && (req != '0) |-> (gnt != '0))
+  else $error("wfq: requests but no grant");
+
+  // Costs in range
+  for (genvar gp = 0; gp < N; gp++) begin : g_cost
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req[gp] |-> (cost[gp*COST_W+:COST_W] inside {1, 2}))
+    else $error("wfq: cost of requester %0d is not 1 or 2", gp);
+  end
+
+  // Spread and wait bound for every ordered pair
+  for (genvar gi = 0; gi < N; gi++) begin : g_wait
+    for (genvar gj = 0; gj < N; gj++) begin : g_other
+      if (gi != gj) begin : g_pair
+        logic [9:0] wait_cnt;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) wait_cnt <= '0;
+          else if (!req[gi] || gnt[gi]) wait_cnt <= '0;
+          else if (gnt[gj] && take) wait_cnt <= wait_cnt + 1'b1;
+        end
+
+        assert property (@(posedge clk) disable iff (!rst_n)
+            vt_diff(gi, gj) <= SPREAD && vt_diff(gi, gj) >= -SPREAD)
+        else $error("wfq: virtual times of %0d and %0d too far apart", gi, gj);
+
+        assert property (@(posedge clk) disable iff (!rst_n) wait_cnt <= WAIT_BOUND)
+        else $error("wfq: requester %0d waited past %0d grants to %0d", gi, WAIT_BOUND, gj);
+      end
+    end
+  end
+
+endmodule
+
+bind dsy_wfq dsy_wfq_sva #(
+    .N(N),
+    .COST_W(COST_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req(req),
+    .cost(cost),
+    .gnt(gnt),
+    .take(take),
+    .vt(wfq_vt)
+);

@@ -1,0 +1,6 @@
++incdir+${DSY_ROOT}/rtl/include
+${DSY_ROOT}/rtl/front/dsy_wfq.v
+${DSY_ROOT}/rtl/front/dsy_ingress.v
+${DSY_ROOT}/dv/sva/wfq_sva.sv
+${DSY_ROOT}/dv/sva/ingress_sva.sv
+${DSY_ROOT}/dv/unit/ingress/tb_ingress.sv

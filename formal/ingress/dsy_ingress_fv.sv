@@ -1,0 +1,186 @@
+// Proof harness of the ingress arbiter with abstract ports and ordering-queue occupancy
+module dsy_ingress_fv (
+    input logic clk,
+    input logic rst_n,
+    input logic [7:0] quota_in[2],
+    input logic [7:0] weight_in[2],
+    input logic [2:0] want_load,
+    input logic [2:0] want_part,
+    input logic [2:0] want_write,
+    input logic [2:0] two_beat,
+    input logic [2:0] second_beat,
+    input logic [1:0] commit
+);
+
+  localparam int CAPACITY_KIB = 1024;
+  localparam int NUM_WAYS = 16;
+  localparam int NUM_PORTS = 1;
+  localparam int NUM_MSHRS = 128;
+  localparam int NUM_PARTS = 2;
+
+`include "dsy_params.vh"
+`include "dsy_defs.vh"
+
+  localparam int NS = NUM_SRCS;
+  localparam int CAP = 3;
+  localparam int COMMIT_WAIT = 3;
+
+  // Mode: the liveness check runs with equal weights, the safety check with any
+  `ifdef INGRESS_LIVENESS
+  localparam bit LIVENESS = 1'b1;
+  `else
+  localparam bit LIVENESS = 1'b0;
+  `endif
+
+  logic [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
+  logic [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
+  logic [NS-1:0] hold;
+  logic [NS*PART_W-1:0] hold_part;
+  logic [NS*MAX_PARTS-1:0] load_ok;
+  logic [NS-1:0] chk_valid;
+  logic [NS*OP_W-1:0] chk_op;
+  logic [NS-1:0] chk_admit;
+  logic [MAX_PARTS*HNQ_CNT_W-1:0] hnq_occ;
+  logic [HNQ_CNT_W-1:0] hnq_free;
+  logic adm_valid;
+  logic [OP_W-1:0] adm_op;
+
+  dsy_ingress #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PARTS(NUM_PARTS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_ing_weight(cfg_ing_weight),
+      .cfg_hnq_quota(cfg_hnq_quota),
+      .hold(hold),
+      .hold_part(hold_part),
+      .load_ok(load_ok),
+      .chk_valid(chk_valid),
+      .chk_op(chk_op),
+      .chk_admit(chk_admit),
+      .hnq_occ(hnq_occ),
+      .hnq_free(hnq_free),
+      .adm_valid(adm_valid),
+      .adm_op(adm_op)
+  );
+
+  // Reset once at the start
+  logic init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+  always_comb if (init) assume (!rst_n);
+  always_comb if (!init) assume (rst_n);
+
+  // Configuration held constant after reset
+  logic [7:0] quota_q[2];
+  logic [7:0] weight_q[2];
+  always_ff @(posedge clk) begin
+    quota_q <= quota_in;
+    weight_q <= weight_in;
+  end
+  always_comb begin
+    if (!init) begin
+      assume (quota_in == quota_q);
+      assume (weight_in == weight_q);
+    end
+    if (LIVENESS) assume (weight_in[0] == weight_in[1]);
+    cfg_hnq_quota = '0;
+    cfg_ing_weight = '0;
+    for (int p = 0; p < 2; p++) begin
+      cfg_hnq_quota[p*QUOTA_W+:QUOTA_W] = quota_in[p];
+      cfg_ing_weight[p*WEIGHT_W+:WEIGHT_W] = weight_in[p];
+    end
+  end
+
+  // Ports: one holding register each, loading only with load_ok
+  logic [NS-1:0] full;
+  logic [NS-1:0] part_q;
+  logic [NS-1:0] write_q;
+  for (genvar gs = 0; gs < NS; gs++) begin : g_src
+    wire may_load = (!hold[gs] || chk_admit[gs]) && want_load[gs] && load_ok[gs*MAX_PARTS+want_part[gs]];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold[gs] <= 1'b0;
+        full[gs] <= 1'b0;
+        part_q[gs] <= 1'b0;
+        write_q[gs] <= 1'b0;
+      end else if (may_load) begin
+        hold[gs] <= 1'b1;
+        full[gs] <= !two_beat[gs];
+        part_q[gs] <= want_part[gs];
+        write_q[gs] <= want_write[gs];
+      end else if (chk_admit[gs]) begin
+        hold[gs] <= 1'b0;
+        full[gs] <= 1'b0;
+      end else if (hold[gs] && second_beat[gs]) begin
+        full[gs] <= 1'b1;
+      end
+    end
+    always_comb begin
+      chk_valid[gs] = hold[gs] && full[gs];
+      hold_part[gs*PART_W+:PART_W] = PART_W'(part_q[gs]);
+      chk_op[gs*OP_W+:OP_W] = '0;
+      chk_op[gs*OP_W+OP_PART_LO+:PART_W] = PART_W'(part_q[gs]);
+      chk_op[gs*OP_W+OP_SRC_LO+:SRC_W] = SRC_W'(gs);
+      chk_op[gs*OP_W+OP_CODE_LO+:OPC_W] = write_q[gs] ? OPC_WRITE : OPC_READ;
+    end
+  end
+
+  // Ordering queue: admissions count from the next cycle, commits are free but come
+  // within COMMIT_WAIT cycles while a partition has entries
+  logic [HNQ_CNT_W-1:0] occ[2];
+  logic [3:0] idle_cnt[2];
+  for (genvar gp = 0; gp < 2; gp++) begin : g_queue
+    wire add = adm_valid && adm_op[OP_PART_LO+:PART_W] == gp;
+    wire sub = commit[gp] && occ[gp] != 0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        occ[gp] <= '0;
+        idle_cnt[gp] <= '0;
+      end else begin
+        occ[gp] <= occ[gp] + HNQ_CNT_W'(add) - HNQ_CNT_W'(sub);
+        idle_cnt[gp] <= (occ[gp] == 0 || sub) ? '0 : idle_cnt[gp] + 1'b1;
+      end
+    end
+    always_comb if (LIVENESS && idle_cnt[gp] >= COMMIT_WAIT) assume (commit[gp]);
+  end
+  always_comb begin
+    hnq_occ = '0;
+    hnq_occ[0+:HNQ_CNT_W] = occ[0];
+    hnq_occ[HNQ_CNT_W+:HNQ_CNT_W] = occ[1];
+    hnq_free = HNQ_CNT_W'(CAP) - occ[0] - occ[1];
+  end
+
+  // Safety: capacity, quota, one admission, admitted chunk was complete
+  logic [NS-1:0] valid_q;
+  always_ff @(posedge clk) valid_q <= chk_valid;
+  always_comb begin
+    if (rst_n && !init) begin
+      assert (occ[0] + occ[1] <= CAP);
+      assert ((chk_admit & (chk_admit - 1'b1)) == '0);
+      assert ((chk_admit & ~valid_q) == '0);
+      assert (adm_valid == (chk_admit != '0));
+      for (int p = 0; p < 2; p++) begin
+        automatic int count = int'(occ[p]) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == p);
+        for (int s = 0; s < NS; s++) count += int'(hold[s] && !chk_admit[s] && part_q[s] == p);
+        assert (count <= quota_in[p]);
+      end
+    end
+  end
+
+  // Liveness: a complete chunk is admitted within WAIT_BOUND cycles
+  localparam int WAIT_BOUND = 16;
+  logic [5:0] wait_cnt[NS];
+  for (genvar gs = 0; gs < NS; gs++) begin : g_wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) wait_cnt[gs] <= '0;
+      else if (!chk_valid[gs] || chk_admit[gs]) wait_cnt[gs] <= '0;
+      else wait_cnt[gs] <= wait_cnt[gs] + 1'b1;
+    end
+    always_comb if (LIVENESS && rst_n) assert (wait_cnt[gs] <= WAIT_BOUND);
+  end
+
+endmodule

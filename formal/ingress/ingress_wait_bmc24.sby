@@ -1,0 +1,22 @@
+# Every complete chunk admitted within 16 cycles, equal weights; bounded check to depth 24
+[options]
+mode bmc
+depth 24
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -I. -D INGRESS_LIVENESS dsy_wfq.v dsy_ingress.v dsy_ingress_fv.sv --top dsy_ingress_fv
+prep -top dsy_ingress_fv
+memory_map -rom-only
+opt_clean
+async2sync
+
+[files]
+../../rtl/front/dsy_wfq.v
+../../rtl/front/dsy_ingress.v
+../../rtl/include/dsy_defs.vh
+../../rtl/include/dsy_params.vh
+../../rtl/include/dsy_wfq_recip.vh
+dsy_ingress_fv.sv
