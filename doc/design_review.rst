@@ -202,10 +202,12 @@ Second reading
        ordering-queue quota, so gpu-scope traffic to lines the host never held
        cannot be admitted.
      - High
-     - Not built yet: the directory. The rule to be built is a cap on
-       host-waiting entries below the partition quota; see the known-issues
-       list.
-     - Known-issues list.
+     - Not built yet: recalls. The rule is in the interface specification
+       (section Recall waits and queue quotas): entries that wait for a recall
+       move to a separate pool of 16 entries with a per-partition share, and
+       an operation that finds the pool full is retried only in idle issue
+       slots.
+     - Known-issues list until the directory exists.
    * - R2-6
      - A dirty word with an uncorrectable error is evicted, the memory port
        carries only data and strobes, and a later fill re-encodes the bad
