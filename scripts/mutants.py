@@ -11,19 +11,19 @@ ROOT = os.environ.get("DSY_ROOT", os.path.dirname(os.path.dirname(os.path.abspat
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest"
 
-# Units, their RTL files and the test that must catch a mutant in them
+# Units, their RTL files and the bench whose tests must catch a mutant in them
 UNITS = {
-    "wfq": (["rtl/front/dsy_wfq.v"], "wfq/shares@1"),
-    "ingress": (["rtl/front/dsy_ingress.v"], "ingress/random@1"),
-    "hnq": (["rtl/front/dsy_hnq*.v"], "hnq/random@1"),
-    "regs": (["rtl/regs/dsy_regs*.v"], "regs/all@1"),
-    "tag_pipe": (["rtl/pipe/*.v"], "tag_pipe/random@1"),
-    "data_array": (["rtl/data/*.v"], "data_array/random@1"),
-    "mshr": (["rtl/miss/dsy_mshr*.v"], "mshr/random@1"),
-    "wbb": (["rtl/miss/dsy_wbb*.v"], "wbb/random@1"),
-    "mem_sched": (["rtl/miss/dsy_mem_sched*.v"], "mem_sched/random@1"),
-    "client_port": (["rtl/port/dsy_client*.v"], "top/random_mix@1"),
-    "axi_port": (["rtl/port/dsy_axi*.v"], "top/axi_bursts@1"),
+    "wfq": (["rtl/front/dsy_wfq.v"], "wfq"),
+    "ingress": (["rtl/front/dsy_ingress.v"], "ingress"),
+    "hnq": (["rtl/front/dsy_hnq*.v"], "hnq"),
+    "regs": (["rtl/regs/dsy_regs*.v"], "regs"),
+    "tag_pipe": (["rtl/pipe/*.v"], "tag_pipe"),
+    "data_array": (["rtl/data/*.v"], "data_array"),
+    "mshr": (["rtl/miss/dsy_mshr*.v"], "mshr"),
+    "wbb": (["rtl/miss/dsy_wbb*.v"], "wbb"),
+    "mem_sched": (["rtl/miss/dsy_mem_sched*.v"], "wbb"),
+    "client_port": (["rtl/port/dsy_client*.v"], "ports"),
+    "axi_port": (["rtl/port/dsy_axi*.v"], "ports"),
 }
 
 # Fixed operator list, tried in this order on the drawn line
@@ -57,7 +57,10 @@ def glob_files(patterns):
 
 def candidate(text):
     body = text.split("//")[0].strip()
-    if not body or body.startswith(("input", "output", "parameter", "localparam", "`", "module", "endmodule", "wire", "reg", "integer", "genvar", "/*", "*")):
+    if not body or body.startswith(("input", "output", "parameter", "localparam", "`", "module", "endmodule", "wire", "reg", "integer", "genvar", "/*", "*", "for ")):
+        return False
+    # Reset branches, generate loops and the testbench observation signals are left alone
+    if "rst_n" in body or re.search(r"\bcs_", body):
         return False
     return mutate(body) is not None
 

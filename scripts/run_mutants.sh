@@ -20,27 +20,35 @@ run_one() {
     3) echo "GONE $id $unit"; return ;;
     *) echo "ERROR $id $unit (apply)"; return ;;
   esac
-  local bench=${test%%/*}
-  local name=${test#*/}; name=${name%@*}
-  local seed=${test##*@}
+  local bench=$test
   local top=tb_$bench
-  local exe
+  local dir=dv/unit/$bench
+  [ "$bench" = top ] && dir=dv/top
   (cd "$copy" && DSY_ROOT=$copy verilator --binary --timing --assert --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 -f "dv/$( [ "$bench" = top ] && echo top || echo "unit/$bench")/tb.f" \
-      --top-module "$top" -Mdir "$copy/obj" > "$out/$id.build.log" 2>&1)
+      -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
+      > "$out/$id.build.log" 2>&1)
   if [ ! -x "$copy/obj/V$top" ]; then
-    echo "NOBUILD $id $unit"; return
+    echo "NOBUILD $id $unit"; rm -rf "$copy"; return
   fi
-  (cd "$copy" && DSY_ROOT=$copy timeout 900 "$copy/obj/V$top" +test="$name" +verilator+seed+"$seed" \
-      +verilator+rand+reset+2 > "$out/$id.run.log" 2>&1)
-  local rc=$?
-  if [ $rc -eq 124 ]; then
-    echo "TIMEOUT $id $unit"
-  elif [ $rc -eq 0 ] && grep -q '^PASS' "$out/$id.run.log"; then
-    echo "SURVIVED $id $unit $test"
-  else
-    echo "KILLED $id $unit $test"
-  fi
+  # Every test of the bench runs; the first failure kills the mutant
+  local verdict=SURVIVED
+  local known
+  known=$(grep -o '`[a-z_0-9]*/[A-Za-z_0-9]*@[0-9]*`' "$DSY_ROOT/KNOWN_ISSUES.md" 2>/dev/null | tr -d '`')
+  while read -r b name seed args; do
+    if echo "$known" | grep -qx "$b/$name@$seed"; then continue; fi
+    (cd "$copy" && DSY_ROOT=$copy timeout 600 "$copy/obj/V$top" +test="$name" +verilator+seed+"$seed" \
+        +verilator+rand+reset+2 $args > "$out/$id.run.log" 2>&1)
+    local rc=$?
+    if [ $rc -eq 124 ]; then
+      verdict=TIMEOUT; break
+    elif [ $rc -ne 0 ] || ! grep -q '^PASS' "$out/$id.run.log"; then
+      verdict="KILLED $name@$seed"; break
+    fi
+  done < <(grep -v '^\s*#' "$copy/$dir/tests.list" | grep -v '^\s*$')
+  case $verdict in
+    KILLED*) echo "KILLED $id $unit by ${verdict#KILLED }" ;;
+    *) echo "$verdict $id $unit" ;;
+  esac
   rm -rf "$copy"
 }
 export -f run_one
