@@ -185,7 +185,14 @@ status inputs of that cycle, at most one of each of these:
 * ``ma_*``: allocate (``ma_new``, taking ``ms_free_idx`` of the same cycle) or
   merge into an MSHR, with pending sectors, halves to fetch, the bytes already
   valid in the fetched halves (``ma_keep``), and the waiting read if any. The
-  MSHR file shows the next free entry in the following cycle.
+  MSHR file shows the next free entry in the following cycle. The pending
+  sectors are always both sectors of every fetched half, also a sector that
+  is already valid. A waiting read is answered from the half as the fill
+  leaves it in the array, so no write may reach either sector of that half
+  between the read's commit and the answer. For example, with sector 0
+  partial and sector 1 valid, a 64-byte read misses and fetches half 0, and a
+  later write of sector 1 must park until the MSHR finishes, or the read would
+  return the younger data.
 * ``wa_*``: allocate a write-back entry (``wb_free_idx`` of the same cycle) for
   a dirty victim, with its dirty sectors and byte strobes.
 * ``dop_*``: the data-array operation, issued only when every bank it uses,
