@@ -57,7 +57,10 @@ for dir in "${benches[@]}"; do
   grep -v '^\s*#' "$dir/tests.list" | grep -v '^\s*$' | while read -r bench test seed args; do
     exe="$out/obj_$bench/V$( [ "$bench" = top ] && echo tb_top || echo "tb_$bench")"
     [ "$bench" = top ] && exe="$out/obj_top_default/Vtb_top"
-    echo "$bench/$test@$seed $exe +test=$test +verilator+seed+$seed +verilator+rand+reset+2 ${args:-}" >> "$out/tests.txt"
+    # No trailing blank: xargs -L would join the next line to this one
+    line="$bench/$test@$seed $exe +test=$test +verilator+seed+$seed +verilator+rand+reset+2"
+    [ -n "${args:-}" ] && line="$line $args"
+    echo "$line" >> "$out/tests.txt"
   done
 done
 if [ -f dv/top/configs.list ]; then
