@@ -87,21 +87,48 @@ virtual times (the old value plus each charge) are added in parallel with the
 compare, and the grant only selects among them. The registers for the next
 cycle are prepared from the three residues the partition can end the cycle
 with (uncharged, charged 1, charged 2), and the grant selects one of those as
-well. The reciprocal table is built as decoded logic, not as a ROM, so
-synthesis does not treat it as a memory.
+well. The table lookup is off the loop, one cycle ahead of its use. It is
+written as decoded logic, not as a ROM, so synthesis does not treat it as a
+memory.
+
+We synthesized the scheduler alone at eight partitions in ASAP7 with the
+OpenROAD flow (configuration and constraints in ``syn/wfq``) and timed the
+netlist at the slow corner without layout. Inputs arrive and outputs leave at
+30% of the 3.0 ns period.
+
+==========================================  ===========  ==========
+Path                                        Arrival      Slack
+==========================================  ===========  ==========
+``req`` to ``gnt`` (input to output)        1364 ps      +736 ps
+Weight lookup to prepared charge            1108 ps      +1858 ps
+Virtual time to virtual time (the loop)     991 ps       +1974 ps
+==========================================  ===========  ==========
+
+The netlist has 16,131 cells (1976 um^2). Placement and routing were not run.
 
 Weight changes and reset
 ------------------------
 
-The weight inputs come straight from the registers. A grant is charged at the
-weight of the previous cycle, because the prepared charges were built from
-it, so a new weight is charged from the second cycle after it appears. The
-residue is cleared when the weight changes, which moves the partition's
-service by less than one grant.
+The quotient and remainder come from one table shared by all partitions of a
+scheduler, because the table is large next to the rest of a partition's logic.
+A scan reads one partition's weight per cycle, in turn, and the result reaches
+that partition in the next cycle. If the weight differs from the one in force,
+the partition takes the new quotient and remainder, its residue is cleared
+(which moves its service by less than one grant), and its charges are rebuilt.
+A grant in that cycle is still charged at the old weight, so a new weight is
+charged from at most N + 1 cycles after the register changes, N being the
+number of partitions of the scheduler.
 
-After reset every virtual time and residue is zero, and the prepared charges
-are those of weight 1. In the first cycle after reset the scheduler grants
-nothing, so that the first grant is already charged at the configured weight.
+After reset every virtual time and residue is zero, and every partition holds
+the charges of weight 1 until the first scan reaches it, which takes at most
+N + 1 cycles. The scheduler grants from the first cycle, so a grant in that
+window is charged as weight 1. This costs nothing in practice, because the
+slice is still walking its tags and no request arrives that early, and it
+keeps the grant work-conserving (a request is always granted something),
+which the users of the scheduler rely on. Note that a measurement of shares
+should not start in the first few thousand cycles after reset in a test that
+requests from the first cycle, since such an early weight-1 charge puts a
+partition up to 2^16 ahead and the others take a while to catch up.
 
 Guarantees
 ----------
@@ -164,7 +191,10 @@ The grant shape, the spread bound and the wait bound of 511 are also proved
 with SymbiYosys at two partitions, by k-induction, so from any reachable
 state and for any weights, costs and take. The proof at three partitions was
 tried and did not finish within 20 minutes, so it is not part of the suite.
-The ingress proofs show that the queue quota and capacity are never exceeded
-(k-induction) and that, with equal weights and a queue that frees an entry
-within three cycles, every complete chunk at a port is admitted within 16
-cycles (bounded check, depth 40).
+The ingress proofs, at one client port (three sources) and two partitions
+with an abstract ordering queue of three entries, show by k-induction that the
+queue quota and capacity are never exceeded, that at most one chunk is admitted
+per cycle and only a complete one, and that a complete chunk whose partition
+and queue have room is always admitted in the next cycle. A bounded check to
+depth 22 shows that, with equal weights, a waiting chunk sees at most eight
+other chunks admitted before its own.

@@ -136,9 +136,9 @@ quotas 64:32:16:16:
    dsy_write(DSY_PART_WEIGHT(3), DSY_WEIGHT(1, 1));
    dsy_write(DSY_PART_QUOTA(0), DSY_QUOTA(32, 64, 4));
 
-A weight change is charged from the second cycle after the register changes.
-The scheduler drops the partition's fractional credit at that point, which
-moves its share by less than one grant.
+A new weight is used by the schedulers within nine cycles of the
+register write. They drop the partition's fractional credit at that point,
+which moves its share by less than one grant.
 
 Error log
 ---------

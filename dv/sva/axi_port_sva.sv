@@ -90,9 +90,9 @@ module dsy_axi_port_sva #(
       rd_skipped <= 1'b0;
       wr_skipped <= 1'b0;
       r_len_q.delete();
-      r_beats <= 0;
+      r_beats   <= 0;
       aw_bursts <= 0;
-      b_count <= 0;
+      b_count   <= 0;
     end else begin
       if (s_arvalid && s_arready) r_len_q.push_back(s_arlen);
       if (s_rvalid && s_rready) begin
@@ -111,36 +111,57 @@ module dsy_axi_port_sva #(
     end
   end
 
+  // Nothing ready or valid in reset. The first edge is skipped: an
+  // asynchronous reset that starts at time zero has no edge to act on.
+  logic after_first_edge = 1'b0;
+
+  always_ff @(posedge clk) after_first_edge <= 1'b1;
+
+  assert property (@(posedge clk) after_first_edge && !rst_n |->
+      !s_awready && !s_wready && !s_arready && !s_bvalid && !s_rvalid && !chk_valid && !hold)
+  else $error("AXI port %0d: ready or valid in reset", SRC_ID);
+
   // Nothing is ready before the slice is initialized
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !s_awready && !s_arready && !s_wready)
   else $error("AXI port %0d: ready before init_done", SRC_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({s_awready, s_wready, s_arready, s_bvalid, s_rvalid, hold, chk_valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_awready, s_wready, s_arready, s_bvalid, s_rvalid, hold, chk_valid}
+  ))
   else $error("AXI port %0d: control output unknown", SRC_ID);
 
   // Master side: valid held until ready, payload stable
   assert property (@(posedge clk) disable iff (!rst_n)
       s_awvalid && !s_awready |=> s_awvalid &&
-          $stable({s_awid, s_awaddr, s_awlen, s_awsize, s_awburst, s_awuser}))
+          $stable(
+      {s_awid, s_awaddr, s_awlen, s_awsize, s_awburst, s_awuser}
+  ))
   else $error("AXI port %0d: AW changed while not taken", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_wvalid && !s_wready |=> s_wvalid && $stable({s_wdata, s_wstrb, s_wlast}))
+      s_wvalid && !s_wready |=> s_wvalid && $stable(
+      {s_wdata, s_wstrb, s_wlast}
+  ))
   else $error("AXI port %0d: W changed while not taken", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       s_arvalid && !s_arready |=> s_arvalid &&
-          $stable({s_arid, s_araddr, s_arlen, s_arsize, s_arburst, s_aruser}))
+          $stable(
+      {s_arid, s_araddr, s_arlen, s_arsize, s_arburst, s_aruser}
+  ))
   else $error("AXI port %0d: AR changed while not taken", SRC_ID);
 
   // Slave side: B and R held until ready, payload stable
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_bvalid && !s_bready |=> s_bvalid && $stable({s_bid, s_bresp}))
+      s_bvalid && !s_bready |=> s_bvalid && $stable(
+      {s_bid, s_bresp}
+  ))
   else $error("AXI port %0d: B changed while not taken", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rvalid && !s_rready |=> s_rvalid && $stable({s_rid, s_rdata, s_rresp, s_rlast}))
+      s_rvalid && !s_rready |=> s_rvalid && $stable(
+      {s_rid, s_rdata, s_rresp, s_rlast}
+  ))
   else $error("AXI port %0d: R changed while not taken", SRC_ID);
 
   // Response beats: RLAST on beat AxLEN of each burst, in AR order, and no B before its AW
@@ -162,7 +183,11 @@ module dsy_axi_port_sva #(
   else $error("AXI port %0d: held chunk not offered", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_valid && !chk_admit |=> chk_valid && $stable(chk_op) && $stable(hold_part))
+      chk_valid && !chk_admit |=> chk_valid && $stable(
+      chk_op
+  ) && $stable(
+      hold_part
+  ))
   else $error("AXI port %0d: chunk changed before admission", SRC_ID);
 
   // Read and write chunks alternate when both can load
@@ -174,10 +199,13 @@ module dsy_axi_port_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rob_used <= ROB_SLOTS)
   else $error("AXI port %0d: reorder buffer overflow", SRC_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!da_valid || (slot_live(da_slot) && !rob_done[da_slot])) &&
-      (!ms_valid || (slot_live(ms_slot) && !rob_done[ms_slot])) &&
-      (!cm_valid || (slot_live(cm_slot) && !rob_done[cm_slot])))
+  assert property (@(posedge clk) disable iff (!rst_n) (!da_valid || (slot_live(
+      da_slot
+  ) && !rob_done[da_slot])) && (!ms_valid || (slot_live(
+      ms_slot
+  ) && !rob_done[ms_slot])) && (!cm_valid || (slot_live(
+      cm_slot
+  ) && !rob_done[cm_slot])))
   else $error("AXI port %0d: read response for a slot not waiting", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)

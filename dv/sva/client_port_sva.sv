@@ -65,7 +65,7 @@ module dsy_client_port_sva #(
   int queued;
   int arrivals;
 
-  assign queued = da_stored + da_head + ms_stored + ms_head + cm_count;
+  assign queued   = da_stored + da_head + ms_stored + ms_head + cm_count;
   assign arrivals = da_in + ms_in + cm_in;
 
   // Reservations not yet answered, and identifiers in use
@@ -80,28 +80,44 @@ module dsy_client_port_sva #(
     end
   end
 
+  // Nothing ready or valid in reset. The first edge is skipped: an
+  // asynchronous reset that starts at time zero has no edge to act on.
+  logic after_first_edge = 1'b0;
+
+  always_ff @(posedge clk) after_first_edge <= 1'b1;
+
+  assert property (@(posedge clk) after_first_edge && !rst_n |->
+      req_ready == '0 && !rsp_valid && !chk_valid && !hold)
+  else $error("client port %0d: ready or valid in reset", SRC_ID);
+
   // Nothing is ready before the slice is initialized
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> req_ready == '0)
   else $error("client port %0d: ready before init_done", SRC_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({req_ready, rsp_valid, hold, chk_valid, rsp_credit}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {req_ready, rsp_valid, hold, chk_valid, rsp_credit}
+  ))
   else $error("client port %0d: control output unknown", SRC_ID);
 
   // Request beats are held until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && !req_ready[req_part] |=> req_valid &&
-          $stable({req_part, req_opcode, req_size, req_addr, req_mask, req_data}))
+          $stable(
+      {req_part, req_opcode, req_size, req_addr, req_mask, req_data}
+  ))
   else $error("client port %0d: request beat changed while not taken", SRC_ID);
 
   // Response beats are held until taken, and a response's beats are consecutive
   assert property (@(posedge clk) disable iff (!rst_n)
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
-          {rsp_data, rsp_status, rsp_poison, rsp_last, rsp_opcode, rsp_cid, rsp_tag, rsp_order}))
+      {rsp_data, rsp_status, rsp_poison, rsp_last, rsp_opcode, rsp_cid, rsp_tag, rsp_order}
+  ))
   else $error("client port %0d: response beat changed while not taken", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_ready && !rsp_last |=> rsp_valid && $stable({rsp_cid, rsp_tag, rsp_opcode}))
+      rsp_valid && rsp_ready && !rsp_last |=> rsp_valid && $stable(
+      {rsp_cid, rsp_tag, rsp_opcode}
+  ))
   else $error("client port %0d: second beat does not follow the first", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,11 +135,14 @@ module dsy_client_port_sva #(
   else $error("client port %0d: chunk offered but not held", SRC_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      chk_valid && !chk_admit |=> chk_valid && $stable(chk_op))
+      chk_valid && !chk_admit |=> chk_valid && $stable(
+      chk_op
+  ))
   else $error("client port %0d: chunk changed before admission", SRC_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold && !chk_admit |=> hold && $stable(hold_part))
+  assert property (@(posedge clk) disable iff (!rst_n) hold && !chk_admit |=> hold && $stable(
+      hold_part
+  ))
   else $error("client port %0d: held chunk dropped", SRC_ID);
 
   // Response space
@@ -133,12 +152,28 @@ module dsy_client_port_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rsp_credit >= rsv_iss + rsv_mshr)
   else $error("client port %0d: credit taken below zero", SRC_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n) arrivals + rel_cmt <= resv)
-  else $error("client port %0d: response or release without a reservation", SRC_ID);
+  // The MSHR file may answer in the cycle it reserves
+  assert property (@(posedge clk) disable iff (!rst_n) arrivals + rel_cmt <= resv + rsv_mshr)
+  else
+    $error(
+        "client port %0d: response or release without a reservation (da %0d ms %0d cm %0d rel %0d, %0d reserved)",
+        SRC_ID,
+        da_in,
+        ms_in,
+        cm_in,
+        rel_cmt,
+        resv
+    );
 
   assert property (@(posedge clk) disable iff (!rst_n) rsp_credit + resv + queued == RSP_SLOTS)
-  else $error("client port %0d: credit %0d, reserved %0d and queued %0d do not add up",
-              SRC_ID, rsp_credit, resv, queued);
+  else
+    $error(
+        "client port %0d: credit %0d, reserved %0d and queued %0d do not add up",
+        SRC_ID,
+        rsp_credit,
+        resv,
+        queued
+    );
 
   // Queues
   assert property (@(posedge clk) disable iff (!rst_n) da_push |-> da_stored < RSP_SLOTS)
@@ -168,7 +203,7 @@ endmodule
 
 bind dsy_client_port dsy_client_port_sva #(
     .SRC_ID(SRC_ID),
-    .RID_W(RID_W)
+    .RID_W (RID_W)
 ) u_sva (
     .clk(clk),
     .rst_n(rst_n),

@@ -86,12 +86,8 @@ module dsy_data_bank_sva #(
     input logic clk,
     input logic rst_n,
     input logic in_valid,
+    input logic [ROW_W-1:0] in_row,
     input logic bank_ready,
-    input logic fifo_push,
-    input logic fifo_pop,
-    input logic fifo_full,
-    input logic fifo_empty,
-    input logic vic_done_q,
     input logic vic_push,
     input logic vic_pop,
     input logic vic_full,
@@ -110,6 +106,7 @@ module dsy_data_bank_sva #(
     input logic wr_valid_w,
     input logic mop_take,
     input logic mop_cand_valid,
+    input logic [ROW_W-1:0] mop_cand_row,
     input logic scrub_take,
     input logic scrub_valid_q
 );
@@ -117,12 +114,6 @@ module dsy_data_bank_sva #(
   // Queue and victim buffer
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> bank_ready)
   else $fatal(1, "bank: entry for a bank that was not ready");
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
-  else $fatal(1, "bank: queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty)
-  else $fatal(1, "bank: queue underflow");
-  assert property (@(posedge clk) disable iff (!rst_n) vic_done_q |-> !fifo_empty)
-  else $fatal(1, "bank: victim step recorded for an empty queue");
   assert property (@(posedge clk) disable iff (!rst_n) vic_push |-> !vic_full)
   else $fatal(1, "bank: victim buffer overflow");
   assert property (@(posedge clk) disable iff (!rst_n) vic_pop |-> !vic_empty)
@@ -139,12 +130,41 @@ module dsy_data_bank_sva #(
   else $fatal(1, "bank: plain write overtook a read-modify-write of its row");
   assert property (@(posedge clk) disable iff (!rst_n) mop_take |-> mop_cand_valid)
   else $fatal(1, "bank: took MSHR work that was not offered");
+
+  // Both sectors of a fetched half stay pending until the MSHR has its answers, so a
+  // sector with MSHR work waiting sees no commit-stage access
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && mop_cand_valid |-> (in_row != mop_cand_row))
+  else $fatal(1, "bank: commit-stage access to a sector whose MSHR work is still waiting");
   assert property (@(posedge clk) disable iff (!rst_n) scrub_take |-> scrub_valid_q)
   else $fatal(1, "bank: scrub issued from an empty slot");
 
-  // Progress: the queue head leaves within a bounded time
+endmodule
+
+module dsy_data_bank_queue_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic fifo_push,
+    input logic fifo_pop,
+    input logic fifo_full,
+    input logic fifo_empty,
+    input logic vic_done_q,
+    input logic head_valid,
+    input logic issue
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
+  else $fatal(1, "bank queue: overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty)
+  else $fatal(1, "bank queue: underflow");
+  assert property (@(posedge clk) disable iff (!rst_n) vic_done_q |-> !fifo_empty)
+  else $fatal(1, "bank queue: victim step recorded for an empty queue");
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> head_valid)
+  else $fatal(1, "bank queue: issue without a head");
+
+  // Progress: the head leaves within a bounded time
   assert property (@(posedge clk) disable iff (!rst_n) !fifo_empty |-> ##[0:12] fifo_pop)
-  else $fatal(1, "bank: queue head stuck");
+  else $fatal(1, "bank queue: head stuck");
 
 endmodule
 
@@ -277,12 +297,8 @@ bind dsy_data_bank dsy_data_bank_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(in_valid),
+    .in_row(in_row),
     .bank_ready(bank_ready),
-    .fifo_push(fifo_push),
-    .fifo_pop(fifo_pop),
-    .fifo_full(fifo_full),
-    .fifo_empty(fifo_empty),
-    .vic_done_q(vic_done_q),
     .vic_push(vic_push),
     .vic_pop(vic_pop),
     .vic_full(vic_full),
@@ -301,8 +317,21 @@ bind dsy_data_bank dsy_data_bank_sva #(
     .wr_valid_w(wr_valid_w),
     .mop_take(mop_take),
     .mop_cand_valid(mop_cand_valid),
+    .mop_cand_row(mop_cand_row),
     .scrub_take(scrub_take),
     .scrub_valid_q(scrub_valid_q)
+);
+
+bind dsy_data_bank_queue dsy_data_bank_queue_sva u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fifo_push(fifo_push),
+    .fifo_pop(fifo_pop),
+    .fifo_full(fifo_full),
+    .fifo_empty(fifo_empty),
+    .vic_done_q(vic_done_q),
+    .head_valid(head_valid),
+    .issue(issue)
 );
 
 bind dsy_data_mop dsy_data_mop_sva #(

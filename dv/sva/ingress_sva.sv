@@ -38,6 +38,11 @@ module dsy_ingress_sva #(
   input logic adm_valid;
   input logic [OP_W-1:0] adm_op;
 
+  // The checks start once reset has been seen low at a clock edge, because the state
+  // before the first reset is random
+  logic armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   logic past_valid;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) past_valid <= 1'b0;
@@ -45,14 +50,36 @@ module dsy_ingress_sva #(
   end
 
   // One admission per cycle, of a complete chunk, into a free entry
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chk_admit))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(chk_admit))
   else $error("ingress: more than one admission");
-  assert property (@(posedge clk) disable iff (!rst_n) adm_valid == (chk_admit != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) adm_valid == (chk_admit != '0))
   else $error("ingress: adm_valid and chk_admit disagree");
   logic room_q;
   always_ff @(posedge clk) room_q <= hnq_free > HNQ_CNT_W'(adm_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && adm_valid |-> room_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) past_valid && adm_valid |-> room_q)
   else $error("ingress: admission without a free queue entry");
+
+  // Work conserving: a complete chunk whose partition and queue have room is admitted
+  logic any_ready;
+  logic any_ready_q;
+  always_comb begin
+    any_ready = 1'b0;
+    for (int s = 0; s < NUM_SRCS; s++) begin
+      automatic int p = hold_part[s*PART_W+:PART_W];
+      automatic int used = int'(hnq_occ[p*HNQ_CNT_W+:HNQ_CNT_W]) +
+          int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == p);
+      if (chk_valid[s] && !chk_admit[s] && p < NUM_PARTS &&
+          used < int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]) && int'(hnq_free) > int'(adm_valid)) begin
+        any_ready = 1'b1;
+      end
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) any_ready_q <= 1'b0;
+    else any_ready_q <= any_ready;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) any_ready_q |-> adm_valid)
+  else $error("ingress: a chunk could be admitted but none was");
 
   // Host-write sequence from zero in admission order
   logic [HSEQ_W-1:0] hseq_expect;
@@ -60,7 +87,7 @@ module dsy_ingress_sva #(
     if (!rst_n) hseq_expect <= '0;
     else if (adm_valid && adm_op[OP_HWR]) hseq_expect <= hseq_expect + 1'b1;
   end
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
       adm_valid && adm_op[OP_HWR] |-> adm_op[OP_HSEQ_LO+:HSEQ_W] == hseq_expect)
   else $error("ingress: host-write sequence out of order");
 
@@ -81,19 +108,19 @@ module dsy_ingress_sva #(
       part_q <= part;
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         chk_admit[gs] |-> valid_q && chk_valid[gs] && hold[gs])
     else $error("ingress: source %0d admitted without a complete chunk", gs);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         chk_admit[gs] |-> adm_op[OP_HSEQ_LO-1:0] == op_q[OP_HSEQ_LO-1:0]
         && adm_op[OP_W-1:OP_HWR+1] == op_q[OP_W-1:OP_HWR+1])
     else $error("ingress: source %0d chunk changed on admission", gs);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         chk_admit[gs] |-> adm_op[OP_HWR] == (gs == SRC_HIO && adm_op[OP_CODE_LO+:OPC_W] == OPC_WRITE))
     else $error("ingress: host-write flag wrong on source %0d", gs);
 
     // Port side of the contract
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         chk_valid[gs] |-> hold[gs] && part == op[OP_PART_LO+:PART_W])
     else $error("ingress: source %0d presents a chunk it does not hold", gs);
     logic keep_q;
@@ -107,9 +134,9 @@ module dsy_ingress_sva #(
         keep_valid_q <= chk_valid[gs] && !chk_admit[gs];
       end
     end
-    assert property (@(posedge clk) disable iff (!rst_n) keep_q |-> hold[gs] && part == part_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) keep_q |-> hold[gs] && part == part_q)
     else $error("ingress: source %0d dropped a held chunk", gs);
-    assert property (@(posedge clk) disable iff (!rst_n) keep_valid_q |-> chk_valid[gs] && op == op_q)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) keep_valid_q |-> chk_valid[gs] && op == op_q)
     else $error("ingress: source %0d changed a presented chunk", gs);
     logic could_load_q;
     logic [MAX_PARTS-1:0] load_ok_q;
@@ -122,7 +149,7 @@ module dsy_ingress_sva #(
         load_ok_q <= load_ok[gs*MAX_PARTS+:MAX_PARTS];
       end
     end
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         past_valid && could_load_q && hold[gs] |-> load_ok_q[part])
     else $error("ingress: source %0d loaded without load_ok", gs);
   end
@@ -157,7 +184,7 @@ module dsy_ingress_sva #(
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) !over |-> count <= quota)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) !over |-> count <= quota)
     else $error("ingress: partition %0d holds %0d chunks over quota %0d", gp, count, quota);
 
     // Queue side: occupancy grows only by the admission of the cycle before
@@ -165,12 +192,12 @@ module dsy_ingress_sva #(
     always_ff @(posedge clk) begin
       occ_limit <= int'(occ) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == gp);
     end
-    assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> int'(occ) <= occ_limit)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) past_valid |-> int'(occ) <= occ_limit)
     else $error("ingress: queue occupancy of partition %0d grew without an admission", gp);
 
     if (gp >= NUM_PARTS) begin : g_absent
       for (genvar gs = 0; gs < NUM_SRCS; gs++) begin : g_src
-        assert property (@(posedge clk) disable iff (!rst_n) !load_ok[gs*MAX_PARTS+gp])
+        assert property (@(posedge clk) disable iff (!rst_n || !armed) !load_ok[gs*MAX_PARTS+gp])
         else $error("ingress: load_ok for absent partition %0d", gp);
       end
     end

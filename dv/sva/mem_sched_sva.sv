@@ -52,7 +52,12 @@ module dsy_mem_sched_sva #(
     input logic [2:0] m_arsize,
     input logic [1:0] m_arburst,
     input logic m_rvalid,
+    input logic m_rready,
+    input logic [ID_W-1:0] m_rid,
+    input logic [1:0] m_rresp,
     input logic m_rlast,
+    input logic [ID_W-1:0] m_bid,
+    input logic [1:0] m_bresp,
     input logic [PARTS-1:0] sched_req,
     input logic [PARTS-1:0] sched_gnt,
     input logic [PARTS-1:0] wq_empty,
@@ -72,22 +77,44 @@ module dsy_mem_sched_sva #(
 
   // Command inputs hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable({rd_id, rd_line, rd_half, rd_part}))
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      {rd_id, rd_line, rd_half, rd_part}
+  ))
   else $error("mem_sched: read command dropped or changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable({wr_idx, wr_halves, wr_part}))
+      wr_valid && !wr_ready |=> wr_valid && $stable(
+      {wr_idx, wr_halves, wr_part}
+  ))
   else $error("mem_sched: write command dropped or changed before it was taken");
 
   // AXI master stability
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_arvalid && !m_arready |=> m_arvalid && $stable({m_arid, m_araddr, m_arlen, m_arsize, m_arburst}))
+      m_arvalid && !m_arready |=> m_arvalid && $stable(
+      {m_arid, m_araddr, m_arlen, m_arsize, m_arburst}
+  ))
   else $error("mem_sched: AR changed before ARREADY");
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_awvalid && !m_awready |=> m_awvalid && $stable({m_awid, m_awaddr, m_awlen, m_awsize, m_awburst}))
+      m_awvalid && !m_awready |=> m_awvalid && $stable(
+      {m_awid, m_awaddr, m_awlen, m_awsize, m_awburst}
+  ))
   else $error("mem_sched: AW changed before AWREADY");
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wvalid && !m_wready |=> m_wvalid && $stable({m_wdata, m_wstrb, m_wuser, m_wlast}))
+      m_wvalid && !m_wready |=> m_wvalid && $stable(
+      {m_wdata, m_wstrb, m_wuser, m_wlast}
+  ))
   else $error("mem_sched: W changed before WREADY");
+
+  // The memory holds R and B until they are taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rvalid && !m_rready |=> m_rvalid && $stable(
+      {m_rid, m_rresp, m_rlast}
+  ))
+  else $error("mem_sched: memory changed R before RREADY");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_bvalid && !m_bready |=> m_bvalid && $stable(
+      {m_bid, m_bresp}
+  ))
+  else $error("mem_sched: memory changed B before BREADY");
 
   // AXI command shapes
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -101,6 +128,8 @@ module dsy_mem_sched_sva #(
   else $error("mem_sched: read data is not a single beat");
   assert property (@(posedge clk) !rst_n |-> !rd_ready && !wr_ready && !m_bready)
   else $error("mem_sched: ready in reset");
+  assert property (@(posedge clk) !rst_n |-> !m_arvalid && !m_awvalid && !m_wvalid)
+  else $error("mem_sched: AXI valid in reset");
 
   // Read IDs are unique while their read is outstanding
   logic [(1<<SLOT_W)-1:0] id_busy;
@@ -120,7 +149,9 @@ module dsy_mem_sched_sva #(
   else $error("mem_sched: read data for ID %0d that is not outstanding", mr_id);
 
   // Scheduler and queues
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_gnt) && ((sched_gnt & ~sched_req) == '0))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      sched_gnt
+  ) && ((sched_gnt & ~sched_req) == '0))
   else $error("mem_sched: grant without request");
   assert property (@(posedge clk) disable iff (!rst_n) (wq_pop & wq_empty) == '0)
   else $error("mem_sched: pop of an empty write queue");
@@ -192,7 +223,12 @@ bind dsy_mem_sched dsy_mem_sched_sva #(
     .m_arsize(m_arsize),
     .m_arburst(m_arburst),
     .m_rvalid(m_rvalid),
+    .m_rready(m_rready),
+    .m_rid(m_rid),
+    .m_rresp(m_rresp),
     .m_rlast(m_rlast),
+    .m_bid(m_bid),
+    .m_bresp(m_bresp),
     .sched_req(sched_req),
     .sched_gnt(sched_gnt),
     .wq_empty(wq_empty),

@@ -48,6 +48,11 @@ module dsy_regs_sva #(
   input logic [MAX_PARTS*WEIGHT_W-1:0] cfg_mem_weight;
   input logic [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
 
+  // The checks start once reset has been seen low at a clock edge, because the state
+  // before the first reset is random
+  logic armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   wire [MAX_PARTS*(1+NUM_WAYS+3*QUOTA_W+2*WEIGHT_W)+MNT_INTERVAL_W-1:0] cfg_all = {
     cfg_part_en,
     cfg_way_mask,
@@ -60,9 +65,9 @@ module dsy_regs_sva #(
   };
 
   // APB slave shape
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pready)
   else $error("regs: PREADY low");
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pslverr |-> apb_psel && apb_penable)
   else $error("regs: PSLVERR outside an access phase");
 
   // Configuration changes only in the cycle after an APB write
@@ -80,16 +85,16 @@ module dsy_regs_sva #(
   end
   always_ff @(posedge clk) cfg_q <= cfg_all;
 
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && !write_q |-> cfg_all == cfg_q)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) past_valid && !write_q |-> cfg_all == cfg_q)
   else $error("regs: configuration changed without a write");
 
   // Interrupt
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) irq == |(irq_status & irq_enable))
   else $error("regs: irq is not the OR of the enabled status bits");
 
   // Partitions that are not built stay off
   for (genvar gp = NUM_PARTS; gp < MAX_PARTS; gp++) begin : g_absent
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         !cfg_part_en[gp] && cfg_way_mask[gp*NUM_WAYS+:NUM_WAYS] == '0
         && cfg_hnq_quota[gp*QUOTA_W+:QUOTA_W] == '0 && cfg_ms_quota[gp*QUOTA_W+:QUOTA_W] == '0
         && cfg_wb_quota[gp*QUOTA_W+:QUOTA_W] == '0)

@@ -74,12 +74,12 @@ module dsy_tag_pipe_sva #(
 
   always_ff @(posedge clk) begin
     hist_line[1] <= iss_line;
-    hist_idx[1] <= iss_idx;
-    hist_cls[1] <= iss_cls;
+    hist_idx[1]  <= iss_idx;
+    hist_cls[1]  <= iss_cls;
     for (int k = 2; k <= 4; k++) begin
       hist_line[k] <= hist_line[k-1];
-      hist_idx[k] <= hist_idx[k-1];
-      hist_cls[k] <= hist_cls[k-1];
+      hist_idx[k]  <= hist_idx[k-1];
+      hist_cls[k]  <= hist_cls[k-1];
     end
   end
 
@@ -147,13 +147,14 @@ module dsy_tag_pipe_sva #(
 
   a_rel_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmt_rel != '0 |-> cmt_valid && cmt_cls == 2'd0 && $onehot(cmt_rel))
+      cmt_rel != '0 |-> cmt_valid && cmt_cls == 2'd0 && $onehot(
+      cmt_rel
+  ))
   else $error("response credit released outside a queue commit");
 
   // At most one tag write per cycle and only one allocation per commit
   a_one_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tp_tag_we_s4 |-> cmt_done && !tp_walk_busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n) tp_tag_we_s4 |-> cmt_done && !tp_walk_busy_q)
   else $error("tag write without a commit");
 
   a_victim_legal :

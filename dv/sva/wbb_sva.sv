@@ -63,7 +63,9 @@ module dsy_wbb_sva #(
 
   // Write offer handshake
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid && !wr_ready |=> wr_valid && $stable({wr_idx, wr_id, wr_line, wr_halves, wr_part}))
+      wr_valid && !wr_ready |=> wr_valid && $stable(
+      {wr_idx, wr_id, wr_line, wr_halves, wr_part}
+  ))
   else $error("wbb: write offer dropped or changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (wr_halves != 2'b00))
   else $error("wbb: write offer with no beat");

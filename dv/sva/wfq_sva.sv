@@ -12,6 +12,11 @@ module dsy_wfq_sva #(
     input logic [N*19-1:0] vt
 );
 
+  // The checks start once reset has been seen low at a clock edge, because the state
+  // before the first reset is random
+  logic armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
   localparam int VT_W = 19;
   localparam int SPREAD = 1 << 17;
 
@@ -25,22 +30,16 @@ module dsy_wfq_sva #(
   endfunction
 
   // Grant shape
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(gnt))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) $onehot0(gnt))
   else $error("wfq: more than one grant");
-  assert property (@(posedge clk) disable iff (!rst_n) (gnt & ~req) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (gnt & ~req) == '0)
   else $error("wfq: grant without request");
-  logic ready;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready <= 1'b0;
-    else ready <= 1'b1;
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) ready && (req != '0) |-> (gnt != '0))
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) (req != '0) |-> (gnt != '0))
   else $error("wfq: requests but no grant");
 
   // Costs in range
   for (genvar gp = 0; gp < N; gp++) begin : g_cost
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed)
         req[gp] |-> (cost[gp*COST_W+:COST_W] inside {1, 2}))
     else $error("wfq: cost of requester %0d is not 1 or 2", gp);
   end
@@ -57,11 +56,11 @@ module dsy_wfq_sva #(
           else if (gnt[gj] && take) wait_cnt <= wait_cnt + 1'b1;
         end
 
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || !armed)
             vt_diff(gi, gj) <= SPREAD && vt_diff(gi, gj) >= -SPREAD)
         else $error("wfq: virtual times of %0d and %0d too far apart", gi, gj);
 
-        assert property (@(posedge clk) disable iff (!rst_n) wait_cnt <= WAIT_BOUND)
+        assert property (@(posedge clk) disable iff (!rst_n || !armed) wait_cnt <= WAIT_BOUND)
         else $error("wfq: requester %0d waited past %0d grants to %0d", gi, WAIT_BOUND, gj);
       end
     end

@@ -25,7 +25,8 @@ module dsy_ingress_fv (
   localparam int CAP = 3;
   localparam int COMMIT_WAIT = 3;
 
-  // Mode: the liveness check runs with equal weights, the safety check with any
+  // Mode: the liveness check runs with equal weights and quotas fixed to the queue
+  // size, the safety check with any
   `ifdef INGRESS_LIVENESS
   localparam bit LIVENESS = 1'b1;
   `else
@@ -86,12 +87,11 @@ module dsy_ingress_fv (
       assume (quota_in == quota_q);
       assume (weight_in == weight_q);
     end
-    if (LIVENESS) assume (weight_in[0] == weight_in[1]);
     cfg_hnq_quota = '0;
     cfg_ing_weight = '0;
     for (int p = 0; p < 2; p++) begin
-      cfg_hnq_quota[p*QUOTA_W+:QUOTA_W] = quota_in[p];
-      cfg_ing_weight[p*WEIGHT_W+:WEIGHT_W] = weight_in[p];
+      cfg_hnq_quota[p*QUOTA_W+:QUOTA_W] = LIVENESS ? QUOTA_W'(CAP) : quota_in[p];
+      cfg_ing_weight[p*WEIGHT_W+:WEIGHT_W] = LIVENESS ? WEIGHT_W'(1) : weight_in[p];
     end
   end
 
@@ -166,19 +166,41 @@ module dsy_ingress_fv (
       for (int p = 0; p < 2; p++) begin
         automatic int count = int'(occ[p]) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == p);
         for (int s = 0; s < NS; s++) count += int'(hold[s] && !chk_admit[s] && part_q[s] == p);
-        assert (count <= quota_in[p]);
+        assert (count <= cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]);
       end
     end
   end
 
-  // Liveness: a complete chunk is admitted within WAIT_BOUND cycles
-  localparam int WAIT_BOUND = 16;
-  logic [5:0] wait_cnt[NS];
+  // Work conserving: a complete chunk whose partition and queue have room is admitted
+  logic any_ready;
+  logic any_ready_q;
+  always_comb begin
+    any_ready = 1'b0;
+    for (int s = 0; s < NS; s++) begin
+      automatic int p = part_q[s];
+      automatic int used = int'(occ[p]) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == p);
+      if (chk_valid[s] && !chk_admit[s] && used < cfg_hnq_quota[p*QUOTA_W+:QUOTA_W] &&
+          int'(hnq_free) > int'(adm_valid)) begin
+        any_ready = 1'b1;
+      end
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) any_ready_q <= 1'b0;
+    else any_ready_q <= any_ready;
+  end
+  always_comb if (rst_n && !init) assert (!any_ready_q || adm_valid);
+
+  // Liveness: while a complete chunk waits, at most WAIT_BOUND other chunks are admitted.
+  // Its own partition is granted again after at most two grants to the other one, and
+  // round robin reaches it within two grants of its partition.
+  localparam int WAIT_BOUND = 8;
+  logic [4:0] wait_cnt[NS];
   for (genvar gs = 0; gs < NS; gs++) begin : g_wait
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) wait_cnt[gs] <= '0;
       else if (!chk_valid[gs] || chk_admit[gs]) wait_cnt[gs] <= '0;
-      else wait_cnt[gs] <= wait_cnt[gs] + 1'b1;
+      else if (adm_valid) wait_cnt[gs] <= wait_cnt[gs] + 1'b1;
     end
     always_comb if (LIVENESS && rst_n) assert (wait_cnt[gs] <= WAIT_BOUND);
   end

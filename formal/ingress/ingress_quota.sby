@@ -1,4 +1,4 @@
-# Queue quota, capacity and single admission; unbounded proof by k-induction
+# Queue quota, capacity, single and work-conserving admission; unbounded proof by k-induction
 [options]
 mode prove
 depth 6

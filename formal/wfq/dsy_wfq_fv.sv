@@ -10,6 +10,9 @@ module dsy_wfq_fv #(
     input logic take
 );
 
+`include "dsy_defs.vh"
+`include "dsy_wfq_recip.vh"
+
   localparam int VT_W = 19;
   localparam int SPREAD = 1 << 17;
   localparam int MIN_INC = 257;
@@ -36,18 +39,21 @@ module dsy_wfq_fv #(
   always_comb if (init) assume (!rst_n);
   always_comb if (!init) assume (rst_n);
 
-  logic ready;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready <= 1'b0;
-    else ready <= 1'b1;
-  end
 
   // Grant shape
   always_comb begin
     if (rst_n) begin
       assert ((gnt & (gnt - 1'b1)) == '0);
       assert ((gnt & ~req) == '0);
-      if (ready && req != '0) assert (gnt != '0);
+      if (req != '0) assert (gnt != '0);
+    end
+  end
+
+  // Shared lookup
+  always_comb begin
+    if (rst_n) begin
+      assert (u_dut.wfq_lut_weight_q != 0);
+      assert ({u_dut.wfq_lut_quot_q, u_dut.wfq_lut_rem_q} == wfq_recip(u_dut.wfq_lut_weight_q));
     end
   end
 
@@ -56,6 +62,7 @@ module dsy_wfq_fv #(
     always_comb begin
       if (rst_n) begin
         assert (u_dut.g_part[gp].weight_q != 0);
+        assert ({u_dut.g_part[gp].quot_q, u_dut.g_part[gp].rem_q} == wfq_recip(u_dut.g_part[gp].weight_q));
         assert (u_dut.g_part[gp].res_q < u_dut.g_part[gp].weight_q);
         assert (u_dut.g_part[gp].res1_q < u_dut.g_part[gp].weight_q);
         assert (u_dut.g_part[gp].res2_q < u_dut.g_part[gp].weight_q);

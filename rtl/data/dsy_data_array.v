@@ -209,15 +209,19 @@ module dsy_data_array (
       assign in_rd[gb] = own && dop_rd;
       assign in_wr[gb] = own && dop_wr;
 
-      // A write that leaves valid bytes of a word unwritten must read the word first
+      // A write that leaves valid bytes of a word unwritten must read the word first. Only
+      // those words are checked, since a word whose valid bytes are all rewritten is new.
       genvar gw;
       for (gw = 0; gw < 4; gw = gw + 1) begin : gen_word
-        wire [7:0] m;
-        wire [7:0] v;
-        assign m = mask[8*gw+:8];
-        assign v = vmask[8*gw+:8];
-        assign word_rmw[gw] = (m != 8'h00) && (m != 8'hff) && ((v & ~m) != 8'h00);
-        assign in_check[4*gb+gw] = (v != 8'h00);
+        wire [7:0] word_mask;
+        wire [7:0] word_valid;
+        wire keeps_old;
+
+        assign word_mask = mask[8*gw+:8];
+        assign word_valid = vmask[8*gw+:8];
+        assign keeps_old = (word_valid & ~word_mask) != 8'h00;
+        assign word_rmw[gw] = (word_mask != 8'h00) && keeps_old;
+        assign in_check[4*gb+gw] = dop_wr ? keeps_old : (word_valid != 8'h00);
         assign in_vic_check[4*gb+gw] = (vic_vmask[8*gw+:8] != 8'h00);
       end
 
@@ -400,7 +404,7 @@ module dsy_data_array (
   // A read needs a response slot, so every bank closes when none is left
   assign da_bank_ready = {NUM_BANKS{live_q && rsp_slot_free}} & bank_ready;
 
-  // Victim sectors, round robin over the banks
+  // Victim sectors, round robin over the banks from the one after the last served
   reg [BANK_W-1:0] vic_rr_q;
   reg vic_any;
   reg [BANK_W-1:0] vic_pick;
@@ -414,7 +418,7 @@ module dsy_data_array (
     reg [BANK_W-1:0] bank;
     vic_any = 1'b0;
     vic_pick = vic_rr_q;
-    bank = vic_rr_q;
+    bank = vic_rr_q + 1'b1;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       if (!vic_any && vic_avail[bank]) begin
         vic_any  = 1'b1;
@@ -433,7 +437,7 @@ module dsy_data_array (
     end else begin
       vd_valid_q <= vic_any;
       if (vic_any) begin
-        vic_rr_q <= vic_pick + 1'b1;
+        vic_rr_q <= vic_pick;
       end
     end
   end
@@ -466,7 +470,7 @@ module dsy_data_array (
     reg [BANK_W-1:0] bank;
     ev_any = 1'b0;
     ev_pick = ev_rr_q;
-    bank = ev_rr_q;
+    bank = ev_rr_q + 1'b1;
     for (b = 0; b < NUM_BANKS; b = b + 1) begin
       if (!ev_any && ev_valid[bank]) begin
         ev_any  = 1'b1;
@@ -485,7 +489,7 @@ module dsy_data_array (
     end else begin
       err_valid_q <= ev_any;
       if (ev_any) begin
-        ev_rr_q <= ev_pick + 1'b1;
+        ev_rr_q <= ev_pick;
       end
     end
   end

@@ -66,7 +66,6 @@ module dsy_data_bank (
   `include "dsy_params.vh"
   `include "dsy_defs.vh"
 
-  localparam QCNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam VCNT_W = $clog2(VIC_DEPTH + 1);
   localparam IDX_W = 4;
   localparam SCRUB_AGE_W = $clog2(SCRUB_WAIT + 1);
@@ -77,22 +76,6 @@ module dsy_data_bank (
   localparam DEST_RSP = 2'd1;
   localparam DEST_VIC = 2'd2;
   localparam DEST_MOP = 2'd3;
-
-  // Queue entry fields
-  localparam E_LINE = 0;
-  localparam E_SLOT = E_LINE + LINE_W;
-  localparam E_DATA = E_SLOT + RSP_SLOT_W;
-  localparam E_CHECK = E_DATA + SECTOR_W;
-  localparam E_MASK = E_CHECK + 4;
-  localparam E_RMW = E_MASK + SECTOR_BYTES;
-  localparam E_WR = E_RMW + 1;
-  localparam E_RD = E_WR + 1;
-  localparam E_VLINE = E_RD + 1;
-  localparam E_VIDX = E_VLINE + LINE_W;
-  localparam E_VCHECK = E_VIDX + WBB_W;
-  localparam E_VIC = E_VCHECK + 4;
-  localparam E_ROW = E_VIC + 1;
-  localparam ENTRY_W = E_ROW + BANK_ROW_W;
 
   // Clock and reset
   input clk;
@@ -153,85 +136,70 @@ module dsy_data_bank (
   genvar gw;
 
   // Queue
-  wire [ENTRY_W-1:0] in_entry;
-  wire [ENTRY_W-1:0] fifo_head;
-  wire fifo_empty;
-  wire fifo_full;
-  // The counts are read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [QCNT_W-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire fifo_push;
-  wire fifo_pop;
-  reg vic_done_q;
-
-  assign in_entry = {
-    in_row,
-    in_vic,
-    in_vic_check,
-    in_vic_idx,
-    in_vic_line,
-    in_rd,
-    in_wr,
-    in_rmw,
-    in_mask,
-    in_check,
-    in_data,
-    in_slot,
-    in_line
-  };
-
-  dsy_fifo #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(ENTRY_W)
-  ) u_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(fifo_push),
-      .push_data(in_entry),
-      .pop(fifo_pop),
-      .pop_data(fifo_head),
-      .empty(fifo_empty),
-      .full(fifo_full),
-      .count(fifo_count)
-  );
-
-  // Queue head, or the arriving entry when the queue is empty
-  wire [ENTRY_W-1:0] head;
+  wire queue_full;
   wire head_valid;
-  wire head_vic_pend;
+  wire head_vic_step;
   wire head_rd;
   wire head_wr;
   wire head_rmw;
+  wire [BANK_ROW_W-1:0] head_row;
+  wire [SECTOR_BYTES-1:0] head_mask;
+  wire [4-1:0] head_check;
+  wire [SECTOR_W-1:0] head_data;
+  wire [IDX_W-1:0] head_idx;
+  wire [LINE_W-1:0] head_line;
+  wire q_issue;
 
-  assign head = fifo_empty ? in_entry : fifo_head;
-  assign head_valid = !fifo_empty || in_valid;
-  assign head_rd = head[E_RD];
-  assign head_wr = head[E_WR];
-  assign head_rmw = head[E_RMW];
-  assign head_vic_pend = head[E_VIC] && !vic_done_q;
+  dsy_data_bank_queue #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .RSP_SLOT_W(RSP_SLOT_W),
+      .IDX_W(IDX_W)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(in_valid),
+      .in_row(in_row),
+      .in_vic(in_vic),
+      .in_vic_check(in_vic_check),
+      .in_vic_idx(in_vic_idx),
+      .in_vic_line(in_vic_line),
+      .in_rd(in_rd),
+      .in_wr(in_wr),
+      .in_rmw(in_rmw),
+      .in_mask(in_mask),
+      .in_check(in_check),
+      .in_data(in_data),
+      .in_slot(in_slot),
+      .in_line(in_line),
+      .full(queue_full),
+      .head_valid(head_valid),
+      .head_vic_step(head_vic_step),
+      .head_rd(head_rd),
+      .head_wr(head_wr),
+      .head_rmw(head_rmw),
+      .head_row(head_row),
+      .head_mask(head_mask),
+      .head_check(head_check),
+      .head_data(head_data),
+      .head_idx(head_idx),
+      .head_line(head_line),
+      .issue(q_issue)
+  );
 
   // Victim read, then the entry's own access
   wire q_read;
   wire q_rmw;
   wire q_wdirect;
   wire [1:0] q_dest;
-  wire [SECTOR_BYTES-1:0] q_mask;
-  wire [4-1:0] q_check;
-  wire [IDX_W-1:0] q_idx;
-  wire [LINE_W-1:0] q_line;
-  wire q_last;
 
-  assign q_read = head_vic_pend || head_rd || (head_wr && head_rmw);
-  assign q_rmw = !head_vic_pend && head_wr && head_rmw;
-  assign q_wdirect = !head_vic_pend && head_wr && !head_rmw;
-  assign q_dest = head_vic_pend ? DEST_VIC : (head_rd ? DEST_RSP : DEST_NONE);
-  assign q_mask = (!head_vic_pend && head_wr) ? head[E_MASK+:SECTOR_BYTES] : {SECTOR_BYTES{1'b0}};
-  assign q_check = head_vic_pend ? head[E_VCHECK+:4] : head[E_CHECK+:4];
-  assign q_idx = head_vic_pend ? {{(IDX_W - WBB_W) {1'b0}}, head[E_VIDX+:WBB_W]} :
-      {{(IDX_W - RSP_SLOT_W) {1'b0}}, head[E_SLOT+:RSP_SLOT_W]};
-  assign q_line = head_vic_pend ? head[E_VLINE+:LINE_W] : head[E_LINE+:LINE_W];
-  assign q_last = !head_vic_pend || !(head_rd || head_wr);
+  assign q_read = head_vic_step || head_rd || (head_wr && head_rmw);
+  assign q_rmw = !head_vic_step && head_wr && head_rmw;
+  assign q_wdirect = !head_vic_step && head_wr && !head_rmw;
+  assign q_dest = head_vic_step ? DEST_VIC : (head_rd ? DEST_RSP : DEST_NONE);
 
   // MSHR operation
   wire [4-1:0] mop_keep_words;
@@ -284,13 +252,13 @@ module dsy_data_bank (
       sel_wdirect = q_wdirect;
       sel_is_scrub = 1'b0;
       sel_dest = q_dest;
-      sel_row = head[E_ROW+:BANK_ROW_W];
-      sel_mask = q_mask;
-      sel_check = q_check;
+      sel_row = head_row;
+      sel_mask = q_wdirect || q_rmw ? head_mask : {SECTOR_BYTES{1'b0}};
+      sel_check = head_check;
       sel_poison = 4'd0;
-      sel_data = head[E_DATA+:SECTOR_W];
-      sel_idx = q_idx;
-      sel_line = q_line;
+      sel_data = head_data;
+      sel_idx = head_idx;
+      sel_line = head_line;
     end else if (sel_mop) begin
       sel_read = mop_cand_read || m_rmw;
       sel_rmw = m_rmw;
@@ -367,29 +335,20 @@ module dsy_data_bank (
   wire hazard;
   wire issue;
 
-  assign hazard = sel_wdirect && ((op_valid_s1 && op_rmw_s1 && (op_row_s1 == sel_row)) ||
-                                  (op_valid_s2 && op_rmw_s2 && (op_row_s2 == sel_row)));
+  // Rows are compared per source, ahead of the select, to keep the issue path short
+  wire hazard_queue;
+  wire hazard_mop;
+
+  assign hazard_queue = q_wdirect && ((op_valid_s1 && op_rmw_s1 && (op_row_s1 == head_row)) ||
+                                      (op_valid_s2 && op_rmw_s2 && (op_row_s2 == head_row)));
+  assign hazard_mop = !mop_cand_read && !m_rmw &&
+      ((op_valid_s1 && op_rmw_s1 && (op_row_s1 == mop_cand_row)) ||
+       (op_valid_s2 && op_rmw_s2 && (op_row_s2 == mop_cand_row)));
+  assign hazard = sel_queue ? hazard_queue : (sel_mop && hazard_mop);
   assign issue = sel_valid && !wr_valid_w && !hazard;
 
-  // Queue bookkeeping
-  wire q_issue;
-  wire q_consume;
-
-  assign q_issue   = issue && sel_queue;
-  assign q_consume = q_issue && q_last;
-  assign fifo_push = in_valid && !(fifo_empty && q_consume);
-  assign fifo_pop  = !fifo_empty && q_consume;
-  assign mop_take  = issue && sel_mop;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vic_done_q <= 1'b0;
-    end else if (q_consume) begin
-      vic_done_q <= 1'b0;
-    end else if (q_issue && head_vic_pend) begin
-      vic_done_q <= 1'b1;
-    end
-  end
+  assign q_issue = issue && sel_queue;
+  assign mop_take = issue && sel_mop;
 
   // Plain write codewords
   wire [4*WORD_CW-1:0] direct_cw;
@@ -522,7 +481,9 @@ module dsy_data_bank (
     end
   end
 
-  // Correct and modify, with forwarding from the two writes this operation's read missed
+  // Correct and modify, with forwarding from the two writes this operation's read missed.
+  // A read-modify-write rewrites every word it corrected, and every uncorrectable word
+  // it checked as the poison codeword, so the poison no longer depends on the flipped bits.
   wire [SECTOR_W-1:0] out_data_s2;
   wire [4*WORD_CW-1:0] out_cw_s2;
   wire [4-1:0] out_poison_s2;
@@ -564,7 +525,7 @@ module dsy_data_bank (
       );
 
       assign out_cw_s2[WORD_CW*gw+:WORD_CW] = {check_out, out_data_s2[64*gw+:64]};
-      assign wen_s2[gw] = op_rmw_s2 && ((|op_mask_s2[8*gw+:8]) || single_s2[gw]);
+      assign wen_s2[gw] = op_rmw_s2 && ((|op_mask_s2[8*gw+:8]) || single_s2[gw] || uncorr_s2[gw]);
     end
   endgenerate
 
@@ -730,7 +691,7 @@ module dsy_data_bank (
   assign ev_syn = ev_syn_q;
 
   // Space for one more entry
-  assign bank_ready = !fifo_full && (vic_rsv_q < VIC_DEPTH[VCNT_W-1:0]) && !mop_block &&
+  assign bank_ready = !queue_full && (vic_rsv_q < VIC_DEPTH[VCNT_W-1:0]) && !mop_block &&
       !scrub_aged;
 
 endmodule

@@ -1,7 +1,7 @@
 // MSHR fills and reads waiting for their banks. Entries are kept in arrival order, each
-// bank takes the oldest sector that is meant for it in a cycle its queue leaves free,
-// and the merged half goes back on mrs_* in arrival order once both sectors are done.
-// A head entry that has waited FILL_WAIT cycles closes its banks to the commit stage.
+// bank is offered the oldest sector meant for it and takes it in a cycle its queue
+// leaves free, and the merged half goes back on mrs_* in arrival order once both sectors
+// are done. A head entry that has waited FILL_WAIT cycles closes its banks to the commit stage.
 module dsy_data_mop (
     clk,
     rst_n,
@@ -196,7 +196,13 @@ module dsy_data_mop (
     end
   end
 
-  // Oldest sector for each bank
+  // Oldest sector for each bank, registered to keep the scan off the bank's issue path.
+  // The registered choice still names a sector taken in the cycle it was made, so a
+  // bank that has just taken one is offered nothing for a cycle.
+  reg [NUM_BANKS-1:0] cand_valid_q;
+  reg [NUM_BANKS*MOP_W-1:0] cand_idx_q;
+  reg [NUM_BANKS-1:0] take_q;
+
   generate
     for (gb = 0; gb < NUM_BANKS; gb = gb + 1) begin : gen_bank
       localparam [BANK_W-1:0] BANK = gb;
@@ -204,6 +210,7 @@ module dsy_data_mop (
       reg found;
       reg [MOP_W-1:0] pick;
       reg [MOP_W-1:0] slot;
+      wire [MOP_W-1:0] idx;
 
       always @(*) begin : scan
         integer k;
@@ -220,14 +227,27 @@ module dsy_data_mop (
         end
       end
 
-      assign cand_valid[gb] = found;
-      assign cand_idx[MOP_W*gb+:MOP_W] = pick;
-      assign cand_read[gb] = ent_read_q[pick];
-      assign cand_row[BANK_ROW_W*gb+:BANK_ROW_W] = ent_row_q[pick];
-      assign cand_line[LINE_W*gb+:LINE_W] = ent_line_q[pick];
-      assign cand_data[SECTOR_W*gb+:SECTOR_W] = ent_data_q[pick][SECTOR_W*PART+:SECTOR_W];
-      assign cand_keep[SECTOR_BYTES*gb+:SECTOR_BYTES] = ent_keep_q[pick][SECTOR_BYTES*PART+:SECTOR_BYTES];
-      assign cand_poison[4*gb+:4] = ent_poison_q[pick][4*PART+:4];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cand_valid_q[gb] <= 1'b0;
+          cand_idx_q[MOP_W*gb+:MOP_W] <= {MOP_W{1'b0}};
+          take_q[gb] <= 1'b0;
+        end else begin
+          cand_valid_q[gb] <= found;
+          cand_idx_q[MOP_W*gb+:MOP_W] <= pick;
+          take_q[gb] <= take[gb];
+        end
+      end
+
+      assign idx = cand_idx_q[MOP_W*gb+:MOP_W];
+      assign cand_valid[gb] = cand_valid_q[gb] && !take_q[gb];
+      assign cand_idx[MOP_W*gb+:MOP_W] = idx;
+      assign cand_read[gb] = ent_read_q[idx];
+      assign cand_row[BANK_ROW_W*gb+:BANK_ROW_W] = ent_row_q[idx];
+      assign cand_line[LINE_W*gb+:LINE_W] = ent_line_q[idx];
+      assign cand_data[SECTOR_W*gb+:SECTOR_W] = ent_data_q[idx][SECTOR_W*PART+:SECTOR_W];
+      assign cand_keep[SECTOR_BYTES*gb+:SECTOR_BYTES] = ent_keep_q[idx][SECTOR_BYTES*PART+:SECTOR_BYTES];
+      assign cand_poison[4*gb+:4] = ent_poison_q[idx][4*PART+:4];
       assign block[gb] = aged && ent_valid_q[head_q] && (ent_half_q[head_q] == BANK[2]) &&
           (ent_x_q[head_q] == BANK[0]) && !ent_issued_q[2*head_q+PART];
     end

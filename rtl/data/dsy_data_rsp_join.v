@@ -83,16 +83,25 @@ module dsy_data_rsp_join (
   assign alloc_idx = free_idx;
   assign slot_free = !(&valid_q);
 
-  // Slot state after this cycle
+  // Slot state after this cycle. A slot is never complete in its allocation cycle, so
+  // completion looks only at slots that were already held.
   reg [  SLOTS-1:0] valid_next;
   reg [2*SLOTS-1:0] need_next;
+  reg [2*SLOTS-1:0] got_now;
   reg [2*SLOTS-1:0] got_next;
   reg [  SLOTS-1:0] done_next;
 
   always @(*) begin
+    got_now = {2 * SLOTS{1'b0}};
+    for (b = 0; b < NUM_BANKS; b = b + 1) begin
+      if (wr_valid[b]) begin
+        got_now[2*wr_slot[SLOT_W*b+:SLOT_W]+b[1]] = 1'b1;
+      end
+    end
+
     valid_next = valid_q;
     need_next  = need_q;
-    got_next   = got_q;
+    got_next   = got_q | got_now;
     if (out_valid_q) begin
       valid_next[out_slot_q] = 1'b0;
     end
@@ -101,17 +110,14 @@ module dsy_data_rsp_join (
       need_next[2*free_idx+:2] = alloc_need;
       got_next[2*free_idx+:2] = 2'b00;
     end
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      if (wr_valid[b]) begin
-        got_next[2*wr_slot[SLOT_W*b+:SLOT_W]+b[1]] = 1'b1;
-      end
-    end
+
     for (s = 0; s < SLOTS; s = s + 1) begin
-      done_next[s] = valid_next[s] && ((got_next[2*s+:2] | ~need_next[2*s+:2]) == 2'b11);
+      done_next[s] = valid_q[s] && !(out_valid_q && (out_slot_q == s[SLOT_W-1:0])) &&
+          (((got_q[2*s+:2] | got_now[2*s+:2]) | ~need_q[2*s+:2]) == 2'b11);
     end
   end
 
-  // Round-robin pick of the next response
+  // Round-robin pick of the next response, starting after the last one granted
   reg grant_any;
   reg [SLOT_W-1:0] grant_idx;
 
@@ -119,7 +125,7 @@ module dsy_data_rsp_join (
     reg [SLOT_W-1:0] slot;
     grant_any = 1'b0;
     grant_idx = rr_q;
-    slot = rr_q;
+    slot = rr_q + 1'b1;
     for (s = 0; s < SLOTS; s = s + 1) begin
       if (!grant_any && done_next[slot]) begin
         grant_any = 1'b1;
@@ -144,7 +150,7 @@ module dsy_data_rsp_join (
       out_valid_q <= grant_any;
       out_slot_q <= grant_idx;
       if (grant_any) begin
-        rr_q <= grant_idx + 1'b1;
+        rr_q <= grant_idx;
       end
     end
   end

@@ -55,7 +55,7 @@ module dsy_data_word (
 
   // A pending write of an older operation replaces the RAM word
   assign old_data   = fwd_hit ? fwd_data : (check_en ? corrected : raw_data);
-  assign old_poison = fwd_hit ? fwd_poison : err_uncorr;
+  assign old_poison = check_en && (fwd_hit ? fwd_poison : dec_uncorr);
 
   // Modify
   dsy_data_modify u_modify (
@@ -65,8 +65,8 @@ module dsy_data_word (
       .data_out (data_out)
   );
 
-  // Poison survives unless every byte of the word is replaced
-  assign poison = (new_poison && (byte_mask != 8'h00)) || (old_poison && (byte_mask != 8'hff));
+  // Checked words are those that keep a valid old byte, so their poison survives the merge
+  assign poison = (new_poison && (byte_mask != 8'h00)) || old_poison;
 
   // Encode
   dsy_secded_enc u_enc (

@@ -1,3 +1,8 @@
+// Home-node ordering queue. Entries sit in a collapsing array in admission order, so the
+// oldest ready entry of a partition is the first one found from position 0. Each cycle the
+// fair scheduler grants a partition with ready entries, and the next cycle the oldest of
+// them is picked, its payload read and its issue registered. Completion and maintenance
+// operations hold their line in a small table that blocks queue entries of that line.
 module dsy_hnq (
     clk,
     rst_n,
@@ -44,15 +49,40 @@ module dsy_hnq (
   parameter NUM_MSHRS = 128;
   parameter NUM_PARTS = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
+
+  // Entries built, 8 in the proofs
+  parameter HNQ_DEPTH = HNQ_ENTRIES;
+
+  localparam DEPTH = HNQ_DEPTH;
+  localparam POS_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam ID_W = HNQ_W;
+  localparam XT_SLOTS = 8;
+  localparam XT_W = 3;
+
+  // Entry states
+  localparam ST_W = 2;
+  localparam ST_READY = 2'd0;
+  localparam ST_ISSUED = 2'd1;
+  localparam ST_PARK = 2'd2;
+
+  // Owner of the next issue slot
+  localparam SLOT_W = 2;
+  localparam SLOT_NONE = 2'd0;
+  localparam SLOT_QUEUE = 2'd1;
+  localparam SLOT_AUX = 2'd2;
+  localparam SLOT_MNT = 2'd3;
 
   // Clock and reset
   input clk;
   input rst_n;
 
   // Configuration
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Weights of partitions past NUM_PARTS have no requester
   input [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
 
   // Admission
@@ -99,5 +129,716 @@ module dsy_hnq (
   input [HSEQ_W-1:0] ev_hseq_next;
   input [MAX_PARTS-1:0] ms_part_avail;
   input [MAX_PARTS-1:0] wb_part_avail;
+
+  // Inclusive prefix OR, log depth
+  function [DEPTH-1:0] prefix_or;
+    input [DEPTH-1:0] vec;
+    integer step;
+    begin
+      prefix_or = vec;
+      for (step = 1; step < DEPTH; step = step * 2) begin
+        prefix_or = prefix_or | (prefix_or << step);
+      end
+    end
+  endfunction
+
+  // Lowest set bit as a one-hot vector
+  function [DEPTH-1:0] first_one;
+    input [DEPTH-1:0] vec;
+    begin
+      first_one = vec & ~(prefix_or(vec) << 1);
+    end
+  endfunction
+
+  // More than one bit set
+  function two_or_more;
+    input [DEPTH-1:0] vec;
+    begin
+      two_or_more = |(vec & (prefix_or(vec) << 1));
+    end
+  endfunction
+
+  genvar gk;
+  genvar gp;
+  genvar gs;
+
+  // ---------------------------------------------------------------------------
+  // Registered commit feedback and events
+
+  // Commit feedback and events are taken into flops and applied one cycle later, all
+  // together, so an event of the send-back cycle still meets the entry it concerns.
+  reg hnq_cm_valid_q;
+  reg [CLS_W-1:0] hnq_cm_cls_q;
+  reg [HNQ_W-1:0] hnq_cm_idx_q;
+  reg hnq_cm_done_q;
+  reg [WAIT_W-1:0] hnq_cm_reason_q;
+  reg [MSHR_W-1:0] hnq_cm_mshr_q;
+  reg hnq_ev_msf_valid_q;
+  reg [MSHR_W-1:0] hnq_ev_msf_idx_q;
+  reg hnq_ev_wbd_valid_q;
+  reg [LINE_W-1:0] hnq_ev_wbd_line_q;
+  reg hnq_ev_rcl_valid_q;
+  reg [LINE_W-1:0] hnq_ev_rcl_line_q;
+  reg hnq_ev_hseq_valid_q;
+  reg [HSEQ_W-1:0] hnq_ev_hseq_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_cm_valid_q <= 1'b0;
+      hnq_cm_cls_q <= CLS_QUEUE;
+      hnq_cm_idx_q <= {HNQ_W{1'b0}};
+      hnq_cm_done_q <= 1'b0;
+      hnq_cm_reason_q <= WAIT_NONE;
+      hnq_cm_mshr_q <= {MSHR_W{1'b0}};
+      hnq_ev_msf_valid_q <= 1'b0;
+      hnq_ev_msf_idx_q <= {MSHR_W{1'b0}};
+      hnq_ev_wbd_valid_q <= 1'b0;
+      hnq_ev_wbd_line_q <= {LINE_W{1'b0}};
+      hnq_ev_rcl_valid_q <= 1'b0;
+      hnq_ev_rcl_line_q <= {LINE_W{1'b0}};
+      hnq_ev_hseq_valid_q <= 1'b0;
+      hnq_ev_hseq_next_q <= {HSEQ_W{1'b0}};
+    end else begin
+      hnq_cm_valid_q <= cmt_valid;
+      hnq_cm_cls_q <= cmt_cls;
+      hnq_cm_idx_q <= cmt_idx;
+      hnq_cm_done_q <= cmt_done;
+      hnq_cm_reason_q <= cmt_reason;
+      hnq_cm_mshr_q <= cmt_mshr;
+      hnq_ev_msf_valid_q <= ev_ms_free_valid;
+      hnq_ev_msf_idx_q <= ev_ms_free_idx;
+      hnq_ev_wbd_valid_q <= ev_wb_done_valid;
+      hnq_ev_wbd_line_q <= ev_wb_done_line;
+      hnq_ev_rcl_valid_q <= ev_rcl_done_valid;
+      hnq_ev_rcl_line_q <= ev_rcl_done_line;
+      hnq_ev_hseq_valid_q <= ev_hseq_valid;
+      hnq_ev_hseq_next_q <= ev_hseq_next;
+    end
+  end
+
+  wire hnq_cm_queue = hnq_cm_valid_q && (hnq_cm_cls_q == CLS_QUEUE);
+  wire hnq_cm_xop = hnq_cm_valid_q && (hnq_cm_cls_q != CLS_QUEUE);
+
+  // ---------------------------------------------------------------------------
+  // Entry array, position 0 oldest
+
+  reg [DEPTH-1:0] hnq_vld_q;
+  reg [ST_W-1:0] hnq_st_q[0:DEPTH-1];
+  reg [WAIT_W-1:0] hnq_reason_q[0:DEPTH-1];
+  reg [MSHR_W-1:0] hnq_mshr_q[0:DEPTH-1];
+  reg [DEPTH-1:0] hnq_pred_vld_q;
+  reg [ID_W-1:0] hnq_pred_id_q[0:DEPTH-1];
+  reg [DEPTH-1:0] hnq_tail_q;
+  reg [XT_SLOTS-1:0] hnq_blk_q[0:DEPTH-1];
+  reg [DEPTH-1:0] hnq_retry_q;
+  reg [ID_W-1:0] hnq_id_q[0:DEPTH-1];
+  reg [LINE_W-1:0] hnq_line_q[0:DEPTH-1];
+  reg [PART_W-1:0] hnq_part_q[0:DEPTH-1];
+  reg [SRC_W-1:0] hnq_src_q[0:DEPTH-1];
+  reg [DEPTH-1:0] hnq_hwr_q;
+  reg [HSEQ_W-1:0] hnq_hseq_q[0:DEPTH-1];
+
+  reg [POS_W:0] hnq_count_q;
+  reg [DEPTH-1:0] hnq_id_used_q;
+
+  // Admitted chunk fields
+  wire [LINE_W-1:0] adm_line = adm_op[OP_LINE_LO+:LINE_W];
+  wire [PART_W-1:0] adm_part = adm_op[OP_PART_LO+:PART_W];
+  wire [SRC_W-1:0] adm_src = adm_op[OP_SRC_LO+:SRC_W];
+  wire adm_hwr = adm_op[OP_HWR];
+  wire [HSEQ_W-1:0] adm_hseq = adm_op[OP_HSEQ_LO+:HSEQ_W];
+
+  // Response space for an issue in the next cycle
+  wire [NUM_SRCS-1:0] hnq_cred_ok;
+  reg [NUM_SRCS-1:0] hnq_iss_rsv_q;
+  generate
+    for (gs = 0; gs < NUM_SRCS; gs = gs + 1) begin : g_cred
+      wire [RSP_CREDIT_W-1:0] credit = rsp_credit[gs*RSP_CREDIT_W+:RSP_CREDIT_W];
+      assign hnq_cred_ok[gs] = hnq_iss_rsv_q[gs] ? (credit >= 3) : (credit >= 2);
+    end
+  endgenerate
+
+  // Source codes past the last port never carry a response
+  localparam SRC_CODES = 1 << SRC_W;
+  wire [SRC_CODES-1:0] hnq_cred_by_src = {{(SRC_CODES - NUM_SRCS) {1'b1}}, hnq_cred_ok};
+
+  // Host-write issue pointer
+  reg [HSEQ_W-1:0] hnq_hptr_q;
+  wire [HSEQ_W-1:0] hnq_hptr_inc = hnq_hptr_q + 1'b1;
+
+  // In-flight table of completion and maintenance operations
+  wire [XT_SLOTS-1:0] hnq_xt_free_oh;
+  wire hnq_cap_go;
+  wire [LINE_W-1:0] hnq_cap_line;
+  wire [XT_SLOTS-1:0] hnq_cap_oh;
+  wire [XT_SLOTS-1:0] hnq_new_blk;
+  wire hnq_aux_elig;
+  wire hnq_mnt_elig;
+  wire [XT_W-1:0] hnq_aux_slot;
+  wire [XT_W-1:0] hnq_mnt_slot;
+  reg [XT_SLOTS-1:0] hnq_xt_line_busy;
+
+  // Per-position decode
+  wire [DEPTH-1:0] pos_free;
+  wire [DEPTH-1:0] pos_sback;
+  wire [DEPTH-1:0] pos_adm_match;
+  wire [DEPTH-1:0] pos_cap_match;
+  wire [DEPTH-1:0] pos_base_ready;
+  wire [DEPTH-1:0] pos_cred;
+  wire [DEPTH-1:0] pos_hptr;
+  wire [DEPTH-1:0] pos_hnext;
+  wire [DEPTH-1:0] pos_issued;
+  wire [DEPTH-1:0] pos_wait_ms;
+  wire [DEPTH-1:0] pos_wait_wb;
+  wire [DEPTH-1:0] pos_part_oh[0:MAX_PARTS-1];
+  wire [MAX_PARTS*DEPTH-1:0] pos_part_flat;
+  wire [DEPTH*ID_W-1:0] pos_id_flat;
+
+  generate
+    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_dec
+      wire id_hit = hnq_vld_q[gk] && (hnq_id_q[gk] == hnq_cm_idx_q) && hnq_cm_queue;
+      assign pos_free[gk] = id_hit && hnq_cm_done_q;
+      assign pos_sback[gk] = id_hit && !hnq_cm_done_q;
+      assign pos_adm_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk] == adm_line) && !pos_free[gk];
+      assign pos_cap_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk] == hnq_cap_line);
+      assign pos_issued[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_ISSUED);
+      assign pos_base_ready[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_READY) &&
+          !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]);
+      assign pos_cred[gk] = hnq_cred_by_src[hnq_src_q[gk]];
+      assign pos_hptr[gk] = !hnq_hwr_q[gk] || (hnq_hseq_q[gk] == hnq_hptr_q);
+      assign pos_hnext[gk] = hnq_hwr_q[gk] && (hnq_hseq_q[gk] == hnq_hptr_inc);
+      assign pos_wait_ms[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
+          (hnq_reason_q[gk] == WAIT_MSHR_RES) && pos_cred[gk];
+      assign pos_wait_wb[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
+          (hnq_reason_q[gk] == WAIT_WBB_RES) && pos_cred[gk];
+    end
+    for (gp = 0; gp < MAX_PARTS; gp = gp + 1) begin : g_part_oh
+      for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_pos
+        assign pos_part_oh[gp][gk] = (hnq_part_q[gk] == gp);
+      end
+      assign pos_part_flat[gp*DEPTH+:DEPTH] = pos_part_oh[gp];
+    end
+    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_id_flat
+      assign pos_id_flat[gk*ID_W+:ID_W] = hnq_id_q[gk];
+    end
+  endgenerate
+
+  // Pickable now, and counted for the next grant
+  wire [DEPTH-1:0] pos_ready = pos_base_ready & pos_cred & pos_hptr;
+  wire hnq_hptr_ready = |(pos_ready & hnq_hwr_q);
+
+  // The host write after the pointer is counted while the pointer's own write is ready,
+  // so a run of host writes keeps its partition requesting and issues back to back.
+  wire [DEPTH-1:0] pos_count = pos_ready | (pos_base_ready & pos_cred & pos_hnext &
+      {DEPTH{hnq_hptr_ready}});
+  wire hnq_any_ready = |pos_ready;
+
+  // ---------------------------------------------------------------------------
+  // Slot owner and issue pick
+
+  reg [SLOT_W-1:0] hnq_slot_s2;
+  reg [PART_W-1:0] hnq_part_s2;
+
+  // Oldest ready entry of the granted partition
+  wire [DEPTH-1:0] hnq_pick_vec = pos_ready & pos_part_oh[hnq_part_s2] &
+      {DEPTH{hnq_slot_s2 == SLOT_QUEUE}};
+  wire [DEPTH-1:0] hnq_pick_oh = first_one(hnq_pick_vec);
+  wire hnq_pick_go = |hnq_pick_vec;
+
+  reg [ID_W-1:0] hnq_pick_id;
+  reg [SRC_W-1:0] hnq_pick_src;
+  reg hnq_pick_hwr;
+  reg hnq_pick_retry;
+  always @(*) begin : pick_gather
+    integer i;
+    hnq_pick_id = {ID_W{1'b0}};
+    hnq_pick_src = {SRC_W{1'b0}};
+    hnq_pick_hwr = 1'b0;
+    hnq_pick_retry = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hnq_pick_id = hnq_pick_id | ({ID_W{hnq_pick_oh[i]}} & hnq_id_q[i]);
+      hnq_pick_src = hnq_pick_src | ({SRC_W{hnq_pick_oh[i]}} & hnq_src_q[i]);
+      hnq_pick_hwr = hnq_pick_hwr | (hnq_pick_oh[i] & hnq_hwr_q[i]);
+      hnq_pick_retry = hnq_pick_retry | (hnq_pick_oh[i] & hnq_retry_q[i]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Admission
+
+  wire hnq_free_any = |pos_free;
+  wire [POS_W:0] hnq_new_pos = hnq_count_q - {{POS_W{1'b0}}, hnq_free_any};
+
+  // Lowest unused identifier
+  wire [DEPTH-1:0] hnq_new_id_oh = first_one(~hnq_id_used_q);
+  reg [ID_W-1:0] hnq_new_id;
+  always @(*) begin : new_id_enc
+    integer i;
+    hnq_new_id = {ID_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (hnq_new_id_oh[i]) begin
+        hnq_new_id = hnq_new_id | i[ID_W-1:0];
+      end
+    end
+  end
+
+  // Link to the tail of the line's chain
+  wire [DEPTH-1:0] hnq_link_oh = pos_adm_match & hnq_tail_q & {DEPTH{adm_valid}};
+  wire hnq_link_go = |hnq_link_oh;
+  reg [ID_W-1:0] hnq_link_id;
+  always @(*) begin : link_gather
+    integer i;
+    hnq_link_id = {ID_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hnq_link_id = hnq_link_id | ({ID_W{hnq_link_oh[i]}} & hnq_id_q[i]);
+    end
+  end
+
+  // Bypass: a ready chunk goes straight to issue when nothing else is ready or owns
+  // this slot. Its payload comes from the issue register, as the RAM write is not
+  // readable yet.
+  wire hnq_byp_try = adm_valid && (hnq_slot_s2 == SLOT_NONE) && !hnq_any_ready;
+  wire hnq_adm_cred = hnq_cred_by_src[adm_src];
+  wire hnq_byp_go = hnq_byp_try && !hnq_link_go && !(|hnq_new_blk) && hnq_adm_cred &&
+      (!adm_hwr || (adm_hseq == hnq_hptr_q));
+
+  // ---------------------------------------------------------------------------
+  // Resource waiters
+
+  wire [DEPTH-1:0] hnq_ms_wake_oh;
+  wire [DEPTH-1:0] hnq_wb_wake_oh;
+
+  dsy_hnq_wake #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .HNQ_DEPTH(HNQ_DEPTH)
+  ) u_wake_ms (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wait_vec(pos_wait_ms),
+      .part_oh(pos_part_flat),
+      .pos_id(pos_id_flat),
+      .avail(ms_part_avail),
+      .cm_queue(hnq_cm_queue),
+      .cm_idx(hnq_cm_idx_q),
+      .wake_oh(hnq_ms_wake_oh)
+  );
+
+  dsy_hnq_wake #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .HNQ_DEPTH(HNQ_DEPTH)
+  ) u_wake_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wait_vec(pos_wait_wb),
+      .part_oh(pos_part_flat),
+      .pos_id(pos_id_flat),
+      .avail(wb_part_avail),
+      .cm_queue(hnq_cm_queue),
+      .cm_idx(hnq_cm_idx_q),
+      .wake_oh(hnq_wb_wake_oh)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Per-position update, shift and load
+
+  // The freed position and everything above it move down by one
+  wire [DEPTH-1:0] hnq_shift = prefix_or(pos_free);
+
+  wire [DEPTH:0] upd_vld;
+  wire [ST_W-1:0] upd_st[0:DEPTH];
+  wire [WAIT_W-1:0] upd_reason[0:DEPTH];
+  wire [MSHR_W-1:0] upd_mshr[0:DEPTH];
+  wire [DEPTH:0] upd_pred_vld;
+  wire [DEPTH:0] upd_tail;
+  wire [XT_SLOTS-1:0] upd_blk[0:DEPTH];
+  wire [DEPTH:0] upd_retry;
+
+  generate
+    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_upd
+      // Event matches, for the parked reason and for a send-back in progress
+      wire line_wb = hnq_ev_wbd_valid_q && (hnq_ev_wbd_line_q == hnq_line_q[gk]);
+      wire line_rcl = hnq_ev_rcl_valid_q && (hnq_ev_rcl_line_q == hnq_line_q[gk]);
+      wire seq_hit = hnq_ev_hseq_valid_q && (hnq_ev_hseq_next_q == hnq_hseq_q[gk]);
+      wire ms_park = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_mshr_q[gk]);
+      wire ms_sback = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_cm_mshr_q);
+
+      reg  park_event;
+      reg  sback_ready;
+      always @(*) begin
+        case (hnq_reason_q[gk])
+          WAIT_MSHR: park_event = ms_park;
+          WAIT_RECALL: park_event = line_rcl;
+          WAIT_WB: park_event = line_wb;
+          WAIT_HSEQ: park_event = seq_hit;
+          WAIT_MSHR_RES: park_event = hnq_ms_wake_oh[gk];
+          WAIT_WBB_RES: park_event = hnq_wb_wake_oh[gk];
+          default: park_event = 1'b1;
+        endcase
+        case (hnq_cm_reason_q)
+          WAIT_MSHR: sback_ready = ms_sback;
+          WAIT_RECALL: sback_ready = line_rcl;
+          WAIT_WB: sback_ready = line_wb;
+          WAIT_HSEQ: sback_ready = seq_hit;
+          WAIT_MSHR_RES: sback_ready = 1'b0;
+          WAIT_WBB_RES: sback_ready = 1'b0;
+          default: sback_ready = 1'b1;
+        endcase
+      end
+
+      wire pred_done = hnq_cm_queue && hnq_cm_done_q && (hnq_pred_id_q[gk] == hnq_cm_idx_q);
+      wire [XT_SLOTS-1:0] blk_set = (hnq_cap_go && pos_cap_match[gk]) ? hnq_cap_oh : {XT_SLOTS{1'b0}};
+
+      assign upd_vld[gk] = hnq_vld_q[gk];
+      assign upd_st[gk] = hnq_pick_oh[gk] ? ST_ISSUED :
+          pos_sback[gk] ? (sback_ready ? ST_READY : ST_PARK) :
+          ((hnq_st_q[gk] == ST_PARK) && park_event) ? ST_READY : hnq_st_q[gk];
+      assign upd_reason[gk] = pos_sback[gk] ? hnq_cm_reason_q : hnq_reason_q[gk];
+      assign upd_mshr[gk] = pos_sback[gk] ? hnq_cm_mshr_q : hnq_mshr_q[gk];
+      assign upd_pred_vld[gk] = hnq_pred_vld_q[gk] && !pred_done;
+      assign upd_tail[gk] = hnq_tail_q[gk] && !hnq_link_oh[gk];
+      assign upd_blk[gk] = (hnq_blk_q[gk] & ~hnq_xt_free_oh) | blk_set;
+      assign upd_retry[gk] = hnq_retry_q[gk] || pos_sback[gk];
+    end
+  endgenerate
+
+  assign upd_vld[DEPTH] = 1'b0;
+  assign upd_st[DEPTH] = ST_READY;
+  assign upd_reason[DEPTH] = WAIT_NONE;
+  assign upd_mshr[DEPTH] = {MSHR_W{1'b0}};
+  assign upd_pred_vld[DEPTH] = 1'b0;
+  assign upd_tail[DEPTH] = 1'b0;
+  assign upd_blk[DEPTH] = {XT_SLOTS{1'b0}};
+  assign upd_retry[DEPTH] = 1'b0;
+
+  // Control state
+  always @(posedge clk or negedge rst_n) begin : ctrl_seq
+    integer i;
+    if (!rst_n) begin
+      hnq_vld_q <= {DEPTH{1'b0}};
+      hnq_pred_vld_q <= {DEPTH{1'b0}};
+      hnq_tail_q <= {DEPTH{1'b0}};
+      hnq_retry_q <= {DEPTH{1'b0}};
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        hnq_st_q[i] <= ST_READY;
+        hnq_reason_q[i] <= WAIT_NONE;
+        hnq_blk_q[i] <= {XT_SLOTS{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        if (adm_valid && (hnq_new_pos == i[POS_W:0])) begin
+          hnq_vld_q[i] <= 1'b1;
+          hnq_st_q[i] <= hnq_byp_go ? ST_ISSUED : ST_READY;
+          hnq_reason_q[i] <= WAIT_NONE;
+          hnq_pred_vld_q[i] <= hnq_link_go;
+          hnq_tail_q[i] <= 1'b1;
+          hnq_blk_q[i] <= hnq_new_blk;
+          hnq_retry_q[i] <= 1'b0;
+        end else if (hnq_shift[i]) begin
+          hnq_vld_q[i] <= upd_vld[i+1];
+          hnq_st_q[i] <= upd_st[i+1];
+          hnq_reason_q[i] <= upd_reason[i+1];
+          hnq_pred_vld_q[i] <= upd_pred_vld[i+1];
+          hnq_tail_q[i] <= upd_tail[i+1];
+          hnq_blk_q[i] <= upd_blk[i+1];
+          hnq_retry_q[i] <= upd_retry[i+1];
+        end else begin
+          hnq_vld_q[i] <= upd_vld[i];
+          hnq_st_q[i] <= upd_st[i];
+          hnq_reason_q[i] <= upd_reason[i];
+          hnq_pred_vld_q[i] <= upd_pred_vld[i];
+          hnq_tail_q[i] <= upd_tail[i];
+          hnq_blk_q[i] <= upd_blk[i];
+          hnq_retry_q[i] <= upd_retry[i];
+        end
+      end
+    end
+  end
+
+  // Entry fields that only move with the array
+  always @(posedge clk) begin : field_seq
+    integer i;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (adm_valid && (hnq_new_pos == i[POS_W:0])) begin
+        hnq_mshr_q[i] <= {MSHR_W{1'b0}};
+        hnq_pred_id_q[i] <= hnq_link_id;
+        hnq_id_q[i] <= hnq_new_id;
+        hnq_line_q[i] <= adm_line;
+        hnq_part_q[i] <= adm_part;
+        hnq_src_q[i] <= adm_src;
+        hnq_hwr_q[i] <= adm_hwr;
+        hnq_hseq_q[i] <= adm_hseq;
+      end else if (hnq_shift[i] && (i < DEPTH - 1)) begin
+        hnq_mshr_q[i] <= upd_mshr[i+1];
+        hnq_pred_id_q[i] <= hnq_pred_id_q[i+1];
+        hnq_id_q[i] <= hnq_id_q[i+1];
+        hnq_line_q[i] <= hnq_line_q[i+1];
+        hnq_part_q[i] <= hnq_part_q[i+1];
+        hnq_src_q[i] <= hnq_src_q[i+1];
+        hnq_hwr_q[i] <= hnq_hwr_q[i+1];
+        hnq_hseq_q[i] <= hnq_hseq_q[i+1];
+      end else if (!hnq_shift[i]) begin
+        hnq_mshr_q[i] <= upd_mshr[i];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Occupancy
+
+  reg [PART_W-1:0] hnq_free_part;
+  reg [HSEQ_W-1:0] hnq_sback_hseq;
+  reg hnq_sback_hwr;
+  always @(*) begin : retire_gather
+    integer i;
+    hnq_free_part  = {PART_W{1'b0}};
+    hnq_sback_hseq = {HSEQ_W{1'b0}};
+    hnq_sback_hwr  = 1'b0;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hnq_free_part  = hnq_free_part | ({PART_W{pos_free[i]}} & hnq_part_q[i]);
+      hnq_sback_hseq = hnq_sback_hseq | ({HSEQ_W{pos_sback[i]}} & hnq_hseq_q[i]);
+      hnq_sback_hwr  = hnq_sback_hwr | (pos_sback[i] & hnq_hwr_q[i]);
+    end
+  end
+
+  reg [HNQ_CNT_W-1:0] hnq_occ_q[0:MAX_PARTS-1];
+  reg [HNQ_CNT_W-1:0] hnq_free_q;
+  wire [DEPTH-1:0] hnq_cm_id_oh;
+  wire [DEPTH-1:0] hnq_adm_id_oh = hnq_new_id_oh & {DEPTH{adm_valid}};
+
+  generate
+    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_id_free
+      assign hnq_cm_id_oh[gk] = hnq_free_any && (hnq_cm_idx_q == gk);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin : count_seq
+    integer i;
+    if (!rst_n) begin
+      hnq_count_q <= {(POS_W + 1) {1'b0}};
+      hnq_id_used_q <= {DEPTH{1'b0}};
+      hnq_free_q <= DEPTH[HNQ_CNT_W-1:0];
+      for (i = 0; i < MAX_PARTS; i = i + 1) begin
+        hnq_occ_q[i] <= {HNQ_CNT_W{1'b0}};
+      end
+    end else begin
+      hnq_count_q <= hnq_new_pos + {{POS_W{1'b0}}, adm_valid};
+      hnq_id_used_q <= (hnq_id_used_q & ~hnq_cm_id_oh) | hnq_adm_id_oh;
+      hnq_free_q <= hnq_free_q + {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any} -
+          {{(HNQ_CNT_W - 1) {1'b0}}, adm_valid};
+      for (i = 0; i < MAX_PARTS; i = i + 1) begin
+        hnq_occ_q[i] <= hnq_occ_q[i] +
+            {{(HNQ_CNT_W - 1) {1'b0}}, adm_valid && (adm_part == i[PART_W-1:0])} -
+            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any && (hnq_free_part == i[PART_W-1:0])};
+      end
+    end
+  end
+
+  generate
+    for (gp = 0; gp < MAX_PARTS; gp = gp + 1) begin : g_occ
+      assign hnq_occ[gp*HNQ_CNT_W+:HNQ_CNT_W] = hnq_occ_q[gp];
+    end
+  endgenerate
+  assign hnq_free = hnq_free_q;
+
+  // ---------------------------------------------------------------------------
+  // Completion and maintenance in-flight table
+
+  wire hnq_aux_go;
+  wire hnq_mnt_go;
+
+  dsy_hnq_xt #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .XT_SLOTS(XT_SLOTS),
+      .XT_W(XT_W)
+  ) u_xt (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_mnt_interval(cfg_mnt_interval),
+      .aux_valid(aux_valid),
+      .aux_line(aux_op[OP_LINE_LO+:LINE_W]),
+      .mnt_valid(mnt_valid),
+      .mnt_line(mnt_op[OP_LINE_LO+:LINE_W]),
+      .adm_line(adm_line),
+      .slot_aux(hnq_slot_s2 == SLOT_AUX),
+      .slot_mnt(hnq_slot_s2 == SLOT_MNT),
+      .aux_go(hnq_aux_go),
+      .mnt_go(hnq_mnt_go),
+      .cm_xop(hnq_cm_xop),
+      .line_busy(hnq_xt_line_busy),
+      .cap_go(hnq_cap_go),
+      .cap_line(hnq_cap_line),
+      .cap_oh(hnq_cap_oh),
+      .free_oh(hnq_xt_free_oh),
+      .adm_blk(hnq_new_blk),
+      .aux_elig(hnq_aux_elig),
+      .mnt_elig(hnq_mnt_elig),
+      .aux_slot(hnq_aux_slot),
+      .mnt_slot(hnq_mnt_slot)
+  );
+
+  // Slots whose line has a queue entry in flight
+  always @(*) begin : busy_or
+    integer i;
+    hnq_xt_line_busy = {XT_SLOTS{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hnq_xt_line_busy = hnq_xt_line_busy | (hnq_blk_q[i] & {XT_SLOTS{pos_issued[i]}});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Partition grant for the next slot
+
+  // A partition requests if it still has a ready entry after this cycle's pick
+  wire [NUM_PARTS-1:0] hnq_queue_req;
+  wire [NUM_PARTS-1:0] hnq_byp_req;
+  generate
+    for (gp = 0; gp < NUM_PARTS; gp = gp + 1) begin : g_part_req
+      wire [DEPTH-1:0] vec = pos_count & pos_part_oh[gp];
+      wire picked = (hnq_slot_s2 == SLOT_QUEUE) && (hnq_part_s2 == gp);
+      assign hnq_queue_req[gp] = two_or_more(vec) || (|vec && !picked);
+      assign hnq_byp_req[gp]   = hnq_byp_try && (adm_part == gp);
+    end
+  endgenerate
+
+  wire hnq_xop_win = hnq_aux_elig || hnq_mnt_elig;
+  wire [NUM_PARTS-1:0] hnq_wfq_req = hnq_byp_try ? hnq_byp_req :
+      hnq_xop_win ? {NUM_PARTS{1'b0}} : hnq_queue_req;
+  wire [NUM_PARTS-1:0] hnq_wfq_gnt;
+  wire hnq_wfq_take = hnq_byp_try ? hnq_byp_go : 1'b1;
+
+  dsy_wfq #(
+      .N(NUM_PARTS),
+      .COST_W(2)
+  ) u_wfq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(hnq_wfq_req),
+      .cost({NUM_PARTS{2'd1}}),
+      .weight(cfg_ing_weight[NUM_PARTS*WEIGHT_W-1:0]),
+      .gnt(hnq_wfq_gnt),
+      .take(hnq_wfq_take)
+  );
+
+  reg [PART_W-1:0] hnq_gnt_part;
+  always @(*) begin : gnt_enc
+    integer i;
+    hnq_gnt_part = {PART_W{1'b0}};
+    for (i = 0; i < NUM_PARTS; i = i + 1) begin
+      if (hnq_wfq_gnt[i]) begin
+        hnq_gnt_part = hnq_gnt_part | i[PART_W-1:0];
+      end
+    end
+  end
+
+  wire hnq_queue_claim = !hnq_byp_try && !hnq_xop_win && (|hnq_wfq_gnt);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_slot_s2 <= SLOT_NONE;
+      hnq_part_s2 <= {PART_W{1'b0}};
+    end else begin
+      hnq_slot_s2 <= hnq_aux_elig ? SLOT_AUX : hnq_mnt_elig ? SLOT_MNT :
+          hnq_queue_claim ? SLOT_QUEUE : SLOT_NONE;
+      hnq_part_s2 <= hnq_gnt_part;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue register and payload RAM
+
+  assign hnq_aux_go = (hnq_slot_s2 == SLOT_AUX) && aux_valid;
+  assign hnq_mnt_go = (hnq_slot_s2 == SLOT_MNT) && mnt_valid;
+  assign aux_ready  = hnq_aux_go;
+  assign mnt_ready  = hnq_mnt_go;
+
+  wire [OP_W-1:0] hnq_pay_rdata;
+
+  dsy_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(OP_W)
+  ) u_payload (
+      .clk(clk),
+      .we(adm_valid),
+      .waddr(hnq_new_id[POS_W-1:0]),
+      .wdata(adm_op),
+      .re(hnq_pick_go),
+      .raddr(hnq_pick_id[POS_W-1:0]),
+      .rdata(hnq_pay_rdata)
+  );
+
+  reg hnq_iss_valid_q;
+  reg [CLS_W-1:0] hnq_iss_cls_q;
+  reg [HNQ_W-1:0] hnq_iss_idx_q;
+  reg hnq_iss_retry_q;
+  reg hnq_iss_ram_q;
+  reg [OP_W-1:0] hnq_iss_op_q;
+
+  wire [NUM_SRCS-1:0] hnq_pick_rsv = {{(NUM_SRCS - 1) {1'b0}}, 1'b1} << hnq_pick_src;
+  wire [NUM_SRCS-1:0] hnq_byp_rsv = {{(NUM_SRCS - 1) {1'b0}}, 1'b1} << adm_src;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_iss_valid_q <= 1'b0;
+      hnq_iss_cls_q   <= CLS_QUEUE;
+      hnq_iss_idx_q   <= {HNQ_W{1'b0}};
+      hnq_iss_retry_q <= 1'b0;
+      hnq_iss_ram_q   <= 1'b0;
+      hnq_iss_rsv_q   <= {NUM_SRCS{1'b0}};
+    end else begin
+      hnq_iss_valid_q <= hnq_aux_go || hnq_mnt_go || hnq_pick_go || hnq_byp_go;
+      hnq_iss_cls_q <= hnq_aux_go ? CLS_AUX : hnq_mnt_go ? CLS_MAINT : CLS_QUEUE;
+      hnq_iss_idx_q <= hnq_aux_go ? {{(HNQ_W - XT_W) {1'b0}}, hnq_aux_slot} :
+          hnq_mnt_go ? {{(HNQ_W - XT_W) {1'b0}}, hnq_mnt_slot} :
+          hnq_pick_go ? hnq_pick_id : hnq_new_id;
+      hnq_iss_retry_q <= hnq_pick_go && hnq_pick_retry;
+      hnq_iss_ram_q <= hnq_pick_go;
+      hnq_iss_rsv_q <= hnq_pick_go ? hnq_pick_rsv : hnq_byp_go ? hnq_byp_rsv : {NUM_SRCS{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hnq_aux_go) begin
+      hnq_iss_op_q <= aux_op;
+    end else if (hnq_mnt_go) begin
+      hnq_iss_op_q <= mnt_op;
+    end else if (hnq_byp_go) begin
+      hnq_iss_op_q <= adm_op;
+    end
+  end
+
+  assign iss_valid = hnq_iss_valid_q;
+  assign iss_cls = hnq_iss_cls_q;
+  assign iss_idx = hnq_iss_idx_q;
+  assign iss_retry = hnq_iss_retry_q;
+  assign iss_rsv = hnq_iss_rsv_q;
+  assign iss_op = hnq_iss_ram_q ? hnq_pay_rdata : hnq_iss_op_q;
+
+  // ---------------------------------------------------------------------------
+  // Host-write pointer
+
+  // A sent-back host write older than the pointer pulls it back, and that wins over an
+  // issue in the same cycle, whose write will then be sent back by the commit stage.
+  wire [HSEQ_W-1:0] hnq_hptr_gap = hnq_sback_hseq - hnq_hptr_q;
+  wire hnq_hptr_rewind = hnq_sback_hwr && hnq_hptr_gap[HSEQ_W-1];
+  wire hnq_host_issue = (hnq_pick_go && hnq_pick_hwr) || (hnq_byp_go && adm_hwr);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_hptr_q <= {HSEQ_W{1'b0}};
+    end else if (hnq_hptr_rewind) begin
+      hnq_hptr_q <= hnq_sback_hseq;
+    end else if (hnq_host_issue) begin
+      hnq_hptr_q <= hnq_hptr_inc;
+    end
+  end
 
 endmodule

@@ -40,7 +40,7 @@ module dsy_ingress (
   input clk;
   input rst_n;
 
-  // Configuration; partitions at or above NUM_PARTS are not built
+  // Configuration, unused for partitions at or above NUM_PARTS since they are not built
   /* verilator lint_off UNUSEDSIGNAL */
   input [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
   input [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
@@ -54,7 +54,7 @@ module dsy_ingress (
   input [NUM_SRCS*OP_W-1:0] chk_op;
   output [NUM_SRCS-1:0] chk_admit;
 
-  // Ordering-queue occupancy; same waiver as the configuration
+  // Ordering-queue occupancy, waived for the same reason
   /* verilator lint_off UNUSEDSIGNAL */
   input [MAX_PARTS*HNQ_CNT_W-1:0] hnq_occ;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -3,7 +3,7 @@
 // cost c adds c x 2^16 / w, with the remainder carried in a residue so the charge is
 // exact, and requesters that are not eligible are pulled up to the granted virtual time.
 // Both charges and their residues are prepared a cycle ahead, so the loop is compare,
-// grant and select.
+// grant and select. One shared table gives the quotient and remainder of 2^16 / w.
 module dsy_wfq (
     clk,
     rst_n,
@@ -26,6 +26,9 @@ module dsy_wfq (
   localparam REM_W = WEIGHT_W;
   localparam SUM_W = REM_W + 2;
   localparam STEP_W = 2 * (INC_W + REM_W);
+  localparam IDX_W = (N > 1) ? $clog2(N) : 1;
+  localparam LAST = N - 1;
+  localparam [IDX_W-1:0] LAST_IDX = LAST[IDX_W-1:0];
 
   // Clock and reset
   input clk;
@@ -75,7 +78,6 @@ module dsy_wfq (
     end
   endfunction
 
-  reg wfq_ready_q;
   wire [N*VT_W-1:0] wfq_vt;
   wire [N*N-1:0] wfq_before;
   wire [N-1:0] wfq_raise;
@@ -99,18 +101,40 @@ module dsy_wfq (
       end
 
       // Grant and catch-up
-      assign gnt[gi] = wfq_ready_q & req[gi] & (&(~req | wfq_before[gi*N+:N]));
+      assign gnt[gi] = req[gi] & (&(~req | wfq_before[gi*N+:N]));
       assign wfq_raise[gi] = ~req[gi] & (|(gnt & wfq_before[gi*N+:N]));
     end
   endgenerate
 
-  // Nothing is granted in the first cycle after reset, while the charges for the
-  // configured weights are loaded, because the reset charges are those of weight 1.
+  // Reciprocal lookup, one requester per cycle. The table is large next to the rest of
+  // a requester's logic, so we share one and let a new weight take up to N cycles to
+  // reach its requester.
+  reg [IDX_W-1:0] wfq_scan_q;
+  reg wfq_lut_valid_q;
+  reg [IDX_W-1:0] wfq_lut_idx_q;
+  reg [REM_W-1:0] wfq_lut_weight_q;
+  reg [QUOT_W-1:0] wfq_lut_quot_q;
+  reg [REM_W-1:0] wfq_lut_rem_q;
+
+  wire [WEIGHT_W-1:0] wfq_scan_weight = weight[wfq_scan_q*WEIGHT_W+:WEIGHT_W];
+  wire [QUOT_W+REM_W-1:0] wfq_scan_recip = wfq_recip(wfq_scan_weight);
+  wire [REM_W-1:0] wfq_scan_eff = (wfq_scan_weight == {WEIGHT_W{1'b0}}) ? {{(REM_W - 1) {1'b0}}, 1'b1} : wfq_scan_weight;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wfq_ready_q <= 1'b0;
+      wfq_scan_q <= {IDX_W{1'b0}};
+      wfq_lut_valid_q <= 1'b0;
+      wfq_lut_idx_q <= {IDX_W{1'b0}};
+      wfq_lut_weight_q <= {{(REM_W - 1) {1'b0}}, 1'b1};
+      wfq_lut_quot_q <= {1'b1, {(QUOT_W - 1) {1'b0}}};
+      wfq_lut_rem_q <= {REM_W{1'b0}};
     end else begin
-      wfq_ready_q <= 1'b1;
+      wfq_scan_q <= (wfq_scan_q == LAST_IDX) ? {IDX_W{1'b0}} : wfq_scan_q + 1'b1;
+      wfq_lut_valid_q <= 1'b1;
+      wfq_lut_idx_q <= wfq_scan_q;
+      wfq_lut_weight_q <= wfq_scan_eff;
+      wfq_lut_quot_q <= wfq_scan_recip[REM_W+:QUOT_W];
+      wfq_lut_rem_q <= wfq_scan_recip[0+:REM_W];
     end
   end
 
@@ -134,13 +158,15 @@ module dsy_wfq (
       reg [INC_W-1:0] inc1_q;
       reg [INC_W-1:0] inc2_q;
       reg [REM_W-1:0] weight_q;
+      reg [QUOT_W-1:0] quot_q;
+      reg [REM_W-1:0] rem_q;
 
-      wire [WEIGHT_W-1:0] weight_raw = weight[gp*WEIGHT_W+:WEIGHT_W];
-      wire [REM_W-1:0] weight_eff = (weight_raw == {WEIGHT_W{1'b0}}) ? {{(REM_W - 1) {1'b0}}, 1'b1} : weight_raw;
-      wire [QUOT_W+REM_W-1:0] recip = wfq_recip(weight_raw);
-      wire [QUOT_W-1:0] quot = recip[REM_W+:QUOT_W];
-      wire [REM_W-1:0] rem = recip[0+:REM_W];
-      wire weight_change = (weight_eff != weight_q);
+      // Weight in force, replaced when the lookup reaches this requester
+      wire update = wfq_lut_valid_q & (wfq_lut_idx_q == gp[IDX_W-1:0]);
+      wire weight_change = update & (wfq_lut_weight_q != weight_q);
+      wire [REM_W-1:0] weight_use = update ? wfq_lut_weight_q : weight_q;
+      wire [QUOT_W-1:0] quot = update ? wfq_lut_quot_q : quot_q;
+      wire [REM_W-1:0] rem = update ? wfq_lut_rem_q : rem_q;
       wire cost_two = (cost[gp*COST_W+:COST_W] > {{(COST_W - 1) {1'b0}}, 1'b1});
       wire charge = gnt[gp] & take;
 
@@ -152,9 +178,9 @@ module dsy_wfq (
       wire [REM_W-1:0] keep_base = weight_change ? {REM_W{1'b0}} : res_q;
       wire [REM_W-1:0] one_base = weight_change ? {REM_W{1'b0}} : res1_q;
       wire [REM_W-1:0] two_base = weight_change ? {REM_W{1'b0}} : res2_q;
-      wire [STEP_W-1:0] keep_step = wfq_step(keep_base, quot, rem, weight_eff);
-      wire [STEP_W-1:0] one_step = wfq_step(one_base, quot, rem, weight_eff);
-      wire [STEP_W-1:0] two_step = wfq_step(two_base, quot, rem, weight_eff);
+      wire [STEP_W-1:0] keep_step = wfq_step(keep_base, quot, rem, weight_use);
+      wire [STEP_W-1:0] one_step = wfq_step(one_base, quot, rem, weight_use);
+      wire [STEP_W-1:0] two_step = wfq_step(two_base, quot, rem, weight_use);
       wire [STEP_W-1:0] next_step = charge ? (cost_two ? two_step : one_step) : keep_step;
 
       wire [VT_W-1:0] vt_d = charge ? (cost_two ? vt_cost2 : vt_cost1) : (wfq_raise[gp] ? wfq_vt_min : vt_q);
@@ -169,6 +195,8 @@ module dsy_wfq (
           inc1_q <= {{(INC_W - QUOT_W) {1'b0}}, 1'b1, {(QUOT_W - 1) {1'b0}}};
           inc2_q <= {1'b1, {(INC_W - 1) {1'b0}}};
           weight_q <= {{(REM_W - 1) {1'b0}}, 1'b1};
+          quot_q <= {1'b1, {(QUOT_W - 1) {1'b0}}};
+          rem_q <= {REM_W{1'b0}};
         end else begin
           vt_q <= vt_d;
           res_q <= res_d;
@@ -176,7 +204,9 @@ module dsy_wfq (
           inc1_q <= next_step[REM_W+:INC_W];
           res2_q <= next_step[INC_W+REM_W+:REM_W];
           inc2_q <= next_step[INC_W+2*REM_W+:INC_W];
-          weight_q <= weight_eff;
+          weight_q <= weight_use;
+          quot_q <= quot;
+          rem_q <= rem;
         end
       end
 

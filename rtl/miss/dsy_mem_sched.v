@@ -186,7 +186,6 @@ module dsy_mem_sched (
   localparam WDAT_CNT_W = $clog2(WDAT_DEPTH + 1);
   localparam WQ_CNT_W = $clog2(WBB_ENTRIES + 1);
 
-  integer p;
 
   // Inputs open once reset is over
   reg open_q;
@@ -199,8 +198,12 @@ module dsy_mem_sched (
     end
   end
 
-  wire rd_take = rd_valid & open_q;
-  wire wr_take = wr_valid & open_q;
+  // The readies and the AXI valids are also gated by the reset itself. A reset that is
+  // already low when simulation starts gives no falling edge, so the flops clear only at
+  // the first clock edge, and the ports must read idle before it as well.
+  wire port_open = open_q & rst_n;
+  wire rd_take = rd_valid & port_open;
+  wire wr_take = wr_valid & port_open;
 
   // Read queues: one slot per read ID, and a linked list of slots per partition. A grant
   // pops its list the cycle after, and the line leaves the slot RAM the cycle after that.
@@ -231,13 +234,17 @@ module dsy_mem_sched (
       (list_cnt_q[rd_part] == {{(LIST_CNT_W - 1) {1'b0}}, 1'b1});
   reg [MAX_PARTS-1:0] rd_pending;
 
-  always @(*) begin
+  always @(*) begin : b_pending
+    integer p;
+
     for (p = 0; p < MAX_PARTS; p = p + 1) begin
       rd_pending[p] = (wait_cnt_q[p] != {LIST_CNT_W{1'b0}});
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : b_lists
+    integer p;
+
     if (!rst_n) begin
       for (p = 0; p < MAX_PARTS; p = p + 1) begin
         head_q[p] <= {SLOT_W{1'b0}};
@@ -382,7 +389,9 @@ module dsy_mem_sched (
   wire [MAX_PARTS-1:0] sched_req = (rd_pending | ~wq_empty) & part_built;
   reg [MAX_PARTS*COST_W-1:0] sched_cost;
 
-  always @(*) begin
+  always @(*) begin : b_cost
+    integer p;
+
     for (p = 0; p < MAX_PARTS; p = p + 1) begin
       sched_cost[p*COST_W+:COST_W] = (pick_write[p] && wq_head[p*(WBB_W+1)]) ? 2'd2 : 2'd1;
     end
@@ -406,7 +415,9 @@ module dsy_mem_sched (
 
   reg [WBB_W-1:0] grant_widx;
 
-  always @(*) begin
+  always @(*) begin : b_grant
+    integer p;
+
     grant_part = {PART_W{1'b0}};
     grant_widx = {WBB_W{1'b0}};
     for (p = 0; p < MAX_PARTS; p = p + 1) begin
@@ -582,7 +593,7 @@ module dsy_mem_sched (
       st_wbeat_valid_q <= 1'b0;
       st_wbeat_part_q <= {PART_W{1'b0}};
     end else begin
-      b_valid_q <= m_bvalid & open_q;
+      b_valid_q <= m_bvalid & port_open;
       b_id_q <= m_bid;
       b_err_q <= (m_bresp != AXI_RESP_OKAY);
       st_rbeat_valid_q <= ar_fire;
@@ -593,8 +604,8 @@ module dsy_mem_sched (
   end
 
   // Command inputs
-  assign rd_ready = open_q;
-  assign wr_ready = open_q;
+  assign rd_ready = port_open;
+  assign wr_ready = port_open;
 
   // R to the MSHR file
   assign mr_valid = m_rvalid;
@@ -615,7 +626,7 @@ module dsy_mem_sched (
   assign b_err = b_err_q;
 
   // AR channel
-  assign m_arvalid = ~ar_empty;
+  assign m_arvalid = ~ar_empty & rst_n;
   assign m_arid = ar_head[AR_FIFO_W-1-:MEM_ID_W];
   assign m_araddr = {ar_head[PART_W+1+:LINE_W], ar_head[PART_W], {(ADDR_W - LINE_W - 1) {1'b0}}};
   assign m_arlen = 8'd0;
@@ -625,7 +636,7 @@ module dsy_mem_sched (
   // AW channel: two beats cover the line, one beat covers the half that has strobes
   wire [1:0] aw_halves = aw_head[1:0];
 
-  assign m_awvalid = ~aw_empty;
+  assign m_awvalid = ~aw_empty & rst_n;
   assign m_awid = aw_head[AW_FIFO_W-1-:MEM_ID_W];
   assign m_awaddr = {aw_head[2+:LINE_W], aw_halves == 2'b10, {(ADDR_W - LINE_W - 1) {1'b0}}};
   assign m_awlen = {7'd0, aw_halves == 2'b11};
@@ -633,12 +644,12 @@ module dsy_mem_sched (
   assign m_awburst = AXI_BURST_INCR;
 
   // W channel
-  assign m_wvalid = ~wdat_empty;
+  assign m_wvalid = ~wdat_empty & rst_n;
   assign m_wdata = wdat_head[WDAT_FIFO_W-1-:MEM_DATA_W];
   assign m_wstrb = wdat_head[PART_W+1+POISON_W+:HALF_BYTES];
   assign m_wuser = wdat_head[PART_W+1+:POISON_W];
   assign m_wlast = wdat_head[PART_W];
-  assign m_bready = open_q;
+  assign m_bready = port_open;
 
   // Statistics
   assign st_rbeat_valid = st_rbeat_valid_q;

@@ -122,8 +122,27 @@ module dsy_wbb (
   localparam SECTOR_MASK_W = SECTOR_BYTES;
   localparam WORDS_PER_SECTOR = 4;
 
-  integer i;
-  integer p;
+
+  // Lowest set bit, chosen by a tree of two-way picks to keep the depth logarithmic
+  function [WBB_IFT_W-1:0] first_set;
+    input [WBB_IFT_ENTRIES-1:0] bits;
+    reg [WBB_IFT_ENTRIES-1:0] any;
+    reg [WBB_IFT_ENTRIES*WBB_IFT_W-1:0] idx;
+    integer level;
+    integer n;
+    begin
+      any = bits;
+      idx = {(WBB_IFT_ENTRIES * WBB_IFT_W) {1'b0}};
+      for (level = 0; level < WBB_IFT_W; level = level + 1) begin
+        for (n = 0; n < (WBB_IFT_ENTRIES >> (level + 1)); n = n + 1) begin
+          idx[n*WBB_IFT_W+:WBB_IFT_W] = any[2*n] ? idx[2*n*WBB_IFT_W+:WBB_IFT_W]
+              : (idx[(2*n+1)*WBB_IFT_W+:WBB_IFT_W] | ({{(WBB_IFT_W - 1) {1'b0}}, 1'b1} << level));
+          any[n] = any[2*n] | any[2*n+1];
+        end
+      end
+      first_set = idx[WBB_IFT_W-1:0];
+    end
+  endfunction
 
   // Data entries
   reg [WBB_ENTRIES-1:0] ent_valid_q;
@@ -168,7 +187,9 @@ module dsy_wbb (
   reg [WBB_IFT_ENTRIES-1:0] pred_match;
   reg [WBB_IFT_W-1:0] pred_slot;
 
-  always @(*) begin
+  always @(*) begin : b_cam
+    integer i;
+
     pred_slot = {WBB_IFT_W{1'b0}};
     for (i = 0; i < WBB_IFT_ENTRIES; i = i + 1) begin
       lk_match[i] = slot_valid_q[i] & ~b_free_vec[i] & (slot_line_q[i] == lk_line);
@@ -200,30 +221,31 @@ module dsy_wbb (
   // Entries ready to offer
   reg [WBB_ENTRIES-1:0] ent_ready;
 
-  always @(*) begin
+  always @(*) begin : b_ready
+    integer i;
+
     for (i = 0; i < WBB_ENTRIES; i = i + 1) begin
       ent_ready[i] = ent_valid_q[i] & ~ent_offered_q[i] & ~ent_dep_valid_q[i] & (ent_need_q[i] == 4'd0);
     end
   end
 
   // Round-robin pick
-  reg [WBB_W-1:0] pick_idx;
   wire pick_any = |ent_ready;
   wire wr_load = ~wr_valid_q | wr_ready;
 
-  always @(*) begin
-    pick_idx = {WBB_W{1'b0}};
-    for (i = WBB_ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (ent_ready[i]) begin
-        pick_idx = i[WBB_W-1:0];
-      end
-    end
-    for (i = WBB_ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (ent_ready[i] && (i[WBB_W-1:0] >= rr_q)) begin
-        pick_idx = i[WBB_W-1:0];
-      end
-    end
-  end
+  wire [WBB_ENTRIES-1:0] ready_from_rr = ent_ready & ({WBB_ENTRIES{1'b1}} << rr_q);
+
+  // Entry picks use the table-width tree, so their top bit is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WBB_IFT_W-1:0] pick_wrapped = first_set(
+      {{(WBB_IFT_ENTRIES - WBB_ENTRIES) {1'b0}}, ent_ready}
+  );
+  wire [WBB_IFT_W-1:0] pick_from_rr = first_set(
+      {{(WBB_IFT_ENTRIES - WBB_ENTRIES) {1'b0}}, ready_from_rr}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [WBB_W-1:0] pick_idx = (|ready_from_rr) ? pick_from_rr[WBB_W-1:0] : pick_wrapped[WBB_W-1:0];
 
   // Next occupancy. Every result is worked out both with and without this cycle's
   // allocation, because wa_valid comes late from the commit stage and should only select.
@@ -239,33 +261,17 @@ module dsy_wbb (
   wire [PART_W-1:0] done_part = ent_part_q[wd_done_idx];
   wire [PART_W-1:0] b_part = slot_part_q[b_slot];
 
-  reg [WBB_W-1:0] ent_first_keep;
-  reg [WBB_W-1:0] ent_first_take;
-  reg [WBB_IFT_W-1:0] slot_first_keep;
-  reg [WBB_IFT_W-1:0] slot_first_take;
-
-  always @(*) begin
-    ent_first_keep = {WBB_W{1'b0}};
-    ent_first_take = {WBB_W{1'b0}};
-    for (i = WBB_ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!ent_busy_keep[i]) begin
-        ent_first_keep = i[WBB_W-1:0];
-      end
-      if (!ent_busy_take[i]) begin
-        ent_first_take = i[WBB_W-1:0];
-      end
-    end
-    slot_first_keep = {WBB_IFT_W{1'b0}};
-    slot_first_take = {WBB_IFT_W{1'b0}};
-    for (i = WBB_IFT_ENTRIES - 1; i >= 0; i = i - 1) begin
-      if (!slot_busy_keep[i]) begin
-        slot_first_keep = i[WBB_IFT_W-1:0];
-      end
-      if (!slot_busy_take[i]) begin
-        slot_first_take = i[WBB_IFT_W-1:0];
-      end
-    end
-  end
+  // First free entry and slot; the entry picks have the same unused top bit as above
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WBB_IFT_W-1:0] ent_first_keep = first_set(
+      {{(WBB_IFT_ENTRIES - WBB_ENTRIES) {1'b0}}, ~ent_busy_keep}
+  );
+  wire [WBB_IFT_W-1:0] ent_first_take = first_set(
+      {{(WBB_IFT_ENTRIES - WBB_ENTRIES) {1'b0}}, ~ent_busy_take}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WBB_IFT_W-1:0] slot_first_keep = first_set(~slot_busy_keep);
+  wire [WBB_IFT_W-1:0] slot_first_take = first_set(~slot_busy_take);
 
   // Quota check. A partition may hold its quota in data entries and twice that in table
   // slots, so a partition whose B responses are slow cannot fill the table for the others.
@@ -277,7 +283,9 @@ module dsy_wbb (
   reg [MAX_PARTS-1:0] avail_keep;
   reg [MAX_PARTS-1:0] avail_take;
 
-  always @(*) begin
+  always @(*) begin : b_quota
+    integer p;
+
     for (p = 0; p < MAX_PARTS; p = p + 1) begin
       data_base = data_occ_q[p]
         - {{(WBB_CNT_W - 1) {1'b0}}, wd_done_valid && (done_part == p[PART_W-1:0])};
@@ -302,7 +310,10 @@ module dsy_wbb (
   wire [WBB_IFT_ENTRIES-1:0] slot_valid_d = wa_valid ? slot_busy_take : slot_busy_keep;
 
   // Control state
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : b_control
+    integer i;
+    integer p;
+
     if (!rst_n) begin
       ent_valid_q <= {WBB_ENTRIES{1'b0}};
       ent_offered_q <= {WBB_ENTRIES{1'b0}};
@@ -375,7 +386,7 @@ module dsy_wbb (
       end
 
       wb_free_valid_q <= wa_valid ? free_take : free_keep;
-      wb_free_idx_q <= wa_valid ? ent_first_take : ent_first_keep;
+      wb_free_idx_q <= wa_valid ? ent_first_take[WBB_W-1:0] : ent_first_keep[WBB_W-1:0];
       slot_free_idx_q <= wa_valid ? slot_first_take : slot_first_keep;
       wb_part_avail_q <= wa_valid ? avail_take : avail_keep;
       lk_wb_hit_q <= lk_valid & ((|lk_match) | wa_lk_same);
@@ -445,7 +456,9 @@ module dsy_wbb (
   wire [HALF_BYTES-1:0] beat_strb = wd_half_q ? strb_rdata[LINE_BYTES-1:HALF_BYTES] : strb_rdata[HALF_BYTES-1:0];
   reg [POISON_W-1:0] beat_word_strobed;
 
-  always @(*) begin
+  always @(*) begin : b_word_strobed
+    integer i;
+
     for (i = 0; i < POISON_W; i = i + 1) begin
       beat_word_strobed[i] = |beat_strb[i*8+:8];
     end

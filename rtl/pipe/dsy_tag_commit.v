@@ -570,15 +570,10 @@ module dsy_tag_commit (
   assign ev_hseq_valid = tp_hseq_step;
   assign ev_hseq_next  = tp_hseq_exp_q + 1'b1;
 
-  // MSHR request: a new entry, a merge into a pending half, or a fetch added to the other half
+  // MSHR request: a new entry, a merge into a pending half, or a fetch added to the other half.
+  // Both sectors of a fetched half stay pending, also one that is already valid, because
+  // the waiting read is answered from the half as the fill leaves it.
   wire [3:0] tp_half_sectors = tp_half ? 4'b1100 : 4'b0011;
-  reg  [3:0] tp_not_valid;
-
-  always @(*) begin
-    for (si = 0; si < 4; si = si + 1) begin
-      tp_not_valid[si] = tp_states[2*si+:2] != SEC_VALID;
-    end
-  end
 
   assign ma_valid = tp_commit & tp_read_miss;
   assign ma_new = tp_act_new;
@@ -586,7 +581,7 @@ module dsy_tag_commit (
   assign ma_line = tp_line;
   assign ma_way = tp_way_s4;
   assign ma_part = tp_part;
-  assign ma_pend = tp_fetch ? (tp_half_sectors & tp_not_valid) : 4'd0;
+  assign ma_pend = tp_fetch ? tp_half_sectors : 4'd0;
   assign ma_fetch = tp_fetch ? (tp_half ? 2'b10 : 2'b01) : 2'b00;
   assign ma_keep = tp_fetch ? (tp_half ? {tp_half_bytes, 64'd0} : {64'd0, tp_half_bytes}) : 128'd0;
   assign ma_rd_valid = ma_valid;

@@ -1,3 +1,7 @@
+// AXI slave port of the copy engine or the host I/O port. Bursts are checked as
+// they arrive, and the write and read paths cut them into 64-byte chunks that
+// take turns in the one holding register for the ingress. Unsupported bursts
+// are answered here with SLVERR and never reach the slice.
 module dsy_axi_port (
     clk,
     rst_n,

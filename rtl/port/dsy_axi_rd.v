@@ -358,7 +358,7 @@ module dsy_axi_rd (
   assign s_rvalid = r_valid;
   assign s_rid = rs_id_q;
   assign s_rdata = rs_err_q ? {BEAT_W{1'b0}} : beat_data;
-  assign s_rresp = beat_bad ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign s_rresp = (r_valid && beat_bad) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign s_rlast = r_last;
   assign rc_valid = c_valid_q && !rob_full;
   assign rc_line = c_addr_q[SADDR_W-1:2];

@@ -419,8 +419,11 @@ module dsy_client_rsp (
   assign rsp_valid = out_valid_q;
   assign rsp_data = beat_data;
   assign rsp_poison = beat_poison;
-  assign rsp_status = out_err_q ? RSP_ERR : (beat_poison != 4'd0) ? RSP_POISON : RSP_OK;
-  assign rsp_last = out_last;
+  // Status and last are held at known values while idle, because their
+  // metadata comes from a RAM that reset does not clear
+  assign rsp_status = !out_valid_q ? RSP_OK : out_err_q ? RSP_ERR :
+      (beat_poison != 4'd0) ? RSP_POISON : RSP_OK;
+  assign rsp_last = out_valid_q && out_last;
   assign rsp_opcode = m_opcode;
   assign rsp_cid = meta[META_CID_LO+:CID_W];
   assign rsp_tag = meta[META_TAG_LO+:CTAG_W];

@@ -5,6 +5,7 @@ ${DSY_ROOT}/rtl/data/dsy_secded_enc.v
 ${DSY_ROOT}/rtl/data/dsy_secded_dec.v
 ${DSY_ROOT}/rtl/data/dsy_data_modify.v
 ${DSY_ROOT}/rtl/data/dsy_data_word.v
+${DSY_ROOT}/rtl/data/dsy_data_bank_queue.v
 ${DSY_ROOT}/rtl/data/dsy_data_bank.v
 ${DSY_ROOT}/rtl/data/dsy_data_mop.v
 ${DSY_ROOT}/rtl/data/dsy_data_rsp_join.v

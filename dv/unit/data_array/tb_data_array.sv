@@ -142,11 +142,8 @@ module tb_data_array;
       .err_syn(err_syn)
   );
 
-  // ------------------------------------------------------------------
-  // Reference ECC, built from the rule in the specification: data columns
-  // 0 to 55 are the weight-3 patterns in lexicographic order, 56 to 63 are
-  // 8'h1f rotated left by 0 to 7.
-  // ------------------------------------------------------------------
+  // Reference ECC. Data columns 0 to 55 are the weight-3 patterns in
+  // lexicographic order, columns 56 to 63 are 8'h1f rotated left by 0 to 7.
   logic [7:0] hcol[64];
 
   function automatic void build_matrix();
@@ -171,10 +168,7 @@ module tb_data_array;
     return c;
   endfunction
 
-  // ------------------------------------------------------------------
-  // Model: per way of every set, the bytes, their valid bits and a poison
-  // bit per word, in commit order
-  // ------------------------------------------------------------------
+  // Model: bytes, valid bits and a poison bit per word of every way, in commit order
   logic [1023:0] m_data[NUM_LINES];
   logic [127:0] m_valid[NUM_LINES];
   logic [15:0] m_poison[NUM_LINES];
@@ -205,9 +199,7 @@ module tb_data_array;
     return {line, 2'(sector), 2'(word), 3'b000};
   endfunction
 
-  // ------------------------------------------------------------------
   // Scoreboards
-  // ------------------------------------------------------------------
   typedef struct {
     logic [511:0] data;
     logic [511:0] care;
@@ -252,9 +244,7 @@ module tb_data_array;
   logic [7:0] ev_single_syn[logic [ADDR_W-1:0]];
   bit ev_uncorr_ok[logic [ADDR_W-1:0]];
 
-  // ------------------------------------------------------------------
   // Operations
-  // ------------------------------------------------------------------
   typedef struct {
     int kind;
     int set;
@@ -294,11 +284,9 @@ module tb_data_array;
   int cycle = 0;
   int attempts = 0;
   int stalls = 0;
-  int accepted = 0;
   logic [15:0] rid_busy[NUM_SRCS];
   bit vic_busy[16];
   bit tag_busy[NUM_MSHRS];
-  int inject_rate = 0;
   bit random_reads_only = 1'b0;
   int read64_pct = 30;
 
@@ -344,8 +332,9 @@ module tb_data_array;
 
     m_touched[li] = 1'b1;
     if (trace)
-      $display("%0d: commit kind %0d set %0d way %0d half %0d mask %h vic %0d/%b realloc %0d", cycle,
-               o.kind, o.set, o.way, o.half, o.mask, o.vic, o.vic_sectors, o.realloc);
+      $display("%0d: commit kind %0d set %0d way %0d half %0d mask %h vmask %h vic %0d/%b realloc %0d",
+               cycle, o.kind, o.set, o.way, o.half, o.mask, m_valid[li][64*o.half+:64], o.vic,
+               o.vic_sectors, o.realloc);
     dop_valid = 1'b1;
     dop_kind = DOP_W'(o.kind);
     dop_set = SET_W'(o.set);
@@ -519,9 +508,7 @@ module tb_data_array;
     mop_keep = f.read ? 64'($urandom) : m_valid[li][64*f.half+:64];
   endfunction
 
-  // ------------------------------------------------------------------
   // Random operations
-  // ------------------------------------------------------------------
   function automatic logic [63:0] random_write_mask();
     logic [63:0] m;
     case ($urandom % 6)
@@ -641,9 +628,7 @@ module tb_data_array;
     mop_q.push_back(f);
   endfunction
 
-  // ------------------------------------------------------------------
   // RAM access for error injection and the final audit
-  // ------------------------------------------------------------------
   function automatic logic [71:0] ram_get(int b, int w, int row);
     case (b * 4 + w)
       0: return `DSY_RAM(0, 0)[row];
@@ -731,6 +716,9 @@ module tb_data_array;
     flip[bit_a] = 1'b1;
     if (bit_b >= 0) flip[bit_b] = 1'b1;
     ram_flip(bank_of(set, way, mw / 4), mw % 4, row_of(set, way), flip);
+    if (trace)
+      $display("%0d: inject set %0d way %0d word %0d bits %0d %0d valid %h", cycle, set, way, mw, bit_a,
+               bit_b, m_valid[li][8*mw+:8]);
     m_injected[li][mw] = 1'b1;
     if (bit_b >= 0) begin
       if (m_valid[li][8*mw+:8] != 0) m_poison[li][mw] = 1'b1;
@@ -740,9 +728,7 @@ module tb_data_array;
     end
   endtask
 
-  // ------------------------------------------------------------------
   // Driver: commit operations and MSHR work, at the falling edge
-  // ------------------------------------------------------------------
   bit mop_holding = 1'b0;
   mop_t mop_cur;
 
@@ -775,7 +761,6 @@ module tb_data_array;
         if (gen_random_op(o)) begin
           attempts++;
           if (banks_ready(o)) begin
-            accepted++;
             issue_op(o);
           end else begin
             stalls++;
@@ -806,14 +791,15 @@ module tb_data_array;
     end
   end
 
-  // ------------------------------------------------------------------
   // Monitors
-  // ------------------------------------------------------------------
   always @(negedge clk) begin
     if (rst_n) begin
       if (trace && da_rsp_valid) $display("%0d: response src %0d rid %0d", cycle, da_rsp_src, da_rsp_rid);
       if (trace && vd_valid) $display("%0d: victim idx %0d sector %0d", cycle, vd_idx, vd_sector);
       if (trace && mrs_valid) $display("%0d: mshr response tag %0d", cycle, mrs_tag);
+      if (trace && mop_valid && mop_ready)
+        $display("%0d: mshr op kind %0d tag %0d set %0d way %0d half %0d keep %h poison %b", cycle,
+                 mop_kind, mop_tag, mop_set, mop_way, mop_half, mop_keep, mop_poison);
       if (trace && err_valid) $display("%0d: event %h %0d %h", cycle, err_addr, err_uncorr, err_syn);
       if (da_rsp_valid) begin
         int key;
@@ -903,9 +889,7 @@ module tb_data_array;
       $fatal(1, "array ready or answering while in reset");
   end
 
-  // ------------------------------------------------------------------
   // Test control
-  // ------------------------------------------------------------------
   int watchdog_limit = 200000;
 
   always @(negedge clk) begin
@@ -995,9 +979,7 @@ module tb_data_array;
     $display("audit: %0d stored words match the model", checked);
   endtask
 
-  // ------------------------------------------------------------------
   // Directed helpers
-  // ------------------------------------------------------------------
   function automatic op_t mk(int kind, int set, int way, int half, logic [63:0] mask);
     op_t o = '{default: 0};
     o.kind = kind;
@@ -1031,9 +1013,7 @@ module tb_data_array;
     wait_dir();
   endtask
 
-  // ------------------------------------------------------------------
   // Tests
-  // ------------------------------------------------------------------
   task automatic test_smoke();
     op_t o;
     fill_line(3, 5);
@@ -1244,6 +1224,17 @@ module tb_data_array;
       o.vic_sectors = 4'hf;
       push_op(o);
       drain();
+      // A byte write to a neighbour in the sector rewrites the word as the poison codeword
+      begin
+        int nw = (mw % 4 == 3) ? mw - 1 : mw + 1;
+        logic [71:0] cw;
+        expect_event(set, way, mw, 1'b1, 8'h00);
+        push_op(mk(DOP_WRITE, set, way, nw / 8, 64'h04 << (8 * (nw % 8))));
+        drain();
+        cw = stored_word(set, way, mw);
+        if ((ref_check(cw[63:0]) ^ cw[71:64]) !== POISON_SYN)
+          $fatal(1, "round %0d: uncorrectable neighbour not rewritten as the poison codeword", r);
+      end
       // A whole-word write clears it
       push_op(mk(DOP_WRITE, set, way, mw / 8, 64'hff << (8 * (mw % 8))));
       push_op(mk(DOP_READ, set, way, mw / 8, '1));
@@ -1382,6 +1373,23 @@ module tb_data_array;
     if (real'(attempts - stalls) / attempts < 0.95) $fatal(1, "64-byte read acceptance below 0.95");
   endtask
 
+  // Mixed traffic at one commit per cycle; the acceptance is reported
+  task automatic test_perf_mix();
+    ev_strict = 1'b0;
+    for (int st = 0; st < 32; st++) for (int w = 0; w < NUM_WAYS; w++) fill_line(st, w);
+    drain();
+    set_lo = 0;
+    set_n = 32;
+    dop_rate = 100;
+    attempts = 0;
+    stalls = 0;
+    random_on = 1'b1;
+    wait_cycles(8000);
+    drain(4000);
+    $display("perf_mix: %0d commits attempted, %0d taken (%0.3f)", attempts, attempts - stalls,
+             real'(attempts - stalls) / attempts);
+  endtask
+
   // A fill whose banks never go quiet still gets in
   task automatic test_fill_wait();
     op_t o;
@@ -1438,6 +1446,7 @@ module tb_data_array;
       "ecc_random": test_ecc_random();
       "reset": test_reset();
       "perf": test_perf();
+      "perf_mix": test_perf_mix();
       "fill_wait": test_fill_wait();
       default: $fatal(1, "unknown test %s", test);
     endcase

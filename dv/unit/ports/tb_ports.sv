@@ -8,8 +8,8 @@ module tb_ports;
   localparam int NUM_MSHRS = 128;
   localparam int NUM_PARTS = 6;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   localparam int CP_SRC = 2;
   localparam int AXI_SRC = NUM_PORTS + 1;
@@ -450,13 +450,16 @@ module tb_ports;
   endfunction
 
   function automatic void make_malformed(creq_c r);
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: r.opcode = 4'($urandom_range(3, 15));
-      1: if (r.opcode == REQ_ATOMIC) r.addr[0] = 1'b1;
-         else r.addr[4:0] = 5'($urandom_range(1, 31));
+      1:
+      if (r.opcode == REQ_ATOMIC) r.addr[0] = 1'b1;
+      else r.addr[4:0] = 5'($urandom_range(1, 31));
       2: begin
         r.opcode = REQ_READ;
-        r.mask = 64'd0;
+        r.mask   = 64'd0;
       end
       3: begin
         r.opcode = REQ_READ;
@@ -504,7 +507,7 @@ module tb_ports;
         sz = (r.atype == ATYPE_I64) ? 8 : (r.atype == ATYPE_I32 || r.atype == ATYPE_F32) ? 4 : 2;
         return (r.addr % sz) != 0;
       end
-      default: return 1;
+      default:   return 1;
     endcase
   endfunction
 
@@ -548,22 +551,27 @@ module tb_ports;
   // AXI bursts
   function automatic axb_c make_burst(bit wr);
     axb_c b = new;
-    int beats;
+    int   beats;
     b.wr = wr;
     b.id = 8'($urandom_range(0, 3));
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0, 1, 2, 3: b.len = 8'($urandom_range(0, 3));
       4, 5, 6, 7: b.len = 8'($urandom_range(4, 15));
       8: b.len = 8'($urandom_range(16, 63));
       default: b.len = 8'($urandom_range(64, 127));
     endcase
     beats = b.len + 1;
-    b.addr = 48'h20_0000 + 48'($urandom_range(0, 7)) * 4096 + 48'($urandom_range(0, 128 - beats)) * 32;
+    b.addr = 48'h20_0000 + 48'($urandom_range(0, 7)) * 4096 +
+        48'($urandom_range(0, 128 - beats)) * 32;
     b.size = 3'd5;
     b.burst = AXI_BURST_INCR;
     b.user = {1'($urandom), 3'(pick_part())};
     if ($urandom_range(0, 99) < pct_bad_burst) begin
-      case ($urandom_range(0, 5))
+      case ($urandom_range(
+          0, 5
+      ))
         0: b.burst = ($urandom_range(0, 1) == 0) ? AXI_BURST_FIXED : AXI_BURST_WRAP;
         1: b.size = 3'($urandom_range(0, 4));
         2: b.addr[4:0] = 5'($urandom_range(1, 31));
@@ -577,8 +585,11 @@ module tb_ports;
     end
     b.bad = axi_bad(b);
     for (int i = 0; i <= b.len; i++) begin
-      b.wdata.push_back({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-      case ($urandom_range(0, 5))
+      b.wdata.push_back(
+          {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      case ($urandom_range(
+          0, 5
+      ))
         0: b.wstrb.push_back(32'd0);
         1, 2: b.wstrb.push_back($urandom);
         default: b.wstrb.push_back(32'hffff_ffff);
@@ -614,7 +625,7 @@ module tb_ports;
         c.data = '0;
       end
       if (b.wr) begin
-        c.mask[a[5]*32+:32] = b.wstrb[i];
+        c.mask[a[5]*32+:32]   = b.wstrb[i];
         c.data[a[5]*256+:256] = b.wdata[i];
       end else begin
         c.mask[a[5]*32+:32] = '1;
@@ -654,19 +665,27 @@ module tb_ports;
     if (code != (c.atomic ? OPC_ATOMIC : c.wr ? OPC_WRITE : OPC_READ))
       fail($sformatf("%s chunk opcode %0d", who, code));
     if (op[OP_LINE_LO+:LINE_W] != c.line || op[OP_HALF] != c.half)
-      fail($sformatf("%s chunk at line %h half %0d, expected %h %0d", who, op[OP_LINE_LO+:LINE_W],
-                     op[OP_HALF], c.line, c.half));
+      fail($sformatf(
+           "%s chunk at line %h half %0d, expected %h %0d",
+           who,
+           op[OP_LINE_LO+:LINE_W],
+           op[OP_HALF],
+           c.line,
+           c.half
+           ));
     if (m != c.mask) fail($sformatf("%s chunk mask %h, expected %h", who, m, c.mask));
     if (op[OP_PART_LO+:3] != 3'(c.part) || op[OP_SCOPE] != c.scope || op[OP_ORDER_LO+:2] != c.order)
       fail($sformatf("%s chunk partition, scope or order wrong", who));
-    if (op[OP_SRC_LO+:4] != 4'((d == CP) ? CP_SRC : AXI_SRC)) fail($sformatf("%s chunk source", who));
-    if (op[OP_HWR] || op[OP_HSEQ_LO+:HSEQ_W] != 0) fail($sformatf("%s chunk carries a sequence number", who));
+    if (op[OP_SRC_LO+:4] != 4'((d == CP) ? CP_SRC : AXI_SRC))
+      fail($sformatf("%s chunk source", who));
+    if (op[OP_HWR] || op[OP_HSEQ_LO+:HSEQ_W] != 0)
+      fail($sformatf("%s chunk carries a sequence number", who));
     if (c.wr) begin
       for (int b = 0; b < 64; b++)
-        if (m[b] && dat[b*8+:8] != c.data[b*8+:8]) begin
-          fail($sformatf("%s chunk write data byte %0d", who, b));
-          break;
-        end
+      if (m[b] && dat[b*8+:8] != c.data[b*8+:8]) begin
+        fail($sformatf("%s chunk write data byte %0d", who, b));
+        break;
+      end
     end
     if (c.atomic) begin
       int o = c.creq.addr[5:0];
@@ -674,9 +693,12 @@ module tb_ports;
       logic [63:0] lane = dat[o*8+:64];
       logic [63:0] cmp = op[OP_CMP_LO+:64];
       logic [63:0] keep = (sz == 8) ? '1 : ((64'd1 << (sz * 8)) - 1);
-      if (op[OP_AOP_LO+:4] != c.aop || op[OP_ATYPE_LO+:3] != c.atype) fail("atomic operation or type");
-      if ((lane & keep) != c.operand) fail($sformatf("atomic operand %h, expected %h", lane & keep, c.operand));
-      if ((cmp & keep) != c.cmp) fail($sformatf("atomic compare %h, expected %h", cmp & keep, c.cmp));
+      if (op[OP_AOP_LO+:4] != c.aop || op[OP_ATYPE_LO+:3] != c.atype)
+        fail("atomic operation or type");
+      if ((lane & keep) != c.operand)
+        fail($sformatf("atomic operand %h, expected %h", lane & keep, c.operand));
+      if ((cmp & keep) != c.cmp)
+        fail($sformatf("atomic compare %h, expected %h", cmp & keep, c.cmp));
     end
     c.rid = op[OP_RID_LO+:RID_W];
     if (by_rid[d].exists(c.rid)) fail($sformatf("%s RID %0d used twice", who, c.rid));
@@ -723,7 +745,7 @@ module tb_ports;
     if (!c.atomic && $urandom_range(0, 99) < pct_miss) begin
       fill_t f;
       f.due = cyc + $urandom_range(5, 60);
-      f.ch = c;
+      f.ch  = c;
       c.err = ($urandom_range(0, 99) < pct_err);
       fill_q.push_back(f);
       if (c.dut == CP) rel_cmt[CP] <= 1'b1;
@@ -731,7 +753,7 @@ module tb_ports;
     end
     r.data = c.snap;
     r.pois = c.pois;
-    r.due = cyc + $urandom_range(2, 4);
+    r.due  = cyc + $urandom_range(2, 4);
     da_q.push_back(r);
   endtask
 
@@ -744,24 +766,24 @@ module tb_ports;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int d = 0; d < 2; d++) begin
-        rsv_iss[d] <= 1'b0;
+        rsv_iss[d]  <= 1'b0;
         rsv_mshr[d] <= 1'b0;
-        rel_cmt[d] <= 1'b0;
+        rel_cmt[d]  <= 1'b0;
         admit_en[d] <= 1'b0;
-        load_ok[d] <= '0;
+        load_ok[d]  <= '0;
       end
       da_valid <= 1'b0;
       ms_valid <= 1'b0;
       cm_valid <= 1'b0;
     end else begin
       int avail[2];
-      bit iss[2];
+      bit iss  [2];
       rel_cmt[CP] <= 1'b0;
       rel_cmt[AX] <= 1'b0;
       for (int d = 0; d < 2; d++) begin
         if (chk_admit[d]) check_chunk(d, chk_op[d]);
         avail[d] = (d == CP) ? int'(rsp_credit[d]) - rsv_iss[d] - rsv_mshr[d] : 1000;
-        iss[d] = (pend_q[d].size() > 0) && avail[d] >= 1 && $urandom_range(0, 3) != 0;
+        iss[d]   = (pend_q[d].size() > 0) && avail[d] >= 1 && $urandom_range(0, 3) != 0;
         rsv_iss[d] <= iss[d];
         if (iss[d]) begin
           automatic chunk_c c = pend_q[d].pop_front();
@@ -796,14 +818,20 @@ module tb_ports;
           if (c.dut == CP && avail[CP] - iss[CP] < 1) continue;
           begin
             bus_rsp_t r;
-            r.dut = c.dut;
-            r.rid = c.rid;
+            r.dut  = c.dut;
+            r.rid  = c.rid;
             r.data = c.snap;
             r.pois = c.pois;
-            r.err = c.err;
-            r.ch = c;
-            r.due = cyc + $urandom_range(2, 3);
-            ms_q.push_back(r);
+            r.err  = c.err;
+            r.ch   = c;
+            // The MSHR file may answer in the cycle it takes the credit
+            if ($urandom_range(0, 1) == 0) begin
+              r.due = cyc;
+              ms_q.push_front(r);
+            end else begin
+              r.due = cyc + $urandom_range(2, 3);
+              ms_q.push_back(r);
+            end
             rsv_mshr[c.dut] <= 1'b1;
             fill_q.delete(i);
           end
@@ -859,6 +887,10 @@ module tb_ports;
     r.ch.acked = 1;
   endtask
 
+  // Client responses handed to the port and finished, for the response budget
+  int cp_given = 0;
+  int cp_finished = 0;
+
   // Client driver
   creq_c c_cur;
   int c_beat;
@@ -866,9 +898,9 @@ module tb_ports;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      c_req_valid <= 1'b0;
+      c_req_valid  <= 1'b0;
       expect_chk_q <= 1'b0;
-      c_cur = null;
+      c_cur  = null;
       c_beat = 0;
     end else begin
       if (expect_chk_q && !chk_valid[CP]) fail("no chunk in the cycle after the request handshake");
@@ -889,18 +921,20 @@ module tb_ports;
           expect_chk_q <= 1'b1;
         if (c_cur.opcode == REQ_WRITE && c_cur.size && c_beat == 0) begin
           c_beat = 1;
-          c_req_data <= c_cur.data[1];
-          c_req_mask <= {32'd0, c_cur.bmask[1]};
-          c_req_last <= 1'b1;
+          c_req_data   <= c_cur.data[1];
+          c_req_mask   <= {32'd0, c_cur.bmask[1]};
+          c_req_last   <= 1'b1;
           c_req_opcode <= 4'($urandom);
-          c_req_addr <= {$urandom, $urandom};
+          c_req_addr   <= {$urandom, $urandom};
         end else begin
-          c_cur = null;
+          c_cur  = null;
           c_beat = 0;
           c_req_valid <= 1'b0;
         end
       end
-      if (c_cur == null && cp_todo.size() > 0 && cp_out.size() < 200 && $urandom_range(0, idle_gap) == 0) begin
+      if (c_cur == null && cp_todo.size() > 0 && cp_out.size() < 200 && $urandom_range(
+              0, idle_gap
+          ) == 0) begin
         c_cur = cp_todo[0];
         if (!cp_out.exists({c_cur.cid, c_cur.tag})) begin
           void'(cp_todo.pop_front());
@@ -927,8 +961,6 @@ module tb_ports;
   end
 
   // Budget: a response in the cycle after it reaches an idle port
-  int cp_given = 0;
-  int cp_finished = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -949,8 +981,8 @@ module tb_ports;
 
   // Client response monitor
   logic [255:0] c_beats[$];
-  logic [1:0] c_stat[$];
-  logic [3:0] c_pois[$];
+  logic [  1:0] c_stat [$];
+  logic [  3:0] c_pois [$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1024,8 +1056,10 @@ module tb_ports;
       bit p = c.pois[o/8];
       for (int b = 0; b < sz; b++) want[b*8+:8] = c.snap[(o+b)*8+:8];
       if (c_beats.size() != 1) fail("atomic answered with more than one beat");
-      if (c_beats[0] != want) fail($sformatf("atomic old value %h, expected %h", c_beats[0][63:0], want[63:0]));
-      if (c_pois[0] != {3'd0, p} || c_stat[0] != (p ? RSP_POISON : RSP_OK)) fail("atomic poison or status");
+      if (c_beats[0] != want)
+        fail($sformatf("atomic old value %h, expected %h", c_beats[0][63:0], want[63:0]));
+      if (c_pois[0] != {3'd0, p} || c_stat[0] != (p ? RSP_POISON : RSP_OK))
+        fail("atomic poison or status");
       return;
     end
     nb = r.size ? 2 : 1;
@@ -1038,15 +1072,36 @@ module tb_ports;
       logic [31:0] m = c.mask[lane*32+:32];
       logic [3:0] p = c.pois[lane*4+:4];
       for (int b = 0; b < 32; b++)
-        if (m[b] && c_beats[i][b*8+:8] != c.snap[(lane*32+b)*8+:8]) begin
-          fail($sformatf("read beat %0d byte %0d: %h, expected %h", i, b, c_beats[i][b*8+:8],
-                         c.snap[(lane*32+b)*8+:8]));
-          break;
-        end
+      if (m[b] && c_beats[i][b*8+:8] != c.snap[(lane*32+b)*8+:8]) begin
+        fail($sformatf(
+             "read beat %0d byte %0d: %h, expected %h",
+             i,
+             b,
+             c_beats[i][b*8+:8],
+             c.snap[(lane*32+b)*8+:8]
+             ));
+        break;
+      end
       if (c_pois[i] != p) fail($sformatf("read beat %0d poison %b, expected %b", i, c_pois[i], p));
-      if (c_stat[i] != ((p != 0) ? RSP_POISON : RSP_OK)) fail($sformatf("read beat %0d status %0d", i, c_stat[i]));
+      if (c_stat[i] != ((p != 0) ? RSP_POISON : RSP_OK))
+        fail($sformatf("read beat %0d status %0d", i, c_stat[i]));
     end
   endtask
+
+  // Corners the stall tests must reach
+  int seen_credit_zero = 0;
+  int seen_rids_out = 0;
+  int seen_rob_full = 0;
+  int seen_burst_table_full = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (rsp_credit[CP] == 0) seen_credit_zero++;
+      if (!u_cp.rid_avail) seen_rids_out++;
+      if (u_axi.u_rd.rob_full) seen_rob_full++;
+      if (u_axi.u_wr.bt_full) seen_burst_table_full++;
+    end
+  end
 
   // Malformed events
   always @(posedge clk) begin
@@ -1127,9 +1182,9 @@ module tb_ports;
       end
       if (w_q.size() > 0 && $urandom_range(0, 3) != 0) begin
         wvalid <= 1'b1;
-        wdata <= w_q[0].wdata[w_beat];
-        wstrb <= w_q[0].wstrb[w_beat];
-        wlast <= (w_beat == w_q[0].len);
+        wdata  <= w_q[0].wdata[w_beat];
+        wstrb  <= w_q[0].wstrb[w_beat];
+        wlast  <= (w_beat == w_q[0].len);
       end else if (!(wvalid && !wready)) begin
         wvalid <= 1'b0;
       end
@@ -1161,7 +1216,8 @@ module tb_ports;
     end
     b = r_exp[rid][0];
     a = b.addr + 48'(b.beats_seen * 32);
-    if (rlast != (b.beats_seen == b.len)) fail($sformatf("RLAST %0d on beat %0d of %0d", rlast, b.beats_seen, b.len + 1));
+    if (rlast != (b.beats_seen == b.len))
+      fail($sformatf("RLAST %0d on beat %0d of %0d", rlast, b.beats_seen, b.len + 1));
     if (b.bad) begin
       if (rresp != AXI_RESP_SLVERR) fail("unsupported read burst not answered SLVERR");
     end else begin
@@ -1173,8 +1229,10 @@ module tb_ports;
         p = c.pois[a[5]*4+:4];
         want_err = c.err || (p != 0);
         if (rresp != (want_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
-          fail($sformatf("RRESP %0d, expected %0d (beat %0d)", rresp, want_err ? 2 : 0, b.beats_seen));
-        if (!want_err && rdata != c.snap[a[5]*256+:256]) fail($sformatf("R data of beat %0d at %h", b.beats_seen, a));
+          fail($sformatf("RRESP %0d, expected %0d (beat %0d)", rresp, want_err ? 2 : 0, b.beats_seen
+               ));
+        if (!want_err && rdata != c.snap[a[5]*256+:256])
+          fail($sformatf("R data of beat %0d at %h", b.beats_seen, a));
         if (b.beats_seen == b.len || b.beat_chunk[b.beats_seen+1] != b.beat_chunk[b.beats_seen])
           by_rid[AX].delete(c.rid);
       end
@@ -1189,7 +1247,7 @@ module tb_ports;
 
   task automatic check_b();
     axb_c b;
-    bit any_err = 0;
+    bit   any_err = 0;
     checks++;
     if (b_exp[bid].size() == 0) begin
       fail($sformatf("B for ID %0d with no write outstanding", bid));
@@ -1200,7 +1258,8 @@ module tb_ports;
       if (!b.bad && !b.chunks[i].acked) fail($sformatf("B before chunk %0d was acknowledged", i));
       any_err |= b.chunks[i].err;
     end
-    if (bresp != ((b.bad || any_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY)) fail($sformatf("BRESP %0d", bresp));
+    if (bresp != ((b.bad || any_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
+      fail($sformatf("BRESP %0d", bresp));
     ax_done++;
     last_progress = cyc;
   endtask
@@ -1368,16 +1427,23 @@ module tb_ports;
         $display("reset at cycle %0d", cyc);
         do_reset(5);
       end
-      if (cyc - last_progress > 20000) $fatal(1, "no progress for 20000 cycles in test %s", test_name);
+      if (cyc - last_progress > 20000)
+        $fatal(1, "no progress for 20000 cycles in test %s", test_name);
       if (cyc > WATCHDOG) $fatal(1, "watchdog: test %s still running", test_name);
     end
     repeat (20) @(posedge clk);
-    if (test_name == "latency" && idle_hits < 50) fail($sformatf("only %0d idle arrivals seen", idle_hits));
+    if (test_name == "latency" && idle_hits < 50)
+      fail($sformatf("only %0d idle arrivals seen", idle_hits));
+    if (test_name == "client_stall" && (seen_credit_zero == 0 || seen_rids_out == 0))
+      fail("stall did not use up the response credit and the RIDs");
+    if (test_name == "axi_stall" && (seen_rob_full == 0 || seen_burst_table_full == 0))
+      fail("stall did not fill the reorder buffer and the burst table");
     if (reset_at.size() == 0 && err_events != err_expected && test_name != "mixed_reset")
       fail($sformatf("%0d error events, expected %0d", err_events, err_expected));
     if (errors != 0) $fatal(1, "test %s failed with %0d errors", test_name, errors);
-    $display("PASS %s: %0d cycles, %0d checks, %0d client and %0d AXI responses, %0d malformed, %0d idle arrivals",
-             test_name, cyc, checks, cp_done, ax_done, malformed_seen, idle_hits);
+    $display(
+        "PASS %s: %0d cycles, %0d checks, %0d client and %0d AXI responses, %0d malformed, %0d idle arrivals",
+        test_name, cyc, checks, cp_done, ax_done, malformed_seen, idle_hits);
     $finish;
   end
 

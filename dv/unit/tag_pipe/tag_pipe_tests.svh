@@ -6,17 +6,21 @@ localparam logic [63:0] FULL_HALF = '1;
 // other half miss once and hit after the fill
 task automatic test_smoke();
   int id[16];
-  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_WRITE, mk_line(100 + i, 5), 1'b0, FULL_HALF, 0, i % 8, 0);
+  for (int i = 0; i < 8; i++)
+    id[i] = add_op(OPC_WRITE, mk_line(100 + i, 5), 1'b0, FULL_HALF, 0, i % 8, 0);
   wait_idle(500);
   for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_WRITE);
-  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b0, FULL_HALF, 0, i % 8, 0);
+  for (int i = 0; i < 8; i++)
+    id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b0, FULL_HALF, 0, i % 8, 0);
   wait_idle(500);
   for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_HIT);
-  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b1, FULL_HALF, 0, i % 8, 0);
+  for (int i = 0; i < 8; i++)
+    id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b1, FULL_HALF, 0, i % 8, 0);
   wait_idle(500);
   for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_MISS);
   wait_units(2000);
-  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b1, 64'hff, 0, i % 8, 0);
+  for (int i = 0; i < 8; i++)
+    id[i] = add_op(OPC_READ, mk_line(100 + i, 5), 1'b1, 64'hff, 0, i % 8, 0);
   wait_idle(500);
   for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_HIT);
   if (n_hit != 16 || n_miss != 8 || n_write != 8) fail("smoke counts");
@@ -53,13 +57,43 @@ task automatic test_partial();
   if (n_miss != 1) fail("a full-sector write fetched");
 endtask
 
+// Sector 0 partial and sector 1 valid: a 64-byte read misses and fetches the half, so a
+// later write of the valid sector must wait for the MSHR to finish
+task automatic test_pending_half();
+  int r, w, q;
+  logic [LINE_W-1:0] l = mk_line(31, 150);
+  void'(add_op(OPC_WRITE, l, 1'b0, 64'h0000_0000_0000_00f0, 0, 0, 0));
+  void'(add_op(OPC_WRITE, l, 1'b0, sector_mask(1), 0, 1, 0));
+  wait_idle(500);
+  r = add_op(OPC_READ, l, 1'b0, FULL_HALF, 0, 2, 0);
+  w = add_op(OPC_WRITE, l, 1'b0, 64'h0000_00ff_0000_0000, 0, 3, 0);
+  q = add_op(OPC_READ, l, 1'b0, sector_mask(1), 0, 4, 0);
+  wait_idle(1000);
+  expect_outcome(r, CS_MISS);
+  expect_outcome(w, CS_WRITE);
+  expect_outcome(q, CS_HIT);
+  if (n_wait_mshr == 0) fail("the write of the valid sector did not wait for the fill");
+  wait_units(2000);
+
+  // A read of only the valid sector of a fetched half joins the miss
+  void'(add_op(OPC_WRITE, mk_line(32, 150), 1'b1, 64'h0000_0001_0000_0000, 0, 0, 0));
+  void'(add_op(OPC_WRITE, mk_line(32, 150), 1'b1, sector_mask(0), 0, 0, 0));
+  wait_idle(500);
+  r = add_op(OPC_READ, mk_line(32, 150), 1'b1, FULL_HALF, 0, 1, 0);
+  q = add_op(OPC_READ, mk_line(32, 150), 1'b1, sector_mask(0), 0, 2, 0);
+  wait_idle(1000);
+  expect_outcome(r, CS_MISS);
+  expect_outcome(q, CS_MISS);
+  wait_units(2000);
+endtask
+
 // Dirty lines evicted from a partition's few ways go to the write-back buffer with their
 // strobes; reads of the victims wait for their B, then miss
 task automatic test_dirty_evict();
   int r[8];
   way_mask[2] = 16'h000f;
-  wb_lat_min = 150;
-  wb_lat_max = 200;
+  wb_lat_min  = 150;
+  wb_lat_max  = 200;
   for (int i = 0; i < 8; i++) begin
     void'(add_op(OPC_WRITE, mk_line(40 + i, 17), i % 2, 64'h0000_ffff_0000_00ff << i, 2, 0, 0));
   end
@@ -75,11 +109,14 @@ task automatic test_way_mask();
   int r;
   way_mask[0] = {(NUM_WAYS / 2) {1'b1}};
   way_mask[1] = ~way_mask[0];
-  for (int i = 0; i < NUM_WAYS; i++) void'(add_op(OPC_WRITE, mk_line(200 + i, 33), 1'b0, 64'hff, 0, 0, 0));
-  for (int i = 0; i < NUM_WAYS; i++) void'(add_op(OPC_WRITE, mk_line(300 + i, 33), 1'b0, 64'hff, 1, 1, 0));
+  for (int i = 0; i < NUM_WAYS; i++)
+    void'(add_op(OPC_WRITE, mk_line(200 + i, 33), 1'b0, 64'hff, 0, 0, 0));
+  for (int i = 0; i < NUM_WAYS; i++)
+    void'(add_op(OPC_WRITE, mk_line(300 + i, 33), 1'b0, 64'hff, 1, 1, 0));
   wait_idle(2000);
   for (int w = 0; w < NUM_WAYS; w++) begin
-    if (r_part[33][w] != (w < NUM_WAYS / 2 ? 0 : 1)) fail("line allocated outside its partition's ways");
+    if (r_part[33][w] != (w < NUM_WAYS / 2 ? 0 : 1))
+      fail("line allocated outside its partition's ways");
   end
   r = add_op(OPC_READ, mk_line(200 + NUM_WAYS - 1, 33), 1'b0, 64'hff, 1, 2, 0);
   wait_idle(500);
@@ -89,7 +126,8 @@ endtask
 // Victims follow the tree PLRU among valid ways, with operations spaced so that every
 // choice is checked exactly
 task automatic test_plru();
-  for (int i = 0; i < NUM_WAYS; i++) void'(add_op(OPC_WRITE, mk_line(500 + i, 3), 1'b0, 64'h1, 0, 0, 6 * i));
+  for (int i = 0; i < NUM_WAYS; i++)
+    void'(add_op(OPC_WRITE, mk_line(500 + i, 3), 1'b0, 64'h1, 0, 0, 6 * i));
   wait_idle(1000);
   for (int i = 0; i < 40; i++) begin
     int t = (i % 3 == 0) ? 600 + i : 500 + $urandom_range(NUM_WAYS - 1);
@@ -104,7 +142,8 @@ endtask
 // have been dirty
 task automatic test_parity();
   int r;
-  for (int i = 0; i < 6; i++) void'(add_op(i < 3 ? OPC_READ : OPC_WRITE, mk_line(700 + i, 11), 1'b0, 64'h3, 0, 0, 0));
+  for (int i = 0; i < 6; i++)
+    void'(add_op(i < 3 ? OPC_READ : OPC_WRITE, mk_line(700 + i, 11), 1'b0, 64'h3, 0, 0, 0));
   wait_idle(1000);
   wait_units(2000);
   inject(11, 1, 0, 1);
@@ -127,8 +166,8 @@ endtask
 task automatic test_evict_race();
   int w, r;
   way_mask[0] = 16'h0003;
-  wb_lat_min = 60;
-  wb_lat_max = 60;
+  wb_lat_min  = 60;
+  wb_lat_max  = 60;
   for (int d = 1; d <= 6; d++) begin
     int set = 40 + d;
     void'(add_op(OPC_WRITE, mk_line(1, set), 1'b0, 64'hf, 0, 0, 0));
@@ -166,13 +205,15 @@ endtask
 // Host writes commit in sequence order; early ones go back and wake in turn
 task automatic test_hseq();
   int id[8];
-  for (int i = 0; i < 8; i++) id[i] = add_op(OPC_WRITE, mk_line(800 + i, 20 + i), 1'b0, 64'hff, 0, SRC_HIO, 3 * (7 - i));
+  for (int i = 0; i < 8; i++)
+    id[i] = add_op(OPC_WRITE, mk_line(800 + i, 20 + i), 1'b0, 64'hff, 0, SRC_HIO, 3 * (7 - i));
   wait_idle(2000);
   for (int i = 0; i < 8; i++) expect_outcome(id[i], CS_WRITE);
 
   // A host write parked on a pending fill holds back the younger ones
   void'(add_op(OPC_READ, mk_line(900, 30), 1'b0, 64'hff, 0, 0, 0));
-  for (int i = 0; i < 4; i++) id[i] = add_op(OPC_WRITE, mk_line(900 + i, 30), 1'b0, 64'hff00, 0, SRC_HIO, 8 + i);
+  for (int i = 0; i < 4; i++)
+    id[i] = add_op(OPC_WRITE, mk_line(900 + i, 30), 1'b0, 64'hff00, 0, SRC_HIO, 8 + i);
   wait_idle(3000);
   for (int i = 0; i < 4; i++) expect_outcome(id[i], CS_WRITE);
   if (hseq_exp != 8'd12) fail("host-write sequence did not advance");
@@ -231,7 +272,8 @@ task automatic test_resources();
   ms_quota[3] = 0;
   r = add_op(OPC_READ, mk_line(5, 90), 1'b0, 64'hff, 3, 0, 0);
   repeat (50) @(posedge clk);
-  if (ops[r].st != ST_PARKED || ops[r].reason != WAIT_MSHR_RES) fail("miss did not wait for an MSHR");
+  if (ops[r].st != ST_PARKED || ops[r].reason != WAIT_MSHR_RES)
+    fail("miss did not wait for an MSHR");
   ms_quota[3] = 4;
   wait_idle(500);
   expect_outcome(r, CS_MISS);
@@ -241,7 +283,8 @@ task automatic test_resources();
   wb_quota[3] = 0;
   w = add_op(OPC_WRITE, mk_line(7, 91), 1'b0, 64'hff, 3, 0, 0);
   repeat (50) @(posedge clk);
-  if (ops[w].st != ST_PARKED || ops[w].reason != WAIT_WBB_RES) fail("eviction did not wait for a write-back entry");
+  if (ops[w].st != ST_PARKED || ops[w].reason != WAIT_WBB_RES)
+    fail("eviction did not wait for a write-back entry");
   wb_quota[3] = 2;
   wait_idle(500);
   expect_outcome(w, CS_WRITE);
@@ -271,7 +314,9 @@ task automatic test_random();
     int part = $urandom_range(3);
     logic half = $urandom_range(1);
     logic [63:0] mask;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: mask = FULL_HALF;
       1: mask = sector_mask($urandom_range(1));
       2: mask = {$urandom(), $urandom()};
@@ -280,20 +325,53 @@ task automatic test_random();
     if (mask == 0) mask = 64'h1;
     while (outstanding() > 40) @(posedge clk);
     if (kind < 50) void'(add_op(OPC_READ, mk_line(t, set), half, mask, part, $urandom_range(7), 0));
-    else if (kind < 88) void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, $urandom_range(7), 0));
+    else if (kind < 88)
+      void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, $urandom_range(7), 0));
     else if (kind < 95) void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, SRC_HIO, 0));
     else void'(add_op(OPC_ATOMIC, mk_line(t, set), half, 64'hf, part, SRC_CE, 0));
     if ($urandom_range(3) == 0) @(posedge clk);
   end
   wait_idle(20000);
   wait_units(5000);
-  if (n_miss == 0 || n_hit == 0 || n_wait_wb == 0 || n_wait_mshr == 0) fail("random run missed a basic case");
+  if (n_miss == 0 || n_hit == 0 || n_wait_wb == 0 || n_wait_mshr == 0)
+    fail("random run missed a basic case");
+endtask
+
+// Reset in the middle of traffic clears every line, and an operation waiting at the end of
+// the walk issues in the first cycle after it
+task automatic test_reset();
+  int id;
+  for (int round = 0; round < 3; round++) begin
+    for (int i = 0; i < 60; i++) begin
+      void'(add_op(
+          i % 3 ? OPC_WRITE : OPC_READ,
+          mk_line(
+              i % 20, 300 + i % 3
+          ),
+          i % 2,
+          64'hffff,
+          0,
+          i % NUM_PORTS,
+          0
+      ));
+      if (i % 2) @(posedge clk);
+    end
+    repeat (5 + 7 * round) @(posedge clk);
+    reset_dut();
+    id = add_op(OPC_READ, mk_line(1, 301), 1'b1, 64'hffff, 0, 0, 0);
+    @(posedge clk);
+    if (ops[id].st == ST_READY) fail("first operation after the reset walk did not issue at once");
+    wait_idle(1000);
+    expect_outcome(id, CS_MISS);
+    wait_units(2000);
+  end
 endtask
 
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
     "partial": test_partial();
+    "pending_half": test_pending_half();
     "dirty_evict": test_dirty_evict();
     "way_mask": test_way_mask();
     "plru": test_plru();
@@ -304,6 +382,7 @@ task automatic run_test(string name);
     "repair": test_repair();
     "resources": test_resources();
     "random": test_random();
+    "reset": test_reset();
     default: fail({"unknown test ", name});
   endcase
 endtask

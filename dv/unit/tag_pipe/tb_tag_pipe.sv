@@ -8,8 +8,8 @@ module tb_tag_pipe;
   parameter NUM_MSHRS = 128;
   parameter NUM_PARTS = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   localparam int TE_STATE_LO = TAG_W + PART_W;
   localparam int TE_DIRTY_LO = TE_STATE_LO + 8;
@@ -300,7 +300,7 @@ module tb_tag_pipe;
   function automatic int add_op(logic [OPC_W-1:0] opc, logic [LINE_W-1:0] line, logic half,
                                 logic [63:0] mask, int part, int src, int delay);
     op_t o;
-    int id;
+    int  id;
     id = next_id++;
     o.qidx = -1;
     for (int q = 0; q < HNQ_ENTRIES && o.qidx < 0; q++) if (idx_owner[q] == -1) o.qidx = q;
@@ -311,12 +311,12 @@ module tb_tag_pipe;
     o.line = line;
     o.half = half;
     o.mask = mask;
-    o.part = part[PART_W-1:0];
-    o.src = src[SRC_W-1:0];
+    o.part = PART_W'(part % NUM_PARTS);
+    o.src = (src == SRC_CE || src == SRC_HIO || src == SRC_REPAIR) ? src[SRC_W-1:0] : SRC_W'(src % NUM_PORTS);
     o.rid = id[RID_W-1:0];
     o.hwr = 1'b0;
     o.hseq = '0;
-    if (opc == OPC_WRITE && src == SRC_HIO) begin
+    if (opc == OPC_WRITE && o.src == SRC_HIO) begin
       o.hwr = 1'b1;
       o.hseq = hseq_alloc;
       hseq_alloc = hseq_alloc + 1'b1;
@@ -407,6 +407,7 @@ module tb_tag_pipe;
   int m_free_at[NUM_MSHRS];
   bit m_error[NUM_MSHRS];
   logic [3:0] m_partial[NUM_MSHRS];
+  logic [3:0] m_was_valid[NUM_MSHRS];
   int m_count[MAX_PARTS];
 
   function automatic int ms_lookup(logic [LINE_W-1:0] line);
@@ -422,14 +423,15 @@ module tb_tag_pipe;
   function automatic logic [1:0] ms_merge_ok(int e);
     logic [1:0] ok;
     // A fetch can only be added before any fill of the entry
-    for (int h = 0; h < 2; h++) ok[h] = m_error[e] ? 1'b0 : (m_fetched[e][h] ? !m_filled[e][h] : m_filled[e] == 2'b00);
+    for (int h = 0; h < 2; h++)
+    ok[h] = m_error[e] ? 1'b0 : (m_fetched[e][h] ? !m_filled[e][h] : m_filled[e] == 2'b00);
     return ok;
   endfunction
 
   function automatic logic [NUM_WAYS-1:0] ms_way_lock(logic [SET_W-1:0] set);
     logic [NUM_WAYS-1:0] lock = '0;
     for (int e = 0; e < NUM_MSHRS; e++)
-      if (m_valid[e] && m_line[e][SET_W-1:0] == set) lock[m_way[e]] = 1'b1;
+    if (m_valid[e] && m_line[e][SET_W-1:0] == set) lock[m_way[e]] = 1'b1;
     return lock;
   endfunction
 
@@ -515,10 +517,10 @@ module tb_tag_pipe;
       for (int w = lo; w < mid; w++) lower_any |= elig[w];
       for (int w = mid; w < hi; w++) upper_any |= elig[w];
       if (upper_any && (t[node] || !lower_any)) begin
-        lo = mid;
+        lo   = mid;
         node = 2 * node + 2;
       end else begin
-        hi = mid;
+        hi   = mid;
         node = 2 * node + 1;
       end
     end
@@ -590,8 +592,8 @@ module tb_tag_pipe;
         if (!ev_ms_fill_valid && m_valid[e] && !m_error[e] && m_fetched[e][h] && !m_filled[e][h] &&
             m_fill_at[e][h] <= cyc) begin
           ev_ms_fill_valid = 1'b1;
-          ev_ms_fill_idx = e[MSHR_W-1:0];
-          ev_ms_fill_half = h[0];
+          ev_ms_fill_idx   = e[MSHR_W-1:0];
+          ev_ms_fill_half  = h[0];
         end
       end
     end
@@ -602,15 +604,15 @@ module tb_tag_pipe;
       if (m_valid[e] && m_free_at[e] >= 0 && m_free_at[e] <= cyc) free_cand = e;
     end
     ev_ms_free_valid = 1'b0;
-    ev_ms_free_idx = '0;
+    ev_ms_free_idx   = '0;
 
     // One B per cycle
     ev_wb_done_valid = 1'b0;
-    ev_wb_done_line = '0;
+    ev_wb_done_line  = '0;
     for (e = 0; e < WBB_ENTRIES && !ev_wb_done_valid; e++) begin
       if (w_valid[e] && w_b_at[e] <= cyc) begin
         ev_wb_done_valid = 1'b1;
-        ev_wb_done_line = w_line[e];
+        ev_wb_done_line  = w_line[e];
       end
     end
 
@@ -626,6 +628,23 @@ module tb_tag_pipe;
     for (int b = 0; b < NUM_BANKS; b++) da_bank_ready[b] = ($urandom_range(99) < bank_ready_pct);
     for (int p = 0; p < MAX_PARTS; p++) cfg_way_mask[p*NUM_WAYS+:NUM_WAYS] = way_mask[p];
   endtask
+
+  // Commit stream, read through the hierarchy as the top-level monitor does
+  wire cs_chk_valid = dut.cs_valid;
+  wire cs_chk_sb = dut.cs_sb_valid;
+  wire [WAIT_W-1:0] cs_chk_reason = dut.cs_sb_reason;
+  wire [LINE_W-1:0] cs_chk_line = dut.cs_line;
+  wire [OPC_W-1:0] cs_chk_opc = dut.cs_opc;
+  wire [63:0] cs_chk_mask = dut.cs_mask;
+  wire [SRC_W-1:0] cs_chk_src = dut.cs_src;
+  wire [PART_W-1:0] cs_chk_part = dut.cs_part;
+  wire cs_chk_half = dut.cs_half;
+  wire [CS_OUT_W-1:0] cs_chk_outcome = dut.cs_outcome;
+
+  // Victim-choice inputs seen in the mask-read stage, printed when a check fails
+  logic [NUM_WAYS-1:0] dbg_elig[int];
+  logic [NUM_WAYS-1:0] dbg_inval[int];
+  logic [PLRU_W-1:0] dbg_plru[int];
 
   // Reference decision for the operation in commit
   typedef struct {
@@ -647,14 +666,14 @@ module tb_tag_pipe;
 
   function automatic logic [3:0] op_sectors(int id);
     logic [3:0] s = '0;
-    s[2*ops[id].half] = |ops[id].mask[31:0];
+    s[2*ops[id].half]   = |ops[id].mask[31:0];
     s[2*ops[id].half+1] = |ops[id].mask[63:32];
     return s;
   endfunction
 
   // Older operations of the same set that reached commit while this one was in flight
-  function automatic void older_same_set(int id, output logic [NUM_WAYS-1:0] ways, output bit unknown,
-                                         output bit any);
+  function automatic void older_same_set(int id, output logic [NUM_WAYS-1:0] ways,
+                                         output bit unknown, output bit any);
     int set = int'(ops[id].line[SET_W-1:0]);
     ways = '0;
     unknown = 0;
@@ -717,7 +736,7 @@ module tb_tag_pipe;
           if (can_merge) x.kind = E_MERGE;
           else x.reason = WAIT_MSHR;
         end else if (bytes_ok) begin
-          x.kind = E_HIT;
+          x.kind  = E_HIT;
           x.banks = banks_of(need, w, set);
         end else if (wb_has(ops[id].line)) begin
           x.reason = WAIT_WB;
@@ -730,7 +749,7 @@ module tb_tag_pipe;
       end else begin
         if ((need & pend) != 0) x.reason = WAIT_MSHR;
         else begin
-          x.kind = E_WRITE;
+          x.kind  = E_WRITE;
           x.banks = banks_of(need, w, set);
         end
       end
@@ -741,7 +760,7 @@ module tb_tag_pipe;
         // Victim among the partition's ways, minus MSHR locks and older operations' ways
         older_same_set(id, excl, unknown, any);
         x.exact = !unknown;
-        x.way = r_victim(set, way_mask[ops[id].part] & ~ops[id].lock_ans & ~excl);
+        x.way   = r_victim(set, way_mask[ops[id].part] & ~ops[id].lock_ans & ~excl);
         if (x.way < 0) begin
           x.reason = WAIT_NONE;
         end else begin
@@ -759,9 +778,11 @@ module tb_tag_pipe;
   function automatic void apply_victim(int set, int way, int id);
     if (r_way_valid(set, way) && r_dirty[set][way] != 0) begin
       logic [127:0] strb = '0;
-      for (int s = 0; s < 4; s++) if (r_dirty[set][way][s]) strb[32*s+:32] = r_sec_bytes(set, way, s);
+      for (int s = 0; s < 4; s++)
+      if (r_dirty[set][way][s]) strb[32*s+:32] = r_sec_bytes(set, way, s);
       if (!wa_valid || !dop_vic_valid) fail("dirty victim not written back");
-      if (wa_line != r_line[set][way]) fail($sformatf("victim line %h, expected %h", wa_line, r_line[set][way]));
+      if (wa_line != r_line[set][way])
+        fail($sformatf("victim line %h, expected %h", wa_line, r_line[set][way]));
       if (wa_sectors != r_dirty[set][way]) fail("victim dirty sectors differ");
       if (wa_strb != strb || dop_vic_vmask != strb) fail("victim byte strobes differ");
       if (wa_idx != wb_free_idx || dop_vic_idx != wb_free_idx) fail("write-back index differs");
@@ -794,7 +815,8 @@ module tb_tag_pipe;
       return;
     end
     if (id < 0) fail("commit feedback without an issue");
-    if (cmt_idx != ops[id].qidx[HNQ_W-1:0] || cmt_cls != ops[id].cls) fail("commit feedback names another entry");
+    if (cmt_idx != ops[id].qidx[HNQ_W-1:0] || cmt_cls != ops[id].cls)
+      fail("commit feedback names another entry");
     if (cmt_src != ops[id].src || cmt_rid != ops[id].rid) fail("commit feedback source differs");
     set = int'(ops[id].line[SET_W-1:0]);
     h = int'(ops[id].half);
@@ -812,14 +834,14 @@ module tb_tag_pipe;
 
     // Resource and bank checks of the reference expectation, in the order the pipeline applies them
     if (x.kind == E_NEW && !(ms_free_valid && ms_part_avail[ops[id].part])) begin
-      x.kind = E_SB;
+      x.kind   = E_SB;
       x.reason = WAIT_MSHR_RES;
     end else if ((x.kind == E_NEW || x.kind == E_WRITE) && !x.present && x.vic_dirty &&
                  !(wb_free_valid && wb_part_avail[ops[id].part])) begin
-      x.kind = E_SB;
+      x.kind   = E_SB;
       x.reason = WAIT_WBB_RES;
     end else if (x.kind != E_SB && (x.banks & ~da_bank_ready) != '0) begin
-      x.kind = E_SB;
+      x.kind   = E_SB;
       x.reason = WAIT_NONE;
     end
 
@@ -831,8 +853,10 @@ module tb_tag_pipe;
       if (cmt_reason == WAIT_NONE) begin
         n_none++;
         older_same_set(id, excl, unknown, any);
-        if (s4_hist.exists(cyc - 1) && !s4_hist[cyc-1].done && s4_hist[cyc-1].id >= 0 &&
-            ops[s4_hist[cyc-1].id].line[SET_W-1:0] == ops[id].line[SET_W-1:0])
+        if (s4_hist.exists(
+                cyc - 1
+            ) && !s4_hist[cyc-1].done && s4_hist[cyc-1].id >= 0 &&
+                ops[s4_hist[cyc-1].id].line[SET_W-1:0] == ops[id].line[SET_W-1:0])
           justified = 1;
         if (wb_done_cyc.exists(ops[id].line) && wb_done_cyc[ops[id].line] >= cyc - 2) justified = 1;
         if (!x.exact && !x.present) justified = 1;
@@ -840,12 +864,20 @@ module tb_tag_pipe;
       if (!x.exact && !x.present && (cmt_reason == WAIT_WBB_RES || cmt_reason == WAIT_MSHR_RES))
         justified = 1;
       if (!justified && (x.kind != E_SB || x.reason != cmt_reason)) begin
-        fail($sformatf("op %0d line %h opc %0d sent back with reason %0d, expected kind %0d reason %0d",
-                       id, ops[id].line, ops[id].opc, cmt_reason, x.kind, x.reason));
+        fail($sformatf(
+             "op %0d line %h opc %0d sent back with reason %0d, expected kind %0d reason %0d",
+             id,
+             ops[id].line,
+             ops[id].opc,
+             cmt_reason,
+             x.kind,
+             x.reason
+             ));
       end
       if (cmt_reason == WAIT_MSHR) begin
         n_wait_mshr++;
-        if (x.mshr < 0 || cmt_mshr != x.mshr[MSHR_W-1:0]) fail("parked on an MSHR that does not hold the line");
+        if (x.mshr < 0 || cmt_mshr != x.mshr[MSHR_W-1:0])
+          fail("parked on an MSHR that does not hold the line");
       end
       if (cmt_reason == WAIT_WB) begin
         n_wait_wb++;
@@ -853,7 +885,8 @@ module tb_tag_pipe;
       end
       if (ma_valid || wa_valid || dop_valid || cm_rsp_valid || ev_hseq_valid)
         fail("unit request from a send-back");
-      if (ops[id].cls == CLS_QUEUE && cmt_rel != (1 << ops[id].src)) fail("send-back must return the credit");
+      if (ops[id].cls == CLS_QUEUE && cmt_rel != (1 << ops[id].src))
+        fail("send-back must return the credit");
       ops[id].st = ST_PARKED;
       ops[id].reason = cmt_reason;
       ops[id].wmshr = cmt_mshr;
@@ -868,18 +901,45 @@ module tb_tag_pipe;
       logic [NUM_WAYS-1:0] iv = '0;
       older_same_set(id, excl, unknown, any);
       for (int w = 0; w < NUM_WAYS; w++) iv[w] = !r_way_valid(set, w);
-      $display("ref: mask %b lock %b excl %b inval %b plru %b", way_mask[ops[id].part], ops[id].lock_ans, excl, iv, r_plru[set]);
+      $display("ref: mask %b lock %b excl %b inval %b plru %b", way_mask[ops[id].part],
+               ops[id].lock_ans, excl, iv, r_plru[set]);
       $display("rtl: elig %b inval %b plru %b", dbg_elig[id], dbg_inval[id], dbg_plru[id]);
       if (x.mshr >= 0)
-        $display("mshr %0d reads %0d fetched %b filled %b err %0d pend %b need %b | rtl hit %0d full %0d mok %b pend %b late_fill %0d ma_new %0d fetch %b",
-                 x.mshr, m_reads[x.mshr], m_fetched[x.mshr], m_filled[x.mshr], m_error[x.mshr], m_pend[x.mshr],
-                 op_sectors(id), dut.u_commit.tp_ms_hit_s4, dut.u_commit.tp_ms_full_s4,
-                 dut.u_commit.tp_ms_merge_ok_s4, dut.u_commit.tp_ms_pend_s4, dut.u_commit.tp_late_fill_s4, ma_new, ma_fetch);
+        $display(
+            "mshr %0d reads %0d fetched %b filled %b err %0d pend %b need %b | rtl hit %0d full %0d mok %b pend %b late_fill %0d ma_new %0d fetch %b",
+            x.mshr,
+            m_reads[x.mshr],
+            m_fetched[x.mshr],
+            m_filled[x.mshr],
+            m_error[x.mshr],
+            m_pend[x.mshr],
+            op_sectors(
+                id
+            ),
+            dut.u_commit.tp_ms_hit_s4,
+            dut.u_commit.tp_ms_full_s4,
+            dut.u_commit.tp_ms_merge_ok_s4,
+            dut.u_commit.tp_ms_pend_s4,
+            dut.u_commit.tp_late_fill_s4,
+            ma_new,
+            ma_fetch
+        );
     end
     if (x.kind == E_SB && !(x.exact == 0 && !x.present))
-      fail($sformatf("op %0d line %h opc %0d committed, expected send-back reason %0d (present %0d way %0d banks %b ready %b exact %0d rtl way %0d wa %0d)",
-                     id, ops[id].line, ops[id].opc, x.reason, x.present, x.way, x.banks, da_bank_ready,
-                     x.exact, ma_way, wa_valid));
+      fail($sformatf(
+           "op %0d line %h opc %0d committed, expected send-back reason %0d (present %0d way %0d banks %b ready %b exact %0d rtl way %0d wa %0d)",
+           id,
+           ops[id].line,
+           ops[id].opc,
+           x.reason,
+           x.present,
+           x.way,
+           x.banks,
+           da_bank_ready,
+           x.exact,
+           ma_way,
+           wa_valid
+           ));
 
     way = x.way;
     if (!x.present && (x.kind == E_NEW || x.kind == E_WRITE || x.kind == E_SB)) begin
@@ -905,37 +965,46 @@ module tb_tag_pipe;
         logic [63:0] vm = '0;
         n_hit++;
         for (int s = 0; s < 2; s++)
-          if (!(x.mshr >= 0 && m_pend[x.mshr][2*h+s])) vm[32*s+:32] = r_sec_bytes(set, way, 2 * h + s);
+        if (!(x.mshr >= 0 && m_pend[x.mshr][2*h+s]))
+          vm[32*s+:32] = r_sec_bytes(set, way, 2 * h + s);
         if (!dop_valid || dop_kind != DOP_READ || dop_way != way[WAY_W-1:0] || dop_set != set[SET_W-1:0])
           fail("read hit without its data-array read");
-        if (dop_vmask != vm || dop_mask != ops[id].mask || dop_half != ops[id].half) fail("read hit masks differ");
+        if (dop_vmask != vm || dop_mask != ops[id].mask || dop_half != ops[id].half)
+          fail("read hit masks differ");
         if (ma_valid || cm_rsp_valid) fail("read hit with a miss request or early response");
         if (!st_hit || st_miss) fail("hit statistics");
         ops[id].outcome = CS_HIT;
       end
       E_MERGE, E_ADD, E_NEW: begin
-        logic [3:0] hsec = h ? 4'b1100 : 4'b0011;
-        logic [3:0] pend = '0;
+        logic [  3:0] hsec = h ? 4'b1100 : 4'b0011;
+        logic [  3:0] pend = '0;
         logic [127:0] keep = '0;
         n_miss++;
         if (!ma_valid || !ma_rd_valid || ma_line != ops[id].line || ma_way != way[WAY_W-1:0])
           fail("read miss without its MSHR request");
         if (ma_rd_src != ops[id].src || ma_rd_rid != ops[id].rid || ma_rd_half != ops[id].half)
           fail("waiting read differs");
-        if (ma_new != (x.kind == E_NEW)) fail($sformatf("ma_new %0d for expected kind %0d", ma_new, x.kind));
+        if (ma_new != (x.kind == E_NEW))
+          fail($sformatf("ma_new %0d for expected kind %0d", ma_new, x.kind));
         if (x.kind == E_NEW && ma_idx != ms_free_idx) fail("new MSHR index is not the free one");
         if (x.kind != E_NEW && ma_idx != x.mshr[MSHR_W-1:0]) fail("merge into another MSHR");
         if (x.kind != E_MERGE) begin
-          for (int s = 0; s < 4; s++) begin
-            if (hsec[s] && r_state[set][way][s] != SV) pend[s] = 1'b1;
-            if (hsec[s]) keep[32*s+:32] = r_sec_bytes(set, way, s);
-          end
+          pend = hsec;
+          for (int s = 0; s < 4; s++) if (hsec[s]) keep[32*s+:32] = r_sec_bytes(set, way, s);
         end
         if (ma_pend != pend || ma_fetch != ((x.kind == E_MERGE) ? 2'b00 : (2'b01 << h)) || ma_keep != keep)
-          fail($sformatf("MSHR request fields differ: pend %b/%b fetch %b keep %h/%h", ma_pend, pend, ma_fetch,
-                         ma_keep, keep));
+          fail($sformatf(
+               "MSHR request fields differ: pend %b/%b fetch %b keep %h/%h",
+               ma_pend,
+               pend,
+               ma_fetch,
+               ma_keep,
+               keep
+               ));
         if (ma_part != ops[id].part) fail("MSHR partition differs");
-        if (cmt_rel != (1 << ops[id].src)) fail("read miss must return the credit");
+        if (cmt_rel != (1 << ops[id].src))
+          fail($sformatf("read miss must return the credit (rel %b src %0d)", cmt_rel, ops[id].src
+               ));
         if (dop_valid && !dop_vic_valid) fail("read miss with a data-array access");
         if (dop_valid && dop_kind != DOP_NONE) fail("read miss data-array kind");
         if (!st_miss || st_hit) fail("miss statistics");
@@ -947,10 +1016,13 @@ module tb_tag_pipe;
         logic [63:0] vm = '0;
         n_write++;
         for (int s = 0; s < 2; s++)
-          if (!(x.mshr >= 0 && m_pend[x.mshr][2*h+s])) vm[32*s+:32] = r_sec_bytes(set, way, 2 * h + s);
-        if (!dop_valid || dop_kind != DOP_WRITE || dop_way != way[WAY_W-1:0]) fail("write without its data-array write");
-        if (dop_vmask != vm || dop_mask != ops[id].mask) fail($sformatf("write vmask %h expected %h", dop_vmask, vm));
-        if (dop_data != pack_op(id)[OP_DATA_LO+:OP_DATA_W]) fail("write data differs");
+        if (!(x.mshr >= 0 && m_pend[x.mshr][2*h+s]))
+          vm[32*s+:32] = r_sec_bytes(set, way, 2 * h + s);
+        if (!dop_valid || dop_kind != DOP_WRITE || dop_way != way[WAY_W-1:0])
+          fail("write without its data-array write");
+        if (dop_vmask != vm || dop_mask != ops[id].mask)
+          fail($sformatf("write vmask %h expected %h", dop_vmask, vm));
+        if (dop_data != pack_op(id) [OP_DATA_LO+:OP_DATA_W]) fail("write data differs");
         if (!cm_rsp_valid || cm_rsp_err || cm_rsp_src != ops[id].src || cm_rsp_rid != ops[id].rid)
           fail("write acknowledgement missing");
         if (ma_valid) fail("write started a fill");
@@ -966,7 +1038,8 @@ module tb_tag_pipe;
           end
         end
         if (ops[id].hwr) begin
-          if (!ev_hseq_valid || ev_hseq_next != hseq_exp + 1'b1) fail("host write sequence event missing");
+          if (!ev_hseq_valid || ev_hseq_next != hseq_exp + 1'b1)
+            fail("host write sequence event missing");
           hseq_exp = hseq_exp + 1'b1;
         end
         ops[id].outcome = CS_WRITE;
@@ -998,20 +1071,9 @@ module tb_tag_pipe;
     // Atomics and repairs hold their line's way while in flight
     if (x.kind == E_REPAIR || x.kind == E_ERROR) rec.way = x.present ? x.way : -1;
     s4_hist[cyc] = rec;
-    ops[id].st = ST_DONE;
+    ops[id].st   = ST_DONE;
   endfunction
 
-  // Commit stream, read through the hierarchy as the top-level monitor does
-  wire cs_chk_valid = dut.cs_valid;
-  wire cs_chk_sb = dut.cs_sb_valid;
-  wire [WAIT_W-1:0] cs_chk_reason = dut.cs_sb_reason;
-  wire [LINE_W-1:0] cs_chk_line = dut.cs_line;
-  wire [OPC_W-1:0] cs_chk_opc = dut.cs_opc;
-  wire [63:0] cs_chk_mask = dut.cs_mask;
-  wire [SRC_W-1:0] cs_chk_src = dut.cs_src;
-  wire [PART_W-1:0] cs_chk_part = dut.cs_part;
-  wire cs_chk_half = dut.cs_half;
-  wire [CS_OUT_W-1:0] cs_chk_outcome = dut.cs_outcome;
 
   // Tag parity events name a corrupted way of the committing operation's set
   function automatic void check_err();
@@ -1020,8 +1082,10 @@ module tb_tag_pipe;
       int w = int'(err_syn[WAY_W-1:0]);
       bit exp_uncorr;
       n_err_ev++;
-      if (!cmt_done || set != int'(ops[pipe_id[4]].line[SET_W-1:0])) fail("tag parity event outside its set");
-      if (r_corrupt[set][w] == 0) fail($sformatf("tag parity event for a sound way %0d of set %0d", w, set));
+      if (!cmt_done || set != int'(ops[pipe_id[4]].line[SET_W-1:0]))
+        fail("tag parity event outside its set");
+      if (r_corrupt[set][w] == 0)
+        fail($sformatf("tag parity event for a sound way %0d of set %0d", w, set));
       exp_uncorr = (r_corrupt[set][w] == 2) || (r_dirty[set][w] != 0);
       if (err_uncorr != exp_uncorr) fail("tag parity event severity differs");
     end
@@ -1047,7 +1111,11 @@ module tb_tag_pipe;
         m_free_at[e] = -1;
         m_error[e] = 0;
         m_partial[e] = '0;
-        for (int s = 0; s < 4; s++) if (ma_keep[32*s+:32] != 0) m_partial[e][s] = 1'b1;
+        m_was_valid[e] = '0;
+        for (int s = 0; s < 4; s++) begin
+          if (ma_keep[32*s+:32] != 0) m_partial[e][s] = 1'b1;
+          if (ma_fetch[s/2] && ma_keep[32*s+:32] == '1) m_was_valid[e][s] = 1'b1;
+        end
         for (int h = 0; h < 2; h++) m_fill_at[e][h] = cyc + $urandom_range(ms_lat_max, ms_lat_min);
         m_count[ma_part]++;
       end else begin
@@ -1059,7 +1127,10 @@ module tb_tag_pipe;
               m_fill_at[e][h] = cyc + $urandom_range(ms_lat_max, ms_lat_min);
             end
           end
-          for (int s = 0; s < 4; s++) if (ma_keep[32*s+:32] != 0) m_partial[e][s] = 1'b1;
+          for (int s = 0; s < 4; s++) begin
+            if (ma_keep[32*s+:32] != 0) m_partial[e][s] = 1'b1;
+            if (ma_fetch[s/2] && ma_keep[32*s+:32] == '1) m_was_valid[e][s] = 1'b1;
+          end
           m_fetched[e] |= ma_fetch;
           m_free_at[e] = -1;
         end
@@ -1075,7 +1146,14 @@ module tb_tag_pipe;
         logic [3:0] hs = ev_ms_fill_half ? 4'b1100 : 4'b0011;
         int rid;
         m_error[e] = 1;
-        rid = add_repair(m_line[e], e, m_pend[e] & hs, m_pend[e] & hs & m_partial[e], m_part[e]);
+        // A sector that was valid before the miss stays valid
+        rid = add_repair(
+            m_line[e],
+            e,
+            m_pend[e] & hs & ~m_was_valid[e],
+            m_pend[e] & hs & m_partial[e] & ~m_was_valid[e],
+            m_part[e]
+        );
       end else begin
         m_filled[e][ev_ms_fill_half] = 1'b1;
         if ((m_filled[e] & m_fetched[e]) == m_fetched[e]) m_free_at[e] = cyc + $urandom_range(4, 1);
@@ -1092,9 +1170,9 @@ module tb_tag_pipe;
       e = int'(wa_idx);
       if (w_valid[e]) fail("write-back entry reused");
       w_valid[e] = 1;
-      w_line[e] = wa_line;
-      w_part[e] = int'(wa_part);
-      w_b_at[e] = cyc + $urandom_range(wb_lat_max, wb_lat_min);
+      w_line[e]  = wa_line;
+      w_part[e]  = int'(wa_part);
+      w_b_at[e]  = cyc + $urandom_range(wb_lat_max, wb_lat_min);
       w_count[wa_part]++;
     end
     if (ev_wb_done_valid) begin
@@ -1114,7 +1192,9 @@ module tb_tag_pipe;
       if (ops[id].st == ST_PARKED) begin
         case (ops[id].reason)
           WAIT_NONE: ops[id].st = ST_READY;
-          WAIT_MSHR: if (ev_ms_free_valid && ev_ms_free_idx == ops[id].wmshr[MSHR_W-1:0]) ops[id].st = ST_READY;
+          WAIT_MSHR:
+          if (ev_ms_free_valid && ev_ms_free_idx == ops[id].wmshr[MSHR_W-1:0])
+            ops[id].st = ST_READY;
           WAIT_WB: if (ev_wb_done_valid && ev_wb_done_line == ops[id].line) ops[id].st = ST_READY;
           WAIT_HSEQ: if (ops[id].hseq == hseq_exp) ops[id].st = ST_READY;
           WAIT_MSHR_RES: if (ms_avail(ops[id].part)) ops[id].st = ST_READY;
@@ -1148,14 +1228,15 @@ module tb_tag_pipe;
     lk_pend_wb = 0;
     if (lk_valid) begin
       int id = pipe_id[1];
-      if (id < 0 || lk_line != ops[id].line) fail("lookup line differs from the operation in the RAM stage");
+      if (id < 0 || lk_line != ops[id].line)
+        fail("lookup line differs from the operation in the RAM stage");
       e = ms_lookup(lk_line);
       if (e >= 0) begin
-        lk_pend_hit = 1;
-        lk_pend_idx = e[MSHR_W-1:0];
-        lk_pend_pend = m_pend[e];
+        lk_pend_hit   = 1;
+        lk_pend_idx   = e[MSHR_W-1:0];
+        lk_pend_pend  = m_pend[e];
         lk_pend_merge = ms_merge_ok(e);
-        lk_pend_full = m_reads[e] >= ms_max_reads;
+        lk_pend_full  = m_reads[e] >= ms_max_reads;
       end
       lk_pend_lock = ms_way_lock(lk_line[SET_W-1:0]);
       lk_pend_wb = wb_has(lk_line);
@@ -1166,9 +1247,6 @@ module tb_tag_pipe;
 
   // Cycle loop
   bit running;
-  logic [NUM_WAYS-1:0] dbg_elig[int];
-  logic [NUM_WAYS-1:0] dbg_inval[int];
-  logic [PLRU_W-1:0] dbg_plru[int];
 
   task automatic cycle_step();
     drive_inputs();
@@ -1177,13 +1255,13 @@ module tb_tag_pipe;
     // Free event only for an entry that takes no merge in this cycle
     if (free_cand >= 0 && !(ma_valid && !ma_new && int'(ma_idx) == free_cand)) begin
       ev_ms_free_valid = 1'b1;
-      ev_ms_free_idx = free_cand[MSHR_W-1:0];
+      ev_ms_free_idx   = free_cand[MSHR_W-1:0];
     end
     #1;
 
     if (pipe_id[3] >= 0) begin
-      dbg_elig[pipe_id[3]] = dut.tp_eligible_s3;
-      dbg_plru[pipe_id[3]] = dut.tp_plru_eff_s3;
+      dbg_elig[pipe_id[3]]  = dut.tp_eligible_s3;
+      dbg_plru[pipe_id[3]]  = dut.tp_plru_eff_s3;
       dbg_inval[pipe_id[3]] = ~dut.tp_way_valid_s3;
     end
     check_err();
@@ -1239,7 +1317,8 @@ module tb_tag_pipe;
 
   function automatic void expect_outcome(int id, int outcome);
     if (ops[id].outcome != outcome)
-      fail($sformatf("op %0d line %h ended %0d, expected %0d", id, ops[id].line, ops[id].outcome, outcome));
+      fail($sformatf(
+           "op %0d line %h ended %0d, expected %0d", id, ops[id].line, ops[id].outcome, outcome));
   endfunction
 
   // Flip one bit of a stored tag entry
@@ -1267,21 +1346,19 @@ module tb_tag_pipe;
   `include "tag_pipe_tests.svh"
 
   // Reset and test selection
-  initial begin
-    int seed;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
-    cyc = 0;
-    last_commit_cyc = 0;
-    next_id = 0;
-    hseq_exp = '0;
+  task automatic clear_models();
+    ops.delete();
+    order.delete();
+    s4_hist.delete();
+    wb_done_cyc.delete();
+    hseq_exp   = '0;
     hseq_alloc = '0;
-    inj_count = 0;
+    inj_count  = 0;
     for (int k = 0; k < 5; k++) pipe_id[k] = -1;
     for (int k = 0; k < HNQ_ENTRIES; k++) idx_owner[k] = -1;
     for (int p = 0; p < MAX_PARTS; p++) begin
-      ms_quota[p] = NUM_MSHRS;
-      wb_quota[p] = WBB_ENTRIES;
-      way_mask[p] = '1;
+      m_count[p] = 0;
+      w_count[p] = 0;
     end
     for (int e = 0; e < NUM_MSHRS; e++) m_valid[e] = 0;
     for (int e = 0; e < WBB_ENTRIES; e++) w_valid[e] = 0;
@@ -1330,22 +1407,43 @@ module tb_tag_pipe;
     lk_ms_way_lock = '0;
     lk_wb_hit = 0;
     cfg_way_mask = '1;
+  endtask
 
-    rst_n = 0;
-    repeat (5) @(posedge clk);
+  // Reset with the unit models, and issue in the first cycle that init_done is high
+  task automatic reset_dut();
+    running = 0;
+    rst_n   = 0;
+    clear_models();
+    repeat (3) @(posedge clk);
     #2 rst_n = 1;
     while (!init_done) begin
       @(posedge clk);
       if (iss_valid) fail("issue during the reset walk");
     end
-    @(negedge clk);
     running = 1;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    cyc = 0;
+    last_commit_cyc = 0;
+    next_id = 0;
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      ms_quota[p] = NUM_MSHRS;
+      wb_quota[p] = WBB_ENTRIES;
+      way_mask[p] = '1;
+    end
+    running = 0;
+    rst_n   = 0;
+    repeat (2) @(posedge clk);
+    reset_dut();
 
     run_test(test_name);
 
-    $display("PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d wait_none %0d wait_wb %0d wait_mshr %0d exact_victims %0d tag_errors %0d",
-             test_name, n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr,
-             n_exact_victim, n_err_ev);
+    $display(
+        "PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d wait_none %0d wait_wb %0d wait_mshr %0d exact_victims %0d tag_errors %0d",
+        test_name, n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr,
+        n_exact_victim, n_err_ev);
     $finish;
   end
 

@@ -7,8 +7,8 @@ module tb_wbb;
   parameter int NUM_MSHRS = 128;
   parameter int NUM_PARTS = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   localparam int READ_IDS = 2 * NUM_MSHRS;
   localparam longint WRITE_BASE = 64'h100_0000;
@@ -122,7 +122,7 @@ module tb_wbb;
 
   // The tag pipeline takes the offered entry in the cycle it decides to
   assign wa_valid = wa_want && wb_free_valid && wb_part_avail[wa_part];
-  assign wa_idx = wb_free_idx;
+  assign wa_idx   = wb_free_idx;
 
   dsy_wbb #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -439,7 +439,7 @@ module tb_wbb;
     end
     // Read IDs are shared out among the active partitions
     for (int id = 0; id < READ_IDS; id++) begin
-      id_pool[id % active_parts].push_back(id);
+      id_pool[id%active_parts].push_back(id);
     end
     b_cur = 0;
     r_cur = 0;
@@ -526,9 +526,9 @@ module tb_wbb;
       logic [127:0] dirty;
       dirty = '0;
       for (int s = 0; s < 4; s++) if (wa_sectors[s]) dirty[s*32+:32] = wa_strb[s*32+:32];
-      rec.line = longint'(wa_line);
-      rec.part = int'(wa_part);
-      rec.strb = dirty;
+      rec.line   = longint'(wa_line);
+      rec.part   = int'(wa_part);
+      rec.strb   = dirty;
       rec.poison = '0;
       for (int s = 0; s < 4; s++) begin
         vd_item_t item;
@@ -567,7 +567,8 @@ module tb_wbb;
     exp_err_valid = 0;
     if (b_now) begin
       int id = int'(b_id);
-      if (!awid_line.exists(id) || !awid_seq.exists(id)) fail($sformatf("B for unknown AWID %0d", id));
+      if (!awid_line.exists(id) || !awid_seq.exists(id))
+        fail($sformatf("B for unknown AWID %0d", id));
       b_line = awid_line[id];
       wb_outstanding[b_line]--;
       slot_occ[wb_recs[awid_seq[id]].part]--;
@@ -575,7 +576,7 @@ module tb_wbb;
       if (wb_outstanding[b_line] == 0) ev_now = 1;
       if (awid_err[id]) begin
         exp_err_valid = 1;
-        exp_err_line = b_line;
+        exp_err_line  = b_line;
       end
       wb_recs.delete(awid_seq[id]);
       awid_seq.delete(id);
@@ -586,7 +587,8 @@ module tb_wbb;
 
     // Lookup answered next cycle with this cycle's changes
     exp_lk_valid = lk_valid;
-    exp_lk_hit = wb_outstanding.exists(longint'(lk_line)) && (wb_outstanding[longint'(lk_line)] > 0);
+    exp_lk_hit = wb_outstanding.exists(longint'(lk_line)) &&
+        (wb_outstanding[longint'(lk_line)] > 0);
 
     // Room per partition next cycle
     begin
@@ -636,7 +638,7 @@ module tb_wbb;
       int due_idx[$];
       for (int i = 0; i < vd_q.size(); i++) if (vd_q[i].due <= cycle) due_idx.push_back(i);
       if (due_idx.size() != 0) begin
-        int k = due_idx[$urandom_range(due_idx.size() - 1)];
+        int k = due_idx[$urandom_range(due_idx.size()-1)];
         vd_valid <= 1'b1;
         vd_idx <= WBB_W'(vd_q[k].entry);
         vd_sector <= 2'(vd_q[k].sector);
@@ -650,7 +652,7 @@ module tb_wbb;
 
     // Lookups of lines around the write-back lines
     lk_valid <= chance(70);
-    lk_line <= LINE_W'(WRITE_BASE + $urandom_range(line_pool));
+    lk_line  <= LINE_W'(WRITE_BASE + $urandom_range(line_pool));
 
     // Quotas change under traffic
     if (quota_churn && chance(2)) begin
@@ -688,8 +690,13 @@ module tb_wbb;
         int half = (aw.len == 1) ? beat : aw.half;
         if (w.last !== (beat == aw.len)) fail("WLAST wrong");
         if (w.strb !== rec.strb[half*64+:64]) begin
-          fail($sformatf("line %h half %0d strobes %h, expected %h", aw.line, half, w.strb,
-                         rec.strb[half*64+:64]));
+          fail($sformatf(
+               "line %h half %0d strobes %h, expected %h",
+               aw.line,
+               half,
+               w.strb,
+               rec.strb[half*64+:64]
+               ));
         end
         for (int byte_i = 0; byte_i < 64; byte_i++) begin
           if (w.strb[byte_i] && (w.data[byte_i*8+:8] !== rec.data[half*512+byte_i*8+:8])) begin
@@ -718,10 +725,10 @@ module tb_wbb;
       aw_item_t aw;
       if (m_awsize != 3'd6 || m_awburst != AXI_BURST_INCR || m_awlen > 8'd1) fail("AW shape");
       if (m_awaddr[5:0] != 0 || (m_awlen == 8'd1 && m_awaddr[6])) fail("AW alignment");
-      aw.id = int'(m_awid);
+      aw.id   = int'(m_awid);
       aw.line = longint'(m_awaddr[ADDR_W-1:7]);
       aw.half = int'(m_awaddr[6]);
-      aw.len = int'(m_awlen);
+      aw.len  = int'(m_awlen);
       if (mem_open_writes.exists(aw.line) && mem_open_writes[aw.line] != 0) begin
         fail($sformatf("write of line %h overtakes an earlier write with no B", aw.line));
       end
@@ -755,7 +762,7 @@ module tb_wbb;
       // One beat a cycle for reads and writes together
       bit token = chance(port_pct);
       bit to_write = m_wvalid && (!m_arvalid || chance(50));
-      m_wready <= token && to_write;
+      m_wready  <= token && to_write;
       m_arready <= token && !to_write;
     end else begin
       m_wready <= chance(wready_pct);
@@ -764,7 +771,7 @@ module tb_wbb;
       int due_idx[$];
       for (int i = 0; i < b_q.size(); i++) if (b_q[i].due <= cycle) due_idx.push_back(i);
       if (due_idx.size() != 0) begin
-        int k = due_idx[$urandom_range(due_idx.size() - 1)];
+        int k = due_idx[$urandom_range(due_idx.size()-1)];
         m_bvalid <= 1'b1;
         m_bid <= MEM_ID_W'(b_q[k].id);
         m_bresp <= b_q[k].resp;
@@ -797,7 +804,8 @@ module tb_wbb;
       if (m_arlen != 0 || m_arsize != 3'd6 || m_arburst != AXI_BURST_INCR || m_araddr[5:0] != 0) begin
         fail("AR shape");
       end
-      if (!rd_recs.exists(id) || rd_recs[id].issued) fail($sformatf("AR with ARID %0d not waiting", id));
+      if (!rd_recs.exists(id) || rd_recs[id].issued)
+        fail($sformatf("AR with ARID %0d not waiting", id));
       rec = rd_recs[id];
       if (longint'(m_araddr >> 7) != rec.line || int'(m_araddr[6]) != rec.half) begin
         fail($sformatf("AR address %h for ARID %0d", m_araddr, id));
@@ -821,9 +829,10 @@ module tb_wbb;
         fail("R not passed to the MSHR file");
       end
       if (mr_err !== (m_rresp != AXI_RESP_OKAY)) fail("mr_err does not follow RRESP");
-      if (!rd_recs.exists(id) || !rd_recs[id].issued) fail($sformatf("R for ARID %0d not issued", id));
+      if (!rd_recs.exists(id) || !rd_recs[id].issued)
+        fail($sformatf("R for ARID %0d not issued", id));
       if (mr_data !== mem_read_data(rd_recs[id].line, rd_recs[id].half)) fail("read data wrong");
-      id_pool[rd_recs[id].part % active_parts].push_back(id);
+      id_pool[rd_recs[id].part%active_parts].push_back(id);
       rd_recs.delete(id);
       r_total++;
       rd_answered++;
@@ -862,7 +871,7 @@ module tb_wbb;
       int due_idx[$];
       for (int i = 0; i < r_q.size(); i++) if (r_q[i].due <= cycle) due_idx.push_back(i);
       if (due_idx.size() != 0) begin
-        int k = due_idx[(mem_lat_min == mem_lat_max) ? 0 : $urandom_range(due_idx.size() - 1)];
+        int k = due_idx[(mem_lat_min==mem_lat_max)?0 : $urandom_range(due_idx.size()-1)];
         m_rvalid <= 1'b1;
         m_rid <= MEM_ID_W'(r_q[k].id);
         m_rdata <= r_q[k].data;
@@ -888,7 +897,7 @@ module tb_wbb;
   always @(posedge clk) begin
     if (!running) begin
       drive_idle();
-      cfg_wb_quota <= quota_start;
+      cfg_wb_quota   <= quota_start;
       cfg_mem_weight <= weight_start;
 
       // An access is offered in the first cycle after reset ends
@@ -969,6 +978,15 @@ module tb_wbb;
         awready_pct = 60;
         wready_pct = 60;
         rd_total = 500;
+      end
+      "wb_one_line": begin
+        // One line only, so new write-backs of it often meet the B of the one before
+        wb_total = 1000;
+        wb_pct = 6;
+        line_pool = 1;
+        b_lat_min = 1;
+        b_lat_max = 12;
+        rd_total = 200;
       end
       "wb_random": begin
         wb_total = 3000;
@@ -1056,10 +1074,17 @@ module tb_wbb;
     if (active_parts > NUM_PARTS) active_parts = NUM_PARTS;
   endtask
 
+  // With +reset_low_at_start the first reset is already low at time zero, so the units
+  // see no falling edge and clear only at the first clock edge
+  bit reset_low_at_start;
+
   task automatic apply_reset();
     running = 0;
-    rst_n = 1'b1;
-    #1;
+    if (!reset_low_at_start) begin
+      rst_n = 1'b1;
+      #1;
+    end
+    reset_low_at_start = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);
@@ -1067,7 +1092,7 @@ module tb_wbb;
     first_access_pending = 1;
     @(posedge clk);
     #1;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     running = 1;
   endtask
 
@@ -1078,6 +1103,7 @@ module tb_wbb;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "wb_basic";
+    reset_low_at_start = $test$plusargs("reset_low_at_start");
     configure(test_name);
     running = 0;
     cycle = 0;
@@ -1123,8 +1149,8 @@ module tb_wbb;
     if (reset_at > 0) begin
       wait (cycle >= reset_at);
       @(negedge clk);
-      $display("reset in mid traffic at cycle %0d, %0d write-backs and %0d reads outstanding", cycle,
-               wb_issued - wb_answered, rd_issued - rd_answered);
+      $display("reset in mid traffic at cycle %0d, %0d write-backs and %0d reads outstanding",
+               cycle, wb_issued - wb_answered, rd_issued - rd_answered);
       wb_total = wb_total - wb_issued;
       wb_issued = 0;
       wb_answered = 0;
@@ -1139,25 +1165,39 @@ module tb_wbb;
     end
 
     // Run until everything has drained, or the watchdog fires
-    last_progress = 0;
+    last_progress = cycle;
     while (!drained()) begin
+      int answered_before = wb_answered + rd_answered;
       @(posedge clk);
+      if (wb_answered + rd_answered != answered_before) last_progress = cycle;
+      if (cycle - last_progress > 20_000)
+        fail("watchdog: no write or read answered for 20,000 cycles");
       if (cycle > watchdog) begin
-        fail($sformatf("watchdog: write-backs %0d/%0d/%0d/%0d, reads %0d/%0d/%0d, victim sectors %0d",
-                       wb_total, wb_issued, wb_written, wb_answered, rd_total, rd_issued, rd_answered,
-                       vd_q.size()));
+        fail($sformatf(
+             "watchdog: write-backs %0d/%0d/%0d/%0d, reads %0d/%0d/%0d, victim sectors %0d",
+             wb_total,
+             wb_issued,
+             wb_written,
+             wb_answered,
+             rd_total,
+             rd_issued,
+             rd_answered,
+             vd_q.size()
+             ));
       end
     end
     repeat (20) @(posedge clk);
 
     // Final checks
-    if (wb_written != wb_issued) fail($sformatf("%0d writes seen for %0d write-backs", wb_written, wb_issued));
+    if (wb_written != wb_issued)
+      fail($sformatf("%0d writes seen for %0d write-backs", wb_written, wb_issued));
     if (w_beats != st_wbeats) fail("st_wbeat pulses do not match W beats");
     foreach (wb_by_line[line]) if (wb_by_line[line].size() != 0) fail("write-back never written");
     if (inflight_cycles > 0) begin
       real avg;
       avg = real'(inflight_sum) / real'(inflight_samples);
-      $display("reads in flight over %0d cycles: min %0d, mean %.1f", inflight_samples, inflight_min, avg);
+      $display("reads in flight over %0d cycles: min %0d, mean %.1f", inflight_samples,
+               inflight_min, avg);
       // Small builds have fewer read IDs than the round trip needs, so all of them must be out
       if (inflight_min < ((READ_IDS >= 256) ? 180 : READ_IDS - 8)) fail("too few reads in flight");
     end
@@ -1178,12 +1218,14 @@ module tb_wbb;
         real expect_share;
         share = real'(share_count[p]) / real'(total);
         expect_share = real'(cfg_mem_weight[p*WEIGHT_W+:WEIGHT_W]) / real'(weight_sum);
-        $display("partition %0d: %0d beats, share %.4f, expected %.4f", p, share_count[p], share, expect_share);
+        $display("partition %0d: %0d beats, share %.4f, expected %.4f", p, share_count[p], share,
+                 expect_share);
         if (share < expect_share * 0.98 || share > expect_share * 1.02) share_bad = 1;
       end
       if (share_bad) fail("memory share off by more than 2%");
     end
-    $display("PASS %s: %0d write-backs, %0d reads, %0d cycles", test_name, wb_issued, rd_issued, cycle);
+    $display("PASS %s: %0d write-backs, %0d reads, %0d cycles", test_name, wb_issued, rd_issued,
+             cycle);
     $finish;
   end
 

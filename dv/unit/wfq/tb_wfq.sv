@@ -39,7 +39,9 @@ module tb_wfq;
   longint grants_taken;
   longint cycles;
   bit counting;
-  bit model_ready;
+  bit lut_valid;
+  int lut_idx;
+  int unsigned lut_weight;
 
   // Stimulus controls
   int take_pct;
@@ -78,7 +80,7 @@ module tb_wfq;
       served[p] = 0;
     end
     grants_taken = 0;
-    model_ready = 0;
+    lut_valid = 0;
     cycles = 0;
     counting = 0;
   endtask
@@ -95,9 +97,7 @@ module tb_wfq;
       cycles++;
       if (cycles > WATCHDOG) $fatal(1, "watchdog: %0d cycles", cycles);
 
-      // The scheduler loads its charges in the first cycle after reset
-      g = model_ready ? model_grant() : -1;
-      model_ready = 1;
+      g = model_grant();
       expect_gnt = (g < 0) ? '0 : (N'(1) << g);
       if (gnt !== expect_gnt) begin
         $fatal(1, "cycle %0d: gnt %b, model %b (req %b)", cycles, gnt, expect_gnt, req);
@@ -106,7 +106,7 @@ module tb_wfq;
       if (g >= 0) begin
         vt_min = model_vt[g];
 
-        // Used grant, charged at the weight of the previous cycle
+        // Used grant, charged at the weight in force
         if (take) begin
           c = (cost[g*COST_W+:COST_W] >= 2) ? 2 : 1;
           w = model_wprev[g];
@@ -123,11 +123,14 @@ module tb_wfq;
         end
       end
 
-      // A new weight clears the residue
-      for (int p = 0; p < N; p++) begin
-        if (eff_weight(p) != model_wprev[p]) model_res[p] = 0;
-        model_wprev[p] = eff_weight(p);
+      // The looked-up weight replaces the one in force, and a new weight clears the residue
+      if (lut_valid) begin
+        if (lut_weight != model_wprev[lut_idx]) model_res[lut_idx] = 0;
+        model_wprev[lut_idx] = lut_weight;
       end
+      lut_valid = 1;
+      lut_idx = (cycles - 1) % N;
+      lut_weight = eff_weight(lut_idx);
     end
   end
 
@@ -213,7 +216,9 @@ module tb_wfq;
     set_weights(w);
     reset_dut();
     req = '1;
-    run(200);
+
+    // Until the first weight scan is done, grants are charged at weight 1
+    run(5000);
     open_window();
     run(length);
     check_shares('1, cost_max, tag);

@@ -1,7 +1,7 @@
-# Every complete chunk admitted within 16 cycles, equal weights; bounded check to depth 24
+# A waiting complete chunk sees at most 8 other admissions, equal weights; bounded check to depth 22
 [options]
 mode bmc
-depth 24
+depth 22
 
 [engines]
 abc bmc3

@@ -1,0 +1,214 @@
+// Checker bound into every dsy_hnq instance
+module dsy_hnq_sva #(
+    parameter int DEPTH = 128,
+    parameter int XT_SLOTS = 8,
+    parameter int NUM_SRCS = 10,
+    parameter int MAX_PARTS = 8,
+    parameter int OP_W = 719,
+    parameter int LINE_W = 41,
+    parameter int OP_LINE_LO = 641,
+    parameter int HNQ_W = 7,
+    parameter int CNT_W = 8,
+    parameter int CLS_W = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic adm_valid,
+    input logic [MAX_PARTS*CNT_W-1:0] hnq_occ,
+    input logic [CNT_W-1:0] hnq_free,
+    input logic [NUM_SRCS-1:0] iss_rsv,
+    input logic aux_valid,
+    input logic [OP_W-1:0] aux_op,
+    input logic aux_ready,
+    input logic mnt_valid,
+    input logic [OP_W-1:0] mnt_op,
+    input logic mnt_ready,
+    input logic iss_valid,
+    input logic [CLS_W-1:0] iss_cls,
+    input logic [HNQ_W-1:0] iss_idx,
+    input logic [OP_W-1:0] iss_op,
+    input logic cmt_valid,
+    input logic [CLS_W-1:0] cmt_cls,
+    input logic [HNQ_W-1:0] cmt_idx,
+    input logic cmt_done,
+    input logic [DEPTH-1:0] hnq_vld_q,
+    input logic [DEPTH-1:0] hnq_pred_vld_q,
+    input logic [DEPTH-1:0] hnq_id_used_q,
+    input logic [$clog2(DEPTH):0] hnq_count_q,
+    input logic [DEPTH-1:0] pos_ready,
+    input logic [DEPTH-1:0] pos_issued,
+    input logic [LINE_W-1:0] hnq_line_q[DEPTH],
+    input logic [HNQ_W-1:0] hnq_id_q[DEPTH]
+);
+
+  localparam int CLS_QUEUE = 0;
+
+  // Shadow of what is between issue and commit
+  logic [DEPTH-1:0] sh_queue_busy;
+  logic [LINE_W-1:0] sh_queue_line[DEPTH];
+  logic [LINE_W-1:0] sh_xop_line[$];
+  logic sh_line_clash;
+  logic sh_cmt_unknown;
+
+  wire [LINE_W-1:0] iss_line = iss_op[OP_LINE_LO+:LINE_W];
+
+  always_comb begin
+    sh_line_clash = 1'b0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (sh_queue_busy[k] && sh_queue_line[k] == iss_line) sh_line_clash = 1'b1;
+    end
+    foreach (sh_xop_line[k]) begin
+      if (sh_xop_line[k] == iss_line) sh_line_clash = 1'b1;
+    end
+    sh_cmt_unknown = cmt_valid && ((cmt_cls == CLS_QUEUE) ? !sh_queue_busy[cmt_idx] : (sh_xop_line.size() == 0));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_queue_busy <= '0;
+      sh_xop_line.delete();
+    end else begin
+      if (cmt_valid && cmt_cls == CLS_QUEUE) sh_queue_busy[cmt_idx] <= 1'b0;
+      if (cmt_valid && cmt_cls != CLS_QUEUE && sh_xop_line.size() > 0)
+        void'(sh_xop_line.pop_front());
+      if (iss_valid && iss_cls == CLS_QUEUE) begin
+        sh_queue_busy[iss_idx] <= 1'b1;
+        sh_queue_line[iss_idx] <= iss_line;
+      end
+      if (iss_valid && iss_cls != CLS_QUEUE) sh_xop_line.push_back(iss_line);
+    end
+  end
+
+  // One operation per line and per entry between issue and commit
+  assert property (@(posedge clk) disable iff (!rst_n) iss_valid |-> !sh_line_clash)
+  else $error("hnq: issue of a line that is already in flight");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid && iss_cls == CLS_QUEUE |-> !sh_queue_busy[iss_idx])
+  else $error("hnq: entry issued twice");
+  assert property (@(posedge clk) disable iff (!rst_n) !sh_cmt_unknown)
+  else $error("hnq: commit of an entry that is not in flight");
+
+  // The ingress admits only into a free entry
+  assert property (@(posedge clk) disable iff (!rst_n) adm_valid |-> hnq_free != '0)
+  else $error("hnq: admission into a full queue");
+
+  // Response space is reserved by queue issues only, one source each
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      iss_rsv
+  ) && ((iss_rsv != '0) == (iss_valid && iss_cls == CLS_QUEUE)))
+  else $error("hnq: iss_rsv does not match the issue");
+
+  // Completion and maintenance handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) !(aux_ready && mnt_ready))
+  else $error("hnq: both side classes taken in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) aux_ready |-> aux_valid)
+  else $error("hnq: aux_ready without aux_valid");
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_ready |-> mnt_valid)
+  else $error("hnq: mnt_ready without mnt_valid");
+  assert property (@(posedge clk) disable iff (!rst_n) aux_ready |=> iss_valid && iss_cls == 1)
+  else $error("hnq: completion taken but not issued");
+  assert property (@(posedge clk) disable iff (!rst_n) mnt_ready |=> iss_valid && iss_cls == 2)
+  else $error("hnq: maintenance taken but not issued");
+
+  // The sources hold a request until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aux_valid && !aux_ready |=> aux_valid && $stable(
+      aux_op
+  ))
+  else $error("hnq: aux request changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mnt_valid && !mnt_ready |=> mnt_valid && $stable(
+      mnt_op
+  ))
+  else $error("hnq: maintenance request changed before it was taken");
+
+  // Nothing lost or duplicated: entries fill positions from 0, every entry has its own
+  // identifier, and the counts agree
+  logic [CNT_W+3:0] occ_sum;
+  logic id_clash;
+  logic order_broken;
+  always_comb begin
+    occ_sum = '0;
+    for (int p = 0; p < MAX_PARTS; p++) occ_sum += hnq_occ[p*CNT_W+:CNT_W];
+    id_clash = 1'b0;
+    order_broken = 1'b0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (hnq_vld_q[k] && !hnq_id_used_q[hnq_id_q[k]]) id_clash = 1'b1;
+      for (int j = k + 1; j < DEPTH; j++) begin
+        if (hnq_vld_q[k] && hnq_vld_q[j]) begin
+          if (hnq_id_q[k] == hnq_id_q[j]) id_clash = 1'b1;
+          // A younger entry of a line waits for its predecessor
+          if (hnq_line_q[k] == hnq_line_q[j] && !hnq_pred_vld_q[j]) order_broken = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hnq_vld_q == ((DEPTH + 1)'(1) << hnq_count_q) - 1'b1)
+  else $error("hnq: entry array has a hole");
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      hnq_id_used_q
+  ) == hnq_count_q && hnq_free == DEPTH - hnq_count_q)
+  else $error("hnq: identifiers or free count disagree with the array");
+  assert property (@(posedge clk) disable iff (!rst_n) occ_sum == DEPTH - hnq_free)
+  else $error("hnq: partition occupancies do not add up");
+  assert property (@(posedge clk) disable iff (!rst_n) !id_clash)
+  else $error("hnq: identifier held twice or not marked used");
+  assert property (@(posedge clk) disable iff (!rst_n) !order_broken)
+  else $error("hnq: younger entry of a line not linked behind an older one");
+  assert property (@(posedge clk) disable iff (!rst_n) (pos_ready & pos_issued) == '0)
+  else $error("hnq: entry ready and in flight at once");
+
+  // Work conserving: ready entries never wait more than a few cycles for some issue
+  logic [3:0] idle_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_ready <= '0;
+    else if (pos_ready == '0 || iss_valid) idle_ready <= '0;
+    else if (idle_ready != 4'hf) idle_ready <= idle_ready + 1'b1;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) idle_ready <= 4'd5)
+  else $error("hnq: ready entries but no issue for six cycles");
+
+endmodule
+
+bind dsy_hnq dsy_hnq_sva #(
+    .DEPTH(HNQ_DEPTH),
+    .NUM_SRCS(NUM_SRCS),
+    .MAX_PARTS(MAX_PARTS),
+    .OP_W(OP_W),
+    .LINE_W(LINE_W),
+    .OP_LINE_LO(OP_LINE_LO),
+    .HNQ_W(HNQ_W),
+    .CNT_W(HNQ_CNT_W),
+    .CLS_W(CLS_W)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .adm_valid(adm_valid),
+    .hnq_occ(hnq_occ),
+    .hnq_free(hnq_free),
+    .iss_rsv(iss_rsv),
+    .aux_valid(aux_valid),
+    .aux_op(aux_op),
+    .aux_ready(aux_ready),
+    .mnt_valid(mnt_valid),
+    .mnt_op(mnt_op),
+    .mnt_ready(mnt_ready),
+    .iss_valid(iss_valid),
+    .iss_cls(iss_cls),
+    .iss_idx(iss_idx),
+    .iss_op(iss_op),
+    .cmt_valid(cmt_valid),
+    .cmt_cls(cmt_cls),
+    .cmt_idx(cmt_idx),
+    .cmt_done(cmt_done),
+    .hnq_vld_q(hnq_vld_q),
+    .hnq_pred_vld_q(hnq_pred_vld_q),
+    .hnq_id_used_q(hnq_id_used_q),
+    .hnq_count_q(hnq_count_q),
+    .pos_ready(pos_ready),
+    .pos_issued(pos_issued),
+    .hnq_line_q(hnq_line_q),
+    .hnq_id_q(hnq_id_q)
+);

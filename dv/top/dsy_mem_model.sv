@@ -1,0 +1,321 @@
+// AXI4 512-bit memory with latency, bank conflicts and reordering
+module dsy_mem_model (
+    input logic clk,
+    input logic rst_n,
+    input logic awvalid,
+    output logic awready,
+    input logic [7:0] awid,
+    input logic [47:0] awaddr,
+    input logic [7:0] awlen,
+    input logic [2:0] awsize,
+    input logic [1:0] awburst,
+    input logic wvalid,
+    output logic wready,
+    input logic [511:0] wdata,
+    input logic [63:0] wstrb,
+    input logic [7:0] wuser,
+    input logic wlast,
+    output logic bvalid,
+    input logic bready,
+    output logic [7:0] bid,
+    output logic [1:0] bresp,
+    input logic arvalid,
+    output logic arready,
+    input logic [7:0] arid,
+    input logic [47:0] araddr,
+    input logic [7:0] arlen,
+    input logic [2:0] arsize,
+    input logic [1:0] arburst,
+    output logic rvalid,
+    input logic rready,
+    output logic [7:0] rid,
+    output logic [511:0] rdata,
+    output logic [1:0] rresp,
+    output logic [7:0] ruser,
+    output logic rlast
+);
+  import dsy_tb_pkg::*;
+
+  localparam int NUM_MEM_BANKS = 8;
+
+  typedef struct {
+    bit [7:0] id;
+    bit [41:0] half;
+    longint due;
+    bit err;
+  } rd_t;
+
+  typedef struct {
+    bit [7:0] id;
+    bit [47:0] addr;
+    int beats;
+    int got;
+    longint due;
+    bit err;
+  } wr_t;
+
+  rd_t rd_q[$];
+  wr_t aw_q[$];
+  wr_t b_q[$];
+  bit [511:0] w_data_q[$];
+  bit [63:0] w_strb_q[$];
+  bit [7:0] w_user_q[$];
+  bit w_last_q[$];
+  longint bank_free[NUM_MEM_BANKS];
+  int rd_line[bit [40:0]];
+  int wr_line[bit [40:0]];
+  bit [40:0] b_line;
+
+  function automatic bit [2:0] bank_of(bit [41:0] h);
+    return h[2:0] ^ h[5:3];
+  endfunction
+
+  function automatic void line_inc(ref int tbl[bit [40:0]], input bit [40:0] line);
+    if (tbl.exists(line)) tbl[line]++;
+    else tbl[line] = 1;
+  endfunction
+
+  function automatic void line_dec(ref int tbl[bit [40:0]], input bit [40:0] line);
+    tbl[line]--;
+    if (tbl[line] == 0) tbl.delete(line);
+  endfunction
+
+  // Write-back data must equal the serialized image, because no write to
+  // the line can commit until this write has its B
+  function automatic void check_writeback(bit [41:0] h, bit [511:0] wd, bit [63:0] ws,
+                                          bit [7:0] wu);
+    bit [511:0] img = img_get(h);
+    bit [  7:0] ip = img_pget(h);
+    bit [  7:0] iu = img_uget(h);
+    for (int w = 0; w < 8; w++) begin
+      if (ws[w*8+:8] == 0 || iu[w]) continue;
+      if (ip[w]) begin
+        if (!wu[w])
+          sb_fail($sformatf("poisoned word %0d of half %h written back without WUSER", w, h));
+        continue;
+      end
+      if (wu[w]) sb_fail($sformatf("clean word %0d of half %h written back poisoned", w, h));
+      for (int b = w * 8; b < w * 8 + 8; b++)
+      if (ws[b] && wd[b*8+:8] != img[b*8+:8])
+        sb_fail($sformatf(
+                "write-back of half %h byte %0d is %h, serialized value %h",
+                h,
+                b,
+                wd[b*8+:8],
+                img[b*8+:8]
+                ));
+    end
+  endfunction
+
+  // Read address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rd_q.delete();
+      rd_line.delete();
+      foreach (bank_free[i]) bank_free[i] = 0;
+    end else begin
+      if ($isunknown(arvalid)) sb_fail("memory ARVALID unknown");
+      if (arvalid && arready) begin
+        rd_t e;
+        longint start;
+        bit [2:0] bank;
+        if (arlen != 0 || arsize != 3'd6 || arburst != AXI_BURST_INCR || araddr[5:0] != 0)
+          sb_fail($sformatf(
+                  "memory read not a single aligned 64-byte beat: addr %h len %0d size %0d",
+                  araddr,
+                  arlen,
+                  arsize
+                  ));
+        e.id   = arid;
+        e.half = araddr[47:6];
+        bank   = bank_of(e.half);
+        if (wr_line.exists(e.half[41:1]))
+          sb_fail($sformatf("memory read of line %h while its write is outstanding", e.half[41:1]));
+        foreach (rd_q[i])
+        if (rd_q[i].id == arid)
+          sb_fail($sformatf("memory read id %h reused while outstanding", arid));
+        start = (bank_free[bank] > cycle) ? bank_free[bank] : cycle;
+        bank_free[bank] = start + mem_bank_busy;
+        e.due = start + mem_latency;
+        e.err = ($urandom % 1000) < mem_rerr_pct * 10;
+        if (mem_rerr_once.exists(e.half)) begin
+          e.err = 1;
+          mem_rerr_once.delete(e.half);
+        end
+        rd_q.push_back(e);
+        if (trace_on && e.half[41:1] == trace_line)
+          $display("[%0d] trace: memory AR half %0d id %h", cycle, e.half[0], arid);
+        line_inc(rd_line, e.half[41:1]);
+        mem_ar_count++;
+        mem_ar_log_cycle.push_back(cycle);
+        mem_ar_log_half.push_back(e.half);
+      end
+      arready <= ($urandom % 100) < mem_ready_pct;
+    end
+  end
+
+  // Read data: any due read, oldest first per id
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+      rlast  <= 1'b0;
+    end else begin
+      if (rvalid && rready) rvalid <= 1'b0;
+      if (!rvalid || rready) begin
+        automatic int pick = -1;
+        automatic int n = 0;
+        foreach (rd_q[i])
+        if (rd_q[i].due <= cycle) begin
+          n++;
+          if (pick < 0 || (mem_reorder != 0 && ($urandom % n) == 0)) pick = i;
+        end
+        if (pick >= 0) begin
+          automatic rd_t e = rd_q[pick];
+          rd_q.delete(pick);
+          line_dec(rd_line, e.half[41:1]);
+          rvalid <= 1'b1;
+          rid <= e.id;
+          rlast <= 1'b1;
+          if (e.err) begin
+            rdata <= ~mem_get(e.half);
+            rresp <= AXI_RESP_SLVERR;
+            ruser <= 8'h00;
+            mem_rerr_at[e.half].push_back(cycle + 1);
+          end else begin
+            rdata <= mem_get(e.half);
+            rresp <= AXI_RESP_OKAY;
+            ruser <= mem_pget(e.half);
+          end
+          mem_r_beats++;
+          mem_r_last[e.half] = cycle + 1;
+        end
+      end
+    end
+  end
+
+  // Write address and data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      aw_q.delete();
+      b_q.delete();
+      wr_line.delete();
+      w_data_q.delete();
+      w_strb_q.delete();
+      w_user_q.delete();
+      w_last_q.delete();
+    end else begin
+      if ($isunknown({awvalid, wvalid})) sb_fail("memory AWVALID or WVALID unknown");
+      if (awvalid && awready) begin
+        wr_t e;
+        if (awlen > 1 || awsize != 3'd6 || awburst != AXI_BURST_INCR ||
+            awaddr[5:0] != 0 || (awlen == 1 && awaddr[6] != 0))
+          sb_fail(
+              $sformatf(
+              "memory write not one or two aligned 64-byte beats: addr %h len %0d", awaddr, awlen));
+        if (wr_line.exists(awaddr[47:7]))
+          sb_fail($sformatf("two writes of line %h outstanding", awaddr[47:7]));
+        if (rd_line.exists(awaddr[47:7]))
+          sb_fail($sformatf("write of line %h while its read is outstanding", awaddr[47:7]));
+        e.id = awid;
+        e.addr = awaddr;
+        e.beats = awlen + 1;
+        e.got = 0;
+        e.err = 0;
+        aw_q.push_back(e);
+        line_inc(wr_line, awaddr[47:7]);
+        mem_aw_count++;
+        mem_aw_log_cycle.push_back(cycle);
+        mem_aw_log_half.push_back(awaddr[47:6]);
+      end
+      if (wvalid && wready) begin
+        w_data_q.push_back(wdata);
+        w_strb_q.push_back(wstrb);
+        w_user_q.push_back(wuser);
+        w_last_q.push_back(wlast);
+      end
+
+      // Apply W beats to the oldest address
+      while (aw_q.size() > 0 && w_data_q.size() > 0) begin
+        automatic bit [41:0] h = aw_q[0].addr[47:6] + 42'(aw_q[0].got);
+        automatic bit [511:0] d = mem_get(h);
+        automatic bit [7:0] p = mem_pget(h);
+        automatic bit [511:0] wd = w_data_q.pop_front();
+        automatic bit [63:0] ws = w_strb_q.pop_front();
+        automatic bit [7:0] wu = w_user_q.pop_front();
+        automatic bit wl = w_last_q.pop_front();
+        mem_w_t log;
+        if (wb_check_image) check_writeback(h, wd, ws, wu);
+        for (int b = 0; b < 64; b++) if (ws[b]) d[b*8+:8] = wd[b*8+:8];
+        for (int w = 0; w < 8; w++)
+        if (ws[w*8+:8] == 8'hFF) p[w] = wu[w];
+        else if (ws[w*8+:8] != 0) p[w] = p[w] | wu[w];
+        if (trace_on && h[41:1] == trace_line)
+          $display("[%0d] trace: memory W half %0d strobe %h user %h", cycle, h[0], ws, wu);
+        mem_data[h] = d;
+        mem_pois[h] = p;
+        log.cyc = cycle;
+        log.half = h;
+        log.data = wd;
+        log.strb = ws;
+        log.user = wu;
+        mem_w_log.push_back(log);
+        aw_q[0].got++;
+        if (wl != (aw_q[0].got == aw_q[0].beats))
+          sb_fail($sformatf("memory WLAST %0d on beat %0d of %0d", wl, aw_q[0].got, aw_q[0].beats));
+        if (aw_q[0].got == aw_q[0].beats) begin
+          automatic wr_t e = aw_q.pop_front();
+          e.due = cycle + mem_b_delay_min + ($urandom % (mem_b_delay_max - mem_b_delay_min + 1));
+          e.err = ($urandom % 1000) < mem_berr_pct * 10;
+          if (mem_berr_once.exists(e.addr[47:7])) begin
+            e.err = 1;
+            mem_berr_once.delete(e.addr[47:7]);
+          end
+          b_q.push_back(e);
+        end
+      end
+      awready <= ($urandom % 100) < mem_ready_pct;
+      wready  <= ($urandom % 100) < mem_ready_pct;
+    end
+  end
+
+  // Write response, reordered across ids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+    end else begin
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        mem_b_count++;
+        line_dec(wr_line, b_line);
+      end
+      if (!bvalid || bready) begin
+        automatic int pick = -1;
+        automatic int n = 0;
+        foreach (b_q[i])
+        if (b_q[i].due <= cycle) begin
+          automatic bit older_same_id = 0;
+          for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) older_same_id = 1;
+          if (older_same_id) continue;
+          n++;
+          if (pick < 0 || (mem_reorder != 0 && ($urandom % n) == 0)) pick = i;
+        end
+        if (pick >= 0) begin
+          automatic wr_t e = b_q[pick];
+          b_q.delete(pick);
+          b_line <= e.addr[47:7];
+          bvalid <= 1'b1;
+          bid <= e.id;
+          bresp <= e.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+        end
+      end
+    end
+  end
+
+  function automatic int reads_in_flight();
+    return rd_q.size();
+  endfunction
+
+endmodule

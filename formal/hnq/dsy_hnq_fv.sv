@@ -1,0 +1,306 @@
+// Proof harness of the ordering queue at 8 entries, 2 partitions and 4 lines
+module dsy_hnq_fv #(
+    parameter int PIPE = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic adm_want,
+    input logic [1:0] adm_line,
+    input logic adm_part,
+    input logic [2:0] adm_src,
+    input logic adm_hwr,
+    input logic aux_want,
+    input logic [1:0] aux_line,
+    input logic mnt_want,
+    input logic [1:0] mnt_line,
+    input logic [2:0] mnt_interval,
+    input logic [11:0] credit_lo,
+    input logic cmt_done,
+    input logic [2:0] cmt_reason,
+    input logic [1:0] cmt_mshr_lo,
+    input logic ev_ms_free_valid,
+    input logic [1:0] ev_ms_free_lo,
+    input logic ev_wb_done_valid,
+    input logic [1:0] ev_wb_done_line,
+    input logic ev_rcl_done_valid,
+    input logic [1:0] ev_rcl_done_line,
+    input logic ev_hseq_valid,
+    input logic [2:0] ev_hseq_lo,
+    input logic [7:0] ms_part_avail,
+    input logic [7:0] wb_part_avail
+);
+
+  localparam int DEPTH = 8;
+  localparam int NUM_SRCS = 6;
+  localparam int SRC_HIO = 5;
+  localparam int OP_W = 719;
+  localparam int OP_DATA_LO = 0;
+  localparam int OP_LINE_LO = 641;
+  localparam int OP_HSEQ_LO = 682;
+  localparam int OP_HWR = 690;
+  localparam int OP_PART_LO = 694;
+  localparam int OP_SRC_LO = 704;
+  localparam int LINE_W = 41;
+  localparam int CLS_QUEUE = 0;
+
+  // Reset once at the start
+  logic init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+  always_comb if (init) assume (!rst_n);
+  always_comb if (!init) assume (rst_n);
+
+  // Configuration holds still. Weights are fixed because the scheduler has its own
+  // proofs and any grant order must keep these properties.
+  localparam logic [15:0] WEIGHT = {8'd1, 8'd1};
+  logic [2:0] mnt_interval_q;
+  always_ff @(posedge clk) mnt_interval_q <= mnt_interval;
+  always_comb if (!init) assume (mnt_interval == mnt_interval_q);
+
+`ifdef HNQ_FV_PROGRESS
+  // Progress is stated for ports with room for responses
+  always_comb assume (credit_lo == '1);
+`endif
+
+  // Narrow stimulus: credits 0 to 3 cover both issue thresholds, and four MSHRs and
+  // eight sequence numbers are more than 8 entries can tell apart
+  logic [47:0] credit;
+  logic [ 4:0] cmt_mshr;
+  logic [ 4:0] ev_ms_free_idx;
+  logic [ 7:0] ev_hseq_next;
+  always_comb begin
+    for (int s = 0; s < NUM_SRCS; s++) credit[s*8+:8] = {6'd0, credit_lo[s*2+:2]};
+  end
+  assign cmt_mshr = {3'd0, cmt_mshr_lo};
+  assign ev_ms_free_idx = {3'd0, ev_ms_free_lo};
+  assign ev_hseq_next = {5'd0, ev_hseq_lo};
+
+  // DUT
+  logic [15:0] hnq_occ_lo;
+  logic [7:0] hnq_free;
+  logic [NUM_SRCS-1:0] iss_rsv;
+  logic aux_ready;
+  logic mnt_ready;
+  logic iss_valid;
+  logic [1:0] iss_cls;
+  logic [6:0] iss_idx;
+  logic [OP_W-1:0] iss_op;
+  logic iss_retry;
+  logic [63:0] hnq_occ;
+  logic adm_valid;
+  logic [OP_W-1:0] adm_op;
+  logic aux_valid;
+  logic [OP_W-1:0] aux_op;
+  logic mnt_valid;
+  logic [OP_W-1:0] mnt_op;
+  logic cmt_valid;
+  logic [1:0] cmt_cls;
+  logic [6:0] cmt_idx;
+
+  dsy_hnq #(
+      .CAPACITY_KIB(128),
+      .NUM_WAYS(8),
+      .NUM_PORTS(4),
+      .NUM_MSHRS(32),
+      .NUM_PARTS(2),
+      .HNQ_DEPTH(DEPTH)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_ing_weight({48'd0, WEIGHT}),
+      .cfg_mnt_interval({13'd0, mnt_interval}),
+      .adm_valid(adm_valid),
+      .adm_op(adm_op),
+      .hnq_occ(hnq_occ),
+      .hnq_free(hnq_free),
+      .rsp_credit(credit),
+      .iss_rsv(iss_rsv),
+      .aux_valid(aux_valid),
+      .aux_op(aux_op),
+      .aux_ready(aux_ready),
+      .mnt_valid(mnt_valid),
+      .mnt_op(mnt_op),
+      .mnt_ready(mnt_ready),
+      .iss_valid(iss_valid),
+      .iss_cls(iss_cls),
+      .iss_idx(iss_idx),
+      .iss_op(iss_op),
+      .iss_retry(iss_retry),
+      .cmt_valid(cmt_valid),
+      .cmt_cls(cmt_cls),
+      .cmt_idx(cmt_idx),
+      .cmt_done(cmt_done),
+      .cmt_reason(cmt_reason),
+      .cmt_mshr(cmt_mshr),
+      .ev_ms_free_valid(ev_ms_free_valid),
+      .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_wb_done_valid(ev_wb_done_valid),
+      .ev_wb_done_line({39'd0, ev_wb_done_line}),
+      .ev_rcl_done_valid(ev_rcl_done_valid),
+      .ev_rcl_done_line({39'd0, ev_rcl_done_line}),
+      .ev_hseq_valid(ev_hseq_valid),
+      .ev_hseq_next(ev_hseq_next),
+      .ms_part_avail(ms_part_avail),
+      .wb_part_avail(wb_part_avail)
+  );
+
+  // Ghost counts per line: admissions and done commits
+  logic [3:0] adm_cnt[4];
+  logic [3:0] done_cnt[4];
+  logic [7:0] hseq_cnt;
+  logic [7:0] adm_total;
+  logic [7:0] done_total;
+  logic [7:0] done_total_q;
+
+  // Admission as the ingress would: only into a free entry, sequence numbers in order,
+  // and the line's admission count in the data field
+  assign adm_valid = adm_want && (hnq_free != 0) && rst_n;
+  always_comb begin
+    adm_op = '0;
+    adm_op[OP_DATA_LO+:4] = adm_cnt[adm_line];
+    adm_op[OP_DATA_LO+4+:2] = adm_line;
+    adm_op[OP_LINE_LO+:2] = adm_line;
+    adm_op[OP_PART_LO] = adm_part;
+    adm_op[OP_SRC_LO+:3] = adm_hwr ? 3'(SRC_HIO) : adm_src;
+    adm_op[OP_HWR] = adm_hwr;
+    adm_op[OP_HSEQ_LO+:8] = adm_hwr ? hseq_cnt : 8'd0;
+  end
+  always_comb assume (adm_src < NUM_SRCS);
+
+  // Completion and maintenance requests held until taken
+  logic [1:0] aux_line_q;
+  logic [1:0] mnt_line_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aux_valid  <= 1'b0;
+      mnt_valid  <= 1'b0;
+      aux_line_q <= '0;
+      mnt_line_q <= '0;
+    end else begin
+      if (!aux_valid || aux_ready) begin
+        aux_valid  <= aux_want;
+        aux_line_q <= aux_line;
+      end
+      if (!mnt_valid || mnt_ready) begin
+        mnt_valid  <= mnt_want;
+        mnt_line_q <= mnt_line;
+      end
+    end
+  end
+  always_comb begin
+    aux_op = '0;
+    aux_op[OP_LINE_LO+:2] = aux_line_q;
+    aux_op[OP_DATA_LO+:8] = 8'hff;
+    mnt_op = '0;
+    mnt_op[OP_LINE_LO+:2] = mnt_line_q;
+    mnt_op[OP_DATA_LO+:8] = 8'hff;
+  end
+
+  // Tag pipeline: commit a fixed number of cycles after issue, in order
+  logic p_vld[PIPE];
+  logic [1:0] p_cls[PIPE];
+  logic [6:0] p_idx[PIPE];
+  logic [1:0] p_line[PIPE];
+  logic [3:0] p_tag[PIPE];
+
+  wire [1:0] iss_line = iss_op[OP_LINE_LO+:2];
+  wire [3:0] iss_tag = iss_op[OP_DATA_LO+:4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < PIPE; k++) p_vld[k] <= 1'b0;
+    end else begin
+      p_vld[0]  <= iss_valid;
+      p_cls[0]  <= iss_cls;
+      p_idx[0]  <= iss_idx;
+      p_line[0] <= iss_line;
+      p_tag[0]  <= iss_tag;
+      for (int k = 1; k < PIPE; k++) begin
+        p_vld[k]  <= p_vld[k-1];
+        p_cls[k]  <= p_cls[k-1];
+        p_idx[k]  <= p_idx[k-1];
+        p_line[k] <= p_line[k-1];
+        p_tag[k]  <= p_tag[k-1];
+      end
+    end
+  end
+
+  assign cmt_valid = p_vld[PIPE-1];
+  assign cmt_cls   = p_cls[PIPE-1];
+  assign cmt_idx   = p_idx[PIPE-1];
+  wire cmt_queue_done = cmt_valid && (cmt_cls == CLS_QUEUE) && cmt_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < 4; l++) begin
+        adm_cnt[l]  <= '0;
+        done_cnt[l] <= '0;
+      end
+      hseq_cnt <= '0;
+      adm_total <= '0;
+      done_total <= '0;
+      done_total_q <= '0;
+    end else begin
+      if (adm_valid) begin
+        adm_cnt[adm_line] <= adm_cnt[adm_line] + 1'b1;
+        adm_total <= adm_total + 1'b1;
+        if (adm_hwr) hseq_cnt <= hseq_cnt + 1'b1;
+      end
+      if (cmt_queue_done) begin
+        done_cnt[p_line[PIPE-1]] <= done_cnt[p_line[PIPE-1]] + 1'b1;
+        done_total <= done_total + 1'b1;
+      end
+      done_total_q <= done_total;
+    end
+  end
+
+  // Properties
+  logic line_busy;
+  logic idx_busy;
+  always_comb begin
+    line_busy = 1'b0;
+    idx_busy  = 1'b0;
+    for (int k = 0; k < PIPE; k++) begin
+      if (p_vld[k] && p_line[k] == iss_line) line_busy = 1'b1;
+      if (p_vld[k] && p_cls[k] == CLS_QUEUE && p_idx[k] == iss_idx) idx_busy = 1'b1;
+    end
+  end
+
+`ifdef HNQ_FV_ORDER
+  always_comb begin
+    if (rst_n && !init) begin
+      // One operation per line between issue and commit, whatever its class
+      if (iss_valid) assert (!line_busy);
+
+      // Same-line order: a queue issue is always the oldest op of its line not yet done,
+      // so nothing younger overtakes a parked op and nothing done comes back
+      if (iss_valid && iss_cls == CLS_QUEUE) assert (iss_tag == done_cnt[iss_line]);
+    end
+  end
+`endif
+
+`ifdef HNQ_FV_COUNT
+  always_comb begin
+    if (rst_n && !init) begin
+      // Nothing duplicated: an entry is never issued while it is in flight
+      if (iss_valid && iss_cls == CLS_QUEUE) assert (!idx_busy);
+
+      // Nothing lost: the free count follows admissions and done commits
+      assert (hnq_free == 8'(DEPTH) - (adm_total - done_total_q));
+    end
+  end
+`endif
+
+`ifdef HNQ_FV_PROGRESS
+  // Work conserving: while any entry is ready, an issue follows within six cycles. A
+  // grant can be lost to a host write counted ahead of its turn or to an entry blocked
+  // by a new completion, and a completion or maintenance issue takes its own slots.
+  logic [2:0] idle_ready;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) idle_ready <= '0;
+    else if (u_dut.pos_ready == '0 || iss_valid) idle_ready <= '0;
+    else if (idle_ready != 3'd7) idle_ready <= idle_ready + 1'b1;
+  end
+  always_comb if (rst_n && !init) assert (idle_ready <= 3'd5);
+`endif
+
+endmodule
