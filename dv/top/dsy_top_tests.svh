@@ -202,7 +202,8 @@ task automatic t_full_sector_write();
     end else begin
       a[6:5] = 2'(i);
       cp_write(port, a, 1'b0, 64'hFFFF_FFFF, rand_part());
-      cp_read((port + 1) % NUM_PORTS, a, 1'b0, 64'hFFFF_FFFF, rand_part());
+      // Same port, so the read is ordered behind the write
+      cp_read(port, a, 1'b0, 64'hFFFF_FFFF, rand_part());
     end
   end
   for (int i = 0; i < 8; i++) begin
@@ -211,8 +212,8 @@ task automatic t_full_sector_write();
   end
   drain();
   for (int i = 0; i < 8; i++)
-    axi_rd_q[i%2].push_back(axi_burst(
-                            1 - i % 2, 1'b0, 8'(i), line_addr(71, (i * 13) % SETS), 3, 3'(0)));
+    axi_rd_q[1-i%2].push_back(axi_burst(
+                              1 - i % 2, 1'b0, 8'(i), line_addr(71, (i * 13) % SETS), 3, 3'(0)));
   drain();
   if (mem_ar_count != ar0)
     sb_fail($sformatf(
@@ -911,7 +912,8 @@ task automatic t_target_stream();
   for (int n = 0; n < 240; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
       int i = n * NUM_PORTS + p;
-      cp_read(p, 48'h5000_0000 + 48'(i * 64), 1'b1, '1, 3'((i / 2) % NUM_PARTS));  // both halves of a line in one partition
+      cp_read(p, 48'h5000_0000 + 48'(i * 64), 1'b1, '1,
+              3'((i / 2) % NUM_PARTS));  // both halves of a line in one partition
     end
   while (mem_r_beats == 0) @(posedge clk);
   wait_cycles(400);
@@ -1036,13 +1038,15 @@ task automatic t_config_under_traffic();
   flush_and_compare(0, nsets, 500);
 endtask
 
+// The background writer reads this flag, so it must not be a task variable that fork copies
+bit dr10_busy;
+
 // DR-10: a busy partition on even ways must not slow a quiet partition's hits
 task automatic t_dr10_bank_isolation();
   int quiet_port = NUM_PORTS - 1;
   bit [2:0] quiet = 3'(NUM_PARTS > 1 ? 1 : 0);
   real alone, busy;
   int misses;
-  bit busy_on;
   wait_ready();
   if (NUM_PARTS > 1) begin
     set_ways(0, 16'h5555 & 16'((32'h1 << NUM_WAYS) - 1));
@@ -1056,10 +1060,10 @@ task automatic t_dr10_bank_isolation();
 
   for (int phase = 0; phase < 2; phase++) begin
     longint sum = 0;
-    misses  = 0;
-    busy_on = (phase == 1);
+    misses = 0;
+    dr10_busy = (phase == 1);
     fork
-      while (busy_on) begin
+      while (dr10_busy) begin
         for (int p = 0; p < quiet_port; p++)
         if (cp_req_q[p].size() < 4) begin
           if ($urandom % 2) cp_write(p, line_addr(1800, 0), 1'b0, 64'hFFFF_FFFF, 3'(0));
@@ -1081,7 +1085,7 @@ task automatic t_dr10_bank_isolation();
       if (r.chunks[0].outcome != CS_HIT) misses++;
       wait_cycles(5);
     end
-    busy_on = 0;
+    dr10_busy = 0;
     drain();
     if (phase == 0) alone = real'(sum) / 150.0;
     else busy = real'(sum) / 150.0;

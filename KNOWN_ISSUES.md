@@ -5,11 +5,22 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Features not built yet
 - Host-ownership directory (dsy_hod): not built. The host channels are held idle (requests and write-backs never ready, no recall or grant), no line is treated as held by the host, and the directory lookup port of the tag pipeline answers "not held".
 - Atomic ALU (dsy_atomic_alu): not built. Every well-formed atomic is answered with ERR at commit and changes no state; the data array's modify stage passes data through.
-- Maintenance engine (dsy_maint): not built. No clean, invalidate or clean-invalidate command, no way-mask shrink walk; the maintenance issue class of the ordering queue is tied off.
-- Coverage, formal and mutant targets are not yet in CI as a whole; only the mutants of units whose tests pass run there.
+- Maintenance engine (dsy_maint): not built. No clean, invalidate or clean-invalidate command and no way-mask shrink walk; the maintenance issue class of the ordering queue is tied off.
+- Coverage target: not built yet (it joins once every unit runs at the top level).
+
+## Checks not yet in CI
+- Mutants: the table of 30 is drawn and committed, but the first run was stopped after 13 mutants: 8 killed (M01, M02, M03, M05, M07, M10, M12, M13) and 5 survived (M04 axi_port, M06 data_array, M08 ingress, M14 client_port, M15 data_array), 17 not run. The survivors need new tests or an equivalence proof, so no unit's share is in CI yet; `make mutants` runs all 30.
+- Formal proofs (`make formal`) run outside CI; they are bounded for the ordering queue (9, 13 and 14 cycles), the MSHR file (17 cycles) and the ingress wait bound (22 cycles), and the three-partition proof of the fair scheduler did not finish and is not in the suite.
+- `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` was synthesized alone (ASAP7 slow corner, no layout).
 
 ## Tests waiting for unbuilt parts
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
-- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles) and isolation target (atomic hammer, quiet partition's hit latency within 4 cycles): not measured at the top level yet.
+- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles) and isolation target (atomic hammer, quiet partition's hit latency within 4 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares.
+
+## Design weaknesses found and not yet fixed
+- A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
+- The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
+- The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to about a third of the port's bandwidth.
+- Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated), the MSHR allocate path and its 256-wide round-robin pickers are the tightest.
