@@ -78,7 +78,9 @@ its held chunks), so every held chunk is admitted without exceeding the quota
 and a partition at its quota never blocks another partition's chunk. A client
 port raises ``req_ready[p]`` only with ``load_ok[p]``.
 
-``chk_valid`` and ``chk_op`` present a complete chunk. ``chk_admit`` takes it.
+``chk_valid`` and ``chk_op`` present a complete chunk. ``chk_admit`` is driven
+from flops: in cycle *t+1* it takes the chunk presented in cycle *t*, which the
+port still presents, and the port may load its next chunk in that same cycle.
 The ingress admits one chunk per cycle, chooses the partition with ``dsy_wfq``
 weighted by the ingress weights, and round-robins among the sources of that
 partition. It assigns the host-write sequence number (``OP_HWR``,
@@ -95,6 +97,9 @@ previous cycle.
 Ordering queue to tag pipeline
 ------------------------------
 
+A ready entry reaches ``iss_valid`` two cycles after the queue sees it ready
+(a registered partition grant, then the oldest ready entry of that partition),
+or one cycle after admission through the bypass when nothing else is ready.
 ``iss_valid`` issues one operation per cycle: ``iss_cls`` (queue,
 completion or maintenance), ``iss_idx`` (queue entry), ``iss_op``, and
 ``iss_retry`` for a re-issue of a parked entry. Completion-class operations
@@ -229,8 +234,10 @@ The MSHR file sends one read per fetched half on ``rd_*`` (ARID is the entry
 index and the half), takes read data on ``mr_*``, sends fills to the data array
 and answers its waiting reads on ``ms_rsp_*``, one per cycle. A reader whose
 port has no credit is answered later by a data-array read. ``ev_ms_fill``
-pulses when a half's fill is in the array and ``ev_ms_free`` when the entry is
-free. On a memory read error the waiting reads get error responses and the
+pulses when a half is closed, that is when its fill is in the array and every
+read waiting on it has been answered, and ``lk_ms_pend`` drops the half's
+sectors in the same cycle. ``lk_ms_merge_ok`` stays high for a fetched half
+until it closes. ``ev_ms_free`` pulses when the entry is free. On a memory read error the waiting reads get error responses and the
 file issues a repair operation (``SRC_REPAIR``, the entry index in
 ``OP_RID``, the sectors to restore in ``OP_MASK[3:0]`` and those that go back
 to partial in ``OP_MASK[7:4]``), and frees the entry once the repair commits.

@@ -60,7 +60,52 @@ targets and the mutants due.
 
 ## Features
 
-RESULTS_PLACEHOLDER
+What works in this release, each covered by the tests named in the test lists:
+
+- Client ports with per-partition ready bits, 32- and 64-byte reads with byte
+  masks, one- and two-beat writes, malformed-request rejection, out-of-order
+  responses with backpressure, and response space reserved at issue, returned
+  by a miss at commit and reserved again at fill.
+- Copy-engine and host I/O AXI4 slave ports: INCR bursts cut into 64-byte
+  chunks, SLVERR for unsupported bursts with no state change, B only after
+  every chunk has committed, reads returned in AR order, and host I/O writes
+  made visible in arrival order.
+- Ingress admission weighted fair by partition (19-bit virtual times with the
+  reciprocal residue carried), under per-partition ordering-queue quotas.
+- The 128-entry ordering queue: per-line order, parking with every wait reason,
+  level-sensitive resource wake-up, host-write sequence order, and one issue
+  per cycle weighted fair across partitions.
+- The tag pipeline: one lookup per cycle with no stall, forwarding of tag,
+  mask, PLRU and write-back state to younger operations of a set, partitioned
+  tree PLRU, writes that allocate without a fill under per-sector byte masks,
+  tag parity, and the commit stream that the testbench replays.
+- The data array: eight banks with SECDED per 64-bit word, one in-order queue
+  per bank, read-modify-write, fill merge under the byte mask, scrubs and
+  poison codewords.
+- The MSHR file (128 entries, 256 reads in flight, secondary-miss merging,
+  deferred answers when a port is full), the write-back buffer (masked
+  write-back, same-line write order) and the memory scheduler (weighted fair
+  by partition per 64-byte beat, poison carried on WUSER and RUSER).
+- APB registers: configuration per partition, error log, counters and
+  interrupt (register specification), with the C header `sw/dsy_l2_regs.h`.
+
+Not built yet: the host-ownership directory (host channels held idle), the
+atomic ALU (atomics answered with ERR) and the maintenance engine. The host
+protocol they will follow is model-checked (`make model`).
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Unloaded hit latency, request handshake to first response beat | at most 14 cycles | 12 cycles | `make test` (top/target_hit_latency) |
+| Lookups per cycle, eight ports of random sector reads that hit | at least 0.95 | 1.000 | `make test` (top/target_lookups) |
+| Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 0.873 (missed) | `make test` (top/target_stream) |
+| Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
+| Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
+| Tests | all pass | 124 of 126 passed in the last full run; see the known-issues file | `make test` |
+| Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
+| Proofs at small sizes | pass | 5 of the 7 proofs rerun on the final tree, all passed; depths in the known-issues file | `make formal` |
+
 
 ## Known issues
 
