@@ -13,10 +13,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Formal proofs (`make formal`) run outside CI. On the final tree the three ordering-queue proofs and both ingress proofs were rerun and passed; the MSHR proof and the two-partition scheduler proof passed before the last changes and were not rerun. They are bounded for the ordering queue (9, 13 and 14 cycles), the MSHR file (17 cycles) and the ingress wait bound (22 cycles), and the three-partition proof of the fair scheduler did not finish and is not in the suite.
 - `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` was synthesized alone (ASAP7 slow corner, no layout).
 
-## Tests not yet confirmed
-- `top/full_sector_write@5`: failed in the last full run because the test read from another port than it wrote, so the read was not ordered behind the write; the test now reads from the same port and has not been rerun on the RTL in a full run.
-- `top/dr10_bank_isolation@28`: failed in the last full run because its background writer never stopped (a task variable copied by fork); the test now uses a module flag and has not been rerun on the RTL in a full run.
-
 ## Targets missed
 - Streaming misses reach 0.873 of the memory R bandwidth against the 0.90 target (`make test`, top/target_stream): every partition streams at its reset MSHR quota of 16 entries; the cause of the remaining gap is not yet found.
 
