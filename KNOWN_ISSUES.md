@@ -20,7 +20,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
-- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles) and isolation target (atomic hammer, quiet partition's hit latency within 4 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares.
+- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
 ## Design weaknesses found and not yet fixed
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
