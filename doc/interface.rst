@@ -154,15 +154,58 @@ ready, and must hold it until it transfers.
 
 Atomic operations are ADD (0), SMIN (1), SMAX (2), UMIN (3), UMAX (4), AND (5),
 OR (6), XOR (7), XCHG (8) and CAS (9) on I32 (0) and I64 (1), and FADD (10),
-FMIN (11) and FMAX (12) on F32 (2), F16 (3) and BF16 (4). In this release the
-atomic ALU is not built, and every well-formed atomic is answered with ERR and
-changes no state.
+FMIN (11) and FMAX (12) on F32 (2), F16 (3) and BF16 (4). Their results are
+given under Atomic operations below.
 
 A request is malformed when its opcode is not one of the three, its size or
 alignment is wrong, a read mask is zero or sets bits beyond its size, its
 partition is NUM_PARTS or above or not enabled, or an atomic names an
 operation and type that do not go together. A malformed request is accepted,
 answered with ERR by the port, counted in the error log, and changes no state.
+
+Atomic operations
+~~~~~~~~~~~~~~~~~
+
+An atomic reads the addressed word, computes the new value from the old value
+and the operand, writes it, and returns the old value in ``cp_rsp_data``
+low-aligned, with the bits above the operand size zero. The old value is the
+value of the word in the serialization order at the atomic's commit, so a
+number of atomics to one word from any ports behave as if applied one at a
+time in commit order.
+
+=========  ==================================================================
+Operation  New value
+=========  ==================================================================
+ADD        old + operand, wrapping at the operand size
+SMIN/SMAX  signed minimum or maximum of old and operand
+UMIN/UMAX  unsigned minimum or maximum of old and operand
+AND/OR/XOR bitwise
+XCHG       operand
+CAS        operand if old equals the compare value, otherwise old (the word
+           is written back unchanged and the atomic still counts as a write)
+FADD       IEEE 754 addition of old and operand, rounded to nearest even
+FMIN/FMAX  IEEE 754 minimumNumber or maximumNumber of old and operand
+=========  ==================================================================
+
+Floating-point atomics follow IEEE 754 for binary32 (F32) and binary16 (F16),
+and the same rules for bfloat16 (BF16, 8 exponent and 7 fraction bits).
+Subnormal inputs and results are kept and never flushed. A result too large
+for the format is an infinity of the right sign. Any NaN result is the
+canonical quiet NaN of the format, positive with only the top fraction bit
+set (0x7FC00000, 0x7E00 and 0x7FC0). FADD of two zeros of opposite sign is +0,
+and a sum that is exactly zero otherwise takes the sign of the operands.
+FMIN and FMAX treat a NaN operand as missing: with one NaN they return the
+other operand unchanged, and with two NaNs the canonical NaN. They order -0
+below +0. Exception flags are not kept.
+
+There are no fp8 atomics. Type codes 5 to 7, a floating-point operation on
+I32 or I64, an integer operation on a floating-point type, and an operation
+code above 12 make the request malformed.
+
+An atomic that misses allocates its line and fetches the half it needs, then
+executes when the fill is in the array. An atomic to a line whose fill is in
+flight waits for that fill. An atomic that reads an uncorrectable word writes
+the poison codeword, returns POISON and changes nothing else.
 
 Response channel
 ~~~~~~~~~~~~~~~~
@@ -333,8 +376,10 @@ it commits or is sent back, and every signal is zero when its valid is low.
 Signal         Width     Meaning
 =============  ========  =================================================================
 cs_valid       1         an operation commits in this cycle; its outcome is final
-cs_opc         4         operation code (READ 0, WRITE 1, ATOMIC 2, REPAIR 7)
-cs_outcome     3         HIT (0), MISS (1), WRITE (2), ATOMIC (3), ERROR (4), REPAIR (5)
+cs_opc         4         operation code (READ 0, WRITE 1, ATOMIC 2, HOST_RS 3, HOST_RU 4,
+                         COMPL 5, MAINT 6, REPAIR 7)
+cs_outcome     3         HIT (0), MISS (1), WRITE (2), ATOMIC (3), ERROR (4), REPAIR (5),
+                         HOST (6), MAINT (7)
 cs_src         4         source: client port number, copy engine (NUM_PORTS), host I/O
                          (NUM_PORTS+1), MSHR repair (15)
 cs_rid         7         the source port's response identifier
@@ -345,13 +390,22 @@ cs_mask        64        bytes read or written within the half
 cs_data        512       write data in its byte lanes
 cs_hwr         1         a host I/O write with a sequence number
 cs_hseq        8         its sequence number
+cs_aop         4         atomic operation of an ATOMIC record
+cs_atype       3         atomic operand type of an ATOMIC record
+cs_cmp         64        compare value of an ATOMIC compare-swap, low-aligned
 cs_sb_valid    1         an operation is sent back to wait; it will be issued again
 cs_sb_reason   3         why it waits
 =============  ========  =================================================================
 
 A read that commits as HIT or MISS is serialized at this point: its data are
 the values of the serialization order at its commit, whenever they reach the
-port. A WRITE is visible from this point. An ERROR changes no state.
+port. A WRITE is visible from this point, whatever its operation code, so
+host write-back data appear as WRITE records too. An ATOMIC record carries
+the operand in the lanes of its word of ``cs_data``, the operand bytes in
+``cs_mask``, and the operation, type and compare value; its old value is the
+serialization order's value of the word at this point. An atomic that must
+first fetch its line is sent back and commits as ATOMIC when it runs. An
+ERROR changes no state. HOST and MAINT records change no data.
 
 Figures
 -------

@@ -165,6 +165,8 @@ localparam CS_WRITE = 3'd2;
 localparam CS_ATOMIC = 3'd3;
 localparam CS_ERROR = 3'd4;
 localparam CS_REPAIR = 3'd5;
+localparam CS_HOST = 3'd6;
+localparam CS_MAINT = 3'd7;
 
 // Source code of MSHR repair operations on the completion class
 localparam SRC_REPAIR = 4'd15;
