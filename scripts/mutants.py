@@ -131,8 +131,13 @@ def cmd_apply(args):
         lines = handle.readlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        print(f"{args.id}: line {path}:{number} is gone")
-        return 3
+        # The line may have moved since the draw: take it only where its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            print(f"{args.id}: line {path}:{number} is gone")
+            return 3
+        index = matches[0]
+        print(f"{args.id}: line {path}:{number} moved to {index + 1}")
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + new + "\n"
     with open(target, "w") as handle:
