@@ -37,7 +37,7 @@ module dsy_hnq_sva #(
     input logic [$clog2(DEPTH):0] hnq_count_q,
     input logic [DEPTH-1:0] pos_ready,
     input logic [DEPTH-1:0] pos_issued,
-    input logic [LINE_W-1:0] hnq_line_q[DEPTH],
+    input logic [DEPTH*LINE_W-1:0] hnq_line_q,
     input logic [HNQ_W-1:0] hnq_id_q[DEPTH]
 );
 
@@ -138,7 +138,7 @@ module dsy_hnq_sva #(
         if (hnq_vld_q[k] && hnq_vld_q[j]) begin
           if (hnq_id_q[k] == hnq_id_q[j]) id_clash = 1'b1;
           // A younger entry of a line waits for its predecessor
-          if (hnq_line_q[k] == hnq_line_q[j] && !hnq_pred_vld_q[j]) order_broken = 1'b1;
+          if (hnq_line_q[k*LINE_W+:LINE_W] == hnq_line_q[j*LINE_W+:LINE_W] && !hnq_pred_vld_q[j]) order_broken = 1'b1;
         end
       end
     end

@@ -232,7 +232,9 @@ module dsy_hnq (
   reg [XT_SLOTS-1:0] hnq_blk_q[0:DEPTH-1];
   reg [DEPTH-1:0] hnq_retry_q;
   reg [ID_W-1:0] hnq_id_q[0:DEPTH-1];
-  reg [LINE_W-1:0] hnq_line_q[0:DEPTH-1];
+  // The line field is one vector so that synthesis keeps it as flops; as an array
+  // it would be inferred as a memory over the platform's limit
+  reg [DEPTH*LINE_W-1:0] hnq_line_q;
   reg [PART_W-1:0] hnq_part_q[0:DEPTH-1];
   reg [SRC_W-1:0] hnq_src_q[0:DEPTH-1];
   reg [DEPTH-1:0] hnq_hwr_q;
@@ -299,8 +301,8 @@ module dsy_hnq (
       wire id_hit = hnq_vld_q[gk] && (hnq_id_q[gk] == hnq_cm_idx_q) && hnq_cm_queue;
       assign pos_free[gk] = id_hit && hnq_cm_done_q;
       assign pos_sback[gk] = id_hit && !hnq_cm_done_q;
-      assign pos_adm_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk] == adm_line) && !pos_free[gk];
-      assign pos_cap_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk] == hnq_cap_line);
+      assign pos_adm_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk*LINE_W+:LINE_W] == adm_line) && !pos_free[gk];
+      assign pos_cap_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk*LINE_W+:LINE_W] == hnq_cap_line);
       assign pos_issued[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_ISSUED);
       assign pos_base_ready[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_READY) &&
           !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]);
@@ -462,8 +464,8 @@ module dsy_hnq (
   generate
     for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_upd
       // Event matches, for the parked reason and for a send-back in progress
-      wire line_wb = hnq_ev_wbd_valid_q && (hnq_ev_wbd_line_q == hnq_line_q[gk]);
-      wire line_rcl = hnq_ev_rcl_valid_q && (hnq_ev_rcl_line_q == hnq_line_q[gk]);
+      wire line_wb = hnq_ev_wbd_valid_q && (hnq_ev_wbd_line_q == hnq_line_q[gk*LINE_W+:LINE_W]);
+      wire line_rcl = hnq_ev_rcl_valid_q && (hnq_ev_rcl_line_q == hnq_line_q[gk*LINE_W+:LINE_W]);
       wire seq_hit = hnq_ev_hseq_valid_q && (hnq_ev_hseq_next_q == hnq_hseq_q[gk]);
       wire ms_park = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_mshr_q[gk]);
       wire ms_sback = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_cm_mshr_q);
@@ -568,7 +570,7 @@ module dsy_hnq (
         hnq_mshr_q[i] <= {MSHR_W{1'b0}};
         hnq_pred_id_q[i] <= hnq_link_id;
         hnq_id_q[i] <= hnq_new_id;
-        hnq_line_q[i] <= adm_line;
+        hnq_line_q[i*LINE_W+:LINE_W] <= adm_line;
         hnq_part_q[i] <= adm_part;
         hnq_src_q[i] <= adm_src;
         hnq_hwr_q[i] <= adm_hwr;
@@ -577,7 +579,7 @@ module dsy_hnq (
         hnq_mshr_q[i] <= upd_mshr[i+1];
         hnq_pred_id_q[i] <= hnq_pred_id_q[i+1];
         hnq_id_q[i] <= hnq_id_q[i+1];
-        hnq_line_q[i] <= hnq_line_q[i+1];
+        hnq_line_q[i*LINE_W+:LINE_W] <= hnq_line_q[(i+1)*LINE_W+:LINE_W];
         hnq_part_q[i] <= hnq_part_q[i+1];
         hnq_src_q[i] <= hnq_src_q[i+1];
         hnq_hwr_q[i] <= hnq_hwr_q[i+1];
