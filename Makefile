@@ -39,8 +39,11 @@ formal:
 model:
 	scripts/run_model.sh $(BUILD)/model
 
+# Full size unless SYNTH_KIB is given, for example 128 for the size that pnr places
+SYNTH_KIB ?= 1024
+
 synth:
-	scripts/run_flow.sh synth $(BUILD)/synth
+	scripts/run_flow.sh synth $(BUILD)/synth_$(SYNTH_KIB)k $(SYNTH_KIB)
 
 pnr:
 	scripts/run_flow.sh pnr $(BUILD)/pnr

@@ -1,24 +1,53 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow on the slice: synth at the full 1 MiB, pnr at 128 KiB.
+# Run the OpenROAD flow on the slice: synth (1 MiB unless a size is given) or pnr (128 KiB)
 set -u
 target=${1:?synth or pnr}
-out=${2:-build/$target}
+out=$(realpath -m "${2:-build/$target}")
 root=${DSY_ROOT:?}
 : "${FLOW_HOME:?the OpenROAD flow is not installed}"
 export TMPDIR=/tmp
-work=${DSY_FLOW_DIR:-/tmp/dsy_flow}/$target
-mkdir -p "$work" "$out"
 case $target in
-  synth) export DSY_CAPACITY_KIB=1024; steps=synth ;;
-  pnr) export DSY_CAPACITY_KIB=128; steps=finish ;;
+  synth) kib=${3:-1024}; steps=synth ;;
+  pnr) kib=128; steps=finish ;;
   *) echo "unknown target $target"; exit 2 ;;
 esac
-cd "$work"
-make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$(nproc)" "$steps" \
-  > "$out/flow.log" 2>&1
-rc=$?
-find "$work" -path '*reports*' -name '*.rpt' -o -path '*reports*' -name '*.txt' | while read -r report; do
-  cp "$report" "$out/" 2>/dev/null
+export DSY_CAPACITY_KIB=$kib
+work=${DSY_FLOW_DIR:-/tmp/dsy_flow}/${target}_${kib}k
+mkdir -p "$work" "$out"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+  NUM_CORES="${DSY_FLOW_CORES:-2}")
+
+flow_var() {
+  "${flow[@]}" -s "print-$1" | sed -n "s/^$1: //p"
+}
+
+# Every macro view must be there before we start
+for view in $(flow_var ADDITIONAL_LEFS) $(flow_var ADDITIONAL_LIBS); do
+  if [ ! -f "$view" ]; then
+    echo "$target: macro view $view missing"
+    exit 1
+  fi
 done
-echo "$target: flow exit $rc (log $out/flow.log, reports in $out)"
-exit $rc
+
+cd "$work" || exit 1
+"${flow[@]}" clean_all > "$out/flow.log" 2>&1
+"${flow[@]}" "$steps" >> "$out/flow.log" 2>&1
+rc=$?
+reports=$(flow_var REPORTS_DIR)
+results=$(flow_var RESULTS_DIR)
+cp "$reports"/*.txt "$reports"/*.rpt "$out/" 2>/dev/null
+if [ $rc -ne 0 ]; then
+  echo "$target: flow failed with exit $rc (log $out/flow.log)"
+  exit $rc
+fi
+
+if [ "$target" = synth ]; then
+  DSY_STA_LIBS=$(flow_var WC_LIB_FILES) DSY_STA_NETLIST="$results/1_2_yosys.v" DSY_STA_OUT="$out" \
+    sta -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
+    echo "synth: timing analysis failed (log $out/sta.log)"
+    exit 1
+  }
+  "$root/scripts/timing_report.py" "$out" | tee "$out/summary.txt"
+  exit "${PIPESTATUS[0]}"
+fi
+echo "$target: flow done (log $out/flow.log, reports in $out)"
