@@ -258,3 +258,98 @@ Commit stream
 The tag pipeline exposes its serialization order on internal ``cs_*``
 signals, which the testbench observes through a bound monitor. The signals
 and their meaning are listed in the interface specification.
+
+Error injection points
+----------------------
+
+Tests inject data and tag errors by changing the contents of the RAM
+simulation models, never through a switch in the design. Every RAM wrapper in
+``rtl/common`` keeps its contents in an array ``mem`` indexed by row, with bit
+0 of a row in bit 0 of the array word. A row that is changed takes effect at
+its next read, because the wrappers register read data. The paths below are
+relative to the ``dsy_l2_slice`` instance and hold for the simulation build
+(without ``DSY_ASAP7_MACROS``). Inject only after ``init_done``, because the
+reset walk clears the tag and mask RAMs.
+
+Data array
+~~~~~~~~~~
+
+Each of the eight banks holds four one-port RAMs, one per 64-bit word of a
+32-byte sector, so a word is written without a read of its neighbours:
+
+.. code-block:: text
+
+   u_data_array.gen_bank[B].u_bank.gen_word[W].u_ram.mem[ROW]
+
+A byte address maps to a bank, word and row through its set, the way it is
+cached in (found by matching the tag field in the tag RAM rows of the set), its half (bit 6), its sector (bits 6:5) and its word (bits 4:3):
+
+======  ======================================  =====================
+Field   Value                                   Width at 1 MiB
+======  ======================================  =====================
+B       ``{sector, way[0] ^ set[0]}``           3
+W       address bits 4:3                        2
+ROW     ``{set, way[WAY_W-1:1]}``               12 (``BANK_ROW_W``)
+======  ======================================  =====================
+
+So half ``h`` of a line occupies banks ``{2h, x}`` and ``{2h+1, x}``, with
+``x = way[0] ^ set[0]``. Every row is a 72-bit Hsiao SECDED codeword:
+
+=======  ===========================================================
+Bits     Contents
+=======  ===========================================================
+63:0     data, byte 0 of the word in bits 7:0
+71:64    check bits, ``dsy_secded_enc`` of the data
+=======  ===========================================================
+
+One flipped bit in 71:0 is a correctable error and two are uncorrectable. The
+array checks a word only where at least one byte is valid in the tag and
+mask state, so an error in a word that was never written is not seen. A
+poison codeword has its check bits XORed with ``POISON_CHECK``.
+
+For example, at 1 MiB and 16 ways, byte address ``0x45628`` has set
+``0x0ac`` (address bits 15:7), sector 1 and word 1. Cached in way 5,
+it is in bank ``{01, 1 ^ 0} = 3`` and row ``{0x0ac, 3'b010} = 0x562``, so
+bit 3 of that data word is bit 3 of
+``u_data_array.gen_bank[3].u_bank.gen_word[1].u_ram.mem['h562]``.
+
+Tag RAM
+~~~~~~~
+
+The tag RAM is one 1R1W RAM per way, indexed by set:
+
+.. code-block:: text
+
+   u_tag_pipe.g_way[WAY].u_tag_ram.mem[SET]
+
+===============================  =========================================
+Bits (``TE_*`` in the tag pipe)  Contents
+===============================  =========================================
+``TAG_W-1:0``                    tag, line address bits above the set
+``TAG_W+2:TAG_W``                owner partition
+``TE_STATE_LO+7:TE_STATE_LO``    two bits per sector, sector 0 lowest
+                                 (0 invalid, 1 valid, 2 partial, 3 illegal)
+``TE_DIRTY_LO+3:TE_DIRTY_LO``    dirty bit per sector
+``TE_PAR_MAIN``                  even parity over tag, owner and states
+``TE_PAR_DIRTY``                 even parity over the dirty bits
+===============================  =========================================
+
+At 1 MiB and 16 ways ``TAG_W`` is 32, ``TE_STATE_LO`` is 35, ``TE_DIRTY_LO``
+is 43, ``TE_PAR_MAIN`` is 47 and ``TE_PAR_DIRTY`` is 48. Flipping any one bit
+of a valid entry is a parity error, and so is the illegal sector state. A way
+in error is treated as invalid, and the error is logged as uncorrectable when
+its dirty bits may have been set (see the error log in the register
+specification).
+
+Mask RAM
+~~~~~~~~
+
+The byte-valid masks of partial sectors are in one 1R1W RAM of 128-bit rows:
+
+.. code-block:: text
+
+   u_tag_pipe.u_mask_ram.mem[{SET, WAY}]
+
+Bit ``32*s + b`` is byte ``b`` of sector ``s``. The mask RAM has no parity,
+so a changed mask is not an error but changes which bytes the line holds. It
+is useful to make a read of a partial sector see bytes with injected errors.
