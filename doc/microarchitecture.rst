@@ -227,6 +227,24 @@ the bytes whose ``mop_keep`` bit is clear and returns the merged half on
 is uncorrectable, is written as the poison codeword and returned poisoned.
 Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle.
 
+The poison codeword is the SECDED encoding of the data with its check bits
+XORed with ``POISON_CHECK`` (``8'h7f``). Its syndrome has weight seven, which
+is odd and matches no column of the code, so it decodes as uncorrectable. One
+more flipped bit on top gives an even, nonzero syndrome, so a poisoned word
+stays uncorrectable under any single further error. A weight-two pattern would
+not do that, because a flip of one of its own two bits leaves a weight-one
+syndrome, which decodes as a correctable check-bit error.
+
+Every bank access that finds an ECC error is one event. The array counts the
+events of each cycle on ``err_corr_cnt`` and ``err_uncorr_cnt`` (up to eight)
+and logs one of them on ``err_*``, so none is dropped. A plain read that
+corrects a word queues a scrub of its row, merged with a scrub of the same row
+that is already waiting. Each bank holds four scrubs. A plain read issues only
+while the bank has room for the scrubs of itself and the two reads ahead of it
+in the bank pipeline, and otherwise the waiting scrubs go first, so no scrub is
+ever dropped. A scrub that has waited ``SCRUB_WAIT`` cycles closes the bank to
+the commit stage until it has issued.
+
 MSHR file, write-back buffer, memory scheduler
 ----------------------------------------------
 

@@ -158,14 +158,26 @@ Source  Name        Events
 ======  ==========  ===============================================
 
 ``ERR_CORR`` and ``ERR_UNCORR`` count correctable and uncorrectable events of
-sources 1 to 5, one per source and cycle. ``ERR_REQ`` counts malformed requests,
-all ports together, so it can grow by more than one in a cycle. The counters
-stop at 0xFFFFFFFF.
+sources 1 to 5. Sources 2 to 5 report at most one event per cycle. The data
+array reports one event for every bank access that finds an error, so up to
+eight DATA events can arrive in one cycle, and every one of them is counted.
+An access that finds several bad words in its sector is one event, uncorrectable
+if any word is. ``ERR_REQ`` counts malformed requests, all ports together, so it
+can also grow by more than one in a cycle. The counters stop at 0xFFFFFFFF.
+No event is dropped: each is counted in the cycle after it is found, however
+many arrive together.
 
-When several sources report in one cycle, the last-error registers take one of
+When several events arrive in one cycle, the last-error registers take one of
 them: an uncorrectable event before a correctable one, a correctable one before
-a malformed request, and the lowest source number within a kind. A later event
-overwrites the log.
+a malformed request, and the lowest source number within a kind. Among DATA
+events of one cycle the lowest bank wins within a kind. A later event
+overwrites the log. For example, two banks that find a correctable error in the
+same cycle add 2 to ``ERR_CORR`` and log the address of the lower bank.
+
+A correctable data error is also repaired. Every bank keeps up to four rows
+waiting for a scrub, and a read that could add a fifth waits before it reads
+until a scrub has gone, so every corrected word is rewritten and a later read
+of it does not find the error again.
 
 ========  =====  ========  ==========================================
 Register  Bits   Field     Meaning

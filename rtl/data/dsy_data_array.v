@@ -55,7 +55,9 @@ module dsy_data_array (
     err_valid,
     err_uncorr,
     err_addr,
-    err_syn
+    err_syn,
+    err_corr_cnt,
+    err_uncorr_cnt
 );
 
   parameter CAPACITY_KIB = 1024;
@@ -134,6 +136,8 @@ module dsy_data_array (
   output err_uncorr;
   output [ADDR_W-1:0] err_addr;
   output [ERR_SYN_W-1:0] err_syn;
+  output [BANK_W:0] err_corr_cnt;
+  output [BANK_W:0] err_uncorr_cnt;
 
 
   localparam QUEUE_DEPTH = 4;
@@ -144,7 +148,12 @@ module dsy_data_array (
   localparam VIC_DEPTH = 2;
   localparam FILL_WAIT = 16;
   localparam SCRUB_WAIT = 64;
-  localparam [7:0] POISON_CHECK = 8'h03;
+  localparam SCRUB_DEPTH = 4;
+
+  // Check-bit pattern of the poison codeword. It has weight seven, so its syndrome is
+  // odd and matches no column, and with one more flipped bit it is still even and
+  // nonzero: a poisoned word stays uncorrectable under any single further error.
+  localparam [7:0] POISON_CHECK = 8'h7f;
 
   integer b;
   genvar gb;
@@ -330,7 +339,6 @@ module dsy_data_array (
   wire [NUM_BANKS*SECTOR_W-1:0] vic_data;
   wire [NUM_BANKS*4-1:0] vic_poison;
   wire [NUM_BANKS-1:0] ev_valid;
-  wire [NUM_BANKS-1:0] ev_ack;
   wire [NUM_BANKS-1:0] ev_uncorr;
   wire [NUM_BANKS*ADDR_W-1:0] ev_addr;
   wire [NUM_BANKS*ERR_SYN_W-1:0] ev_syn;
@@ -350,6 +358,7 @@ module dsy_data_array (
           .MOP_W(MOP_W),
           .VIC_DEPTH(VIC_DEPTH),
           .SCRUB_WAIT(SCRUB_WAIT),
+          .SCRUB_DEPTH(SCRUB_DEPTH),
           .POISON_CHECK(POISON_CHECK)
       ) u_bank (
           .clk(clk),
@@ -393,7 +402,6 @@ module dsy_data_array (
           .vic_data(vic_data[SECTOR_W*gb+:SECTOR_W]),
           .vic_poison(vic_poison[4*gb+:4]),
           .ev_valid(ev_valid[gb]),
-          .ev_ack(ev_ack[gb]),
           .ev_uncorr(ev_uncorr[gb]),
           .ev_addr(ev_addr[ADDR_W*gb+:ADDR_W]),
           .ev_syn(ev_syn[ERR_SYN_W*gb+:ERR_SYN_W])
@@ -457,40 +465,46 @@ module dsy_data_array (
   assign vd_data = vd_data_q;
   assign vd_poison = vd_poison_q;
 
-  // Error events, round robin over the banks
-  reg [BANK_W-1:0] ev_rr_q;
+  // Error events: every bank's event is counted, and one per cycle is logged,
+  // an uncorrectable one first, the lowest bank first within a kind
   reg ev_any;
+  reg ev_pick_uncorr;
   reg [BANK_W-1:0] ev_pick;
+  reg [BANK_W:0] ev_corr_sum;
+  reg [BANK_W:0] ev_uncorr_sum;
   reg err_valid_q;
   reg err_uncorr_q;
   reg [ADDR_W-1:0] err_addr_q;
   reg [ERR_SYN_W-1:0] err_syn_q;
+  reg [BANK_W:0] err_corr_cnt_q;
+  reg [BANK_W:0] err_uncorr_cnt_q;
 
-  always @(*) begin : ev_scan
-    reg [BANK_W-1:0] bank;
+  always @(*) begin
     ev_any = 1'b0;
-    ev_pick = ev_rr_q;
-    bank = ev_rr_q + 1'b1;
-    for (b = 0; b < NUM_BANKS; b = b + 1) begin
-      if (!ev_any && ev_valid[bank]) begin
-        ev_any  = 1'b1;
-        ev_pick = bank;
+    ev_pick_uncorr = 1'b0;
+    ev_pick = {BANK_W{1'b0}};
+    ev_corr_sum = {(BANK_W + 1) {1'b0}};
+    ev_uncorr_sum = {(BANK_W + 1) {1'b0}};
+    for (b = NUM_BANKS - 1; b >= 0; b = b - 1) begin
+      if (ev_valid[b] && (ev_uncorr[b] || !ev_pick_uncorr)) begin
+        ev_any = 1'b1;
+        ev_pick_uncorr = ev_uncorr[b];
+        ev_pick = b[BANK_W-1:0];
       end
-      bank = bank + 1'b1;
+      ev_corr_sum   = ev_corr_sum + {{BANK_W{1'b0}}, ev_valid[b] & ~ev_uncorr[b]};
+      ev_uncorr_sum = ev_uncorr_sum + {{BANK_W{1'b0}}, ev_valid[b] & ev_uncorr[b]};
     end
   end
 
-  assign ev_ack = ev_any ? ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << ev_pick) : {NUM_BANKS{1'b0}};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_rr_q <= {BANK_W{1'b0}};
       err_valid_q <= 1'b0;
+      err_corr_cnt_q <= {(BANK_W + 1) {1'b0}};
+      err_uncorr_cnt_q <= {(BANK_W + 1) {1'b0}};
     end else begin
       err_valid_q <= ev_any;
-      if (ev_any) begin
-        ev_rr_q <= ev_pick;
-      end
+      err_corr_cnt_q <= ev_corr_sum;
+      err_uncorr_cnt_q <= ev_uncorr_sum;
     end
   end
 
@@ -506,5 +520,7 @@ module dsy_data_array (
   assign err_uncorr = err_uncorr_q;
   assign err_addr = err_addr_q;
   assign err_syn = err_syn_q;
+  assign err_corr_cnt = err_corr_cnt_q;
+  assign err_uncorr_cnt = err_uncorr_cnt_q;
 
 endmodule

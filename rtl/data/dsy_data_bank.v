@@ -45,7 +45,6 @@ module dsy_data_bank (
     vic_data,
     vic_poison,
     ev_valid,
-    ev_ack,
     ev_uncorr,
     ev_addr,
     ev_syn
@@ -61,7 +60,8 @@ module dsy_data_bank (
   parameter MOP_W = 3;
   parameter VIC_DEPTH = 2;
   parameter SCRUB_WAIT = 64;
-  parameter [7:0] POISON_CHECK = 8'h03;
+  parameter SCRUB_DEPTH = 4;
+  parameter [7:0] POISON_CHECK = 8'h7f;
 
   `include "dsy_params.vh"
   `include "dsy_defs.vh"
@@ -69,6 +69,8 @@ module dsy_data_bank (
   localparam VCNT_W = $clog2(VIC_DEPTH + 1);
   localparam IDX_W = 4;
   localparam SCRUB_AGE_W = $clog2(SCRUB_WAIT + 1);
+  localparam SCRUB_CNT_W = $clog2(SCRUB_DEPTH + 1);
+  localparam [SCRUB_CNT_W-1:0] SCRUB_ROOM = SCRUB_DEPTH - 3;
   localparam WORD_CW = 72;
 
   // Result destinations
@@ -127,7 +129,6 @@ module dsy_data_bank (
 
   // ECC event
   output ev_valid;
-  input ev_ack;
   output ev_uncorr;
   output [ADDR_W-1:0] ev_addr;
   output [ERR_SYN_W-1:0] ev_syn;
@@ -213,14 +214,23 @@ module dsy_data_bank (
 
   assign m_rmw = !mop_cand_read && (|mop_cand_keep);
 
-  // Scrub slot
-  reg scrub_valid_q;
-  reg [BANK_ROW_W-1:0] scrub_row_q;
-  reg [4-1:0] scrub_words_q;
+  // Scrub queue, oldest at position 0
+  reg [SCRUB_CNT_W-1:0] scrub_count_q;
+  reg [BANK_ROW_W-1:0] scrub_row_q[0:SCRUB_DEPTH-1];
+  reg [4-1:0] scrub_words_q[0:SCRUB_DEPTH-1];
   reg [SCRUB_AGE_W-1:0] scrub_age_q;
+  wire scrub_valid_q;
   wire scrub_aged;
 
+  assign scrub_valid_q = (scrub_count_q != {SCRUB_CNT_W{1'b0}});
   assign scrub_aged = scrub_valid_q && (scrub_age_q == SCRUB_WAIT[SCRUB_AGE_W-1:0]);
+
+  // A plain read can find a correctable error and add a scrub three cycles later.
+  // It issues only while the queue has room for itself and the two reads ahead of
+  // it, so no scrub is ever dropped; while it waits the scrubs drain.
+  wire scrub_read_block = (scrub_count_q > SCRUB_ROOM);
+  wire head_ok = head_valid && !(q_read && !q_rmw && scrub_read_block);
+  wire mop_ok = mop_cand_valid && !(mop_cand_read && scrub_read_block);
 
   // Select: queue, aged scrub, MSHR work, scrub
   wire sel_queue;
@@ -240,9 +250,9 @@ module dsy_data_bank (
   reg [IDX_W-1:0] sel_idx;
   reg [LINE_W-1:0] sel_line;
 
-  assign sel_queue = head_valid;
-  assign sel_scrub = !head_valid && scrub_valid_q && (scrub_aged || !mop_cand_valid);
-  assign sel_mop   = !head_valid && !sel_scrub && mop_cand_valid;
+  assign sel_queue = head_ok;
+  assign sel_scrub = !head_ok && scrub_valid_q && (scrub_aged || !mop_ok || head_valid);
+  assign sel_mop   = !head_ok && !head_valid && !sel_scrub && mop_ok;
   assign sel_valid = sel_queue || sel_scrub || sel_mop;
 
   always @(*) begin
@@ -278,9 +288,9 @@ module dsy_data_bank (
       sel_wdirect = 1'b0;
       sel_is_scrub = 1'b1;
       sel_dest = DEST_NONE;
-      sel_row = scrub_row_q;
+      sel_row = scrub_row_q[0];
       sel_mask = {SECTOR_BYTES{1'b0}};
-      sel_check = scrub_words_q;
+      sel_check = scrub_words_q[0];
       sel_poison = 4'd0;
       sel_data = {SECTOR_W{1'b0}};
       sel_idx = {IDX_W{1'b0}};
@@ -611,27 +621,59 @@ module dsy_data_bank (
   assign scrub_new  = op_valid_s2 && op_read_s2 && !op_rmw_s2 && (|single_s2);
   assign scrub_take = issue && sel_scrub;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scrub_valid_q <= 1'b0;
-      scrub_age_q   <= {SCRUB_AGE_W{1'b0}};
-    end else if (scrub_new && (scrub_take || !scrub_valid_q)) begin
-      scrub_valid_q <= 1'b1;
-      scrub_age_q   <= {SCRUB_AGE_W{1'b0}};
-    end else if (scrub_take) begin
-      scrub_valid_q <= 1'b0;
-    end else if (scrub_valid_q && !scrub_aged) begin
-      scrub_age_q <= scrub_age_q + 1'b1;
+  // A row already queued takes the new words, except the head as it issues
+  reg [SCRUB_DEPTH-1:0] scrub_hit;
+  integer q;
+
+  always @(*) begin
+    for (q = 0; q < SCRUB_DEPTH; q = q + 1) begin
+      scrub_hit[q] = (q < scrub_count_q) && (scrub_row_q[q] == op_row_s2) &&
+          !(scrub_take && (q == 0));
     end
   end
 
-  // A second row while the slot is busy is dropped; its next read finds the error again
+  wire scrub_push = scrub_new && !(|scrub_hit);
+  wire [SCRUB_CNT_W-1:0] scrub_slot = scrub_count_q - {{(SCRUB_CNT_W - 1) {1'b0}}, scrub_take};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_count_q <= {SCRUB_CNT_W{1'b0}};
+      scrub_age_q   <= {SCRUB_AGE_W{1'b0}};
+    end else begin
+      scrub_count_q <= scrub_slot + {{(SCRUB_CNT_W - 1) {1'b0}}, scrub_push};
+      if (scrub_take || !scrub_valid_q) begin
+        scrub_age_q <= {SCRUB_AGE_W{1'b0}};
+      end else if (!scrub_aged) begin
+        scrub_age_q <= scrub_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Entries move down by one as the head issues, and a new row goes in behind them
+  reg [BANK_ROW_W-1:0] scrub_row_d[0:SCRUB_DEPTH];
+  reg [4-1:0] scrub_words_d[0:SCRUB_DEPTH];
+
+  always @(*) begin
+    for (q = 0; q < SCRUB_DEPTH; q = q + 1) begin
+      scrub_row_d[q]   = scrub_row_q[q];
+      scrub_words_d[q] = scrub_words_q[q] | ((scrub_new && scrub_hit[q]) ? single_s2 : 4'd0);
+    end
+    scrub_row_d[SCRUB_DEPTH]   = op_row_s2;
+    scrub_words_d[SCRUB_DEPTH] = single_s2;
+  end
+
   always @(posedge clk) begin
-    if (scrub_new && (scrub_take || !scrub_valid_q)) begin
-      scrub_row_q   <= op_row_s2;
-      scrub_words_q <= single_s2;
-    end else if (scrub_new && (op_row_s2 == scrub_row_q)) begin
-      scrub_words_q <= scrub_words_q | single_s2;
+    for (q = 0; q < SCRUB_DEPTH; q = q + 1) begin
+      if (scrub_push && (scrub_slot == q[SCRUB_CNT_W-1:0])) begin
+        scrub_row_q[q]   <= op_row_s2;
+        scrub_words_q[q] <= single_s2;
+      end else if (scrub_take) begin
+        scrub_row_q[q]   <= scrub_row_d[q+1];
+        scrub_words_q[q] <= scrub_words_d[q+1];
+      end else begin
+        scrub_row_q[q]   <= scrub_row_d[q];
+        scrub_words_q[q] <= scrub_words_d[q];
+      end
     end
   end
 
@@ -670,15 +712,13 @@ module dsy_data_bank (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid_q <= 1'b0;
-    end else if (ev_new && (ev_ack || !ev_valid_q)) begin
-      ev_valid_q <= 1'b1;
-    end else if (ev_ack) begin
-      ev_valid_q <= 1'b0;
+    end else begin
+      ev_valid_q <= ev_new;
     end
   end
 
   always @(posedge clk) begin
-    if (ev_new && (ev_ack || !ev_valid_q)) begin
+    if (ev_new) begin
       ev_uncorr_q <= ev_found_uncorr;
       ev_addr_q <= {op_line_s2, BANK[2], BANK[1], ev_word, 3'b000};
       ev_syn_q <= syndrome_s2[8*ev_word+:8];

@@ -16,8 +16,8 @@ module dsy_data_word (
     err_uncorr
 );
 
-  // Syndrome of every stored poison codeword; weight two, so it always decodes as uncorrectable
-  parameter [7:0] POISON_CHECK = 8'h03;
+  // Syndrome of every stored poison codeword
+  parameter [7:0] POISON_CHECK = 8'h7f;
 
   input [63:0] raw_data;
   input [7:0] syndrome;

@@ -28,6 +28,8 @@ module dsy_regs (
     ev_err_addr,
     ev_err_syn,
     ev_req_err_cnt,
+    ev_data_corr_cnt,
+    ev_data_uncorr_cnt,
     st_slot_valid,
     st_slot_part,
     st_hit,
@@ -137,6 +139,8 @@ module dsy_regs (
   input [NUM_ERR_SRCS*ADDR_W-1:0] ev_err_addr;
   input [NUM_ERR_SRCS*ERR_SYN_W-1:0] ev_err_syn;
   input [4-1:0] ev_req_err_cnt;
+  input [4-1:0] ev_data_corr_cnt;
+  input [4-1:0] ev_data_uncorr_cnt;
 
   // Statistics
   input st_slot_valid;
@@ -318,15 +322,16 @@ module dsy_regs (
   reg [1:0] err_log_class;
   integer s;
 
+  // The data array reports every bank's event by count, up to eight in a cycle
   always @(*) begin
-    err_corr_step = 4'd0;
-    err_uncorr_step = 4'd0;
+    err_corr_step = ev_data_corr_cnt;
+    err_uncorr_step = ev_data_uncorr_cnt;
     err_log = 1'b0;
     err_log_src = {ERRSRC_W{1'b0}};
     err_log_uncorr = 1'b0;
     err_log_class = 2'd0;
     for (s = NUM_ERR_SRCS - 1; s >= 0; s = s - 1) begin
-      if (ev_err_valid[s] && s != ERRSRC_REQ) begin
+      if (ev_err_valid[s] && s != ERRSRC_REQ && s != ERRSRC_DATA) begin
         if (ev_err_uncorr[s]) begin
           err_uncorr_step = err_uncorr_step + 4'd1;
         end else begin

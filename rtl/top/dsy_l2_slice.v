@@ -562,6 +562,8 @@ module dsy_l2_slice (
   wire da_err_uncorr;
   wire [ADDR_W-1:0] da_err_addr;
   wire [ERR_SYN_W-1:0] da_err_syn;
+  wire [BANK_W:0] da_err_corr_cnt;
+  wire [BANK_W:0] da_err_uncorr_cnt;
   wire ms_err_valid;
   wire [ADDR_W-1:0] ms_err_addr;
   wire wb_err_valid;
@@ -1023,7 +1025,9 @@ module dsy_l2_slice (
       .err_valid(da_err_valid),
       .err_uncorr(da_err_uncorr),
       .err_addr(da_err_addr),
-      .err_syn(da_err_syn)
+      .err_syn(da_err_syn),
+      .err_corr_cnt(da_err_corr_cnt),
+      .err_uncorr_cnt(da_err_uncorr_cnt)
   );
 
   // MSHR file
@@ -1294,6 +1298,8 @@ module dsy_l2_slice (
       .ev_err_addr({wb_err_addr, ms_err_addr, {ADDR_W{1'b0}}, tp_err_addr, da_err_addr, req_err_addr}),
       .ev_err_syn({{ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, tp_err_syn, da_err_syn, {ERR_SYN_W{1'b0}}}),
       .ev_req_err_cnt(req_err_cnt),
+      .ev_data_corr_cnt(da_err_corr_cnt),
+      .ev_data_uncorr_cnt(da_err_uncorr_cnt),
       .st_slot_valid(st_slot_valid),
       .st_slot_part(st_slot_part),
       .st_hit(st_hit),

@@ -13,7 +13,7 @@ module tb_data_array;
 `include "dsy_defs.vh"
 
   localparam NUM_LINES = NUM_SETS * NUM_WAYS;
-  localparam [7:0] POISON_SYN = 8'h03;
+  localparam [7:0] POISON_SYN = 8'h7f;
   localparam int READ_LATENCY = 3;
 
   // Clock and reset
@@ -79,6 +79,8 @@ module tb_data_array;
   wire err_uncorr;
   wire [ADDR_W-1:0] err_addr;
   wire [ERR_SYN_W-1:0] err_syn;
+  wire [3:0] err_corr_cnt;
+  wire [3:0] err_uncorr_cnt;
 
   dsy_data_array #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -139,7 +141,9 @@ module tb_data_array;
       .err_valid(err_valid),
       .err_uncorr(err_uncorr),
       .err_addr(err_addr),
-      .err_syn(err_syn)
+      .err_syn(err_syn),
+      .err_corr_cnt(err_corr_cnt),
+      .err_uncorr_cnt(err_uncorr_cnt)
   );
 
   // Reference ECC. Data columns 0 to 55 are the weight-3 patterns in
@@ -856,16 +860,35 @@ module tb_data_array;
         tag_busy[e.tag] = 1'b0;
         mrs_seen++;
       end
+      // Every event is counted; the logged one is an uncorrectable one if any
+      if (err_valid !== (err_corr_cnt + err_uncorr_cnt != 0))
+        $fatal(1, "ECC event log %0d with counts %0d and %0d", err_valid, err_corr_cnt, err_uncorr_cnt);
+      if (err_valid && (err_uncorr ? err_uncorr_cnt == 0 : (err_corr_cnt == 0 || err_uncorr_cnt != 0)))
+        $fatal(1, "ECC event logged uncorr %0d against counts %0d and %0d", err_uncorr, err_corr_cnt,
+               err_uncorr_cnt);
       if (err_valid) begin
-        err_seen++;
+        err_seen += err_corr_cnt + err_uncorr_cnt;
         if (ev_strict) begin
-          err_exp_t e;
-          if (ev_exp.size() == 0)
+          int hit = -1;
+          int left[2];
+          foreach (ev_exp[k])
+          if (hit < 0 && err_addr === ev_exp[k].addr && err_uncorr === ev_exp[k].uncorr &&
+              (err_uncorr || err_syn === ev_exp[k].syn))
+            hit = k;
+          if (hit < 0)
             $fatal(1, "unexpected ECC event addr %h uncorr %0d syn %h", err_addr, err_uncorr, err_syn);
-          e = ev_exp.pop_front();
-          if (err_addr !== e.addr || err_uncorr !== e.uncorr || (!e.uncorr && err_syn !== e.syn))
-            $fatal(1, "ECC event addr %h uncorr %0d syn %h, expected addr %h uncorr %0d syn %h",
-                   err_addr, err_uncorr, err_syn, e.addr, e.uncorr, e.syn);
+          ev_exp.delete(hit);
+          // The events counted but not logged in this cycle
+          left[0] = err_corr_cnt - !err_uncorr;
+          left[1] = err_uncorr_cnt - err_uncorr;
+          for (int k = 0; k < ev_exp.size() && left[0] + left[1] > 0; k++) begin
+            if (left[ev_exp[k].uncorr] > 0) begin
+              left[ev_exp[k].uncorr]--;
+              ev_exp.delete(k);
+              k--;
+            end
+          end
+          if (left[0] + left[1] != 0) $fatal(1, "%0d ECC events counted and not expected", left[0] + left[1]);
         end else if (err_uncorr) begin
           if (!ev_uncorr_ok.exists(err_addr)) $fatal(1, "uncorrectable event at clean word %h", err_addr);
         end else begin
@@ -1205,6 +1228,56 @@ module tb_data_array;
     drain();
   endtask
 
+  // Correctable errors in six rows of one bank, read back to back: every event is
+  // counted, and every word is scrubbed although the scrubs queue up
+  task automatic test_scrub_burst();
+    int set = 200;
+    for (int r = 0; r < 6; r++) begin
+      fill_line(set, 2 * r);
+      drain();
+    end
+    for (int r = 0; r < 6; r++) begin
+      inject(set, 2 * r, 0, 7 + r, -1);
+      expect_event(set, 2 * r, 0, 1'b0, hcol[7+r]);
+    end
+    for (int round = 0; round < 3; round++) begin
+      for (int r = 0; r < 6; r++) push_op(mk(DOP_READ, set, 2 * r, 0, 64'h0000_0000_ffff_ffff));
+      drain();
+      if (round == 0 && ev_exp.size() != 0) $fatal(1, "%0d ECC events missing", ev_exp.size());
+    end
+    for (int r = 0; r < 6; r++) begin
+      logic [71:0] cw = stored_word(set, 2 * r, 0);
+      if ((ref_check(cw[63:0]) ^ cw[71:64]) != 0) $fatal(1, "way %0d was not scrubbed", 2 * r);
+      m_injected[lidx(set, 2 * r)][0] = 1'b0;
+    end
+    if (err_seen != 6) $fatal(1, "%0d ECC events counted, expected 6", err_seen);
+  endtask
+
+  // A poison codeword with one more flipped bit, in data or check bits, is still uncorrectable
+  task automatic test_poison_flip();
+    int bits[8] = '{64, 65, 66, 71, 0, 33, 63, 20};
+    for (int r = 0; r < 8; r++) begin
+      int set = 190 + r;
+      int way = 5;
+      int mw = (3 * r) % 16;
+      logic [71:0] cw;
+      fill_line(set, way);
+      drain();
+      inject(set, way, mw, 12, 41);
+      expect_event(set, way, mw, 1'b1, 8'h00);
+      push_op(mk(DOP_WRITE, set, way, mw / 8, 64'h02 << (8 * (mw % 8))));
+      drain();
+      cw = stored_word(set, way, mw);
+      if ((ref_check(cw[63:0]) ^ cw[71:64]) !== POISON_SYN)
+        $fatal(1, "round %0d: stored word is not the poison codeword", r);
+      inject(set, way, mw, bits[r], -1);
+      expect_event(set, way, mw, 1'b1, 8'h00);
+      push_op(mk(DOP_READ, set, way, mw / 8, '1));
+      drain();
+      if (ev_exp.size() != 0) $fatal(1, "round %0d: poisoned word with a flipped bit not uncorrectable", r);
+    end
+  endtask
+
   // Double-bit errors return poison and log an uncorrectable event
   task automatic test_ecc_double();
     for (int r = 0; r < 4; r++) begin
@@ -1440,6 +1513,8 @@ module tb_data_array;
       end
       "ecc_single": test_ecc_single();
       "ecc_double": test_ecc_double();
+      "scrub_burst": test_scrub_burst();
+      "poison_flip": test_poison_flip();
       "scrub_wait": test_scrub_wait();
       "dr11_corr_write": test_dr11_corr_write();
       "dr11_uncorr_partial": test_dr11_uncorr_partial();

@@ -37,6 +37,8 @@ module tb_regs;
   logic [NUM_ERR_SRCS*ADDR_W-1:0] ev_err_addr;
   logic [NUM_ERR_SRCS*ERR_SYN_W-1:0] ev_err_syn;
   logic [3:0] ev_req_err_cnt;
+  logic [3:0] ev_data_corr_cnt;
+  logic [3:0] ev_data_uncorr_cnt;
   logic st_slot_valid;
   logic [PART_W-1:0] st_slot_part;
   logic st_hit;
@@ -78,6 +80,8 @@ module tb_regs;
       .ev_err_addr(ev_err_addr),
       .ev_err_syn(ev_err_syn),
       .ev_req_err_cnt(ev_req_err_cnt),
+      .ev_data_corr_cnt(ev_data_corr_cnt),
+      .ev_data_uncorr_cnt(ev_data_uncorr_cnt),
       .st_slot_valid(st_slot_valid),
       .st_slot_part(st_slot_part),
       .st_hit(st_hit),
@@ -281,13 +285,16 @@ module tb_regs;
         int cls;
         if (!ev_err_valid[s]) continue;
         cls = (s == ERRSRC_REQ) ? 1 : (ev_err_uncorr[s] ? 3 : 2);
-        if (cls == 3) uncorr_step++;
-        if (cls == 2) corr_step++;
+        // Data-array events are counted from the array's own counts
+        if (cls == 3 && s != ERRSRC_DATA) uncorr_step++;
+        if (cls == 2 && s != ERRSRC_DATA) corr_step++;
         if (cls > log_class) begin
           log_class = cls;
           log_src = s;
         end
       end
+      corr_step += ev_data_corr_cnt;
+      uncorr_step += ev_data_uncorr_cnt;
       if (uncorr_step > 0) m_irq_status |= 1;
       if (corr_step > 0) m_irq_status |= 2;
       if (!err_clear) begin
@@ -340,8 +347,19 @@ module tb_regs;
       st_rbeat_part <= PART_W'($urandom);
       st_wbeat_valid <= $urandom_range(1);
       st_wbeat_part <= PART_W'($urandom);
-      ev_err_valid <= NUM_ERR_SRCS'($urandom) & NUM_ERR_SRCS'($urandom);
-      ev_err_uncorr <= NUM_ERR_SRCS'($urandom);
+      begin
+        // Data-array counts agree with its logged event, up to one event per bank
+        logic [NUM_ERR_SRCS-1:0] v = NUM_ERR_SRCS'($urandom) & NUM_ERR_SRCS'($urandom);
+        logic [NUM_ERR_SRCS-1:0] u = NUM_ERR_SRCS'($urandom);
+        int c = v[ERRSRC_DATA] ? $urandom_range(3) : 0;
+        int n = v[ERRSRC_DATA] ? $urandom_range(3) : 0;
+        if (v[ERRSRC_DATA] && u[ERRSRC_DATA]) n++;
+        if (v[ERRSRC_DATA] && !u[ERRSRC_DATA]) c++;
+        ev_err_valid <= v;
+        ev_err_uncorr <= u;
+        ev_data_corr_cnt <= 4'(c);
+        ev_data_uncorr_cnt <= 4'(n);
+      end
       for (int s = 0; s < NUM_ERR_SRCS; s++) begin
         ev_err_addr[s*ADDR_W+:ADDR_W] <= {$urandom, $urandom};
         ev_err_syn[s*ERR_SYN_W+:ERR_SYN_W] <= ERR_SYN_W'($urandom);
@@ -353,6 +371,8 @@ module tb_regs;
       st_wbeat_valid <= 0;
       ev_err_valid <= '0;
       ev_req_err_cnt <= 0;
+      ev_data_corr_cnt <= 0;
+      ev_data_uncorr_cnt <= 0;
     end
   end
 
@@ -417,6 +437,8 @@ module tb_regs;
     ev_err_addr = '0;
     ev_err_syn = '0;
     ev_req_err_cnt = 0;
+    ev_data_corr_cnt = 0;
+    ev_data_uncorr_cnt = 0;
     st_slot_valid = 0;
     st_slot_part = 0;
     st_hit = 0;
