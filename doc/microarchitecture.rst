@@ -141,6 +141,7 @@ Reason              The entry becomes ready when
 ``WAIT_HSEQ``       ``ev_hseq_next`` equals the entry's sequence number
 ``WAIT_MSHR_RES``   level wake-up on ``ms_part_avail`` of its partition
 ``WAIT_WBB_RES``    level wake-up on ``wb_part_avail`` of its partition
+``WAIT_WAY``        ``ev_ms_free_set`` equals the set of the entry's line
 ==================  =====================================================
 
 The commit decision in cycle *t* accounts for every event broadcast up to
@@ -150,6 +151,19 @@ the parking. For resource waits the queue wakes the oldest waiter of a
 partition while that partition's resource is available, and keeps one woken
 waiter per partition and resource until it has committed or been sent back.
 A wake-up is therefore never lost, and a retry storm cannot start.
+
+An allocation whose partition has every way of the set held by MSHRs parks
+with ``WAIT_WAY`` (code 7). Only the free of an MSHR can release such a way,
+and every free pulses ``ev_ms_free`` with the set of the freed line on
+``ev_ms_free_set``, so the entry retries once per free in its set. The lookup
+shows the locks after the changes of the RAM-stage cycle, and the tag pipeline
+sends the operation back with ``WAIT_NONE`` instead if an MSHR of the set was
+freed in the two cycles after that. With the rule above for the commit cycle
+itself, no free can fall between the lock seen and the parking. A set whose
+own ways are held partly by operations in flight is retried with
+``WAIT_NONE``, because those ways are released within the pipeline's depth.
+A partition with an empty way mask has nowhere to allocate and is sent back
+with ``WAIT_NONE`` on every attempt.
 
 The host-write sequence is kept at commit. A host write commits only when
 its sequence number equals the next one expected, and each such commit pulses

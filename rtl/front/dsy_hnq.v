@@ -33,6 +33,7 @@ module dsy_hnq (
     cmt_mshr,
     ev_ms_free_valid,
     ev_ms_free_idx,
+    ev_ms_free_set,
     ev_wb_done_valid,
     ev_wb_done_line,
     ev_rcl_done_valid,
@@ -121,6 +122,7 @@ module dsy_hnq (
   // Events
   input ev_ms_free_valid;
   input [MSHR_W-1:0] ev_ms_free_idx;
+  input [SET_W-1:0] ev_ms_free_set;
   input ev_wb_done_valid;
   input [LINE_W-1:0] ev_wb_done_line;
   input ev_rcl_done_valid;
@@ -175,6 +177,7 @@ module dsy_hnq (
   reg [MSHR_W-1:0] hnq_cm_mshr_q;
   reg hnq_ev_msf_valid_q;
   reg [MSHR_W-1:0] hnq_ev_msf_idx_q;
+  reg [SET_W-1:0] hnq_ev_msf_set_q;
   reg hnq_ev_wbd_valid_q;
   reg [LINE_W-1:0] hnq_ev_wbd_line_q;
   reg hnq_ev_rcl_valid_q;
@@ -192,6 +195,7 @@ module dsy_hnq (
       hnq_cm_mshr_q <= {MSHR_W{1'b0}};
       hnq_ev_msf_valid_q <= 1'b0;
       hnq_ev_msf_idx_q <= {MSHR_W{1'b0}};
+      hnq_ev_msf_set_q <= {SET_W{1'b0}};
       hnq_ev_wbd_valid_q <= 1'b0;
       hnq_ev_wbd_line_q <= {LINE_W{1'b0}};
       hnq_ev_rcl_valid_q <= 1'b0;
@@ -207,6 +211,7 @@ module dsy_hnq (
       hnq_cm_mshr_q <= cmt_mshr;
       hnq_ev_msf_valid_q <= ev_ms_free_valid;
       hnq_ev_msf_idx_q <= ev_ms_free_idx;
+      hnq_ev_msf_set_q <= ev_ms_free_set;
       hnq_ev_wbd_valid_q <= ev_wb_done_valid;
       hnq_ev_wbd_line_q <= ev_wb_done_line;
       hnq_ev_rcl_valid_q <= ev_rcl_done_valid;
@@ -467,6 +472,7 @@ module dsy_hnq (
       wire seq_hit = hnq_ev_hseq_valid_q && (hnq_ev_hseq_next_q == hnq_hseq_q[gk]);
       wire ms_park = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_mshr_q[gk]);
       wire ms_sback = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_cm_mshr_q);
+      wire set_free = hnq_ev_msf_valid_q && (hnq_ev_msf_set_q == hnq_line_q[gk][SET_W-1:0]);
 
       reg  park_event;
       reg  sback_ready;
@@ -478,6 +484,7 @@ module dsy_hnq (
           WAIT_HSEQ: park_event = seq_hit;
           WAIT_MSHR_RES: park_event = hnq_ms_wake_oh[gk];
           WAIT_WBB_RES: park_event = hnq_wb_wake_oh[gk];
+          WAIT_WAY: park_event = set_free;
           default: park_event = 1'b1;
         endcase
         case (hnq_cm_reason_q)
@@ -487,6 +494,7 @@ module dsy_hnq (
           WAIT_HSEQ: sback_ready = seq_hit;
           WAIT_MSHR_RES: sback_ready = 1'b0;
           WAIT_WBB_RES: sback_ready = 1'b0;
+          WAIT_WAY: sback_ready = set_free;
           default: sback_ready = 1'b1;
         endcase
       end

@@ -95,6 +95,7 @@ localparam WAIT_WB = 3'd3;
 localparam WAIT_HSEQ = 3'd4;
 localparam WAIT_MSHR_RES = 3'd5;
 localparam WAIT_WBB_RES = 3'd6;
+localparam WAIT_WAY = 3'd7;
 
 // Data-array operation kinds from the commit stage
 localparam DOP_W = 2;

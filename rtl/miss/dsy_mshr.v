@@ -39,6 +39,7 @@ module dsy_mshr (
     ev_ms_fill_half,
     ev_ms_free_valid,
     ev_ms_free_idx,
+    ev_ms_free_set,
     rd_valid,
     rd_ready,
     rd_id,
@@ -138,6 +139,7 @@ module dsy_mshr (
   output ev_ms_fill_half;
   output ev_ms_free_valid;
   output [MSHR_W-1:0] ev_ms_free_idx;
+  output [SET_W-1:0] ev_ms_free_set;
 
   // Memory reads
   output rd_valid;
@@ -591,6 +593,19 @@ module dsy_mshr (
 
   assign ev_ms_free_valid = ev_free_valid_q;
   assign ev_ms_free_idx   = ev_free_idx_q;
+
+  // Set of the freed entry, for operations waiting on a locked way. The one-hot
+  // retire register selects it, so the output is an AND-OR of flops.
+  reg [SET_W-1:0] free_set;
+
+  always @(*) begin
+    free_set = {SET_W{1'b0}};
+    for (e = 0; e < NUM_MSHRS; e = e + 1) begin
+      free_set = free_set | ({SET_W{ent_retire_q[e]}} & ent_line_q[e*LINE_W+:SET_W]);
+    end
+  end
+
+  assign ev_ms_free_set = free_set;
 
   // Partition occupancy
   wire freed = ev_free_valid_q & ~ent_merge[ev_free_idx_q];

@@ -27,6 +27,8 @@ module dsy_tag_commit (
     wb_hit_s3,
     wb_done_s3,
     late_free_s3,
+    way_locked_s3,
+    way_freed_s3,
     late_fill_s3,
     late_fill_half_s3,
     depend_s3,
@@ -178,6 +180,8 @@ module dsy_tag_commit (
   input wb_hit_s3;
   input wb_done_s3;
   input late_free_s3;
+  input way_locked_s3;
+  input way_freed_s3;
   input late_fill_s3;
   input late_fill_half_s3;
   input depend_s3;
@@ -323,6 +327,8 @@ module dsy_tag_commit (
   reg tp_wb_hit_s4;
   reg tp_wb_done_s4;
   reg tp_late_free_s4;
+  reg tp_way_locked_s4;
+  reg tp_way_freed_s4;
   reg tp_late_fill_s4;
   reg tp_late_fill_half_s4;
   reg tp_dep_fail_s4;
@@ -371,6 +377,8 @@ module dsy_tag_commit (
     tp_wb_hit_s4 <= wb_hit_s3;
     tp_wb_done_s4 <= wb_done_s3;
     tp_late_free_s4 <= late_free_s3;
+    tp_way_locked_s4 <= way_locked_s3;
+    tp_way_freed_s4 <= way_freed_s3;
     tp_late_fill_s4 <= late_fill_s3;
     tp_late_fill_half_s4 <= late_fill_half_s3;
     tp_plru_s4 <= (tp_commit & tp_touch & (tp_set_s3 == set_s4)) ? plru_new_s4 : plru_s3;
@@ -466,7 +474,10 @@ module dsy_tag_commit (
         tp_pre_sb = 1'b1;
         tp_pre_reason = tp_wb_reason;
       end else if (~tp_vic_ok_s4) begin
+        // Parks when MSHRs hold every own way, unless one of the set was freed since
+        // the lookup. Ways held by operations in flight are free within a few cycles.
         tp_pre_sb = 1'b1;
+        tp_pre_reason = (tp_way_locked_s4 & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
       end else begin
         tp_act_new   = tp_is_read;
         tp_act_write = tp_is_write;

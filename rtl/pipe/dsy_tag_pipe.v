@@ -45,6 +45,7 @@ module dsy_tag_pipe (
     ev_ms_fill_half,
     ev_ms_free_valid,
     ev_ms_free_idx,
+    ev_ms_free_set,
     ev_wb_done_valid,
     ev_wb_done_line,
     ms_free_valid,
@@ -186,6 +187,7 @@ module dsy_tag_pipe (
   input ev_ms_fill_half;
   input ev_ms_free_valid;
   input [MSHR_W-1:0] ev_ms_free_idx;
+  input [SET_W-1:0] ev_ms_free_set;
   input ev_wb_done_valid;
   input [LINE_W-1:0] ev_wb_done_line;
 
@@ -525,6 +527,7 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_way_lock_s3;
   reg tp_wb_hit_s3;
   reg tp_wb_done_s3;
+  reg tp_set_free_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -559,6 +562,7 @@ module dsy_tag_pipe (
     tp_way_lock_s3 <= lk_ms_way_lock;
     tp_wb_hit_s3 <= lk_wb_hit;
     tp_wb_done_s3 <= tp_wb_done_now_s2;
+    tp_set_free_s3 <= ev_ms_free_valid & (ev_ms_free_set == tp_set_s2);
   end
 
   // Mask read and victim choice
@@ -658,6 +662,10 @@ module dsy_tag_pipe (
   wire tp_late_fill_half_s3 = ev_ms_fill_half;
   wire tp_wb_done_eff_s3 = tp_wb_done_s3 | (ev_wb_done_valid & (ev_wb_done_line == tp_line_s3));
 
+  // Every own way held by an MSHR, and whether an MSHR of the set was freed after the lookup
+  wire tp_way_locked_s3 = (|tp_part_ways_s3) & ~|(tp_part_ways_s3 & ~tp_way_lock_s3);
+  wire tp_way_freed_s3 = tp_set_free_s3 | (ev_ms_free_valid & (ev_ms_free_set == tp_set_s3));
+
   // Commit
   dsy_tag_commit #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -689,6 +697,8 @@ module dsy_tag_pipe (
       .wb_hit_s3(tp_wb_eff_s3),
       .wb_done_s3(tp_wb_done_eff_s3),
       .late_free_s3(tp_late_free_s3),
+      .way_locked_s3(tp_way_locked_s3),
+      .way_freed_s3(tp_way_freed_s3),
       .late_fill_s3(tp_late_fill_s3),
       .late_fill_half_s3(tp_late_fill_half_s3),
       .depend_s3(tp_evict_tent_s3),

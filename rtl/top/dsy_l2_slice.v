@@ -429,6 +429,7 @@ module dsy_l2_slice (
   wire ev_ms_fill_half;
   wire ev_ms_free_valid;
   wire [MSHR_W-1:0] ev_ms_free_idx;
+  wire [SET_W-1:0] ev_ms_free_set;
   wire ev_wb_done_valid;
   wire [LINE_W-1:0] ev_wb_done_line;
 
@@ -848,6 +849,7 @@ module dsy_l2_slice (
       .cmt_mshr(cmt_mshr),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ev_rcl_done_valid(1'b0),
@@ -907,6 +909,7 @@ module dsy_l2_slice (
       .ev_ms_fill_half(ev_ms_fill_half),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ms_free_valid(ms_free_valid),
@@ -1070,6 +1073,7 @@ module dsy_l2_slice (
       .ev_ms_fill_half(ev_ms_fill_half),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_id(rd_id),

@@ -54,6 +54,7 @@ module tb_hnq;
   logic [MSHR_W-1:0] cmt_mshr;
   logic ev_ms_free_valid;
   logic [MSHR_W-1:0] ev_ms_free_idx;
+  logic [SET_W-1:0] ev_ms_free_set;
   logic ev_wb_done_valid;
   logic [LINE_W-1:0] ev_wb_done_line;
   logic ev_rcl_done_valid;
@@ -99,6 +100,7 @@ module tb_hnq;
       .cmt_mshr(cmt_mshr),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ev_rcl_done_valid(ev_rcl_done_valid),
@@ -122,7 +124,7 @@ module tb_hnq;
   int mnt_pct;
   int lat_spread;  // extra commit delay, kept in order
   // Outcome weights of a queue commit
-  int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres;
+  int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres, w_way;
   int ev_near_pct;  // events scheduled 0 to 3 cycles after their send-back
   int credit_cap;
   int drain_pct;
@@ -183,6 +185,7 @@ module tb_hnq;
 
   // Lines and MSHRs busy until their event is driven
   longint mshr_busy_until[int];
+  longint free_set[int];
   longint wb_busy[longint];
   longint rcl_busy[longint];
   longint ev_ms_sched[$];  // {cycle, mshr} packed as cycle*256+mshr
@@ -274,6 +277,7 @@ module tb_hnq;
     w_rcl = 5;
     w_msres = 5;
     w_wbres = 5;
+    w_way = 0;
     ev_near_pct = 50;
     credit_cap = 8;
     drain_pct = 60;
@@ -348,6 +352,7 @@ module tb_hnq;
         aux_pct = 3;
         mnt_pct = 3;
         lat_spread = 2;
+        w_way = 5;
       end
       "same_line": begin
         n_ops = 2500;
@@ -366,6 +371,7 @@ module tb_hnq;
         w_rcl = 15;
         w_msres = 0;
         w_wbres = 0;
+        w_way = 15;
         ev_near_pct = 90;
         avail_mode = 0;
         check_oldest = 1;
@@ -633,6 +639,7 @@ module tb_hnq;
 
     // Events driven in this cycle
     if (ev_ms_free_valid) model_event(WAIT_MSHR, longint'(ev_ms_free_idx));
+    if (ev_ms_free_valid) model_event(WAIT_WAY, longint'(ev_ms_free_set));
     if (ev_wb_done_valid) model_event(WAIT_WB, longint'(ev_wb_done_line));
     if (ev_rcl_done_valid) model_event(WAIT_RECALL, longint'(ev_rcl_done_line));
     if (ev_hseq_valid) model_event(WAIT_HSEQ, longint'(ev_hseq_next));
@@ -739,6 +746,7 @@ module tb_hnq;
           WAIT_MSHR: if (r.mshr == key) r.wake_ok = 1;
           WAIT_WB, WAIT_RECALL: if (r.line == key) r.wake_ok = 1;
           WAIT_HSEQ: if ((r.hseq % 256) == key) r.wake_ok = 1;
+          WAIT_WAY: if ((r.line % NUM_SETS) == key) r.wake_ok = 1;
           default: ;
         endcase
         if (r.wake_ok && cyc - r.park_cyc < 4) ev_offset_hits[cyc-r.park_cyc]++;
@@ -835,7 +843,7 @@ module tb_hnq;
         cmt_mshr   <= '0;
         return;
       end
-      total = w_done + w_none + w_mshr + w_wb + w_rcl + w_msres + w_wbres;
+      total = w_done + w_none + w_mshr + w_wb + w_rcl + w_msres + w_wbres + w_way;
       pick  = urand(total);
       // A resource waiter that was woken mostly succeeds, sometimes without the resource
       if (r.retried && (r.reason == WAIT_MSHR_RES || r.reason == WAIT_WBB_RES) && chance(70))
@@ -885,6 +893,22 @@ module tb_hnq;
         return;
       end
       pick -= w_rcl;
+      if (pick < w_way) begin
+        // An idle MSHR above the ones used for WAIT_MSHR frees with the op's set
+        int m = -1;
+        for (int k = 16; k < 32 && m < 0; k++) if (!mshr_busy_until.exists(k)) m = k;
+        if (m >= 0) begin
+          mshr_busy_until[m] = 1;
+          free_set[m] = r.line % NUM_SETS;
+          schedule_ms_free(m, t);
+          cmt_reason <= WAIT_WAY;
+        end else begin
+          cmt_reason <= WAIT_NONE;
+        end
+        release_credit(r.src);
+        return;
+      end
+      pick -= w_way;
       if (pick < w_msres) begin
         if (ms_part_avail[r.part]) begin
           // The miss takes the partition's last MSHR
@@ -941,6 +965,8 @@ module tb_hnq;
       ev_ms_sched.delete(best);
       ev_ms_free_valid <= 1'b1;
       ev_ms_free_idx   <= m[MSHR_W-1:0];
+      ev_ms_free_set   <= free_set.exists(m) ? SET_W'(free_set[m]) : SET_W'(urand(NUM_SETS));
+      free_set.delete(m);
       mshr_busy_until.delete(m);
     end
     best = -1;
@@ -1143,6 +1169,7 @@ module tb_hnq;
     line_xop_until.delete();
     pipe.delete();
     mshr_busy_until.delete();
+    free_set.delete();
     wb_busy.delete();
     rcl_busy.delete();
     ev_ms_sched.delete();
@@ -1324,9 +1351,10 @@ module tb_hnq;
     end
     repeat (20) @(posedge clk);
     final_checks();
-    $display("waits seen: none %0d mshr %0d recall %0d wb %0d hseq %0d msres %0d wbres %0d",
+    $display("waits seen: none %0d mshr %0d recall %0d wb %0d hseq %0d msres %0d wbres %0d way %0d",
              wait_seen[WAIT_NONE], wait_seen[WAIT_MSHR], wait_seen[WAIT_RECALL], wait_seen[WAIT_WB],
-             wait_seen[WAIT_HSEQ], wait_seen[WAIT_MSHR_RES], wait_seen[WAIT_WBB_RES]);
+             wait_seen[WAIT_HSEQ], wait_seen[WAIT_MSHR_RES], wait_seen[WAIT_WBB_RES],
+             wait_seen[WAIT_WAY]);
     $display("event offsets after send-back: +0 %0d, +1 %0d, +2 %0d, +3 %0d", ev_offset_hits[0],
              ev_offset_hits[1], ev_offset_hits[2], ev_offset_hits[3]);
     $display("woken resource waiters that committed: %0d", dr3_woken_success);

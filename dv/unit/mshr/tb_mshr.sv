@@ -61,6 +61,7 @@ module tb_mshr #(
   wire ev_ms_fill_half;
   wire ev_ms_free_valid;
   wire [MSHR_W-1:0] ev_ms_free_idx;
+  wire [SET_W-1:0] ev_ms_free_set;
   wire rd_valid;
   logic rd_ready;
   wire [MEM_ID_W-1:0] rd_id;
@@ -148,6 +149,7 @@ module tb_mshr #(
       .ev_ms_fill_half(ev_ms_fill_half),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_id(rd_id),
@@ -1057,6 +1059,7 @@ module tb_mshr #(
     if (ev_ms_free_valid) begin
       int e = ev_ms_free_idx;
       if (!mv[e]) fail("free event for an idle entry");
+      if (ev_ms_free_set !== line_addr[ml[e]][SET_W-1:0]) fail("free event names another set");
       if (mreaders[e][0] + mreaders[e][1] - new_reader(e, 0) - new_reader(e, 1) != 0)
         fail("entry freed with waiting reads");
       if ((merr[e][0] || merr[e][1]) && !mrep_done[e])

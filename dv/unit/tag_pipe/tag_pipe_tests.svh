@@ -291,6 +291,43 @@ task automatic test_resources();
   wait_units(2000);
 endtask
 
+// A miss whose partition has every way of the set held by MSHRs parks on the set and
+// retries once an MSHR of the set is freed
+task automatic test_way_wait();
+  int r[5];
+  ms_lat_min = 150;
+  ms_lat_max = 150;
+  way_mask[2] = 16'h0006;
+  r[0] = add_op(OPC_READ, mk_line(40, 77), 1'b0, 64'hff, 2, 0, 0);
+  r[1] = add_op(OPC_READ, mk_line(41, 77), 1'b1, 64'hff, 2, 1, 0);
+  repeat (20) @(posedge clk);
+  r[2] = add_op(OPC_READ, mk_line(42, 77), 1'b0, 64'hff, 2, 2, 0);
+  r[3] = add_op(OPC_WRITE, mk_line(43, 77), 1'b0, 64'hff, 2, 3, 0);
+  repeat (40) @(posedge clk);
+  if (ops[r[2]].st != ST_PARKED || ops[r[2]].reason != WAIT_WAY)
+    fail("miss with every own way locked did not park on the set");
+  if (ops[r[3]].st != ST_PARKED || ops[r[3]].reason != WAIT_WAY)
+    fail("write with every own way locked did not park on the set");
+  if (n_wait_way != 2) fail("a parked operation retried before any MSHR of the set was freed");
+
+  // Another partition still allocates in the set meanwhile
+  r[4] = add_op(OPC_READ, mk_line(44, 77), 1'b0, 64'hff, 1, 4, 0);
+  wait_idle(2000);
+  expect_outcome(r[2], CS_MISS);
+  expect_outcome(r[3], CS_WRITE);
+  expect_outcome(r[4], CS_MISS);
+
+  // Frees at random offsets around the lookup
+  ms_lat_min = 10;
+  ms_lat_max = 40;
+  way_mask[2] = 16'h0001;
+  for (int i = 0; i < 40; i++)
+    void'(add_op(OPC_READ, mk_line(50 + i, 78), 1'b0, 64'hff, 2, i % 4, $urandom_range(0, 20)));
+  wait_idle(20000);
+  wait_units(3000);
+  if (n_wait_way < 20) fail("too few operations parked on a locked way");
+endtask
+
 // Random traffic on a few crowded sets from four partitions
 task automatic test_random();
   int n_ops;
@@ -383,6 +420,7 @@ task automatic run_test(string name);
     "resources": test_resources();
     "random": test_random();
     "reset": test_reset();
+    "way_wait": test_way_wait();
     default: fail({"unknown test ", name});
   endcase
 endtask

@@ -77,6 +77,7 @@ module tb_tag_pipe;
   logic ev_ms_fill_half;
   logic ev_ms_free_valid;
   logic [MSHR_W-1:0] ev_ms_free_idx;
+  logic [SET_W-1:0] ev_ms_free_set;
   logic ev_wb_done_valid;
   logic [LINE_W-1:0] ev_wb_done_line;
   logic ms_free_valid;
@@ -182,6 +183,7 @@ module tb_tag_pipe;
       .ev_ms_fill_half(ev_ms_fill_half),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ms_free_valid(ms_free_valid),
@@ -291,6 +293,8 @@ module tb_tag_pipe;
 
   // Statistics of the run
   int n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr, n_err_ev;
+  int n_wait_way;
+  int set_free_cyc[int];
   int n_exact_victim;
 
   function automatic void fail(string msg);
@@ -605,6 +609,7 @@ module tb_tag_pipe;
     end
     ev_ms_free_valid = 1'b0;
     ev_ms_free_idx   = '0;
+    ev_ms_free_set   = '0;
 
     // One B per cycle
     ev_wb_done_valid = 1'b0;
@@ -762,7 +767,8 @@ module tb_tag_pipe;
         x.exact = !unknown;
         x.way   = r_victim(set, way_mask[ops[id].part] & ~ops[id].lock_ans & ~excl);
         if (x.way < 0) begin
-          x.reason = WAIT_NONE;
+          logic [NUM_WAYS-1:0] own = way_mask[ops[id].part];
+          x.reason = (own != 0 && (own & ~ops[id].lock_ans) == 0) ? WAIT_WAY : WAIT_NONE;
         end else begin
           x.kind = (ops[id].opc == OPC_READ) ? E_NEW : E_WRITE;
           x.vic_dirty = r_way_valid(set, x.way) && r_dirty[set][x.way] != 0;
@@ -859,6 +865,8 @@ module tb_tag_pipe;
                 ops[s4_hist[cyc-1].id].line[SET_W-1:0] == ops[id].line[SET_W-1:0])
           justified = 1;
         if (wb_done_cyc.exists(ops[id].line) && wb_done_cyc[ops[id].line] >= cyc - 2) justified = 1;
+        if (x.reason == WAIT_WAY && set_free_cyc.exists(set) && set_free_cyc[set] >= cyc - 2)
+          justified = 1;
         if (!x.exact && !x.present) justified = 1;
       end
       if (!x.exact && !x.present && (cmt_reason == WAIT_WBB_RES || cmt_reason == WAIT_MSHR_RES))
@@ -879,6 +887,7 @@ module tb_tag_pipe;
         if (x.mshr < 0 || cmt_mshr != x.mshr[MSHR_W-1:0])
           fail("parked on an MSHR that does not hold the line");
       end
+      if (cmt_reason == WAIT_WAY) n_wait_way++;
       if (cmt_reason == WAIT_WB) begin
         n_wait_wb++;
         if (!wb_has(ops[id].line)) fail("parked on a write-back that is not pending");
@@ -1199,6 +1208,8 @@ module tb_tag_pipe;
           WAIT_HSEQ: if (ops[id].hseq == hseq_exp) ops[id].st = ST_READY;
           WAIT_MSHR_RES: if (ms_avail(ops[id].part)) ops[id].st = ST_READY;
           WAIT_WBB_RES: if (wb_avail(ops[id].part)) ops[id].st = ST_READY;
+          WAIT_WAY:
+          if (ev_ms_free_valid && ev_ms_free_set == ops[id].line[SET_W-1:0]) ops[id].st = ST_READY;
           default: fail("unknown wait reason");
         endcase
       end
@@ -1256,6 +1267,8 @@ module tb_tag_pipe;
     if (free_cand >= 0 && !(ma_valid && !ma_new && int'(ma_idx) == free_cand)) begin
       ev_ms_free_valid = 1'b1;
       ev_ms_free_idx   = free_cand[MSHR_W-1:0];
+      ev_ms_free_set   = m_line[free_cand][SET_W-1:0];
+      set_free_cyc[int'(m_line[free_cand][SET_W-1:0])] = cyc;
     end
     #1;
 
@@ -1390,6 +1403,7 @@ module tb_tag_pipe;
     ev_ms_fill_half = 0;
     ev_ms_free_valid = 0;
     ev_ms_free_idx = '0;
+    ev_ms_free_set = '0;
     ev_wb_done_valid = 0;
     ev_wb_done_line = '0;
     ms_free_valid = 1;
@@ -1441,9 +1455,9 @@ module tb_tag_pipe;
     run_test(test_name);
 
     $display(
-        "PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d wait_none %0d wait_wb %0d wait_mshr %0d exact_victims %0d tag_errors %0d",
+        "PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d wait_none %0d wait_wb %0d wait_mshr %0d wait_way %0d exact_victims %0d tag_errors %0d",
         test_name, n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr,
-        n_exact_victim, n_err_ev);
+        n_wait_way, n_exact_victim, n_err_ev);
     $finish;
   end
 
