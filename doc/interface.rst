@@ -254,6 +254,8 @@ returned in AXI order per ID (this release returns all reads of a port in AR
 order), with RRESP SLVERR on a beat whose data is poisoned or whose memory
 read failed. Reorder space is allocated when a chunk is cut and held until its
 data are delivered, so a master that stops taking R data stops only that port.
+Each port has reorder space for 128 chunks (8 KiB), which covers a 256-cycle
+miss round trip at the port's 32 bytes per cycle.
 
 The host I/O port makes its writes visible in arrival order: every write chunk
 takes a sequence number when it is admitted and commits only in sequence.

@@ -217,7 +217,11 @@ status inputs of that cycle, at most one of each of these:
 * ``dop_*``: the data-array operation, issued only when every bank it uses,
   victim reads included, has ``da_bank_ready`` in that cycle. Otherwise the
   operation is sent back with ``WAIT_NONE``.
-* ``cm_rsp_*``: a write acknowledgement, or an error response.
+* ``cm_rsp_*``: a write acknowledgement, or an error response. A read from an
+  AXI port never gets one, because its data and errors come from the data array
+  or the MSHR file, so an AXI port takes every ``cm_rsp`` as the acknowledgement
+  of the write burst named in the low RID bits and uses all 128 RIDs of its reads
+  as reorder slots.
 * ``cmt_*``, ``cmt_rel``, and the statistics pulses.
 
 A merge that arrives in the same cycle as the fill event of its half, or as

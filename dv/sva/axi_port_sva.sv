@@ -1,7 +1,7 @@
 // Checker bound into every dsy_axi_port instance
 module dsy_axi_port_sva #(
     parameter int SRC_ID = 8,
-    parameter int ROB_SLOTS = 64,
+    parameter int ROB_SLOTS = 128,
     parameter int BT_ENTRIES = 16
 ) (
     input logic clk,
@@ -52,13 +52,11 @@ module dsy_axi_port_sva #(
     input logic rc_take,
     input logic wc_take,
     input logic da_valid,
-    input logic [5:0] da_slot,
+    input logic [6:0] da_slot,
     input logic ms_valid,
-    input logic [5:0] ms_slot,
-    input logic cm_valid,
-    input logic [5:0] cm_slot,
-    input logic [5:0] rob_head,
-    input logic [6:0] rob_used,
+    input logic [6:0] ms_slot,
+    input logic [6:0] rob_head,
+    input logic [7:0] rob_used,
     input logic [ROB_SLOTS-1:0] rob_done,
     input logic ack_valid,
     input logic [6:0] ack_count,
@@ -80,8 +78,8 @@ module dsy_axi_port_sva #(
   int aw_bursts;
   int b_count;
 
-  function automatic bit slot_live(logic [5:0] slot);
-    return 7'(6'(slot - rob_head)) < rob_used;
+  function automatic bit slot_live(logic [6:0] slot);
+    return 8'(7'(slot - rob_head)) < rob_used;
   endfunction
 
   // Bursts in flight and beats of the current read burst
@@ -203,14 +201,10 @@ module dsy_axi_port_sva #(
       da_slot
   ) && !rob_done[da_slot])) && (!ms_valid || (slot_live(
       ms_slot
-  ) && !rob_done[ms_slot])) && (!cm_valid || (slot_live(
-      cm_slot
-  ) && !rob_done[cm_slot])))
+  ) && !rob_done[ms_slot])))
   else $error("AXI port %0d: read response for a slot not waiting", SRC_ID);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(da_valid && ms_valid && da_slot == ms_slot) && !(da_valid && cm_valid && da_slot == cm_slot) &&
-      !(ms_valid && cm_valid && ms_slot == cm_slot))
+  assert property (@(posedge clk) disable iff (!rst_n) !(da_valid && ms_valid && da_slot == ms_slot))
   else $error("AXI port %0d: two responses for one slot", SRC_ID);
 
   // Write acknowledgements only for chunks outstanding
@@ -285,8 +279,6 @@ bind dsy_axi_port dsy_axi_port_sva #(
     .da_slot(u_rd.da_slot),
     .ms_valid(u_rd.ms_valid),
     .ms_slot(u_rd.ms_slot),
-    .cm_valid(u_rd.cm_valid),
-    .cm_slot(u_rd.cm_slot),
     .rob_head(u_rd.rob_head_q),
     .rob_used(u_rd.rob_used_q),
     .rob_done(u_rd.done_q),

@@ -161,7 +161,7 @@ module dsy_axi_port (
 
   localparam [MAX_PARTS-1:0] PARTS_BUILT = (1 << NUM_PARTS) - 1;
   localparam BT_W = 4;
-  localparam SLOT_W = 6;
+  localparam SLOT_W = 7;
 
   reg hold_q;
   reg [OP_W-1:0] op_q;
@@ -176,11 +176,12 @@ module dsy_axi_port (
   wire [MAX_PARTS-1:0] part_live = cfg_part_en & PARTS_BUILT;
   wire intake_ok = init_done && !err_pend_q;
 
-  // Responses for this port; RID bit 6 marks a write burst
+  // Responses for this port. Read data come only from the data array and the
+  // MSHR file, so a commit-stage response is always a write acknowledgement and
+  // reads can use every RID as a reorder slot.
   wire da_in = da_rsp_valid && (da_rsp_src == SRC_ID[SRC_W-1:0]);
   wire ms_in = ms_rsp_valid && (ms_rsp_src == SRC_ID[SRC_W-1:0]);
   wire cm_in = cm_rsp_valid && (cm_rsp_src == SRC_ID[SRC_W-1:0]);
-  wire cm_write = cm_rsp_rid[RID_W-1];
 
   // Write path
   wire wc_valid;
@@ -232,7 +233,7 @@ module dsy_axi_port (
       .wc_part(wc_part),
       .wc_scope(wc_scope),
       .wc_burst(wc_burst),
-      .ack_valid(cm_in && cm_write),
+      .ack_valid(cm_in),
       .ack_burst(cm_rsp_rid[BT_W-1:0]),
       .ack_err(cm_rsp_err),
       .bad_valid(aw_bad),
@@ -284,17 +285,15 @@ module dsy_axi_port (
       .rc_part(rc_part),
       .rc_scope(rc_scope),
       .rc_slot(rc_slot),
-      .da_valid(da_in && !da_rsp_rid[RID_W-1]),
+      .da_valid(da_in),
       .da_slot(da_rsp_rid[SLOT_W-1:0]),
       .da_data(da_rsp_data),
       .da_poison(da_rsp_poison),
-      .ms_valid(ms_in && !ms_rsp_rid[RID_W-1]),
+      .ms_valid(ms_in),
       .ms_slot(ms_rsp_rid[SLOT_W-1:0]),
       .ms_data(ms_rsp_data),
       .ms_poison(ms_rsp_poison),
       .ms_err(ms_rsp_err),
-      .cm_valid(cm_in && !cm_write),
-      .cm_slot(cm_rsp_rid[SLOT_W-1:0]),
       .bad_valid(ar_bad),
       .bad_addr(ar_bad_addr)
   );
@@ -318,7 +317,7 @@ module dsy_axi_port (
       chunk_op[OP_LINE_LO+:LINE_W] = wc_line;
       chunk_op[OP_SCOPE] = wc_scope;
       chunk_op[OP_PART_LO+:PART_W] = wc_part;
-      chunk_op[OP_RID_LO+:RID_W] = {1'b1, {(RID_W - 1 - BT_W) {1'b0}}, wc_burst};
+      chunk_op[OP_RID_LO+:RID_W] = {{(RID_W - BT_W) {1'b0}}, wc_burst};
       chunk_op[OP_CODE_LO+:OPC_W] = OPC_WRITE;
     end else begin
       chunk_op[OP_MASK_LO+:OP_MASK_W] = rc_mask;
@@ -326,7 +325,7 @@ module dsy_axi_port (
       chunk_op[OP_LINE_LO+:LINE_W] = rc_line;
       chunk_op[OP_SCOPE] = rc_scope;
       chunk_op[OP_PART_LO+:PART_W] = rc_part;
-      chunk_op[OP_RID_LO+:RID_W] = {1'b0, {(RID_W - 1 - SLOT_W) {1'b0}}, rc_slot};
+      chunk_op[OP_RID_LO+:RID_W] = rc_slot;
       chunk_op[OP_CODE_LO+:OPC_W] = OPC_READ;
     end
   end
@@ -378,6 +377,11 @@ module dsy_axi_port (
   // carry nothing for this port and the credit never runs out.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_rsv = rsv_iss ^ rsv_mshr ^ rel_cmt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write acknowledgements name the burst in the low RID bits only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_cm_rid = &{1'b0, cm_rsp_rid[RID_W-1:BT_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Outputs

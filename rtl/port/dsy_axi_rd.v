@@ -3,7 +3,8 @@
 // its RID. Responses fill their slots in any order, in one RAM for data-array
 // responses and one for MSHR responses so that both can be written in one
 // cycle. R returns every burst in AR order from the oldest slot, and
-// unsupported bursts take their place in that order with SLVERR beats.
+// unsupported bursts take their place in that order with SLVERR beats. The
+// 128 slots (8 KiB) cover a 256-cycle miss round trip at 32 bytes per cycle.
 module dsy_axi_rd (
     clk,
     rst_n,
@@ -40,8 +41,6 @@ module dsy_axi_rd (
     ms_data,
     ms_poison,
     ms_err,
-    cm_valid,
-    cm_slot,
     bad_valid,
     bad_addr
 );
@@ -55,9 +54,9 @@ module dsy_axi_rd (
   `include "dsy_params.vh"
   `include "dsy_defs.vh"
 
-  // Reorder buffer of half-line slots, one burst of 4 KiB
-  localparam ROB_SLOTS = 64;
-  localparam SLOT_W = 6;
+  // Reorder buffer of half-line slots
+  localparam ROB_SLOTS = 128;
+  localparam SLOT_W = 7;
   localparam ARQ_DEPTH = 4;
   localparam RQ_DEPTH = 8;
   localparam SADDR_W = ADDR_W - 5;
@@ -108,8 +107,6 @@ module dsy_axi_rd (
   input [HALF_W-1:0] ms_data;
   input [POISON_W-1:0] ms_poison;
   input ms_err;
-  input cm_valid;
-  input [SLOT_W-1:0] cm_slot;
 
   // Unsupported burst accepted
   output bad_valid;
@@ -311,11 +308,6 @@ module dsy_axi_rd (
         done_q[ms_slot] <= 1'b1;
         from_ms_q[ms_slot] <= 1'b1;
         bad_q[ms_slot] <= ms_err;
-      end
-      if (cm_valid) begin
-        done_q[cm_slot] <= 1'b1;
-        from_ms_q[cm_slot] <= 1'b0;
-        bad_q[cm_slot] <= 1'b1;
       end
     end
   end

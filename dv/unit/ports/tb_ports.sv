@@ -700,9 +700,12 @@ module tb_ports;
       if ((cmp & keep) != c.cmp)
         fail($sformatf("atomic compare %h, expected %h", cmp & keep, c.cmp));
     end
+    // AXI write chunks name their burst, so only reads hold a RID of their own
     c.rid = op[OP_RID_LO+:RID_W];
-    if (by_rid[d].exists(c.rid)) fail($sformatf("%s RID %0d used twice", who, c.rid));
-    if (d == CP || !c.wr) by_rid[d][c.rid] = c;
+    if (d == CP || !c.wr) begin
+      if (by_rid[d].exists(c.rid)) fail($sformatf("%s RID %0d used twice", who, c.rid));
+      by_rid[d][c.rid] = c;
+    end
     pend_q[d].push_back(c);
   endtask
 
@@ -735,7 +738,7 @@ module tb_ports;
       cm_q.push_back(r);
       return;
     end
-    if (!c.atomic && $urandom_range(0, 99) < pct_err / 2) begin
+    if (c.dut == CP && !c.atomic && $urandom_range(0, 99) < pct_err / 2) begin
       c.err = 1;
       r.err = 1;
       r.due = cyc + $urandom_range(1, 4);
@@ -1361,9 +1364,9 @@ module tb_ports;
         cfg_part_en = 8'b1110_1111;
       end
       "axi_stall": begin
-        n_axi = 400;
+        n_axi = 600;
         pct_miss = 50;
-        stall_period = 1200;
+        stall_period = 1800;
       end
       "mixed_reset": begin
         n_client = 2500;
