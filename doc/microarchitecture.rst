@@ -244,6 +244,8 @@ the bytes whose ``mop_keep`` bit is clear and returns the merged half on
 ``mrs_*``; a read returns the half. A poisoned fill word, or a kept word that
 is uncorrectable, is written as the poison codeword and returned poisoned.
 Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle.
+MSHR work is kept in arrival order in eight slots, and each bank is offered
+its two oldest sectors, so a bank can take MSHR work in every cycle.
 
 The poison codeword is the SECDED encoding of the data with its check bits
 XORed with ``POISON_CHECK`` (``8'h7f``). Its syndrome has weight seven, which

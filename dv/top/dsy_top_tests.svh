@@ -919,12 +919,14 @@ task automatic t_target_stream();
   wait_cycles(400);
   b0 = mem_r_beats;
   t0 = cycle;
+  u_dut.u_miss_stats.clear();
   for (int i = 0; i < 1200; i++) begin
     @(posedge clk);
     in_flight += u_mem.reads_in_flight();
   end
   b1 = mem_r_beats;
   t1 = cycle;
+  u_dut.u_miss_stats.report();
   drain();
   $display("memory reads in flight during the window: %0.1f on average", real'(in_flight) / 1200.0);
   target("stream_read_bandwidth", real'(b1 - b0) / real'(t1 - t0), 0.90, 1'b1);

@@ -13,6 +13,7 @@ ${DSY_ROOT}/dv/sva/wbb_sva.sv
 ${DSY_ROOT}/dv/sva/wfq_sva.sv
 ${DSY_ROOT}/dv/top/dsy_tb_pkg.sv
 ${DSY_ROOT}/dv/top/dsy_cs_monitor.sv
+${DSY_ROOT}/dv/top/dsy_miss_stats.sv
 ${DSY_ROOT}/dv/top/dsy_client_bfm.sv
 ${DSY_ROOT}/dv/top/dsy_axi_master.sv
 ${DSY_ROOT}/dv/top/dsy_mem_model.sv

@@ -143,7 +143,7 @@ module dsy_data_array (
   localparam QUEUE_DEPTH = 4;
   localparam RSP_SLOTS = 8;
   localparam RSP_SLOT_W = 3;
-  localparam MOP_SLOTS = 6;
+  localparam MOP_SLOTS = 8;
   localparam MOP_W = 3;
   localparam VIC_DEPTH = 2;
   localparam FILL_WAIT = 16;

@@ -196,11 +196,14 @@ module dsy_data_mop (
     end
   end
 
-  // Oldest sector for each bank, registered to keep the scan off the bank's issue path.
-  // The registered choice still names a sector taken in the cycle it was made, so a
-  // bank that has just taken one is offered nothing for a cycle.
+  // The two oldest sectors for each bank, registered to keep the scan off the bank's
+  // issue path. The registered scan does not see a take of its own cycle, so after a
+  // take the bank is offered the second sector, which keeps a bank that takes MSHR
+  // work every cycle busy.
   reg [NUM_BANKS-1:0] cand_valid_q;
   reg [NUM_BANKS*MOP_W-1:0] cand_idx_q;
+  reg [NUM_BANKS-1:0] cand2_valid_q;
+  reg [NUM_BANKS*MOP_W-1:0] cand2_idx_q;
   reg [NUM_BANKS-1:0] take_q;
 
   generate
@@ -208,20 +211,29 @@ module dsy_data_mop (
       localparam [BANK_W-1:0] BANK = gb;
       localparam PART = BANK[1];
       reg found;
+      reg found2;
       reg [MOP_W-1:0] pick;
+      reg [MOP_W-1:0] pick2;
       reg [MOP_W-1:0] slot;
       wire [MOP_W-1:0] idx;
 
       always @(*) begin : scan
         integer k;
-        found = 1'b0;
-        pick  = head_q;
-        slot  = head_q;
+        found  = 1'b0;
+        found2 = 1'b0;
+        pick   = head_q;
+        pick2  = head_q;
+        slot   = head_q;
         for (k = 0; k < SLOTS; k = k + 1) begin
-          if (!found && ent_valid_q[slot] && (ent_half_q[slot] == BANK[2]) &&
-              (ent_x_q[slot] == BANK[0]) && !ent_issued_q[2*slot+PART]) begin
-            found = 1'b1;
-            pick  = slot;
+          if (ent_valid_q[slot] && (ent_half_q[slot] == BANK[2]) && (ent_x_q[slot] == BANK[0]) &&
+              !ent_issued_q[2*slot+PART]) begin
+            if (!found) begin
+              found = 1'b1;
+              pick  = slot;
+            end else if (!found2) begin
+              found2 = 1'b1;
+              pick2  = slot;
+            end
           end
           slot = (slot == SLOTS[MOP_W-1:0] - 1'b1) ? {MOP_W{1'b0}} : slot + 1'b1;
         end
@@ -231,16 +243,20 @@ module dsy_data_mop (
         if (!rst_n) begin
           cand_valid_q[gb] <= 1'b0;
           cand_idx_q[MOP_W*gb+:MOP_W] <= {MOP_W{1'b0}};
+          cand2_valid_q[gb] <= 1'b0;
+          cand2_idx_q[MOP_W*gb+:MOP_W] <= {MOP_W{1'b0}};
           take_q[gb] <= 1'b0;
         end else begin
           cand_valid_q[gb] <= found;
           cand_idx_q[MOP_W*gb+:MOP_W] <= pick;
+          cand2_valid_q[gb] <= found2;
+          cand2_idx_q[MOP_W*gb+:MOP_W] <= pick2;
           take_q[gb] <= take[gb];
         end
       end
 
-      assign idx = cand_idx_q[MOP_W*gb+:MOP_W];
-      assign cand_valid[gb] = cand_valid_q[gb] && !take_q[gb];
+      assign idx = take_q[gb] ? cand2_idx_q[MOP_W*gb+:MOP_W] : cand_idx_q[MOP_W*gb+:MOP_W];
+      assign cand_valid[gb] = take_q[gb] ? cand2_valid_q[gb] : cand_valid_q[gb];
       assign cand_idx[MOP_W*gb+:MOP_W] = idx;
       assign cand_read[gb] = ent_read_q[idx];
       assign cand_row[BANK_ROW_W*gb+:BANK_ROW_W] = ent_row_q[idx];

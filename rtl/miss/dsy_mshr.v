@@ -202,7 +202,7 @@ module dsy_mshr (
   localparam HALF_IDX_W = MSHR_W + 1;
   localparam LIST_SLOTS = 4;
   localparam LIST_W = 2;
-  localparam ANSWER_SLOTS = 8;
+  localparam ANSWER_SLOTS = 16;
   localparam FILL_DEPTH = 4;
   localparam PART_CNT_W = 16;
 

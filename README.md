@@ -99,12 +99,16 @@ protocol they will follow is model-checked (`make model`).
 | --- | --- | --- | --- |
 | Unloaded hit latency, request handshake to first response beat | at most 14 cycles | 12 cycles | `make test` (top/target_hit_latency) |
 | Lookups per cycle, eight ports of random sector reads that hit | at least 0.95 | 1.000 | `make test` (top/target_lookups) |
-| Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 0.873 (missed) | `make test` (top/target_stream) |
+| Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 1.000 | `make test` (top/target_stream) |
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
 | Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
 | Proofs at small sizes | pass | 5 of the 7 proofs rerun on the final tree, all passed; depths in the known-issues file | `make formal` |
+
+The streaming test also prints where the miss path spends its cycles (MSHR
+life from allocation to free, memory latency, fill and answer times, stalls and
+send-backs), taken by the bound monitor `dv/top/dsy_miss_stats.sv`.
 
 
 ## Known issues
