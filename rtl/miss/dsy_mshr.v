@@ -536,17 +536,29 @@ module dsy_mshr (
   assign lk_ms_full = lk_full_q;
   assign lk_ms_way_lock = lk_lock_q;
 
-  // Free entry for the next allocation
-  wire [NUM_MSHRS-1:0] free_vec = ~ent_valid_d;
-  wire [NUM_MSHRS-1:0] free_onehot = free_vec & (~free_vec + {{(NUM_MSHRS - 1) {1'b0}}, 1'b1});
-  reg [MSHR_W-1:0] free_idx_d;
+  // Free entry for the next allocation. The search runs on registered state and
+  // leaves out the entry shown now, so the allocation of this cycle only selects
+  // between keeping that entry and the search result. An entry freed this cycle is
+  // found one cycle later.
   reg free_valid_q;
   reg [MSHR_W-1:0] free_idx_q;
+  wire [NUM_MSHRS-1:0] free_shown = {{(NUM_MSHRS - 1) {1'b0}}, free_valid_q} << free_idx_q;
+  wire [NUM_MSHRS-1:0] free_vec = ~ent_valid_q & ~free_shown;
+  reg [NUM_MSHRS-1:0] free_before;
+  reg [MSHR_W-1:0] free_idx_d;
+  wire [NUM_MSHRS-1:0] free_first = free_vec & ~(free_before << 1);
+
+  always @(*) begin
+    free_before = free_vec;
+    for (e = 1; e < NUM_MSHRS; e = e * 2) begin
+      free_before = free_before | (free_before << e);
+    end
+  end
 
   always @(*) begin
     free_idx_d = {MSHR_W{1'b0}};
     for (e = 0; e < NUM_MSHRS; e = e + 1) begin
-      if (free_onehot[e]) begin
+      if (free_first[e]) begin
         free_idx_d = free_idx_d | e[MSHR_W-1:0];
       end
     end
@@ -556,7 +568,7 @@ module dsy_mshr (
     if (!rst_n) begin
       free_valid_q <= 1'b1;
       free_idx_q   <= {MSHR_W{1'b0}};
-    end else begin
+    end else if (ma_alloc || !free_valid_q) begin
       free_valid_q <= |free_vec;
       free_idx_q   <= free_idx_d;
     end

@@ -256,6 +256,8 @@ module tb_mshr #(
   int live_cnt;
   int part_prev[MAX_PARTS];
   int live_prev;
+  bit exp_free_valid;
+  bit alloc_prev;
 
   // Outstanding reads, by source and RID
   typedef struct {
@@ -534,6 +536,9 @@ module tb_mshr #(
   endtask
 
   task automatic reset_models(bit keep_memory);
+    exp_free_valid = 1;
+    alloc_prev = 0;
+    live_prev = 0;
     for (int l = 0; l < MAX_LINES; l++) begin
       for (int h = 0; h < 2; h++) begin
         if (!keep_memory) begin
@@ -874,6 +879,7 @@ module tb_mshr #(
     end
     part_cnt[op.part]++;
     live_cnt++;
+    alloc_prev = 1;
     fetch = (op.h == 0) ? 2'b01 : 2'b10;
     if (pct(pct_prefetch) && arr_valid[l][1-op.h] != '1) fetch = 2'b11;
     ma_valid = 1;
@@ -895,6 +901,11 @@ module tb_mshr #(
 
   // Drive inputs for this cycle
   task automatic drive();
+    // The free entry shown in this cycle was searched in the previous cycle among the
+    // entries free before it, leaving out the one shown then, and is held until taken
+    if (alloc_prev || !exp_free_valid)
+      exp_free_valid = (NUM_MSHRS - live_prev - int'(exp_free_valid)) > 0;
+    alloc_prev = 0;
     live_prev = live_cnt;
     part_prev = part_cnt;
     ma_valid = 0;
@@ -1013,8 +1024,8 @@ module tb_mshr #(
 
     // Allocation status reflects the previous cycle
     for (int p = 0; p < MAX_PARTS; p++)
-      exp_avail[p] = (p < NUM_PARTS) && (live_prev < NUM_MSHRS) && (part_prev[p] < quota[p]);
-    if (ms_free_valid !== (live_prev < NUM_MSHRS)) fail("ms_free_valid differs from the model");
+      exp_avail[p] = (p < NUM_PARTS) && exp_free_valid && (part_prev[p] < quota[p]);
+    if (ms_free_valid !== exp_free_valid) fail("ms_free_valid differs from the model");
     if (ms_part_avail !== exp_avail)
       fail($sformatf("ms_part_avail %b, model %b", ms_part_avail, exp_avail));
     if (ms_free_valid && mv[ms_free_idx] && !(ma_valid && ma_new && ma_idx == ms_free_idx))
