@@ -39,6 +39,7 @@ module dsy_mshr (
     ev_ms_fill_half,
     ev_ms_free_valid,
     ev_ms_free_idx,
+    ev_ms_free_set,
     rd_valid,
     rd_ready,
     rd_id,
@@ -138,6 +139,7 @@ module dsy_mshr (
   output ev_ms_fill_half;
   output ev_ms_free_valid;
   output [MSHR_W-1:0] ev_ms_free_idx;
+  output [SET_W-1:0] ev_ms_free_set;
 
   // Memory reads
   output rd_valid;
@@ -200,7 +202,7 @@ module dsy_mshr (
   localparam HALF_IDX_W = MSHR_W + 1;
   localparam LIST_SLOTS = 4;
   localparam LIST_W = 2;
-  localparam ANSWER_SLOTS = 8;
+  localparam ANSWER_SLOTS = 16;
   localparam FILL_DEPTH = 4;
   localparam PART_CNT_W = 16;
 
@@ -534,17 +536,29 @@ module dsy_mshr (
   assign lk_ms_full = lk_full_q;
   assign lk_ms_way_lock = lk_lock_q;
 
-  // Free entry for the next allocation
-  wire [NUM_MSHRS-1:0] free_vec = ~ent_valid_d;
-  wire [NUM_MSHRS-1:0] free_onehot = free_vec & (~free_vec + {{(NUM_MSHRS - 1) {1'b0}}, 1'b1});
-  reg [MSHR_W-1:0] free_idx_d;
+  // Free entry for the next allocation. The search runs on registered state and
+  // leaves out the entry shown now, so the allocation of this cycle only selects
+  // between keeping that entry and the search result. An entry freed this cycle is
+  // found one cycle later.
   reg free_valid_q;
   reg [MSHR_W-1:0] free_idx_q;
+  wire [NUM_MSHRS-1:0] free_shown = {{(NUM_MSHRS - 1) {1'b0}}, free_valid_q} << free_idx_q;
+  wire [NUM_MSHRS-1:0] free_vec = ~ent_valid_q & ~free_shown;
+  reg [NUM_MSHRS-1:0] free_before;
+  reg [MSHR_W-1:0] free_idx_d;
+  wire [NUM_MSHRS-1:0] free_first = free_vec & ~(free_before << 1);
+
+  always @(*) begin
+    free_before = free_vec;
+    for (e = 1; e < NUM_MSHRS; e = e * 2) begin
+      free_before = free_before | (free_before << e);
+    end
+  end
 
   always @(*) begin
     free_idx_d = {MSHR_W{1'b0}};
     for (e = 0; e < NUM_MSHRS; e = e + 1) begin
-      if (free_onehot[e]) begin
+      if (free_first[e]) begin
         free_idx_d = free_idx_d | e[MSHR_W-1:0];
       end
     end
@@ -554,7 +568,7 @@ module dsy_mshr (
     if (!rst_n) begin
       free_valid_q <= 1'b1;
       free_idx_q   <= {MSHR_W{1'b0}};
-    end else begin
+    end else if (ma_alloc || !free_valid_q) begin
       free_valid_q <= |free_vec;
       free_idx_q   <= free_idx_d;
     end
@@ -591,6 +605,19 @@ module dsy_mshr (
 
   assign ev_ms_free_valid = ev_free_valid_q;
   assign ev_ms_free_idx   = ev_free_idx_q;
+
+  // Set of the freed entry, for operations waiting on a locked way. The one-hot
+  // retire register selects it, so the output is an AND-OR of flops.
+  reg [SET_W-1:0] free_set;
+
+  always @(*) begin
+    free_set = {SET_W{1'b0}};
+    for (e = 0; e < NUM_MSHRS; e = e + 1) begin
+      free_set = free_set | ({SET_W{ent_retire_q[e]}} & ent_line_q[e*LINE_W+:SET_W]);
+    end
+  end
+
+  assign ev_ms_free_set = free_set;
 
   // Partition occupancy
   wire freed = ev_free_valid_q & ~ent_merge[ev_free_idx_q];

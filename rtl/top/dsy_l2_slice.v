@@ -429,6 +429,7 @@ module dsy_l2_slice (
   wire ev_ms_fill_half;
   wire ev_ms_free_valid;
   wire [MSHR_W-1:0] ev_ms_free_idx;
+  wire [SET_W-1:0] ev_ms_free_set;
   wire ev_wb_done_valid;
   wire [LINE_W-1:0] ev_wb_done_line;
 
@@ -562,6 +563,8 @@ module dsy_l2_slice (
   wire da_err_uncorr;
   wire [ADDR_W-1:0] da_err_addr;
   wire [ERR_SYN_W-1:0] da_err_syn;
+  wire [BANK_W:0] da_err_corr_cnt;
+  wire [BANK_W:0] da_err_uncorr_cnt;
   wire ms_err_valid;
   wire [ADDR_W-1:0] ms_err_addr;
   wire wb_err_valid;
@@ -846,6 +849,7 @@ module dsy_l2_slice (
       .cmt_mshr(cmt_mshr),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ev_rcl_done_valid(1'b0),
@@ -905,6 +909,7 @@ module dsy_l2_slice (
       .ev_ms_fill_half(ev_ms_fill_half),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ms_free_valid(ms_free_valid),
@@ -1023,7 +1028,9 @@ module dsy_l2_slice (
       .err_valid(da_err_valid),
       .err_uncorr(da_err_uncorr),
       .err_addr(da_err_addr),
-      .err_syn(da_err_syn)
+      .err_syn(da_err_syn),
+      .err_corr_cnt(da_err_corr_cnt),
+      .err_uncorr_cnt(da_err_uncorr_cnt)
   );
 
   // MSHR file
@@ -1066,6 +1073,7 @@ module dsy_l2_slice (
       .ev_ms_fill_half(ev_ms_fill_half),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_id(rd_id),
@@ -1294,6 +1302,8 @@ module dsy_l2_slice (
       .ev_err_addr({wb_err_addr, ms_err_addr, {ADDR_W{1'b0}}, tp_err_addr, da_err_addr, req_err_addr}),
       .ev_err_syn({{ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, tp_err_syn, da_err_syn, {ERR_SYN_W{1'b0}}}),
       .ev_req_err_cnt(req_err_cnt),
+      .ev_data_corr_cnt(da_err_corr_cnt),
+      .ev_data_uncorr_cnt(da_err_uncorr_cnt),
       .st_slot_valid(st_slot_valid),
       .st_slot_part(st_slot_part),
       .st_hit(st_hit),
