@@ -132,6 +132,9 @@ module dsy_tag_commit (
     cs_data,
     cs_hwr,
     cs_hseq,
+    cs_aop,
+    cs_atype,
+    cs_cmp,
     cs_sb_valid,
     cs_sb_reason
 );
@@ -297,6 +300,9 @@ module dsy_tag_commit (
   output [HALF_W-1:0] cs_data;
   output cs_hwr;
   output [HSEQ_W-1:0] cs_hseq;
+  output [AOP_W-1:0] cs_aop;
+  output [ATYPE_W-1:0] cs_atype;
+  output [OP_CMP_W-1:0] cs_cmp;
   output cs_sb_valid;
   output [WAIT_W-1:0] cs_sb_reason;
 
@@ -724,5 +730,13 @@ module dsy_tag_commit (
   assign cs_data = (tp_rec & tp_has_data) ? dop_data : {HALF_W{1'b0}};
   assign cs_hwr = tp_rec & tp_hwr;
   assign cs_hseq = tp_rec ? tp_hseq : {HSEQ_W{1'b0}};
+
+  // Atomic fields, only on a committed ATOMIC record
+  wire tp_atomic_rec = tp_commit & (tp_outcome == CS_ATOMIC);
+  wire tp_cas_rec = tp_atomic_rec & (dop_aop == AOP_CAS);
+
+  assign cs_aop = tp_atomic_rec ? dop_aop : {AOP_W{1'b0}};
+  assign cs_atype = tp_atomic_rec ? dop_atype : {ATYPE_W{1'b0}};
+  assign cs_cmp = tp_cas_rec ? dop_cmp : {OP_CMP_W{1'b0}};
 
 endmodule

@@ -267,6 +267,9 @@ module dsy_tag_pipe (
   wire [HALF_W-1:0] cs_data;
   wire cs_hwr;
   wire [HSEQ_W-1:0] cs_hseq;
+  wire [AOP_W-1:0] cs_aop;
+  wire [ATYPE_W-1:0] cs_atype;
+  wire [OP_CMP_W-1:0] cs_cmp;
   wire cs_sb_valid;
   wire [WAIT_W-1:0] cs_sb_reason;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -794,6 +797,9 @@ module dsy_tag_pipe (
       .cs_data(cs_data),
       .cs_hwr(cs_hwr),
       .cs_hseq(cs_hseq),
+      .cs_aop(cs_aop),
+      .cs_atype(cs_atype),
+      .cs_cmp(cs_cmp),
       .cs_sb_valid(cs_sb_valid),
       .cs_sb_reason(cs_sb_reason)
   );
