@@ -126,8 +126,14 @@ First review
      - High
      - The repair is a scrub read-modify-write appended to the bank queue,
        which reads again at its turn. A read-modify-write over an
-       uncorrectable word writes the poison codeword.
-     - Data-array unit tests with injected single and double bit errors.
+       uncorrectable word writes the poison codeword, and so does an atomic,
+       which answers with poison.
+     - Data-array unit tests with injected single and double bit errors
+       (``dr11_corr_write``, ``dr11_uncorr_partial``). For the atomic half,
+       ``dr11_atomic``: an atomic on an uncorrectable word answers poison and
+       leaves the poison codeword, a later read returns poison, and an atomic
+       on a correctable word stores the corrected result. ``atomic_ecc``
+       mixes atomics with injected errors.
    * - DR-12
      - The slice is reset while the memory still owes a read beat, and after
        the clearing walk the old beat fills a new MSHR with another line's

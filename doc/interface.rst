@@ -192,8 +192,9 @@ and the same rules for bfloat16 (BF16, 8 exponent and 7 fraction bits).
 Subnormal inputs and results are kept and never flushed. A result too large
 for the format is an infinity of the right sign. Any NaN result is the
 canonical quiet NaN of the format, positive with only the top fraction bit
-set (0x7FC00000, 0x7E00 and 0x7FC0). FADD of two zeros of opposite sign is +0,
-and a sum that is exactly zero otherwise takes the sign of the operands.
+set (0x7FC00000, 0x7E00 and 0x7FC0). A sum that is exactly
+zero is +0 when the operands have opposite signs (1.0 plus -1.0, or +0 plus
+-0) and keeps their sign when they have the same sign (-0 plus -0 is -0).
 FMIN and FMAX treat a NaN operand as missing: with one NaN they return the
 other operand unchanged, and with two NaNs the canonical NaN. They order -0
 below +0. Exception flags are not kept.
@@ -392,7 +393,8 @@ cs_hwr         1         a host I/O write with a sequence number
 cs_hseq        8         its sequence number
 cs_aop         4         atomic operation of an ATOMIC record
 cs_atype       3         atomic operand type of an ATOMIC record
-cs_cmp         64        compare value of an ATOMIC compare-swap, low-aligned
+cs_cmp         64        compare value of an ATOMIC compare-swap, low-aligned and zero
+                         above the operand size
 cs_sb_valid    1         an operation is sent back to wait; it will be issued again
 cs_sb_reason   3         why it waits
 =============  ========  =================================================================
@@ -403,8 +405,11 @@ port. A WRITE is visible from this point, whatever its operation code, so
 host write-back data appear as WRITE records too. An ATOMIC record carries
 the operand in the lanes of its word of ``cs_data``, the operand bytes in
 ``cs_mask``, and the operation, type and compare value; its old value is the
-serialization order's value of the word at this point. An atomic that must
-first fetch its line is sent back and commits as ATOMIC when it runs. An
+serialization order's value of the word at this point. The three atomic
+fields are zero in every other record, and ``cs_cmp`` is zero unless the
+operation is CAS. An atomic that must first fetch its half is recorded as a
+send-back waiting for the MSHR (``cs_sb_valid``), and commits as ATOMIC when
+it runs. An
 ERROR changes no state. HOST and MAINT records change no data.
 
 Figures

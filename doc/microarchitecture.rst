@@ -210,6 +210,17 @@ A merge that arrives in the same cycle as the fill event of its half, or as
 the MSHR's last answer, is still accepted: the MSHR file keeps the entry and
 answers the read with its own data-array read.
 
+An atomic commits with ``dop_kind`` ATOMIC when every byte of its operand is
+valid and no fill is pending on its sector. On a pending sector it is sent
+back ``WAIT_MSHR``, like a write. With missing bytes it allocates the line if
+needed and fetches the operand's half as a read miss does (the same ``ma_*``,
+``wa_*`` and tag writes, but with no waiting read), and then goes back
+``WAIT_MSHR`` on that MSHR, with ``cmt_done`` low, and runs when it is issued
+again after ``ev_ms_free``. A missing line whose write-back has not had its B
+parks on ``WAIT_WB`` first. Its response credit returns with the send-back,
+as for any operation sent back. The directory's recall decision will go
+ahead of all of these once host-held lines exist.
+
 Data array
 ----------
 
@@ -226,6 +237,85 @@ the bytes whose ``mop_keep`` bit is clear and returns the merged half on
 ``mrs_*``; a read returns the half. A poisoned fill word, or a kept word that
 is uncorrectable, is written as the poison codeword and returned poisoned.
 Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle.
+
+Bank pipeline
+~~~~~~~~~~~~~
+
+Each bank is a one-port RAM of four 72-bit words a row (one macro per word, so
+a whole word is written without a read) behind its in-order queue. An entry
+that finds the queue empty is issued in its arrival cycle. Cycles are counted
+from the issue cycle *t*, in which the RAM is read or a plain write is done:
+
+======  ==================  ==================================================
+Cycle   Stage               Work
+======  ==================  ==================================================
+t       issue               RAM read, or the write of a plain write
+t+1     syndrome            SECDED syndromes of the four words
+t+2     correct             correction, forwarding, byte merge of a
+                            read-modify-write, response data to the join
+t+3     write               write of a read-modify-write
+t+3     ALU stage 1         atomic: operand alignment, integer result, min and
+                            max, floating-point exponent compare and alignment
+t+4     ALU stage 2         floating-point add and leading-zero count
+t+5     ALU stage 3         normalization, rounding, merge into the word
+t+6     atomic write        encode and write of the atomic's word
+======  ==================  ==================================================
+
+A read, and the old value of an atomic, reach ``da_rsp_*`` three cycles after
+``dop_valid`` when the bank is idle, so atomics answer as fast as reads and
+the 12-cycle hit latency is unchanged. The RAM port belongs to the write
+stage in a cycle where a read-modify-write or an atomic writes, and nothing
+issues then.
+
+The correct stage takes a word from the write of the current cycle, or of the
+cycle before, when that write is to its row, because its own read was made
+before those writes. This covers a read-modify-write issued one or two cycles
+earlier. An atomic writes later, so the bank holds back work on the atomic's
+row until the atomic's result can be forwarded:
+
+* a read, an atomic or a read-modify-write of the row waits while the atomic
+  is between its issue and ALU stage 1 (its correct stage then falls on the
+  atomic's write cycle or later);
+* a plain write of the row waits until the atomic has written;
+* any read-modify-write waits while an atomic is in ALU stage 1, because both
+  would write in the same cycle.
+
+Two atomics on one word therefore run four cycles apart. The second reads the
+RAM before the first has written and takes the first one's result from the
+write stage, so it never waits for a RAM read after the write. The same rules
+apply to MSHR work and scrubs. A row belongs to one line, and the ordering
+queue keeps a line to one operation between issue and commit, so work on one
+row rarely reaches a bank closer together than these waits, except when the
+bank queue has held it back.
+
+Atomics in the array
+~~~~~~~~~~~~~~~~~~~~
+
+``dop_kind`` ATOMIC names one operand (2, 4 or 8 bytes, aligned) by
+``dop_mask``, with the operand in its lanes of ``dop_data``, the operation in
+``dop_aop``, the type in ``dop_atype`` and a compare value in ``dop_cmp``. The
+array takes the sector with the operand into one bank entry, carrying the
+operand's word in data word 0 and the compare value in word 1. Only the
+operand's word is checked, and it is always rewritten, so a corrected error
+is repaired by the atomic itself and no scrub is queued. An uncorrectable old
+word is written back as the poison codeword and answered with its poison bit
+set. The response is the sector with the old word in its lanes, as for a
+read, and the client port shifts it to bit 0.
+
+``dsy_atomic_alu`` has one input register and three logic stages, so a result
+leaves four cycles after its operation enters (``in_valid`` at the correct
+stage, ``out_valid`` at the atomic write). It works on the low-aligned operand
+and merges the new value back into the lanes of the old word. Floating-point
+operands are unpacked into one form for all three formats (the format's own
+biased exponent in 8 bits and a 24-bit significand), added with guard, round
+and sticky bits, and rounded to nearest even at the last fraction bit of their
+format. A normalizing shift stops at the smallest exponent, which keeps
+subnormal results. Every bank has its own ALU.
+
+At slow-corner figures (a 32-bit add about 1.1 ns), the longest stage is the
+third: a 27-bit shift, a 31-bit increment, the overflow check and the lane
+merge, estimated at about 2.5 ns. This estimate has not been checked by
+synthesis.
 
 MSHR file, write-back buffer, memory scheduler
 ----------------------------------------------

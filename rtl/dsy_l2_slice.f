@@ -22,6 +22,9 @@ ${DSY_ROOT}/rtl/pipe/dsy_tag_commit.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_pipe.v
 ${DSY_ROOT}/rtl/data/dsy_secded_enc.v
 ${DSY_ROOT}/rtl/data/dsy_secded_dec.v
+${DSY_ROOT}/rtl/data/dsy_atomic_unpack.v
+${DSY_ROOT}/rtl/data/dsy_atomic_alu.v
+${DSY_ROOT}/rtl/data/dsy_atomic_stage.v
 ${DSY_ROOT}/rtl/data/dsy_data_modify.v
 ${DSY_ROOT}/rtl/data/dsy_data_word.v
 ${DSY_ROOT}/rtl/data/dsy_data_bank_queue.v

@@ -47,7 +47,7 @@ module dsy_data_array_sva #(
 
   always_comb begin
     own_sectors = 4'b0000;
-    if (dop_kind == KIND_READ || dop_kind == KIND_WRITE) begin
+    if (dop_kind == KIND_READ || dop_kind == KIND_WRITE || dop_kind == KIND_ATOMIC) begin
       own_sectors[{dop_half, 1'b0}] = |dop_mask[31:0];
       own_sectors[{dop_half, 1'b1}] = |dop_mask[63:32];
     end
@@ -59,11 +59,22 @@ module dsy_data_array_sva #(
   // Commit-stage contract
   assert property (@(posedge clk) disable iff (!rst_n) dop_valid |-> ((banks & ~da_bank_ready) == 8'h00))
   else $fatal(1, "data array: commit uses a bank that was not ready");
-  assert property (@(posedge clk) disable iff (!rst_n) dop_valid |-> (dop_kind != KIND_ATOMIC))
-  else $fatal(1, "data array: atomic reached the array");
   assert property (@(posedge clk) disable iff (!rst_n)
-      dop_valid && (dop_kind == KIND_READ) |-> (dop_mask != 64'h0) && rsp_slot_free)
-  else $fatal(1, "data array: read with an empty mask or without a response slot");
+      dop_valid && (dop_kind == KIND_READ || dop_kind == KIND_ATOMIC) |->
+          (dop_mask != 64'h0) && rsp_slot_free)
+  else $fatal(1, "data array: read or atomic with an empty mask or without a response slot");
+
+  // An atomic names one aligned operand of 2, 4 or 8 bytes
+  function automatic bit operand_mask(logic [63:0] m);
+    int n = $countones(m);
+    int lo = 0;
+    for (int i = 63; i >= 0; i--) if (m[i]) lo = i;
+    return (n inside {2, 4, 8}) && (lo % n == 0) && (m == (((64'h1 << n) - 1) << lo));
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dop_valid && (dop_kind == KIND_ATOMIC) |-> operand_mask(dop_mask))
+  else $fatal(1, "data array: atomic mask %h is not one operand in one word", dop_mask);
 
   // MSHR handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,6 +115,18 @@ module dsy_data_bank_sva #(
     input logic op_rmw_s2,
     input logic [ROW_W-1:0] op_row_s2,
     input logic wr_valid_w,
+    input logic at_in_valid,
+    input logic at_valid_a1,
+    input logic at_valid_a2,
+    input logic at_valid_a3,
+    input logic at_valid_w,
+    input logic [ROW_W-1:0] at_row_a1,
+    input logic [ROW_W-1:0] at_row_a2,
+    input logic [ROW_W-1:0] at_row_a3,
+    input logic op_at_s1,
+    input logic op_at_s2,
+    input logic sel_rmw,
+    input logic sel_read,
     input logic mop_take,
     input logic mop_cand_valid,
     input logic [ROW_W-1:0] mop_cand_row,
@@ -128,6 +151,33 @@ module dsy_data_bank_sva #(
       issue && sel_wdirect |-> !(op_valid_s1 && op_rmw_s1 && op_row_s1 == sel_row) &&
                                !(op_valid_s2 && op_rmw_s2 && op_row_s2 == sel_row))
   else $fatal(1, "bank: plain write overtook a read-modify-write of its row");
+  // Atomic write: one port write a cycle, and the ALU result lines up with its stages
+  assert property (@(posedge clk) disable iff (!rst_n) !(wr_valid_w && at_valid_w))
+  else $fatal(1, "bank: read-modify-write and atomic write in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !at_valid_w)
+  else $fatal(1, "bank: issue in the cycle of an atomic's write");
+  assert property (@(posedge clk) disable iff (!rst_n) at_valid_w == $past(at_valid_a3))
+  else $fatal(1, "bank: atomic ALU result out of step with its row");
+  assert property (@(posedge clk) disable iff (!rst_n) at_valid_a1 == $past(at_in_valid))
+  else $fatal(1, "bank: atomic stage lost");
+
+  // Forwarding of an atomic's word needs a reader's correct stage no earlier than the
+  // write, and a plain write of the row goes after it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && sel_read |-> !(op_valid_s1 && op_at_s1 && op_row_s1 == sel_row) &&
+                            !(op_valid_s2 && op_at_s2 && op_row_s2 == sel_row) &&
+                            !(at_valid_a1 && at_row_a1 == sel_row))
+  else $fatal(1, "bank: read of a row whose atomic result cannot be forwarded yet");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && sel_wdirect |-> !(op_valid_s1 && op_at_s1 && op_row_s1 == sel_row) &&
+                               !(op_valid_s2 && op_at_s2 && op_row_s2 == sel_row) &&
+                               !(at_valid_a1 && at_row_a1 == sel_row) &&
+                               !(at_valid_a2 && at_row_a2 == sel_row) &&
+                               !(at_valid_a3 && at_row_a3 == sel_row))
+  else $fatal(1, "bank: plain write overtook an atomic of its row");
+  assert property (@(posedge clk) disable iff (!rst_n) issue && sel_rmw |-> !at_valid_a1)
+  else $fatal(1, "bank: read-modify-write would write in an atomic's write cycle");
+
   assert property (@(posedge clk) disable iff (!rst_n) mop_take |-> mop_cand_valid)
   else $fatal(1, "bank: took MSHR work that was not offered");
 
@@ -315,6 +365,18 @@ bind dsy_data_bank dsy_data_bank_sva #(
     .op_rmw_s2(op_rmw_s2),
     .op_row_s2(op_row_s2),
     .wr_valid_w(wr_valid_w),
+    .at_in_valid(at_in_valid),
+    .at_valid_a1(at_stage_valid[0]),
+    .at_valid_a2(at_stage_valid[1]),
+    .at_valid_a3(at_stage_valid[2]),
+    .at_valid_w(at_valid_w),
+    .at_row_a1(at_stage_rows[0+:BANK_ROW_W]),
+    .at_row_a2(at_stage_rows[BANK_ROW_W+:BANK_ROW_W]),
+    .at_row_a3(at_stage_rows[2*BANK_ROW_W+:BANK_ROW_W]),
+    .op_at_s1(op_at_s1),
+    .op_at_s2(op_at_s2),
+    .sel_rmw(sel_rmw),
+    .sel_read(sel_read),
     .mop_take(mop_take),
     .mop_cand_valid(mop_cand_valid),
     .mop_cand_row(mop_cand_row),

@@ -47,6 +47,7 @@ module dsy_tag_pipe_sva #(
     input logic cs_valid,
     input logic cs_sb_valid,
     input logic [WAIT_W-1:0] cs_sb_reason,
+    input logic [3:0] cs_opc,
     input logic tp_alloc_s3,
     input logic tp_valid_s3,
     input logic [WAY_W-1:0] tp_vic_way_s3,
@@ -116,11 +117,23 @@ module dsy_tag_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) cmt_done |-> cmt_valid && cmt_reason == 0)
   else $error("committed operation carries a wait reason");
 
-  // Unit requests only from a committing operation
+  // Unit requests only from a committing operation, or from an atomic that fetches its
+  // half and goes back to wait for that MSHR
+  wire at_fetch = cmt_valid && !cmt_done && cmt_reason == 3'd1 && cs_opc == 4'd2;
+
   a_req_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ma_valid || wa_valid || dop_valid || cm_rsp_valid || ev_hseq_valid) |-> cmt_done)
+      (ma_valid || wa_valid || dop_valid) |-> cmt_done || at_fetch)
   else $error("unit request without a commit");
+
+  a_rsp_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) (cm_rsp_valid || ev_hseq_valid) |-> cmt_done)
+  else $error("response or sequence step without a commit");
+
+  a_fetch_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_fetch && (wa_valid || dop_valid) |-> ma_valid && dop_kind == 2'd0)
+  else $error("atomic fetch with an access or without an MSHR request");
 
   a_ma_new_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,7 +167,8 @@ module dsy_tag_pipe_sva #(
 
   // At most one tag write per cycle and only one allocation per commit
   a_one_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_tag_we_s4 |-> cmt_done && !tp_walk_busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_tag_we_s4 |-> (cmt_done || at_fetch) && !tp_walk_busy_q)
   else $error("tag write without a commit");
 
   a_victim_legal :
@@ -236,6 +250,7 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .cs_valid(cs_valid),
     .cs_sb_valid(cs_sb_valid),
     .cs_sb_reason(cs_sb_reason),
+    .cs_opc(cs_opc),
     .tp_alloc_s3(tp_alloc_s3),
     .tp_valid_s3(tp_valid_s3),
     .tp_vic_way_s3(tp_vic_way_s3),

@@ -1,5 +1,6 @@
 -f ${DSY_ROOT}/rtl/dsy_l2_slice.f
 +incdir+${DSY_ROOT}/dv/top
+${DSY_ROOT}/dv/sva/atomic_alu_sva.sv
 ${DSY_ROOT}/dv/sva/axi_port_sva.sv
 ${DSY_ROOT}/dv/sva/client_port_sva.sv
 ${DSY_ROOT}/dv/sva/data_array_sva.sv

@@ -160,10 +160,10 @@ module dsy_data_array (
     end
   end
 
-  // Atomic operands reach the modify stage once the atomic ALU is placed there
+  // The array does not depend on the partition
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [AOP_W+ATYPE_W+64+PART_W-1:0] atomic_unused;
-  assign atomic_unused = {dop_aop, dop_atype, dop_cmp, dop_part};
+  wire [PART_W-1:0] part_unused;
+  assign part_unused = dop_part;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Commit-stage work per bank
@@ -171,6 +171,7 @@ module dsy_data_array (
   wire [BANK_ROW_W-1:0] dop_row;
   wire dop_rd;
   wire dop_wr;
+  wire dop_at;
   wire [2-1:0] dop_need;
   wire [RSP_SLOT_W-1:0] rsp_alloc_idx;
   wire rsp_slot_free;
@@ -179,14 +180,17 @@ module dsy_data_array (
   assign dop_row = {dop_set, dop_way[WAY_W-1:1]};
   assign dop_rd = (dop_kind == DOP_READ);
   assign dop_wr = (dop_kind == DOP_WRITE);
+  assign dop_at = (dop_kind == DOP_ATOMIC);
   assign dop_need = {|dop_mask[32+:32], |dop_mask[0+:32]};
 
-  wire [  NUM_BANKS-1:0] in_valid;
-  wire [  NUM_BANKS-1:0] in_vic;
+  wire [NUM_BANKS-1:0] in_valid;
+  wire [NUM_BANKS-1:0] in_vic;
   wire [NUM_BANKS*4-1:0] in_vic_check;
-  wire [  NUM_BANKS-1:0] in_rd;
-  wire [  NUM_BANKS-1:0] in_wr;
-  wire [  NUM_BANKS-1:0] in_rmw;
+  wire [NUM_BANKS-1:0] in_rd;
+  wire [NUM_BANKS-1:0] in_wr;
+  wire [NUM_BANKS-1:0] in_rmw;
+  wire [NUM_BANKS-1:0] in_at;
+  wire [NUM_BANKS*SECTOR_W-1:0] in_data;
   wire [NUM_BANKS*4-1:0] in_check;
 
   generate
@@ -199,15 +203,18 @@ module dsy_data_array (
       wire [SECTOR_BYTES-1:0] vic_vmask;
       wire own;
       wire [4-1:0] word_rmw;
+      wire [4-1:0] word_any;
+      reg [63:0] operand_word;
 
       assign mask = dop_mask[SECTOR_BYTES*PART+:SECTOR_BYTES];
       assign vmask = dop_vmask[SECTOR_BYTES*PART+:SECTOR_BYTES];
       assign vic_vmask = dop_vic_vmask[SECTOR_BYTES*SECTOR+:SECTOR_BYTES];
-      assign own = (dop_rd || dop_wr) && (dop_half == BANK[2]) && (|mask);
+      assign own = (dop_rd || dop_wr || dop_at) && (dop_half == BANK[2]) && (|mask);
       assign in_vic[gb] = dop_vic_valid && dop_vic_sectors[SECTOR];
       assign in_valid[gb] = dop_valid && (dop_bank_x == BANK[0]) && (own || in_vic[gb]);
       assign in_rd[gb] = own && dop_rd;
       assign in_wr[gb] = own && dop_wr;
+      assign in_at[gb] = own && dop_at;
 
       // A write that leaves valid bytes of a word unwritten must read the word first. Only
       // those words are checked, since a word whose valid bytes are all rewritten is new.
@@ -221,11 +228,26 @@ module dsy_data_array (
         assign word_valid = vmask[8*gw+:8];
         assign keeps_old = (word_valid & ~word_mask) != 8'h00;
         assign word_rmw[gw] = (word_mask != 8'h00) && keeps_old;
-        assign in_check[4*gb+gw] = dop_wr ? keeps_old : (word_valid != 8'h00);
+        assign word_any[gw] = (word_mask != 8'h00);
+        assign in_check[4*gb+gw] = dop_wr ? keeps_old : (dop_at ? word_any[gw] : (word_valid != 8'h00));
         assign in_vic_check[4*gb+gw] = (vic_vmask[8*gw+:8] != 8'h00);
       end
 
       assign in_rmw[gb] = |word_rmw;
+
+      // An atomic carries its operand word in word 0 and its compare value in word 1
+      always @(*) begin : pick_operand
+        integer k;
+        operand_word = 64'd0;
+        for (k = 0; k < 4; k = k + 1) begin
+          if (word_any[k]) begin
+            operand_word = dop_data[SECTOR_W*PART+64*k+:64];
+          end
+        end
+      end
+
+      assign in_data[SECTOR_W*gb+:SECTOR_W] = dop_at ? {128'd0, dop_cmp, operand_word} :
+          dop_data[SECTOR_W*PART+:SECTOR_W];
     end
   endgenerate
 
@@ -245,7 +267,7 @@ module dsy_data_array (
   ) u_rsp_join (
       .clk(clk),
       .rst_n(rst_n),
-      .alloc_valid(dop_valid && dop_rd),
+      .alloc_valid(dop_valid && (dop_rd || dop_at)),
       .alloc_need(dop_need),
       .alloc_src(dop_src),
       .alloc_rid(dop_rid),
@@ -364,9 +386,12 @@ module dsy_data_array (
           .in_rd(in_rd[gb]),
           .in_wr(in_wr[gb]),
           .in_rmw(in_rmw[gb]),
+          .in_at(in_at[gb]),
+          .in_aop(dop_aop),
+          .in_atype(dop_atype),
           .in_mask(dop_mask[SECTOR_BYTES*BANK_ID[1]+:SECTOR_BYTES]),
           .in_check(in_check[4*gb+:4]),
-          .in_data(dop_data[SECTOR_W*BANK_ID[1]+:SECTOR_W]),
+          .in_data(in_data[SECTOR_W*gb+:SECTOR_W]),
           .in_slot(rsp_alloc_idx),
           .in_line(dop_line),
           .mop_cand_valid(mop_cand_valid[gb]),

@@ -1,8 +1,9 @@
 // One data bank: an in-order queue of commit-stage work, the RAM, and a three-stage
 // read pipeline (RAM read, syndrome, correct and modify) with the write of a
-// read-modify-write three cycles after its read. MSHR work and scrubs use cycles in
-// which the queue is empty. Reads issued before a pending read-modify-write has
-// written take its words from the write stage, and a plain write waits for it.
+// read-modify-write three cycles after its read. An atomic reads like a read, passes its
+// corrected old word through the atomic ALU and writes six cycles after its read. MSHR
+// work and scrubs use cycles in which the queue is empty. Reads issued before a pending
+// write take its words from the write stage, and a plain write waits for it.
 module dsy_data_bank (
     clk,
     rst_n,
@@ -16,6 +17,9 @@ module dsy_data_bank (
     in_rd,
     in_wr,
     in_rmw,
+    in_at,
+    in_aop,
+    in_atype,
     in_mask,
     in_check,
     in_data,
@@ -92,6 +96,9 @@ module dsy_data_bank (
   input in_rd;
   input in_wr;
   input in_rmw;
+  input in_at;
+  input [AOP_W-1:0] in_aop;
+  input [ATYPE_W-1:0] in_atype;
   input [SECTOR_BYTES-1:0] in_mask;
   input [4-1:0] in_check;
   input [SECTOR_W-1:0] in_data;
@@ -142,6 +149,9 @@ module dsy_data_bank (
   wire head_rd;
   wire head_wr;
   wire head_rmw;
+  wire head_at;
+  wire [AOP_W-1:0] head_aop;
+  wire [ATYPE_W-1:0] head_atype;
   wire [BANK_ROW_W-1:0] head_row;
   wire [SECTOR_BYTES-1:0] head_mask;
   wire [4-1:0] head_check;
@@ -170,6 +180,9 @@ module dsy_data_bank (
       .in_rd(in_rd),
       .in_wr(in_wr),
       .in_rmw(in_rmw),
+      .in_at(in_at),
+      .in_aop(in_aop),
+      .in_atype(in_atype),
       .in_mask(in_mask),
       .in_check(in_check),
       .in_data(in_data),
@@ -181,6 +194,9 @@ module dsy_data_bank (
       .head_rd(head_rd),
       .head_wr(head_wr),
       .head_rmw(head_rmw),
+      .head_at(head_at),
+      .head_aop(head_aop),
+      .head_atype(head_atype),
       .head_row(head_row),
       .head_mask(head_mask),
       .head_check(head_check),
@@ -194,12 +210,33 @@ module dsy_data_bank (
   wire q_read;
   wire q_rmw;
   wire q_wdirect;
+  wire q_at;
   wire [1:0] q_dest;
 
-  assign q_read = head_vic_step || head_rd || (head_wr && head_rmw);
+  assign q_read = head_vic_step || head_rd || head_at || (head_wr && head_rmw);
   assign q_rmw = !head_vic_step && head_wr && head_rmw;
   assign q_wdirect = !head_vic_step && head_wr && !head_rmw;
-  assign q_dest = head_vic_step ? DEST_VIC : (head_rd ? DEST_RSP : DEST_NONE);
+  assign q_at = !head_vic_step && head_at;
+  assign q_dest = head_vic_step ? DEST_VIC : ((head_rd || head_at) ? DEST_RSP : DEST_NONE);
+
+  // Word and byte offset of an atomic's operand within the sector
+  reg [1:0] q_at_word;
+  reg [2:0] q_at_offset;
+
+  always @(*) begin
+    q_at_word   = 2'd0;
+    q_at_offset = 3'd0;
+    for (w = 3; w >= 0; w = w - 1) begin
+      if (|head_mask[8*w+:8]) begin
+        q_at_word = w[1:0];
+      end
+    end
+    for (w = 7; w >= 0; w = w - 1) begin
+      if (head_mask[8*q_at_word+w]) begin
+        q_at_offset = w[2:0];
+      end
+    end
+  end
 
   // MSHR operation
   wire [4-1:0] mop_keep_words;
@@ -231,6 +268,7 @@ module dsy_data_bank (
   reg sel_rmw;
   reg sel_wdirect;
   reg sel_is_scrub;
+  reg sel_at;
   reg [1:0] sel_dest;
   reg [BANK_ROW_W-1:0] sel_row;
   reg [SECTOR_BYTES-1:0] sel_mask;
@@ -251,6 +289,7 @@ module dsy_data_bank (
       sel_rmw = q_rmw;
       sel_wdirect = q_wdirect;
       sel_is_scrub = 1'b0;
+      sel_at = q_at;
       sel_dest = q_dest;
       sel_row = head_row;
       sel_mask = q_wdirect || q_rmw ? head_mask : {SECTOR_BYTES{1'b0}};
@@ -264,6 +303,7 @@ module dsy_data_bank (
       sel_rmw = m_rmw;
       sel_wdirect = !mop_cand_read && !m_rmw;
       sel_is_scrub = 1'b0;
+      sel_at = 1'b0;
       sel_dest = DEST_MOP;
       sel_row = mop_cand_row;
       sel_mask = mop_cand_read ? {SECTOR_BYTES{1'b0}} : ~mop_cand_keep;
@@ -277,6 +317,7 @@ module dsy_data_bank (
       sel_rmw = 1'b1;
       sel_wdirect = 1'b0;
       sel_is_scrub = 1'b1;
+      sel_at = 1'b0;
       sel_dest = DEST_NONE;
       sel_row = scrub_row_q;
       sel_mask = {SECTOR_BYTES{1'b0}};
@@ -293,6 +334,11 @@ module dsy_data_bank (
   reg op_read_s1;
   reg op_rmw_s1;
   reg op_scrub_s1;
+  reg op_at_s1;
+  reg [AOP_W-1:0] op_aop_s1;
+  reg [ATYPE_W-1:0] op_atype_s1;
+  reg [1:0] op_word_s1;
+  reg [2:0] op_offset_s1;
   reg [1:0] op_dest_s1;
   reg [BANK_ROW_W-1:0] op_row_s1;
   reg [SECTOR_BYTES-1:0] op_mask_s1;
@@ -306,6 +352,11 @@ module dsy_data_bank (
   reg op_read_s2;
   reg op_rmw_s2;
   reg op_scrub_s2;
+  reg op_at_s2;
+  reg [AOP_W-1:0] op_aop_s2;
+  reg [ATYPE_W-1:0] op_atype_s2;
+  reg [1:0] op_word_s2;
+  reg [2:0] op_offset_s2;
   reg [1:0] op_dest_s2;
   reg [BANK_ROW_W-1:0] op_row_s2;
   reg [SECTOR_BYTES-1:0] op_mask_s2;
@@ -330,6 +381,17 @@ module dsy_data_bank (
   reg [SECTOR_W-1:0] last_data_q;
   reg [4-1:0] last_poison_q;
 
+  // Atomics after the correct stage
+  wire [2:0] at_stage_valid;
+  wire [3*BANK_ROW_W-1:0] at_stage_rows;
+  wire at_valid_w;
+  wire [BANK_ROW_W-1:0] at_row_w;
+  wire [1:0] at_word_w;
+  wire [63:0] at_result_w;
+  wire at_poison_w;
+  wire [WORD_CW-1:0] at_cw_w;
+  wire at_valid_a1 = at_stage_valid[0];
+
   // Issue. The port is the write stage's while it holds a write, and a plain write
   // waits while an older read-modify-write of its row has not written.
   wire hazard;
@@ -338,14 +400,50 @@ module dsy_data_bank (
   // Rows are compared per source, ahead of the select, to keep the issue path short
   wire hazard_queue;
   wire hazard_mop;
+  wire hazard_scrub;
+  wire rmw_queue;
+  wire rmw_mop;
 
-  assign hazard_queue = q_wdirect && ((op_valid_s1 && op_rmw_s1 && (op_row_s1 == head_row)) ||
-                                      (op_valid_s2 && op_rmw_s2 && (op_row_s2 == head_row)));
-  assign hazard_mop = !mop_cand_read && !m_rmw &&
-      ((op_valid_s1 && op_rmw_s1 && (op_row_s1 == mop_cand_row)) ||
-       (op_valid_s2 && op_rmw_s2 && (op_row_s2 == mop_cand_row)));
-  assign hazard = sel_queue ? hazard_queue : (sel_mop && hazard_mop);
-  assign issue = sel_valid && !wr_valid_w && !hazard;
+  assign rmw_queue = (op_valid_s1 && op_rmw_s1 && (op_row_s1 == head_row)) ||
+      (op_valid_s2 && op_rmw_s2 && (op_row_s2 == head_row));
+  assign rmw_mop = (op_valid_s1 && op_rmw_s1 && (op_row_s1 == mop_cand_row)) ||
+      (op_valid_s2 && op_rmw_s2 && (op_row_s2 == mop_cand_row));
+
+  // An atomic's new word is forwarded from the write stage to a read whose correct stage
+  // is not earlier than that write, so a read of the row waits while the atomic is
+  // between its read and the first ALU stage. A plain write of the row waits until the
+  // atomic has written, and a read-modify-write never issues while an atomic is in the
+  // first ALU stage, because both would write in the same cycle.
+  localparam AT_STAGES = 5;
+  localparam AT_READ_STAGES = 3;
+
+  wire [AT_STAGES-1:0] at_live;
+  wire [AT_STAGES*BANK_ROW_W-1:0] at_rows;
+  reg [AT_STAGES-1:0] at_hit_queue;
+  reg [AT_STAGES-1:0] at_hit_mop;
+  reg [AT_READ_STAGES-1:0] at_hit_scrub;
+  integer st;
+
+  assign at_live = {at_stage_valid, op_valid_s2 && op_at_s2, op_valid_s1 && op_at_s1};
+  assign at_rows = {at_stage_rows, op_row_s2, op_row_s1};
+
+  always @(*) begin
+    for (st = 0; st < AT_STAGES; st = st + 1) begin
+      at_hit_queue[st] = at_live[st] && (at_rows[BANK_ROW_W*st+:BANK_ROW_W] == head_row);
+      at_hit_mop[st]   = at_live[st] && (at_rows[BANK_ROW_W*st+:BANK_ROW_W] == mop_cand_row);
+    end
+    for (st = 0; st < AT_READ_STAGES; st = st + 1) begin
+      at_hit_scrub[st] = at_live[st] && (at_rows[BANK_ROW_W*st+:BANK_ROW_W] == scrub_row_q);
+    end
+  end
+
+  assign hazard_queue = q_wdirect ? (rmw_queue || (|at_hit_queue)) :
+      ((|at_hit_queue[AT_READ_STAGES-1:0]) || (q_rmw && at_valid_a1));
+  assign hazard_mop = (!mop_cand_read && !m_rmw) ? (rmw_mop || (|at_hit_mop)) :
+      ((|at_hit_mop[AT_READ_STAGES-1:0]) || (m_rmw && at_valid_a1));
+  assign hazard_scrub = (|at_hit_scrub) || at_valid_a1;
+  assign hazard = sel_queue ? hazard_queue : (sel_mop ? hazard_mop : (sel_scrub && hazard_scrub));
+  assign issue = sel_valid && !wr_valid_w && !at_valid_w && !hazard;
 
   assign q_issue = issue && sel_queue;
   assign mop_take = issue && sel_mop;
@@ -386,17 +484,19 @@ module dsy_data_bank (
   wire ram_we;
   wire [BANK_ROW_W-1:0] ram_addr;
 
-  assign ram_we   = wr_valid_w || (issue && sel_wdirect);
-  assign ram_addr = wr_valid_w ? wr_row_w : sel_row;
+  // An atomic writes the same codeword under its one word enable
+  assign ram_we   = wr_valid_w || at_valid_w || (issue && sel_wdirect);
+  assign ram_addr = wr_valid_w ? wr_row_w : (at_valid_w ? at_row_w : sel_row);
 
   generate
     for (gw = 0; gw < 4; gw = gw + 1) begin : gen_word
       wire ram_en;
       wire [WORD_CW-1:0] ram_wdata;
 
-      assign ram_en = wr_valid_w ? wr_wen_w[gw] :
-          (issue && (sel_read || (sel_wdirect && direct_wen[gw])));
-      assign ram_wdata = wr_valid_w ? wr_cw_w[WORD_CW*gw+:WORD_CW] : direct_cw[WORD_CW*gw+:WORD_CW];
+      assign ram_en = wr_valid_w ? wr_wen_w[gw] : (at_valid_w ? (at_word_w == gw) :
+          (issue && (sel_read || (sel_wdirect && direct_wen[gw]))));
+      assign ram_wdata = wr_valid_w ? wr_cw_w[WORD_CW*gw+:WORD_CW] :
+          (at_valid_w ? at_cw_w : direct_cw[WORD_CW*gw+:WORD_CW]);
 
       dsy_ram_1p #(
           .DEPTH(BANK_ROWS),
@@ -426,6 +526,11 @@ module dsy_data_bank (
       op_read_s1 <= sel_read;
       op_rmw_s1 <= sel_rmw;
       op_scrub_s1 <= sel_is_scrub;
+      op_at_s1 <= sel_at;
+      op_aop_s1 <= head_aop;
+      op_atype_s1 <= head_atype;
+      op_word_s1 <= q_at_word;
+      op_offset_s1 <= q_at_offset;
       op_dest_s1 <= sel_dest;
       op_row_s1 <= sel_row;
       op_mask_s1 <= sel_mask;
@@ -466,6 +571,11 @@ module dsy_data_bank (
       op_read_s2 <= op_read_s1;
       op_rmw_s2 <= op_rmw_s1;
       op_scrub_s2 <= op_scrub_s1;
+      op_at_s2 <= op_at_s1;
+      op_aop_s2 <= op_aop_s1;
+      op_atype_s2 <= op_atype_s1;
+      op_word_s2 <= op_word_s1;
+      op_offset_s2 <= op_offset_s1;
       op_dest_s2 <= op_dest_s1;
       op_row_s2 <= op_row_s1;
       op_mask_s2 <= op_mask_s1;
@@ -481,6 +591,19 @@ module dsy_data_bank (
     end
   end
 
+  // The write of this cycle, from a read-modify-write or an atomic
+  wire wv_valid;
+  wire [BANK_ROW_W-1:0] wv_row;
+  wire [4-1:0] wv_wen;
+  wire [SECTOR_W-1:0] wv_data;
+  wire [4-1:0] wv_poison;
+
+  assign wv_valid = wr_valid_w || at_valid_w;
+  assign wv_row = wr_valid_w ? wr_row_w : at_row_w;
+  assign wv_wen = wr_valid_w ? wr_wen_w : (4'b0001 << at_word_w);
+  assign wv_data = wr_valid_w ? wr_data_w : {4{at_result_w}};
+  assign wv_poison = wr_valid_w ? wr_poison_w : {4{at_poison_w}};
+
   // Correct and modify, with forwarding from the two writes this operation's read missed.
   // A read-modify-write rewrites every word it corrected, and every uncorrectable word
   // it checked as the poison codeword, so the poison no longer depends on the flipped bits.
@@ -493,7 +616,7 @@ module dsy_data_bank (
   wire fwd_w_row;
   wire fwd_l_row;
 
-  assign fwd_w_row = wr_valid_w && (wr_row_w == op_row_s2);
+  assign fwd_w_row = wv_valid && (wv_row == op_row_s2);
   assign fwd_l_row = last_valid_q && (last_row_q == op_row_s2);
 
   generate
@@ -502,7 +625,7 @@ module dsy_data_bank (
       wire fwd_l;
       wire [7:0] check_out;
 
-      assign fwd_w = fwd_w_row && wr_wen_w[gw];
+      assign fwd_w = fwd_w_row && wv_wen[gw];
       assign fwd_l = fwd_l_row && last_wen_q[gw];
 
       dsy_data_word #(
@@ -512,8 +635,8 @@ module dsy_data_bank (
           .syndrome(syndrome_s2[8*gw+:8]),
           .check_en(op_check_s2[gw]),
           .fwd_hit(fwd_w || fwd_l),
-          .fwd_data(fwd_w ? wr_data_w[64*gw+:64] : last_data_q[64*gw+:64]),
-          .fwd_poison(fwd_w ? wr_poison_w[gw] : last_poison_q[gw]),
+          .fwd_data(fwd_w ? wv_data[64*gw+:64] : last_data_q[64*gw+:64]),
+          .fwd_poison(fwd_w ? wv_poison[gw] : last_poison_q[gw]),
           .new_data(op_data_s2[64*gw+:64]),
           .new_poison(op_poison_s2[gw]),
           .byte_mask(op_mask_s2[8*gw+:8]),
@@ -536,7 +659,7 @@ module dsy_data_bank (
       last_valid_q <= 1'b0;
     end else begin
       wr_valid_w   <= op_valid_s2 && (|wen_s2);
-      last_valid_q <= wr_valid_w;
+      last_valid_q <= wv_valid;
     end
   end
 
@@ -546,11 +669,43 @@ module dsy_data_bank (
     wr_cw_w <= out_cw_s2;
     wr_data_w <= out_data_s2;
     wr_poison_w <= out_poison_s2;
-    last_row_q <= wr_row_w;
-    last_wen_q <= wr_wen_w;
-    last_data_q <= wr_data_w;
-    last_poison_q <= wr_poison_w;
+    last_row_q <= wv_row;
+    last_wen_q <= wv_wen;
+    last_data_q <= wv_data;
+    last_poison_q <= wv_poison;
   end
+
+  // Atomic ALU, fed with the corrected old word. For an atomic the sector data carries
+  // the operand word in word 0 and the compare value in word 1.
+  wire at_in_valid;
+
+  assign at_in_valid = op_valid_s2 && op_at_s2;
+
+  dsy_atomic_stage #(
+      .ROW_W(BANK_ROW_W),
+      .POISON_CHECK(POISON_CHECK)
+  ) u_atomic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(at_in_valid),
+      .in_row(op_row_s2),
+      .in_word(op_word_s2),
+      .in_poison(out_poison_s2[op_word_s2]),
+      .in_aop(op_aop_s2),
+      .in_atype(op_atype_s2),
+      .in_offset(op_offset_s2),
+      .in_old(out_data_s2[64*op_word_s2+:64]),
+      .in_operand(op_data_s2[63:0]),
+      .in_cmp(op_data_s2[127:64]),
+      .stage_valid(at_stage_valid),
+      .stage_rows(at_stage_rows),
+      .wr_valid(at_valid_w),
+      .wr_row(at_row_w),
+      .wr_word(at_word_w),
+      .wr_data(at_result_w),
+      .wr_poison(at_poison_w),
+      .wr_cw(at_cw_w)
+  );
 
   // Results
   assign rsp_wr_valid = op_valid_s2 && (op_dest_s2 == DEST_RSP);
@@ -608,7 +763,7 @@ module dsy_data_bank (
   wire scrub_new;
   wire scrub_take;
 
-  assign scrub_new  = op_valid_s2 && op_read_s2 && !op_rmw_s2 && (|single_s2);
+  assign scrub_new  = op_valid_s2 && op_read_s2 && !op_rmw_s2 && !op_at_s2 && (|single_s2);
   assign scrub_take = issue && sel_scrub;
 
   always @(posedge clk or negedge rst_n) begin

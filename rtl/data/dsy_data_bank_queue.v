@@ -13,6 +13,9 @@ module dsy_data_bank_queue (
     in_rd,
     in_wr,
     in_rmw,
+    in_at,
+    in_aop,
+    in_atype,
     in_mask,
     in_check,
     in_data,
@@ -24,6 +27,9 @@ module dsy_data_bank_queue (
     head_rd,
     head_wr,
     head_rmw,
+    head_at,
+    head_aop,
+    head_atype,
     head_row,
     head_mask,
     head_check,
@@ -53,7 +59,10 @@ module dsy_data_bank_queue (
   localparam E_CHECK = E_DATA + SECTOR_W;
   localparam E_MASK = E_CHECK + 4;
   localparam E_RMW = E_MASK + SECTOR_BYTES;
-  localparam E_WR = E_RMW + 1;
+  localparam E_ATYPE = E_RMW + 1;
+  localparam E_AOP = E_ATYPE + ATYPE_W;
+  localparam E_AT = E_AOP + AOP_W;
+  localparam E_WR = E_AT + 1;
   localparam E_RD = E_WR + 1;
   localparam E_VLINE = E_RD + 1;
   localparam E_VIDX = E_VLINE + LINE_W;
@@ -76,6 +85,9 @@ module dsy_data_bank_queue (
   input in_rd;
   input in_wr;
   input in_rmw;
+  input in_at;
+  input [AOP_W-1:0] in_aop;
+  input [ATYPE_W-1:0] in_atype;
   input [SECTOR_BYTES-1:0] in_mask;
   input [4-1:0] in_check;
   input [SECTOR_W-1:0] in_data;
@@ -89,6 +101,9 @@ module dsy_data_bank_queue (
   output head_rd;
   output head_wr;
   output head_rmw;
+  output head_at;
+  output [AOP_W-1:0] head_aop;
+  output [ATYPE_W-1:0] head_atype;
   output [BANK_ROW_W-1:0] head_row;
   output [SECTOR_BYTES-1:0] head_mask;
   output [4-1:0] head_check;
@@ -117,6 +132,9 @@ module dsy_data_bank_queue (
     in_vic_line,
     in_rd,
     in_wr,
+    in_at,
+    in_aop,
+    in_atype,
     in_rmw,
     in_mask,
     in_check,
@@ -151,6 +169,9 @@ module dsy_data_bank_queue (
   assign head_rd = head[E_RD];
   assign head_wr = head[E_WR];
   assign head_rmw = head[E_RMW];
+  assign head_at = head[E_AT];
+  assign head_aop = head[E_AOP+:AOP_W];
+  assign head_atype = head[E_ATYPE+:ATYPE_W];
   assign head_row = head[E_ROW+:BANK_ROW_W];
   assign head_mask = head[E_MASK+:SECTOR_BYTES];
   assign head_check = head_vic_step ? head[E_VCHECK+:4] : head[E_CHECK+:4];
@@ -160,7 +181,7 @@ module dsy_data_bank_queue (
   assign head_line = head_vic_step ? head[E_VLINE+:LINE_W] : head[E_LINE+:LINE_W];
 
   // An issued entry leaves unless its own access still follows the victim read
-  assign last_step = !head_vic_step || !(head_rd || head_wr);
+  assign last_step = !head_vic_step || !(head_rd || head_wr || head_at);
   assign consume = issue && last_step;
   assign fifo_push = in_valid && !(fifo_empty && consume);
   assign fifo_pop = !fifo_empty && consume;

@@ -342,6 +342,7 @@ module dsy_tag_commit (
   reg [HSEQ_W-1:0] tp_hseq_exp_q;
 
   wire [SET_W-1:0] tp_set_s3 = op_s3[OP_LINE_LO+:SET_W];
+  wire tp_fire;
   wire tp_commit;
   wire tp_touch;
 
@@ -351,7 +352,7 @@ module dsy_tag_commit (
       tp_dep_fail_s4 <= 1'b0;
     end else begin
       tp_valid_s4 <= valid_s3;
-      tp_dep_fail_s4 <= depend_s3 & ~tp_commit;
+      tp_dep_fail_s4 <= depend_s3 & ~tp_fire;
     end
   end
 
@@ -379,7 +380,7 @@ module dsy_tag_commit (
     tp_late_free_s4 <= late_free_s3;
     tp_late_fill_s4 <= late_fill_s3;
     tp_late_fill_half_s4 <= late_fill_half_s3;
-    tp_plru_s4 <= (tp_commit & tp_touch & (tp_set_s3 == set_s4)) ? plru_new_s4 : plru_s3;
+    tp_plru_s4 <= (tp_fire & tp_touch & (tp_set_s3 == set_s4)) ? plru_new_s4 : plru_s3;
     tp_bank_op_s4 <= bank_op_s3;
     tp_bank_vic_s4 <= bank_vic_s3;
     tp_err_s4 <= err_s3;
@@ -404,8 +405,9 @@ module dsy_tag_commit (
   wire tp_queue = tp_cls_s4 == CLS_QUEUE;
   wire tp_is_read = tp_queue & (tp_opc == OPC_READ);
   wire tp_is_write = tp_queue & (tp_opc == OPC_WRITE);
+  wire tp_is_atomic = tp_queue & (tp_opc == OPC_ATOMIC);
   wire tp_is_repair = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_REPAIR);
-  wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_repair;
+  wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_atomic & ~tp_is_repair;
 
   // Line state before the access (empty for an allocation)
   wire [7:0] tp_states = tp_present_s4 ? tp_line_states_s4 : 8'd0;
@@ -453,6 +455,7 @@ module dsy_tag_commit (
   reg tp_act_add;
   reg tp_act_new;
   reg tp_act_write;
+  reg tp_act_atomic;
 
   always @(*) begin
     tp_pre_sb = 1'b0;
@@ -462,8 +465,11 @@ module dsy_tag_commit (
     tp_act_add = 1'b0;
     tp_act_new = 1'b0;
     tp_act_write = 1'b0;
+    tp_act_atomic = 1'b0;
 
-    if ((tp_is_read | tp_is_write) & ~tp_present_s4) begin
+    // The recall of a host-held line goes ahead of every outcome below once the
+    // directory reports holders; today every line reads as not held
+    if ((tp_is_read | tp_is_write | tp_is_atomic) & ~tp_present_s4) begin
       // An MSHR on an absent line only follows a tag parity error
       if (tp_ms_hit) begin
         tp_pre_sb = 1'b1;
@@ -474,7 +480,7 @@ module dsy_tag_commit (
       end else if (~tp_vic_ok_s4) begin
         tp_pre_sb = 1'b1;
       end else begin
-        tp_act_new   = tp_is_read;
+        tp_act_new   = tp_is_read | tp_is_atomic;
         tp_act_write = tp_is_write;
       end
     end else if (tp_is_read) begin
@@ -501,6 +507,24 @@ module dsy_tag_commit (
       end else begin
         tp_act_write = 1'b1;
       end
+    end else if (tp_is_atomic) begin
+      // An atomic waits for a fill in flight like a write. Missing bytes fetch their half
+      // without a waiting read, and the atomic waits for that MSHR and runs on its retry.
+      if (|(tp_half_need & tp_half_pend)) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = WAIT_MSHR;
+      end else if (tp_bytes_ok) begin
+        tp_act_atomic = 1'b1;
+      end else if (tp_wb_hit_s4) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = tp_wb_reason;
+      end else if (tp_ms_hit) begin
+        tp_act_add = tp_merge_ok;
+        tp_pre_sb = ~tp_merge_ok;
+        tp_pre_reason = WAIT_MSHR;
+      end else begin
+        tp_act_new = 1'b1;
+      end
     end
 
     // A fill of the entry last cycle is too late for a merge into that half or for an
@@ -518,9 +542,17 @@ module dsy_tag_commit (
   wire tp_hseq_bad = tp_hwr & (tp_hseq != tp_hseq_exp_q);
   wire tp_ms_ok = ms_free_valid & ms_part_avail[tp_part];
   wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_part];
-  wire [NUM_BANKS-1:0] tp_banks = ((tp_act_hit | tp_act_write) ? tp_bank_op_s4 : {NUM_BANKS{1'b0}}) |
+  wire [NUM_BANKS-1:0] tp_banks = ((tp_act_hit | tp_act_write | tp_act_atomic) ? tp_bank_op_s4 :
+      {NUM_BANKS{1'b0}}) |
       (tp_need_wb ? tp_bank_vic_s4 : {NUM_BANKS{1'b0}});
   wire tp_banks_ok = ~|(tp_banks & ~da_bank_ready);
+
+  wire tp_read_miss = ~tp_is_atomic & (tp_act_merge | tp_act_add | tp_act_new);
+  wire tp_fetch = tp_act_add | tp_act_new;
+
+  // An atomic that fetches changes the line and the MSHR file as a miss does, but
+  // goes back to wait for that MSHR instead of committing
+  wire tp_at_fetch = tp_is_atomic & tp_fetch;
 
   always @(*) begin
     if (tp_hseq_bad) begin
@@ -533,6 +565,8 @@ module dsy_tag_commit (
       cmt_reason = WAIT_MSHR_RES;
     end else if (tp_need_wb & ~tp_wb_ok) begin
       cmt_reason = WAIT_WBB_RES;
+    end else if (tp_at_fetch & tp_banks_ok) begin
+      cmt_reason = WAIT_MSHR;
     end else begin
       cmt_reason = WAIT_NONE;
     end
@@ -540,20 +574,23 @@ module dsy_tag_commit (
 
   wire tp_send_back = tp_hseq_bad | tp_dep_fail_s4 | tp_pre_sb | (tp_act_new & ~tp_ms_ok) |
       (tp_need_wb & ~tp_wb_ok) | ~tp_banks_ok;
-  assign tp_commit = tp_valid_s4 & ~tp_send_back;
-  wire tp_read_miss = tp_act_merge | tp_act_add | tp_act_new;
-  wire tp_fetch = tp_act_add | tp_act_new;
+  wire [MSHR_W-1:0] tp_at_mshr = tp_act_new ? ms_free_idx : tp_ms_idx_s4;
+  wire tp_wait = tp_send_back | tp_at_fetch;
+
+  assign tp_fire = tp_valid_s4 & ~tp_send_back;
+  assign tp_commit = tp_fire & ~tp_at_fetch;
 
   assign cmt_valid = tp_valid_s4;
-  assign cmt_cls   = tp_cls_s4;
-  assign cmt_idx   = tp_idx_s4;
-  assign cmt_src   = tp_src;
-  assign cmt_rid   = tp_rid;
-  assign cmt_done  = tp_commit;
-  assign cmt_mshr  = (tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}};
+  assign cmt_cls = tp_cls_s4;
+  assign cmt_idx = tp_idx_s4;
+  assign cmt_src = tp_src;
+  assign cmt_rid = tp_rid;
+  assign cmt_done = tp_commit;
+  assign cmt_mshr  = (tp_fire & tp_at_fetch) ? tp_at_mshr :
+      ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}});
 
   // Response credit back for a send-back or a read that now waits in an MSHR
-  wire tp_release = tp_valid_s4 & tp_queue & (tp_send_back | tp_read_miss);
+  wire tp_release = tp_valid_s4 & tp_queue & (tp_wait | tp_read_miss);
   wire [NUM_SRCS-1:0] tp_src_onehot = {{(NUM_SRCS - 1) {1'b0}}, 1'b1} << tp_src;
   assign cmt_rel = tp_release ? tp_src_onehot : {NUM_SRCS{1'b0}};
 
@@ -581,7 +618,7 @@ module dsy_tag_commit (
   // the waiting read is answered from the half as the fill leaves it.
   wire [3:0] tp_half_sectors = tp_half ? 4'b1100 : 4'b0011;
 
-  assign ma_valid = tp_commit & tp_read_miss;
+  assign ma_valid = tp_fire & (tp_read_miss | tp_at_fetch);
   assign ma_new = tp_act_new;
   assign ma_idx = tp_act_new ? ms_free_idx : tp_ms_idx_s4;
   assign ma_line = tp_line;
@@ -590,7 +627,7 @@ module dsy_tag_commit (
   assign ma_pend = tp_fetch ? tp_half_sectors : 4'd0;
   assign ma_fetch = tp_fetch ? (tp_half ? 2'b10 : 2'b01) : 2'b00;
   assign ma_keep = tp_fetch ? (tp_half ? {tp_half_bytes, 64'd0} : {64'd0, tp_half_bytes}) : 128'd0;
-  assign ma_rd_valid = ma_valid;
+  assign ma_rd_valid = tp_fire & tp_read_miss;
   assign ma_rd_src = tp_src;
   assign ma_rd_rid = tp_rid;
   assign ma_rd_half = tp_half;
@@ -598,16 +635,17 @@ module dsy_tag_commit (
   // Dirty victim
   wire [LINE_W-1:0] tp_vic_line = {tp_vic_tag_s4, tp_set};
 
-  assign wa_valid = tp_commit & tp_need_wb;
+  assign wa_valid = tp_fire & tp_need_wb;
   assign wa_idx = wb_free_idx;
   assign wa_line = tp_vic_line;
   assign wa_part = tp_part;
   assign wa_sectors = tp_vic_dirty_s4;
   assign wa_strb = tp_vic_bytes;
 
-  // Data-array operation. A read miss with a dirty victim sends only the victim reads.
-  assign dop_valid = tp_commit & (tp_act_hit | tp_act_write | tp_need_wb);
-  assign dop_kind = tp_act_hit ? DOP_READ : (tp_act_write ? DOP_WRITE : DOP_NONE);
+  // Data-array operation. A miss with a dirty victim sends only the victim reads.
+  assign dop_valid = tp_fire & (tp_act_hit | tp_act_write | tp_act_atomic | tp_need_wb);
+  assign dop_kind = tp_act_hit ? DOP_READ : (tp_act_write ? DOP_WRITE :
+      (tp_act_atomic ? DOP_ATOMIC : DOP_NONE));
   assign dop_set = tp_set;
   assign dop_way = tp_way_s4;
   assign dop_line = tp_line;
@@ -641,7 +679,7 @@ module dsy_tag_commit (
     tp_new_states = tp_states;
     tp_new_dirty  = tp_dirty;
     for (si = 0; si < 4; si = si + 1) begin
-      if (tp_act_write & tp_need[si]) begin
+      if ((tp_act_write | tp_act_atomic) & tp_need[si]) begin
         tp_new_states[2*si+:2] = (&tp_new_bytes[32*si+:32]) ? SEC_VALID : SEC_PARTIAL;
         tp_new_dirty[si] = 1'b1;
       end
@@ -660,13 +698,14 @@ module dsy_tag_commit (
   // Repairs keep the stored partial masks, which no access has rewritten since the miss
   wire [TE_MAIN_W-1:0] tp_new_main = {tp_new_states, tp_owner, tp_tag};
 
-  assign tag_we_s4 = tp_commit & (tp_act_write | tp_fetch | (tp_is_repair & tp_present_s4));
+  assign tag_we_s4 = tp_fire & (tp_act_write | tp_act_atomic | tp_fetch |
+      (tp_is_repair & tp_present_s4));
   assign tag_wdata_s4 = {^tp_new_dirty, ^tp_new_main, tp_new_dirty, tp_new_main};
-  assign mask_we_s4 = tp_commit & tp_act_write;
+  assign mask_we_s4 = tp_fire & tp_act_write;
   assign mask_wdata_s4 = tp_new_mask;
 
   // Forwarding view
-  assign tp_touch = (tp_is_read | tp_is_write) & (tp_present_s4 | tp_alloc_s4);
+  assign tp_touch = (tp_is_read | tp_is_write | tp_is_atomic) & (tp_present_s4 | tp_alloc_s4);
   assign valid_s4 = tp_valid_s4;
   assign set_s4 = tp_set;
   assign way_s4 = tp_way_s4;
@@ -674,7 +713,7 @@ module dsy_tag_commit (
   assign alloc_s4 = tp_alloc_s4;
   assign vic_wb_s4 = tp_need_wb;
   assign touch_s4 = tp_touch;
-  assign commit_s4 = tp_commit;
+  assign commit_s4 = tp_fire;
 
   dsy_tag_plru_touch #(
       .NUM_WAYS(NUM_WAYS)
@@ -691,7 +730,7 @@ module dsy_tag_commit (
   assign st_miss = tp_commit & tp_read_miss;
 
   // Tag parity event, logged by a committing operation that saw it
-  assign err_valid = tp_commit & tp_err_s4;
+  assign err_valid = tp_fire & tp_err_s4;
   assign err_uncorr = tp_err_uncorr_s4;
   assign err_addr = {tp_err_tag_s4, tp_set, 7'd0};
   assign err_syn = {{(ERR_SYN_W - WAY_W) {1'b0}}, tp_err_way_s4};
@@ -706,6 +745,8 @@ module dsy_tag_commit (
       tp_outcome = CS_ERROR;
     end else if (tp_is_write) begin
       tp_outcome = CS_WRITE;
+    end else if (tp_is_atomic) begin
+      tp_outcome = CS_ATOMIC;
     end else if (tp_act_hit) begin
       tp_outcome = CS_HIT;
     end else begin
@@ -717,7 +758,7 @@ module dsy_tag_commit (
   wire tp_has_data = tp_is_write | (tp_opc == OPC_ATOMIC);
 
   assign cs_valid = tp_commit;
-  assign cs_sb_valid = tp_valid_s4 & tp_send_back;
+  assign cs_sb_valid = tp_valid_s4 & tp_wait;
   assign cs_sb_reason = cs_sb_valid ? cmt_reason : {WAIT_W{1'b0}};
   assign cs_opc = tp_rec ? tp_opc : {OPC_W{1'b0}};
   assign cs_outcome = tp_commit ? tp_outcome : {CS_OUT_W{1'b0}};
@@ -734,9 +775,12 @@ module dsy_tag_commit (
   // Atomic fields, only on a committed ATOMIC record
   wire tp_atomic_rec = tp_commit & (tp_outcome == CS_ATOMIC);
   wire tp_cas_rec = tp_atomic_rec & (dop_aop == AOP_CAS);
+  wire tp_cas_wide = (dop_atype == ATYPE_I64);
 
+  // The compare value is low-aligned, zero above a 32-bit operand
   assign cs_aop = tp_atomic_rec ? dop_aop : {AOP_W{1'b0}};
   assign cs_atype = tp_atomic_rec ? dop_atype : {ATYPE_W{1'b0}};
-  assign cs_cmp = tp_cas_rec ? dop_cmp : {OP_CMP_W{1'b0}};
+  assign cs_cmp = tp_cas_rec ? {tp_cas_wide ? dop_cmp[63:32] : 32'd0, dop_cmp[31:0]} :
+      {OP_CMP_W{1'b0}};
 
 endmodule

@@ -572,7 +572,8 @@ module dsy_tag_pipe (
   wire tp_half_s3 = tp_op_s3[OP_HALF];
   wire [63:0] tp_mask_s3 = tp_op_s3[OP_MASK_LO+:64];
   wire tp_queue_s3 = tp_cls_s3 == CLS_QUEUE;
-  wire tp_rw_s3 = tp_queue_s3 & ((tp_opc_s3 == OPC_READ) | (tp_opc_s3 == OPC_WRITE));
+  wire tp_rw_s3 = tp_queue_s3 & ((tp_opc_s3 == OPC_READ) | (tp_opc_s3 == OPC_WRITE) |
+      (tp_opc_s3 == OPC_ATOMIC));
 
   // The operation in commit is assumed to go ahead. If it replaces our line and
   // is then sent back, we are sent back too (see the dependency flag below).

@@ -259,6 +259,9 @@ module tb_data_array;
     bit miss;
     int miss_half;
     logic [63:0] miss_keep;
+    logic [AOP_W-1:0] aop;
+    logic [ATYPE_W-1:0] atype;
+    logic [63:0] cmp;
   } op_t;
 
   typedef struct {
@@ -289,6 +292,62 @@ module tb_data_array;
   bit tag_busy[NUM_MSHRS];
   bit random_reads_only = 1'b0;
   int read64_pct = 30;
+  int atomic_pct = 0;
+  int atomics_seen = 0;
+
+  // Integer atomics, the reference for the array path; floating point is covered by the
+  // ALU's own testbench against SoftFloat
+  function automatic logic [63:0] atomic_ref(logic [AOP_W-1:0] aop, logic [ATYPE_W-1:0] atype,
+                                             logic [63:0] a, logic [63:0] b, logic [63:0] cmp);
+    bit wide = (atype == ATYPE_I64);
+    longint sa = wide ? longint'(a) : longint'(int'(a[31:0]));
+    longint sb = wide ? longint'(b) : longint'(int'(b[31:0]));
+    logic [63:0] ua = wide ? a : {32'd0, a[31:0]};
+    logic [63:0] ub = wide ? b : {32'd0, b[31:0]};
+    logic [63:0] r;
+    case (aop)
+      AOP_ADD: r = ua + ub;
+      AOP_SMIN: r = (sa < sb) ? ua : ub;
+      AOP_SMAX: r = (sa > sb) ? ua : ub;
+      AOP_UMIN: r = (ua < ub) ? ua : ub;
+      AOP_UMAX: r = (ua > ub) ? ua : ub;
+      AOP_AND: r = ua & ub;
+      AOP_OR: r = ua | ub;
+      AOP_XOR: r = ua ^ ub;
+      AOP_XCHG: r = ub;
+      default: r = (ua == (wide ? cmp : {32'd0, cmp[31:0]})) ? ub : ua;
+    endcase
+    return wide ? r : {32'd0, r[31:0]};
+  endfunction
+
+  // An integer atomic on a random word whose operand bytes are all valid
+  function automatic bit gen_atomic(int set, int way, int half, output op_t o);
+    int li = lidx(set, way);
+    int w = $urandom % 8;
+    int size;
+    int offset;
+    logic [63:0] m;
+    o = '{default: 0};
+    o.kind = DOP_ATOMIC;
+    o.set = set;
+    o.way = way;
+    o.half = half;
+    o.atype = ($urandom % 2) ? ATYPE_I64 : ATYPE_I32;
+    o.aop = AOP_W'($urandom % 10);
+    size = (o.atype == ATYPE_I64) ? 8 : 4;
+    offset = (size == 8) ? 0 : 4 * ($urandom % 2);
+    m = 64'(((1 << size) - 1) << (8 * w + offset));
+    if ((m_valid[li][64*half+:64] & m) != m) return 1'b0;
+    o.mask = m;
+    for (int k = 0; k < 16; k++) o.data[32*k+:32] = $urandom;
+    o.cmp = {$urandom, $urandom};
+    // A compare-swap often finds its compare value
+    if (o.aop == AOP_CAS && $urandom % 2 == 0) begin
+      logic [63:0] cur = m_data[li][64*(8*half+w)+:64] >> (8 * offset);
+      o.cmp = (size == 8) ? cur : {$urandom, cur[31:0]};
+    end
+    return 1'b1;
+  endfunction
 
   function automatic logic [3:0] used_sectors(op_t o);
     logic [3:0] s = 4'b0000;
@@ -381,7 +440,7 @@ module tb_data_array;
       for (int w = 0; w < 16; w++) m_injected[li][w] = 1'b0;
     end
 
-    if (o.kind == DOP_READ) begin
+    if (o.kind == DOP_READ || o.kind == DOP_ATOMIC) begin
       half_exp_t e;
       do begin
         src = $urandom % NUM_SRCS;
@@ -410,10 +469,48 @@ module tb_data_array;
           end
         end
       end
+      // An atomic answers with its old value, in the lanes of its word
+      if (o.kind == DOP_ATOMIC) begin
+        for (int w = 0; w < 8; w++) begin
+          logic [7:0] m = o.mask[8*w+:8];
+          int mw = 8 * o.half + w;
+          e.care[64*w+:64] = '0;
+          e.poison[w] = 1'b0;
+          if (m != 0) begin
+            e.poison[w] = m_poison[li][mw];
+            if (!e.poison[w]) e.care[64*w+:64] = bytes_to_bits(m);
+            e.data[64*w+:64] = m_data[li][64*mw+:64];
+          end
+        end
+      end
       exp_rsp[src*128+rid] = e;
     end else begin
       dop_src = SRC_W'($urandom);
       dop_rid = RID_W'($urandom);
+    end
+
+    if (o.kind == DOP_ATOMIC) begin
+      int w = 0;
+      int offset = 0;
+      int size = (o.atype == ATYPE_I64) ? 8 : 4;
+      int mw;
+      logic [63:0] lanes;
+      for (int k = 7; k >= 0; k--) if (o.mask[8*k+:8] != 0) w = k;
+      for (int k = 7; k >= 0; k--) if (o.mask[8*w+k]) offset = k;
+      mw = 8 * o.half + w;
+      lanes = bytes_to_bits(o.mask[8*w+:8]);
+      dop_aop = o.aop;
+      dop_atype = o.atype;
+      dop_cmp = o.cmp;
+      atomics_seen++;
+      if (!m_poison[li][mw]) begin
+        logic [63:0] old_word = m_data[li][64*mw+:64];
+        logic [63:0] res = atomic_ref(o.aop, o.atype, old_word >> (8 * offset),
+                                      o.data[64*w+:64] >> (8 * offset), o.cmp);
+        m_data[li][64*mw+:64] = (old_word & ~lanes) | ((res << (8 * offset)) & lanes);
+      end
+      // The word is rewritten whole, as the poison codeword if it was uncorrectable
+      m_injected[li][mw] = 1'b0;
     end
 
     if (o.kind == DOP_WRITE) begin
@@ -540,6 +637,10 @@ module tb_data_array;
     for (int k = 0; k < 16; k++) o.data[32*k+:32] = $urandom;
     li = lidx(o.set, o.way);
     if (random_reads_only) pick = 0;
+    if ($urandom % 100 < atomic_pct) begin
+      if (m_busy[li][o.half] != 0) return 1'b0;
+      return gen_atomic(o.set, o.way, o.half, o);
+    end
 
     if (pick < 40) begin
       logic [63:0] v = m_valid[li][64*o.half+:64];
@@ -1412,6 +1513,96 @@ module tb_data_array;
     drain();
   endtask
 
+  // Atomics to one word back to back and at every spacing, mixed with reads and writes
+  // of the word and of its row, forwarded from the ALU's write
+  task automatic test_atomic_forward();
+    op_t o;
+    fill_line(22, 6);
+    fill_line(22, 7);
+    drain();
+    // A lone atomic answers with the read latency
+    check_latency = READ_LATENCY;
+    void'(gen_atomic(22, 6, 0, o));
+    push_op(o);
+    drain();
+    check_latency = 0;
+    for (int r = 0; r < 60; r++) begin
+      int n = 2 + $urandom % 6;
+      int w = $urandom % 2;
+      for (int i = 0; i < n; i++) begin
+        int pick = $urandom % 10;
+        int half = (pick == 9) ? 1 : 0;
+        if (pick < 5) begin
+          // The same word, or its neighbour in the row
+          while (!gen_atomic(22, 6, 0, o) || ((o.mask[8*w+:8] == 0) != (pick == 4))) begin
+          end
+          push_op(o);
+        end else if (pick == 5) begin
+          push_op(mk(DOP_READ, 22, 6, 0, (r % 2) ? '1 : 64'hffff));
+        end else if (pick == 6) begin
+          push_op(mk(DOP_WRITE, 22, 6, 0, 64'h1 << (8 * w + $urandom % 8)));
+        end else if (pick == 7) begin
+          push_op(mk(DOP_WRITE, 22, 6, 0, 64'hff << (8 * w)));
+        end else if (pick == 8) begin
+          // Same bank, another row
+          while (!gen_atomic(22, 7, 1, o)) begin
+          end
+          push_op(o);
+        end else begin
+          void'(gen_atomic(22, 6, half, o));
+          push_op(o);
+        end
+        if ($urandom % 3 == 0) begin
+          wait_dir();
+          wait_cycles($urandom % 8);
+        end
+      end
+      push_op(mk(DOP_READ, 22, 6, 0, '1));
+      wait_dir();
+      if (r % 10 == 0) drain();
+    end
+    drain();
+    if (atomics_seen < 100) $fatal(1, "only %0d atomics issued", atomics_seen);
+  endtask
+
+  // An atomic on an uncorrectable word writes the poison codeword and answers poison, and
+  // one on a correctable word uses and stores the corrected value
+  task automatic test_dr11_atomic();
+    op_t o;
+    for (int r = 0; r < 8; r++) begin
+      int set = 180 + r;
+      int way = 5;
+      int w = r % 8;
+      int mw;
+      logic [71:0] cw;
+      fill_line(set, way);
+      drain();
+      do void'(gen_atomic(set, way, r / 4, o)); while (o.mask[8*w+:8] == 0);
+      mw = 8 * (r / 4) + w;
+      if (r % 2 == 0) begin
+        inject(set, way, mw, 2 + r, 60 - r);
+        expect_event(set, way, mw, 1'b1, 8'h00);
+      end else begin
+        inject(set, way, mw, 5 * r, -1);
+        expect_event(set, way, mw, 1'b0, hcol[5*r]);
+      end
+      push_op(o);
+      drain();
+      if (ev_exp.size() != 0) $fatal(1, "ECC event missing in round %0d", r);
+      cw = stored_word(set, way, mw);
+      if (r % 2 == 0) begin
+        if ((ref_check(cw[63:0]) ^ cw[71:64]) !== POISON_SYN)
+          $fatal(1, "round %0d: atomic did not leave the poison codeword", r);
+        expect_event(set, way, mw, 1'b1, 8'h00);
+      end else if ((ref_check(cw[63:0]) ^ cw[71:64]) != 0) begin
+        $fatal(1, "round %0d: atomic did not store a clean codeword", r);
+      end
+      push_op(mk(DOP_READ, set, way, r / 4, '1));
+      drain();
+      if (ev_exp.size() != 0) $fatal(1, "ECC event missing after the read in round %0d", r);
+    end
+  endtask
+
   initial begin
     string test;
     build_matrix();
@@ -1448,12 +1639,35 @@ module tb_data_array;
       "perf": test_perf();
       "perf_mix": test_perf_mix();
       "fill_wait": test_fill_wait();
+      "atomic_forward": test_atomic_forward();
+      "dr11_atomic": test_dr11_atomic();
+      "atomic_random": begin
+        atomic_pct = 30;
+        set_lo = 64;
+        set_n = 48;
+        for (int st = 64; st < 112; st++) for (int w = 0; w < NUM_WAYS; w++) fill_line(st, w);
+        test_random(20000);
+      end
+      "atomic_conflict": begin
+        atomic_pct = 40;
+        set_lo = 300;
+        set_n = 2;
+        way_lo = 0;
+        way_n = 4;
+        for (int st = 300; st < 302; st++) for (int w = 0; w < 4; w++) fill_line(st, w);
+        test_random(20000);
+      end
+      "atomic_ecc": begin
+        atomic_pct = 30;
+        for (int st = 200; st < 208; st++) for (int w = 0; w < NUM_WAYS; w++) fill_line(st, w);
+        test_ecc_random();
+      end
       default: $fatal(1, "unknown test %s", test);
     endcase
     drain();
     audit();
-    $display("PASS %s: %0d responses, %0d victim sectors, %0d MSHR responses, %0d ECC events, %0d cycles",
-             test, rsp_seen, vd_seen, mrs_seen, err_seen, cycle);
+    $display("PASS %s: %0d responses (%0d atomics), %0d victim sectors, %0d MSHR responses, %0d ECC events, %0d cycles",
+             test, rsp_seen, atomics_seen, vd_seen, mrs_seen, err_seen, cycle);
     $finish;
   end
 

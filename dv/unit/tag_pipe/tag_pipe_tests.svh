@@ -333,7 +333,8 @@ task automatic test_random();
   end
   wait_idle(20000);
   wait_units(5000);
-  if (n_miss == 0 || n_hit == 0 || n_wait_wb == 0 || n_wait_mshr == 0)
+  if (n_miss == 0 || n_hit == 0 || n_wait_wb == 0 || n_wait_mshr == 0 || n_atomic == 0 ||
+      n_afetch == 0)
     fail("random run missed a basic case");
 endtask
 
@@ -367,6 +368,36 @@ task automatic test_reset();
   end
 endtask
 
+// Atomics: one on valid bytes runs, one on missing bytes fetches its half with no waiting
+// read and runs on its retry, and one on a sector whose fill is in flight waits for it
+task automatic test_atomic();
+  int a, b, c, d, e, r;
+  logic [LINE_W-1:0] l = mk_line(40, 77);
+  logic [LINE_W-1:0] m = mk_line(41, 77);
+  a = add_op(OPC_ATOMIC, l, 1'b0, 64'hf, 0, 0, 0);
+  wait_idle(3000);
+  expect_outcome(a, CS_ATOMIC);
+  if (n_afetch != 1 || n_atomic != 1) fail("atomic on an absent line did not fetch once and run");
+  b = add_op(OPC_ATOMIC, l, 1'b0, 64'hf0, 0, 1, 0);
+  wait_idle(500);
+  expect_outcome(b, CS_ATOMIC);
+  if (n_afetch != 1) fail("atomic on valid bytes fetched");
+
+  // Sector 0 partial, then an atomic on its missing bytes while the other half is in flight
+  void'(add_op(OPC_WRITE, m, 1'b0, 64'h0000_0000_0000_00ff, 0, 2, 0));
+  r = add_op(OPC_READ, m, 1'b1, FULL_HALF, 0, 3, 0);
+  c = add_op(OPC_ATOMIC, m, 1'b0, 64'h0000_0000_0000_ff00, 0, 4, 0);
+  d = add_op(OPC_ATOMIC, m, 1'b1, 64'h0000_0000_00ff_0000, 0, 5, 0);
+  e = add_op(OPC_ATOMIC, m, 1'b0, 64'h0000_0000_0000_000f, 0, 6, 0);
+  wait_idle(3000);
+  expect_outcome(r, CS_MISS);
+  expect_outcome(c, CS_ATOMIC);
+  expect_outcome(d, CS_ATOMIC);
+  expect_outcome(e, CS_ATOMIC);
+  if (n_afetch != 2 || n_atomic != 5) fail("atomic fetch counts");
+  wait_units(2000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -382,6 +413,7 @@ task automatic run_test(string name);
     "repair": test_repair();
     "resources": test_resources();
     "random": test_random();
+    "atomic": test_atomic();
     "reset": test_reset();
     default: fail({"unknown test ", name});
   endcase

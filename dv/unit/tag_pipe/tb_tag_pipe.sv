@@ -30,6 +30,8 @@ module tb_tag_pipe;
   localparam int E_WRITE = 5;
   localparam int E_ERROR = 6;
   localparam int E_REPAIR = 7;
+  localparam int E_ATOMIC = 8;
+  localparam int E_AFETCH = 9;
 
   // Sector states of the reference model
   localparam int SI = 0;
@@ -270,6 +272,8 @@ module tb_tag_pipe;
     logic [RID_W-1:0] rid;
     logic hwr;
     logic [HSEQ_W-1:0] hseq;
+    logic [AOP_W-1:0] aop;
+    logic [ATYPE_W-1:0] atype;
     int st;
     int reason;
     int wmshr;
@@ -291,6 +295,7 @@ module tb_tag_pipe;
 
   // Statistics of the run
   int n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr, n_err_ev;
+  int n_atomic, n_afetch;
   int n_exact_victim;
 
   function automatic void fail(string msg);
@@ -321,6 +326,8 @@ module tb_tag_pipe;
       o.hseq = hseq_alloc;
       hseq_alloc = hseq_alloc + 1'b1;
     end
+    o.aop = AOP_W'($urandom_range(AOP_CAS));
+    o.atype = ATYPE_I32;
     o.st = ST_READY;
     o.reason = 0;
     o.wmshr = 0;
@@ -390,6 +397,8 @@ module tb_tag_pipe;
     v[OP_RID_LO+:RID_W] = ops[id].rid;
     v[OP_HWR] = ops[id].hwr;
     v[OP_HSEQ_LO+:HSEQ_W] = ops[id].hseq;
+    v[OP_AOP_LO+:AOP_W] = ops[id].aop;
+    v[OP_ATYPE_LO+:ATYPE_W] = ops[id].atype;
     for (int b = 0; b < 64; b++) v[OP_DATA_LO+8*b+:8] = 8'(id + b);
     return v;
   endfunction
@@ -655,8 +664,16 @@ module tb_tag_pipe;
     int way;
     bit exact;
     bit vic_dirty;
+    bit new_ms;
     logic [NUM_BANKS-1:0] banks;
   } exp_t;
+
+  // Outcome of an allocation by operation code
+  function automatic int alloc_kind(logic [OPC_W-1:0] opc);
+    if (opc == OPC_READ) return E_NEW;
+    if (opc == OPC_WRITE) return E_WRITE;
+    return E_AFETCH;
+  endfunction
 
   function automatic logic [NUM_BANKS-1:0] banks_of(logic [3:0] sectors, int way, int set);
     logic [NUM_BANKS-1:0] b = '0;
@@ -711,6 +728,7 @@ module tb_tag_pipe;
     x.way = w;
     x.exact = 1;
     x.vic_dirty = 0;
+    x.new_ms = 0;
     x.banks = '0;
 
     if (ops[id].hwr && ops[id].hseq != hseq_exp) begin
@@ -721,7 +739,7 @@ module tb_tag_pipe;
       x.kind = E_REPAIR;
       return x;
     end
-    if (ops[id].opc != OPC_READ && ops[id].opc != OPC_WRITE) begin
+    if (ops[id].opc != OPC_READ && ops[id].opc != OPC_WRITE && ops[id].opc != OPC_ATOMIC) begin
       x.kind = E_ERROR;
       return x;
     end
@@ -746,6 +764,22 @@ module tb_tag_pipe;
         end else begin
           x.kind = E_NEW;
         end
+      end else if (ops[id].opc == OPC_ATOMIC) begin
+        // An atomic waits for a fill like a write, and fetches missing bytes without a read
+        if ((need & pend) != 0) begin
+          x.reason = WAIT_MSHR;
+        end else if (bytes_ok) begin
+          x.kind  = E_ATOMIC;
+          x.banks = banks_of(need, w, set);
+        end else if (wb_has(ops[id].line)) begin
+          x.reason = WAIT_WB;
+        end else if (me >= 0) begin
+          if (mok[h]) x.kind = E_AFETCH;
+          else x.reason = WAIT_MSHR;
+        end else begin
+          x.kind = E_AFETCH;
+          x.new_ms = 1;
+        end
       end else begin
         if ((need & pend) != 0) x.reason = WAIT_MSHR;
         else begin
@@ -764,7 +798,8 @@ module tb_tag_pipe;
         if (x.way < 0) begin
           x.reason = WAIT_NONE;
         end else begin
-          x.kind = (ops[id].opc == OPC_READ) ? E_NEW : E_WRITE;
+          x.kind = alloc_kind(ops[id].opc);
+          x.new_ms = (x.kind == E_AFETCH);
           x.vic_dirty = r_way_valid(set, x.way) && r_dirty[set][x.way] != 0;
           if (x.kind == E_WRITE) x.banks = banks_of(need, x.way, set);
           if (x.vic_dirty) x.banks |= banks_of(r_dirty[set][x.way], x.way, set);
@@ -796,6 +831,61 @@ module tb_tag_pipe;
     r_dirty[set][way] = '0;
     r_corrupt[set][way] = 0;
     for (int s = 0; s < 4; s++) r_state[set][way][s] = SI;
+  endfunction
+
+  // An atomic with missing bytes allocates or adds a fetch of its half, with no waiting
+  // read, and parks on that MSHR
+  function automatic void check_atomic_fetch(int id, exp_t x, s4_rec_t rec);
+    int set = int'(ops[id].line[SET_W-1:0]);
+    int h = int'(ops[id].half);
+    logic [3:0] hsec = h ? 4'b1100 : 4'b0011;
+    logic [127:0] keep = '0;
+    logic [NUM_WAYS-1:0] excl;
+    bit unknown, any;
+    int way;
+
+    n_afetch++;
+    if (x.kind != E_AFETCH && !(x.exact == 0 && !x.present))
+      fail($sformatf("op %0d line %h: atomic fetched, expected kind %0d reason %0d", id,
+                     ops[id].line, x.kind, x.reason));
+    if (cmt_reason != WAIT_MSHR || cs_chk_reason != WAIT_MSHR)
+      fail("atomic fetch must wait for its MSHR");
+    if (ma_rd_valid) fail("atomic fetch with a waiting read");
+    way = x.present ? x.way : int'(ma_way);
+    if (!x.present) begin
+      if (!way_mask[ops[id].part][way]) fail("victim outside the partition's ways");
+      if (ops[id].lock_ans[way]) fail("victim way is locked by an MSHR");
+      older_same_set(id, excl, unknown, any);
+      if (excl[way]) fail("victim way is used by an older operation in flight");
+      if (x.exact && way != x.way) fail($sformatf("victim way %0d, expected %0d", way, x.way));
+      apply_victim(set, way, id);
+      x.new_ms = 1;
+    end else if (wa_valid || dop_vic_valid) begin
+      fail("write-back without an allocation");
+    end
+    if (ma_new != x.new_ms) fail($sformatf("atomic fetch ma_new %0d, expected %0d", ma_new, x.new_ms));
+    if (x.new_ms && ma_idx != ms_free_idx) fail("new MSHR index is not the free one");
+    if (!x.new_ms && ma_idx != x.mshr[MSHR_W-1:0]) fail("fetch added to another MSHR");
+    if (cmt_mshr != ma_idx) fail("atomic parks on another MSHR than its fetch");
+    for (int s = 0; s < 4; s++) if (hsec[s]) keep[32*s+:32] = r_sec_bytes(set, way, s);
+    if (ma_pend != hsec || ma_fetch != (2'b01 << h) || ma_keep != keep || ma_line != ops[id].line ||
+        ma_way != way[WAY_W-1:0] || ma_part != ops[id].part)
+      fail("atomic fetch MSHR request fields differ");
+    if (dop_valid && (!dop_vic_valid || dop_kind != DOP_NONE)) fail("atomic fetch with a data-array access");
+    if (cm_rsp_valid || ev_hseq_valid || st_hit || st_miss) fail("atomic fetch answered or counted");
+    if (ops[id].cls == CLS_QUEUE && cmt_rel != (1 << ops[id].src))
+      fail("atomic fetch must return the credit");
+    for (int s = 0; s < 4; s++) if (hsec[s]) r_state[set][way][s] = SV;
+    r_plru[set] = r_touch(r_plru[set], way);
+    n_sb++;
+    n_wait_mshr++;
+    ops[id].st = ST_PARKED;
+    ops[id].reason = WAIT_MSHR;
+    ops[id].wmshr = cmt_mshr;
+    ops[id].park_cyc = cyc;
+    rec.done = 1;
+    rec.way = way;
+    s4_hist[cyc] = rec;
   endfunction
 
   function automatic void check_commit();
@@ -833,16 +923,23 @@ module tb_tag_pipe;
       fail("commit stream record differs from the operation");
 
     // Resource and bank checks of the reference expectation, in the order the pipeline applies them
-    if (x.kind == E_NEW && !(ms_free_valid && ms_part_avail[ops[id].part])) begin
+    if ((x.kind == E_NEW || x.new_ms) && !(ms_free_valid && ms_part_avail[ops[id].part])) begin
       x.kind   = E_SB;
       x.reason = WAIT_MSHR_RES;
-    end else if ((x.kind == E_NEW || x.kind == E_WRITE) && !x.present && x.vic_dirty &&
+    end else if ((x.kind == E_NEW || x.kind == E_WRITE || x.kind == E_AFETCH) && !x.present &&
+                 x.vic_dirty &&
                  !(wb_free_valid && wb_part_avail[ops[id].part])) begin
       x.kind   = E_SB;
       x.reason = WAIT_WBB_RES;
     end else if (x.kind != E_SB && (x.banks & ~da_bank_ready) != '0) begin
       x.kind   = E_SB;
       x.reason = WAIT_NONE;
+    end
+
+    // An atomic that fetches changes state as a miss does, then waits for its MSHR
+    if (!cmt_done && ma_valid && ops[id].opc == OPC_ATOMIC) begin
+      check_atomic_fetch(id, x, rec);
+      return;
     end
 
     if (!cmt_done) begin
@@ -944,7 +1041,7 @@ module tb_tag_pipe;
     way = x.way;
     if (!x.present && (x.kind == E_NEW || x.kind == E_WRITE || x.kind == E_SB)) begin
       // Allocation: check the victim, exactly when the older operations are all known
-      way = (ops[id].opc == OPC_READ) ? int'(ma_way) : int'(dop_way);
+      way = (ops[id].opc == OPC_WRITE) ? int'(dop_way) : int'(ma_way);
       if (!way_mask[ops[id].part][way]) fail("victim outside the partition's ways");
       if (ops[id].lock_ans[way]) fail("victim way is locked by an MSHR");
       older_same_set(id, excl, unknown, any);
@@ -953,7 +1050,7 @@ module tb_tag_pipe;
         n_exact_victim++;
         if (way != x.way) fail($sformatf("victim way %0d, expected %0d", way, x.way));
       end
-      x.kind = (ops[id].opc == OPC_READ) ? E_NEW : E_WRITE;
+      x.kind = alloc_kind(ops[id].opc);
       apply_victim(set, way, id);
     end else if (wa_valid || dop_vic_valid) begin
       fail("write-back without an allocation");
@@ -1044,9 +1141,23 @@ module tb_tag_pipe;
         end
         ops[id].outcome = CS_WRITE;
       end
+      E_ATOMIC: begin
+        n_atomic++;
+        if (!dop_valid || dop_kind != DOP_ATOMIC || dop_way != way[WAY_W-1:0] ||
+            dop_set != set[SET_W-1:0] || dop_mask != ops[id].mask || dop_half != ops[id].half)
+          fail("atomic without its data-array access");
+        if (dop_data != pack_op(id) [OP_DATA_LO+:OP_DATA_W] || dop_aop != ops[id].aop ||
+            dop_atype != ops[id].atype)
+          fail("atomic operand or operation differs");
+        if (ma_valid || cm_rsp_valid || wa_valid) fail("atomic with a miss request or early response");
+        if (cmt_rel != 0) fail("atomic must keep its credit for the response");
+        if (st_hit || st_miss) fail("atomic counted as a read");
+        for (int s = 0; s < 4; s++) if (need[s]) r_dirty[set][way][s] = 1'b1;
+        ops[id].outcome = CS_ATOMIC;
+      end
       E_ERROR: begin
-        if (!cm_rsp_valid || !cm_rsp_err) fail("atomic must get an error response");
-        if (ma_valid || wa_valid || dop_valid) fail("atomic changed state");
+        if (!cm_rsp_valid || !cm_rsp_err) fail("malformed operation must get an error response");
+        if (ma_valid || wa_valid || dop_valid) fail("malformed operation changed state");
         ops[id].outcome = CS_ERROR;
       end
       E_REPAIR: begin
@@ -1066,7 +1177,8 @@ module tb_tag_pipe;
 
     if (x.kind != E_WRITE && ev_hseq_valid) fail("sequence event without a host write");
     if (cs_chk_outcome != ops[id].outcome[CS_OUT_W-1:0]) fail("commit stream outcome differs");
-    if (x.kind == E_HIT || x.kind == E_MERGE || x.kind == E_ADD || x.kind == E_NEW || x.kind == E_WRITE)
+    if (x.kind == E_HIT || x.kind == E_MERGE || x.kind == E_ADD || x.kind == E_NEW || x.kind == E_WRITE ||
+        x.kind == E_ATOMIC)
       r_plru[set] = r_touch(r_plru[set], way);
     // Atomics and repairs hold their line's way while in flight
     if (x.kind == E_REPAIR || x.kind == E_ERROR) rec.way = x.present ? x.way : -1;
@@ -1107,7 +1219,7 @@ module tb_tag_pipe;
         m_pend[e] = ma_pend;
         m_fetched[e] = ma_fetch;
         m_filled[e] = 2'b00;
-        m_reads[e] = 1;
+        m_reads[e] = ma_rd_valid ? 1 : 0;
         m_free_at[e] = -1;
         m_error[e] = 0;
         m_partial[e] = '0;
@@ -1135,7 +1247,7 @@ module tb_tag_pipe;
           m_free_at[e] = -1;
         end
         m_pend[e] |= ma_pend;
-        m_reads[e]++;
+        if (ma_rd_valid) m_reads[e]++;
       end
     end
 
@@ -1441,9 +1553,9 @@ module tb_tag_pipe;
     run_test(test_name);
 
     $display(
-        "PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d wait_none %0d wait_wb %0d wait_mshr %0d exact_victims %0d tag_errors %0d",
-        test_name, n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr,
-        n_exact_victim, n_err_ev);
+        "PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d atomics %0d atomic fetches %0d wait_none %0d wait_wb %0d wait_mshr %0d exact_victims %0d tag_errors %0d",
+        test_name, n_commit, n_sb, n_hit, n_miss, n_write, n_atomic, n_afetch, n_none, n_wait_wb,
+        n_wait_mshr, n_exact_victim, n_err_ev);
     $finish;
   end
 

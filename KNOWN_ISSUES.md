@@ -4,7 +4,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Features not built yet
 - Host-ownership directory (dsy_hod): not built. The host channels are held idle (requests and write-backs never ready, no recall or grant), no line is treated as held by the host, and the directory lookup port of the tag pipeline answers "not held".
-- Atomic ALU (dsy_atomic_alu): not built. Every well-formed atomic is answered with ERR at commit and changes no state; the data array's modify stage passes data through.
 - Maintenance engine (dsy_maint): not built. No clean, invalidate or clean-invalidate command and no way-mask shrink walk; the maintenance issue class of the ordering queue is tied off.
 - Coverage target: not built yet (it joins once every unit runs at the top level).
 
@@ -16,13 +15,18 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Targets missed
 - Streaming misses reach 0.873 of the memory R bandwidth against the 0.90 target (`make test`, top/target_stream): every partition streams at its reset MSHR quota of 16 entries; the cause of the remaining gap is not yet found.
 
+## Tests whose expectations predate atomics
+- `top/atomic_err@16`: the test expects every well-formed atomic to be answered with ERR and to change nothing, as in the release without atomics. Atomics now execute as the interface specification's Atomic operations section states, so the test fails until it checks the atomics' results.
+- `top/dr4_event_sweep@10`: the scoreboard expects the atomic in each sweep step to commit as ERROR; it now commits as ATOMIC, and the scoreboard stops the test there.
+
 ## Tests waiting for unbuilt parts
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
-- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
+- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4); the atomic version of that test is not written yet.
 
 ## Design weaknesses found and not yet fixed
+- An atomic whose fetch ends in a memory read error is never answered with ERR. The MSHR's repair restores the sectors, and the atomic fetches again when it is retried, so a persistent read error keeps it retrying.
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
 - The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to about a third of the port's bandwidth.

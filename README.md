@@ -82,6 +82,14 @@ What works in this release, each covered by the tests named in the test lists:
 - The data array: eight banks with SECDED per 64-bit word, one in-order queue
   per bank, read-modify-write, fill merge under the byte mask, scrubs and
   poison codewords.
+- Far atomics in the data array's read-modify-write path, one pipelined ALU per
+  bank: int32 and int64 add, signed and unsigned min and max, and, or, xor,
+  exchange and compare-swap, and fp32, fp16 and bf16 add, min and max with
+  round to nearest even and subnormals kept. An atomic's result is forwarded
+  to the next access of its row, an atomic that misses fetches its half and
+  runs when the fill is in, and an atomic on an uncorrectable word leaves the
+  poison codeword and answers poison. The ALU is checked against vectors from
+  Berkeley SoftFloat (`scripts/gen_atomic_vectors.py`).
 - The MSHR file (128 entries, 256 reads in flight, secondary-miss merging,
   deferred answers when a port is full), the write-back buffer (masked
   write-back, same-line write order) and the memory scheduler (weighted fair
@@ -89,9 +97,9 @@ What works in this release, each covered by the tests named in the test lists:
 - APB registers: configuration per partition, error log, counters and
   interrupt (register specification), with the C header `sw/dsy_l2_regs.h`.
 
-Not built yet: the host-ownership directory (host channels held idle), the
-atomic ALU (atomics answered with ERR) and the maintenance engine. The host
-protocol they will follow is model-checked (`make model`).
+Not built yet: the host-ownership directory (host channels held idle) and the
+maintenance engine. The host protocol they will follow is model-checked
+(`make model`).
 
 ## Measured results
 
