@@ -16,7 +16,7 @@ BUILDS := default small
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 SLANG := slang --top $(TOP) -f $(RTL_F) --error-limit=50
 
-.PHONY: all lint test elab formal model synth pnr mutants clean
+.PHONY: all lint test elab formal model synth pnr synth_unit mutants clean
 
 all: lint test elab
 
@@ -44,6 +44,18 @@ synth:
 
 pnr:
 	scripts/run_flow.sh pnr $(BUILD)/pnr
+
+# One unit alone, through synthesis and floorplan timing: make synth_unit UNIT=atomic_alu
+UNIT ?= atomic_alu
+UNIT_WORK := $(TMPDIR)/dsy_flow/$(UNIT)
+UNIT_REPORTS := $(UNIT_WORK)/reports/asap7/dsy_$(UNIT)/base
+
+synth_unit:
+	mkdir -p $(UNIT_WORK) $(BUILD)/synth_$(UNIT)
+	cd $(UNIT_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(DSY_ROOT)/syn/$(UNIT)/config.mk \
+		WORK_HOME=$(UNIT_WORK) floorplan > $(BUILD)/synth_$(UNIT)/flow.log 2>&1
+	cp $(UNIT_REPORTS)/synth_stat.txt $(UNIT_REPORTS)/2_floorplan_final.rpt $(BUILD)/synth_$(UNIT)/
+	grep -E 'period_min|worst slack max|tns max' $(BUILD)/synth_$(UNIT)/2_floorplan_final.rpt
 
 mutants:
 	scripts/run_mutants.sh $(BUILD)/mutants $(JOBS)

@@ -312,10 +312,11 @@ and sticky bits, and rounded to nearest even at the last fraction bit of their
 format. A normalizing shift stops at the smallest exponent, which keeps
 subnormal results. Every bank has its own ALU.
 
-At slow-corner figures (a 32-bit add about 1.1 ns), the longest stage is the
-third: a 27-bit shift, a 31-bit increment, the overflow check and the lane
-merge, estimated at about 2.5 ns. This estimate has not been checked by
-synthesis.
+Synthesized alone for the slow corner (``make synth_unit UNIT=atomic_alu``),
+the ALU is about 7,900 cells and its longest register-to-register path is
+1.82 ns against the 3.0 ns clock. That timing is taken before placement, so
+wires are not counted. The third stage (a 27-bit shift, a 31-bit increment,
+the overflow check and the lane merge) was expected to be the longest.
 
 MSHR file, write-back buffer, memory scheduler
 ----------------------------------------------

@@ -110,6 +110,7 @@ maintenance engine. The host protocol they will follow is model-checked
 | Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 0.873 (missed) | `make test` (top/target_stream) |
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
+| Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
 | Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
 | Proofs at small sizes | pass | 5 of the 7 proofs rerun on the final tree, all passed; depths in the known-issues file | `make formal` |
