@@ -269,6 +269,9 @@ module dsy_tag_pipe (
   wire [HALF_W-1:0] cs_data;
   wire cs_hwr;
   wire [HSEQ_W-1:0] cs_hseq;
+  wire [AOP_W-1:0] cs_aop;
+  wire [ATYPE_W-1:0] cs_atype;
+  wire [OP_CMP_W-1:0] cs_cmp;
   wire cs_sb_valid;
   wire [WAIT_W-1:0] cs_sb_reason;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -573,7 +576,8 @@ module dsy_tag_pipe (
   wire tp_half_s3 = tp_op_s3[OP_HALF];
   wire [63:0] tp_mask_s3 = tp_op_s3[OP_MASK_LO+:64];
   wire tp_queue_s3 = tp_cls_s3 == CLS_QUEUE;
-  wire tp_rw_s3 = tp_queue_s3 & ((tp_opc_s3 == OPC_READ) | (tp_opc_s3 == OPC_WRITE));
+  wire tp_rw_s3 = tp_queue_s3 & ((tp_opc_s3 == OPC_READ) | (tp_opc_s3 == OPC_WRITE) |
+      (tp_opc_s3 == OPC_ATOMIC));
 
   // The operation in commit is assumed to go ahead. If it replaces our line and
   // is then sent back, we are sent back too (see the dependency flag below).
@@ -804,6 +808,9 @@ module dsy_tag_pipe (
       .cs_data(cs_data),
       .cs_hwr(cs_hwr),
       .cs_hseq(cs_hseq),
+      .cs_aop(cs_aop),
+      .cs_atype(cs_atype),
+      .cs_cmp(cs_cmp),
       .cs_sb_valid(cs_sb_valid),
       .cs_sb_reason(cs_sb_reason)
   );

@@ -82,6 +82,14 @@ What works in this release, each covered by the tests named in the test lists:
 - The data array: eight banks with SECDED per 64-bit word, one in-order queue
   per bank, read-modify-write, fill merge under the byte mask, scrubs and
   poison codewords.
+- Far atomics in the data array's read-modify-write path, one pipelined ALU per
+  bank: int32 and int64 add, signed and unsigned min and max, and, or, xor,
+  exchange and compare-swap, and fp32, fp16 and bf16 add, min and max with
+  round to nearest even and subnormals kept. An atomic's result is forwarded
+  to the next access of its row, an atomic that misses fetches its half and
+  runs when the fill is in, and an atomic on an uncorrectable word leaves the
+  poison codeword and answers poison. The ALU is checked against vectors from
+  Berkeley SoftFloat (`scripts/gen_atomic_vectors.py`).
 - The MSHR file (128 entries, 256 reads in flight, secondary-miss merging,
   deferred answers when a port is full), the write-back buffer (masked
   write-back, same-line write order) and the memory scheduler (weighted fair
@@ -89,9 +97,9 @@ What works in this release, each covered by the tests named in the test lists:
 - APB registers: configuration per partition, error log, counters and
   interrupt (register specification), with the C header `sw/dsy_l2_regs.h`.
 
-Not built yet: the host-ownership directory (host channels held idle), the
-atomic ALU (atomics answered with ERR) and the maintenance engine. The host
-protocol they will follow is model-checked (`make model`).
+Not built yet: the host-ownership directory (host channels held idle) and the
+maintenance engine. The host protocol they will follow is model-checked
+(`make model`).
 
 ## Measured results
 
@@ -102,6 +110,7 @@ protocol they will follow is model-checked (`make model`).
 | Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 1.000 | `make test` (top/target_stream) |
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
+| Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
 | Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
 | Proofs at small sizes | pass | 5 of the 7 proofs rerun on the final tree, all passed; depths in the known-issues file | `make formal` |
