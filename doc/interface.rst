@@ -321,18 +321,127 @@ another when their masks are disjoint and every quota sum fits its resource.
 Weighted shares of tag slots and memory beats hold while no partition is held
 back by its own quotas, so quotas should be set in proportion to the weights.
 Lowering a quota below the current occupancy stops new allocations until the
-occupancy falls. A way-mask change takes effect for allocation at once.
+occupancy falls, at the ordering queue, the MSHRs and the write-back buffer
+alike, and nothing already held is taken away. A way-mask change takes effect
+for allocation at once, and removed ways are cleaned and invalidated as
+described under Maintenance.
 
 Maintenance
 -----------
 
-The maintenance engine is not built in this release. When it is, a clean,
-invalidate or clean-invalidate command reports done only when its walk is over
-and every write-back that was in the write-back buffer or its in-flight table
-when the walk ended has its B response, whatever caused that write-back. Done
-therefore means that all dirty data in the command's scope that was
-acknowledged before the command started has reached memory, including lines
-evicted by ordinary traffic just before the walk found them absent.
+Software cleans or invalidates part of the cache through the maintenance
+registers (register specification, section Maintenance). A command has a kind
+and a scope:
+
+=================  ==========================================================
+Kind               Effect on each line in scope
+=================  ==========================================================
+CLEAN              Dirty sectors are written to memory and the line stays
+                   valid and becomes clean.
+INVALIDATE         Dirty sectors are written to memory, then the line is
+                   dropped.
+CLEAN_INVALIDATE   Same as INVALIDATE.
+=================  ==========================================================
+
+INVALIDATE never discards dirty data, because the slice is shared and one
+partition must not lose another partition's writes, so it acts exactly like
+CLEAN_INVALIDATE.
+
+=================  ==========================================================
+Scope              Lines in scope
+=================  ==========================================================
+RANGE              Lines from MNT_BASE for MNT_LINES lines. Lines past the top
+                   of the address space are not walked.
+PARTITION          Lines that partition PART allocated, in the ways of WAYS
+                   (all ways when WAYS is zero). Lines shared by address with
+                   other partitions count for the partition that allocated
+                   them.
+ALL                Every line.
+=================  ==========================================================
+
+The engine walks the scope in steps, and every step is one operation through
+the tag pipeline. A range of at most NUM_SETS lines is walked line by line.
+Anything larger, and every PARTITION or ALL scope, is walked set by set from
+set 0 to set NUM_SETS-1. A set step handles one line of the set, and is
+repeated while the set still holds lines in scope that need work. Steps take
+at most one issue slot in every MNT_INTERVAL cycles, so traffic keeps running
+during a walk. A step on a line with a pending fill waits until the MSHR has
+finished, so a range invalidate over outstanding misses finishes after them
+and drops the filled lines.
+
+Traffic to a line is ordered with its step like any two accesses to one line.
+A write after the step makes the line dirty again, and an access after an
+invalidating step allocates the line again, so a command gives no lasting
+guarantee for lines that are written during the walk.
+
+Done
+~~~~
+
+The command is done when its walk is over and every write-back that was in
+the write-back buffer or its in-flight table when the walk ended has its B
+response, whatever caused that write-back. At DONE, memory holds for every
+byte in scope the value the byte had when the command was accepted, or a
+later one. This includes lines that traffic evicted just before the walk
+found them absent. A command with MNT_LINES zero walks nothing, so it
+finishes once the write-backs outstanding at that point are answered.
+
+A write-back of the command, or one that the command waited for, answered
+with an error response is logged as a memory write error (source MEMWR), and
+the command finishes with ERROR.
+
+One command runs at a time. A command written while another is BUSY is
+refused and sets REJECT, and the running command is not affected.
+
+Way-mask changes
+~~~~~~~~~~~~~~~~
+
+A write to PART_WAYS takes effect for allocation from the next cycle. When it
+removes ways from a partition, the engine walks those ways set by set and
+clean-invalidates the lines that partition allocated there, so no dirty byte
+is lost and the next owner of the ways finds them free. MNT_STATUS.SHRINK is
+set from the register write until that walk is done, by the same rule as a
+command.
+
+Removed ways are collected per partition. A second mask write that removes
+more ways while a walk runs adds them to that partition's waiting set, and
+they are walked when the current walk is done. Ways that a later write gives
+back are taken out of the waiting set, but a walk already running covers all
+its ways to the end, which costs only some evictions. When the engine is
+free, a waiting way-mask walk starts before a waiting command, lowest
+partition first. A command written while a way-mask walk runs is accepted,
+sets BUSY and starts after it.
+
+Lines held by the host
+~~~~~~~~~~~~~~~~~~~~~~
+
+Maintenance acts on the slice's copies only. It neither reads nor changes the
+host-ownership directory and sends no recall. A line that the host holds stays
+held, and a line that the host holds exclusive may be newer in the host's
+cache than in memory after DONE. The host returns such data through its own
+write-backs and recalls, which are written into the slice as usual.
+
+Commit stream
+~~~~~~~~~~~~~
+
+Every step that commits leaves one record with ``cs_opc`` MAINT (6),
+``cs_outcome`` MAINT (7) and ``cs_src`` 14, and a step that must wait leaves
+a send-back record as any other operation. A record changes no data. Its
+fields are:
+
+============  =============================================================
+Signal        Value in a MAINT record
+============  =============================================================
+cs_line       the line acted on
+cs_part       the partition that allocated that line
+cs_mask       bits 3:0 the sectors written back, bit 4 the line was dropped
+cs_half       0
+cs_data       0
+============  =============================================================
+
+A record with ``cs_mask`` zero found nothing to do. Its ``cs_line`` is the
+step's line, or for a set step the set number with a zero tag. The data
+written back are the sectors' values in the serialization order at the
+record.
 
 Recall waits and queue quotas
 -----------------------------
@@ -381,7 +490,7 @@ cs_opc         4         operation code (READ 0, WRITE 1, ATOMIC 2, HOST_RS 3, H
 cs_outcome     3         HIT (0), MISS (1), WRITE (2), ATOMIC (3), ERROR (4), REPAIR (5),
                          HOST (6), MAINT (7)
 cs_src         4         source: client port number, copy engine (NUM_PORTS), host I/O
-                         (NUM_PORTS+1), MSHR repair (15)
+                         (NUM_PORTS+1), maintenance (14), MSHR repair (15)
 cs_rid         7         the source port's response identifier
 cs_part        3         partition
 cs_line        41        line address (byte address bits 47:7)

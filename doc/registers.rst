@@ -55,6 +55,14 @@ Offset                  Name         Access  Reset        Description
 0x044                   ERR_ADDR_HI  RO      0            Last error address, bits 47:32
 0x048                   ERR_INFO     RO      0            Last error source, syndrome and kind
 0x050                   STAT_CTRL    WO      0            Statistics control
+0x060                   MNT_CMD      RW      0            Maintenance command, a write starts it
+0x064                   MNT_BASE_LO  RW      0            Range base address, bits 31:7
+0x068                   MNT_BASE_HI  RW      0            Range base address, bits 47:32
+0x06C                   MNT_LINES    RW      0            Range length in lines
+0x070                   MNT_STATUS   RO      0            Maintenance status
+0x074                   MNT_PROGRESS RO      0            Lines or sets finished
+0x078                   MNT_WB       RO      0            Lines written back
+0x07C                   MNT_DROP     RO      0            Lines invalidated
 0x100 + 0x10 * p        PART_CTRL    RW      see below    Partition p enable
 0x104 + 0x10 * p        PART_WAYS    RW      see below    Partition p way mask
 0x108 + 0x10 * p        PART_QUOTA   RW      see below    Partition p quotas
@@ -192,9 +200,65 @@ Register     Bit   Name    Set by
 ===========  ====  ======  ============================================
 IRQ_STATUS   0     UNCORR  an uncorrectable event of sources 1 to 5
 IRQ_STATUS   1     CORR    a correctable event of sources 1 to 5
+IRQ_STATUS   2     MNT     a maintenance command finishes (DONE rises)
+IRQ_STATUS   3     MNTERR  a maintenance command finishes with ERROR
 IRQ_ENABLE   0     UNCORR  enables bit 0, set at reset
 IRQ_ENABLE   1     CORR    enables bit 1
+IRQ_ENABLE   2     MNT     enables bit 2
+IRQ_ENABLE   3     MNTERR  enables bit 3
 ===========  ====  ======  ============================================
+
+Maintenance
+-----------
+
+Software starts a clean, invalidate or clean-invalidate by writing
+``MNT_CMD``. What each command does to the cache and when it counts as done
+is specified in the interface specification (section Maintenance). For a range
+scope, the base and length are written first, because they are taken when the
+command is accepted:
+
+.. code-block:: c
+
+   dsy_write(DSY_MNT_BASE_LO, (uint32_t)base);
+   dsy_write(DSY_MNT_BASE_HI, (uint32_t)(base >> 32));
+   dsy_write(DSY_MNT_LINES, bytes / 128);
+   dsy_write(DSY_MNT_CMD, DSY_MNT_CMD_CLEAN | DSY_MNT_SCOPE_RANGE);
+   while (!(dsy_read(DSY_MNT_STATUS) & DSY_MNT_STATUS_DONE))
+     ;
+
+============  =======  ========  ================================================
+Register      Bits     Field     Meaning
+============  =======  ========  ================================================
+MNT_CMD       1:0      KIND      CLEAN (0), INVALIDATE (1), CLEAN_INVALIDATE (2)
+MNT_CMD       3:2      SCOPE     RANGE (0), PARTITION (1), ALL (2)
+MNT_CMD       6:4      PART      partition of a PARTITION scope
+MNT_CMD       W+15:16  WAYS      ways of a PARTITION scope, 0 for all ways
+MNT_BASE_LO   31:7     BASE      byte address bits 31:7 of the first line
+MNT_BASE_HI   15:0     BASE      byte address bits 47:32 of the first line
+MNT_LINES     31:0     LINES     lines in the range, 0 for none
+MNT_STATUS    0        BUSY      a command is accepted and not yet done
+MNT_STATUS    1        DONE      the last accepted command is done
+MNT_STATUS    2        ERROR     a write-back of that command got an error
+MNT_STATUS    3        REJECT    a command was refused since the last accepted one
+MNT_STATUS    4        SHRINK    a way-mask walk is running or waiting
+MNT_STATUS    5        SETWALK   the command walks set by set
+============  =======  ========  ================================================
+
+W is NUM_WAYS. A write to ``MNT_CMD`` is accepted when BUSY is 0, KIND and
+SCOPE are not 3, and PART is below NUM_PARTS. An accepted command sets BUSY,
+clears DONE, ERROR and REJECT, zeroes ``MNT_PROGRESS``, ``MNT_WB`` and
+``MNT_DROP``, and takes a copy of the range registers. A write that is not
+accepted changes nothing but REJECT, which it sets, and the command in
+progress runs on. ``MNT_CMD`` reads back the last accepted command. Bits 6:0
+of ``MNT_BASE_LO`` read as zero.
+
+When the command is done, BUSY falls and DONE rises in the same cycle, and
+ERROR is valid from then on. ``MNT_PROGRESS`` counts the steps of the walk that
+are finished: lines for a range walked line by line, and sets (out of
+NUM_SETS) for every other walk. ``MNT_WB`` counts the lines of which the walk
+wrote back at least one sector, and ``MNT_DROP`` the lines it invalidated. All
+three keep their values after the command until the next one is accepted.
+Way-mask walks (SHRINK) change none of these registers and raise no interrupt.
 
 Statistics
 ----------

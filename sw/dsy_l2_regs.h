@@ -31,6 +31,8 @@
 #define DSY_IRQ_ENABLE         0x024u
 #define DSY_IRQ_UNCORR         0x1u
 #define DSY_IRQ_CORR           0x2u
+#define DSY_IRQ_MNT            0x4u
+#define DSY_IRQ_MNTERR         0x8u
 
 /* Error log */
 #define DSY_ERR_CTRL           0x030u
@@ -58,6 +60,34 @@
 /* Statistics control */
 #define DSY_STAT_CTRL          0x050u
 #define DSY_STAT_CTRL_CLEAR    0x1u
+
+/* Maintenance */
+#define DSY_MNT_CMD            0x060u
+#define DSY_MNT_BASE_LO        0x064u
+#define DSY_MNT_BASE_HI        0x068u
+#define DSY_MNT_LINES          0x06Cu
+#define DSY_MNT_STATUS         0x070u
+#define DSY_MNT_PROGRESS       0x074u
+#define DSY_MNT_WB             0x078u
+#define DSY_MNT_DROP           0x07Cu
+
+#define DSY_MNT_CMD_CLEAN            0x0u
+#define DSY_MNT_CMD_INVALIDATE       0x1u
+#define DSY_MNT_CMD_CLEAN_INVALIDATE 0x2u
+#define DSY_MNT_SCOPE_RANGE          (0x0u << 2)
+#define DSY_MNT_SCOPE_PARTITION      (0x1u << 2)
+#define DSY_MNT_SCOPE_ALL            (0x2u << 2)
+#define DSY_MNT_PART(p)              (((uint32_t)(p) & 0x7u) << 4)
+#define DSY_MNT_WAYS(m)              (((uint32_t)(m) & 0xFFFFu) << 16)
+#define DSY_MNT_BASE_LO_MASK         0xFFFFFF80u
+#define DSY_MNT_BASE_HI_MASK         0xFFFFu
+
+#define DSY_MNT_STATUS_BUSY          0x01u
+#define DSY_MNT_STATUS_DONE          0x02u
+#define DSY_MNT_STATUS_ERROR         0x04u
+#define DSY_MNT_STATUS_REJECT        0x08u
+#define DSY_MNT_STATUS_SHRINK        0x10u
+#define DSY_MNT_STATUS_SETWALK       0x20u
 
 /* Partition configuration, p from 0 to NUM_PARTS-1 */
 #define DSY_PART_CTRL(p)       (0x100u + 0x10u * (uint32_t)(p))
