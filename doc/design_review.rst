@@ -27,10 +27,13 @@ First review
        same happens after a clean-invalidate frees a way.
      - High
      - The evicting commit places the victim reads in the bank queues ahead
-       of its own access. Maintenance write-backs will do the same.
+       of its own access. A maintenance step that writes a line back uses the
+       same victim path at its commit, so its reads enter the bank queues
+       before any later access to the freed way.
      - Top-level ``dr1_victim_order``; data-array unit test of victim reads
-       ahead of a write to the same row. The maintenance half waits for the
-       maintenance engine.
+       ahead of a write to the same row. The maintenance half, writes into
+       ways freed by a clean-invalidate, is in the known-issues list until
+       its top-level test exists.
    * - DR-2
      - Dirty X is evicted into entry E1. Another partition writes X, which
        allocates with no check, and evicts it again into E2. Memory takes E2
@@ -195,8 +198,11 @@ Second reading
      - Medium
      - Done is reported only after every write-back that was in the buffer
        or its in-flight table when the walk ended has its B.
-     - Not built yet: the maintenance engine. The rule is in the
-       specification and the test in the known-issues list.
+     - Maintenance unit tests ``barrier`` (a zero-length command under
+       write-back traffic), ``line_clean``, ``range_set_walk`` and
+       ``part_and_all``, which check at DONE that every write-back
+       outstanding when the last step committed has its B. The top-level
+       test is in the known-issues list.
    * - R2-5
      - Sys-scope requests parked on slow recalls fill a partition's
        ordering-queue quota, so gpu-scope traffic to lines the host never held

@@ -424,7 +424,7 @@ Commit stream
 ~~~~~~~~~~~~~
 
 Every step that commits leaves one record with ``cs_opc`` MAINT (6),
-``cs_outcome`` MAINT (7) and ``cs_src`` 14, and a step that must wait leaves
+``cs_outcome`` MAINT (7) and ``cs_src`` 13, and a step that must wait leaves
 a send-back record as any other operation. A record changes no data. Its
 fields are:
 
@@ -490,7 +490,7 @@ cs_opc         4         operation code (READ 0, WRITE 1, ATOMIC 2, HOST_RS 3, H
 cs_outcome     3         HIT (0), MISS (1), WRITE (2), ATOMIC (3), ERROR (4), REPAIR (5),
                          HOST (6), MAINT (7)
 cs_src         4         source: client port number, copy engine (NUM_PORTS), host I/O
-                         (NUM_PORTS+1), maintenance (14), MSHR repair (15)
+                         (NUM_PORTS+1), maintenance (13), MSHR repair (15)
 cs_rid         7         the source port's response identifier
 cs_part        3         partition
 cs_line        41        line address (byte address bits 47:7)

@@ -258,3 +258,95 @@ Commit stream
 The tag pipeline exposes its serialization order on internal ``cs_*``
 signals, which the testbench observes through a bound monitor. The signals
 and their meaning are listed in the interface specification.
+
+Maintenance engine
+------------------
+
+``dsy_maint`` turns a command from the registers, or a way-mask write that
+removes ways, into a walk of steps. Each step is one operation on the
+maintenance class of the ordering queue, and the tag pipeline carries it out
+at commit like any other operation.
+
+The registers pass on the raw command write (``mnt_cmd_wr``,
+``mnt_cmd_data``) and every PART_WAYS write (``mnt_ways_wr``,
+``mnt_ways_part``, ``mnt_ways_data``) in the APB access cycle, while
+``cfg_way_mask`` still holds the old mask. The engine decides whether a
+command is accepted and returns the status words that the registers read.
+
+Step operations
+~~~~~~~~~~~~~~~
+
+``mnt_valid`` and ``mnt_op`` follow the valid and ready rule, and the
+operation stays stable until ``mnt_ready``, because the queue takes the line
+when it captures the step and the rest of the operation when it issues it. A
+step has ``OPC_MAINT`` and ``SRC_MAINT``, and the following fields:
+
+==================  ===================================================
+Field               Meaning
+==================  ===================================================
+``OP_LINE``         the line of a line step, or the set of a set step
+                    with a zero tag
+``OP_PART``         partition of a partition filter
+``MNT_WAYS``        ways a set step may act on (``OP_MASK`` bits 15:0)
+``MNT_SET``         set step
+``MNT_PART``        only lines whose owner is ``OP_PART``
+``MNT_RANGE``       only lines from ``MNT_LO`` to ``MNT_HI`` (in
+                    ``OP_DATA``), for a set walk over a range
+``MNT_DROP``        invalidate after the write-back
+==================  ===================================================
+
+A set step names no line of its own, so the queue's per-line order does not
+protect it. The tag pipeline therefore forwards a second way vector next to
+the exclusion vector: the ways whose tag entry an older operation in flight
+may rewrite (``twr_s4``). A read that is sure to hit at the mask stage (all
+its sectors valid, none pending) rewrites nothing and is left out, so a set
+step is not held up by a hot read line. In the compare stage every way is
+checked against the step's filters (way mask, owner, range, and dirty unless
+it drops). In the mask stage the ways that may be rewritten, and those that an
+MSHR holds, are treated as unknown. The step acts on the lowest known way
+that needs work and reports ``mnt_more`` if another such way or any unknown
+way is left. With no known way to act on and some unknown, it goes back with
+``WAIT_NONE``.
+
+A line step uses the ordinary line lookup. An MSHR on the line sends it back
+with ``WAIT_MSHR``.
+
+At commit a step that acts writes back the line's dirty sectors through the
+victim path: a write-back entry (charged to the partition that owns the line)
+and victim reads placed in the bank queues with ``dop_kind`` ``DOP_NONE``,
+so a later access to the way cannot reach the bank before the old data is
+read out. It then clears the dirty bits, and for a drop the sector states.
+A dropping step is forwarded as a replacement of its way, so a younger
+access to the line in flight sees it absent and, if it was dirty, in the
+write-back buffer. Every maintenance commit drives ``mnt_more``, ``mnt_wb``
+and ``mnt_drop`` with ``cmt_valid``.
+
+Walk and completion
+~~~~~~~~~~~~~~~~~~~
+
+The engine keeps four step slots. Steps issue in order and the pipeline
+commits them in order, so a FIFO of slot numbers matches each ``cmt_valid``
+of the maintenance class to its slot. Feedback is registered and applied
+together with ``ev_ms_free`` of the same cycle, as the ordering queue does:
+
+================================  ============================================
+Feedback                          Slot becomes
+================================  ============================================
+done, no ``mnt_more``             free, one more line or set finished
+done with ``mnt_more``            ready, the same set is issued again
+sent back ``WAIT_MSHR``           waiting for ``ev_ms_free`` of ``cmt_mshr``,
+                                  or ready if that event came in the same
+                                  cycle
+sent back for any other reason    ready
+================================  ============================================
+
+Ready slots issue before a new line or set. The walk is over when every line
+or set has been handed out and every slot is free. The engine then adds
+``slot_busy`` of the write-back buffer (every in-flight table slot waiting for
+a B, whatever caused it) to the slots that its own steps filled, and it
+reports done once a B has come back for each. A B with an error on a watched
+slot sets the command's ERROR. Because a table slot is reused only after its
+B, a watched bit can never stand for a later write-back.
+
+Way-mask walks are kept per partition as a set of removed ways and run one
+at a time, lowest partition first, before a waiting software command.

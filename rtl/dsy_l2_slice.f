@@ -36,5 +36,6 @@ ${DSY_ROOT}/rtl/miss/dsy_mshr_answer.v
 ${DSY_ROOT}/rtl/miss/dsy_mshr.v
 ${DSY_ROOT}/rtl/miss/dsy_wbb.v
 ${DSY_ROOT}/rtl/miss/dsy_mem_sched.v
+${DSY_ROOT}/rtl/maint/dsy_maint.v
 ${DSY_ROOT}/rtl/regs/dsy_regs.v
 ${DSY_ROOT}/rtl/top/dsy_l2_slice.v

@@ -23,7 +23,11 @@ module dsy_regs_sva #(
     cfg_wb_quota,
     cfg_ing_weight,
     cfg_mem_weight,
-    cfg_mnt_interval
+    cfg_mnt_interval,
+    cfg_mnt_base,
+    cfg_mnt_lines,
+    mnt_cmd_wr,
+    mnt_ways_wr
 );
 
 `include "dsy_params.vh"
@@ -37,8 +41,8 @@ module dsy_regs_sva #(
   input logic apb_pready;
   input logic apb_pslverr;
   input logic irq;
-  input logic [1:0] irq_status;
-  input logic [1:0] irq_enable;
+  input logic [3:0] irq_status;
+  input logic [3:0] irq_enable;
   input logic [MAX_PARTS-1:0] cfg_part_en;
   input logic [MAX_PARTS*NUM_WAYS-1:0] cfg_way_mask;
   input logic [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
@@ -47,13 +51,19 @@ module dsy_regs_sva #(
   input logic [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
   input logic [MAX_PARTS*WEIGHT_W-1:0] cfg_mem_weight;
   input logic [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
+  input logic [LINE_W-1:0] cfg_mnt_base;
+  input logic [31:0] cfg_mnt_lines;
+  input logic mnt_cmd_wr;
+  input logic mnt_ways_wr;
 
   // The checks start once reset has been seen low at a clock edge, because the state
   // before the first reset is random
   logic armed = 1'b0;
   always @(posedge clk) if (!rst_n) armed <= 1'b1;
 
-  wire [MAX_PARTS*(1+NUM_WAYS+3*QUOTA_W+2*WEIGHT_W)+MNT_INTERVAL_W-1:0] cfg_all = {
+  wire [MAX_PARTS*(1+NUM_WAYS+3*QUOTA_W+2*WEIGHT_W)+MNT_INTERVAL_W+LINE_W+32-1:0] cfg_all = {
+    cfg_mnt_base,
+    cfg_mnt_lines,
     cfg_part_en,
     cfg_way_mask,
     cfg_hnq_quota,
@@ -87,6 +97,13 @@ module dsy_regs_sva #(
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed) past_valid && !write_q |-> cfg_all == cfg_q)
   else $error("regs: configuration changed without a write");
+
+  // Maintenance command and way-mask strobes come only from APB writes
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      (mnt_cmd_wr || mnt_ways_wr) |-> apb_psel && apb_penable && apb_pwrite)
+  else $error("regs: maintenance strobe outside an APB write");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mnt_cmd_wr && mnt_ways_wr))
+  else $error("regs: command and way-mask strobes together");
 
   // Interrupt
   assert property (@(posedge clk) disable iff (!rst_n || !armed) irq == |(irq_status & irq_enable))
@@ -127,5 +144,9 @@ bind dsy_regs dsy_regs_sva #(
     .cfg_wb_quota(cfg_wb_quota),
     .cfg_ing_weight(cfg_ing_weight),
     .cfg_mem_weight(cfg_mem_weight),
-    .cfg_mnt_interval(cfg_mnt_interval)
+    .cfg_mnt_interval(cfg_mnt_interval),
+    .cfg_mnt_base(cfg_mnt_base),
+    .cfg_mnt_lines(cfg_mnt_lines),
+    .mnt_cmd_wr(mnt_cmd_wr),
+    .mnt_ways_wr(mnt_ways_wr)
 );

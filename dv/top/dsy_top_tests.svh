@@ -1119,8 +1119,13 @@ task automatic t_r2_evict_exact();
     rd = last_req;
     cp_read(1 % NUM_PORTS, x + 48'h40, 1'b1, '1, 3'(p));
     drain();
-    foreach (mem_w_log[i])
-    if (mem_w_log[i].half[41:1] == x[47:7] && mem_w_log[i].cyc > wr.t_accept) found++;
+    // The read may commit first and hold the way with its fill, so the eviction and its
+    // write-back can come after the drain
+    for (int t = 0; t < 1000 && found == 0; t++) begin
+      foreach (mem_w_log[i])
+      if (mem_w_log[i].half[41:1] == x[47:7] && mem_w_log[i].cyc > wr.t_accept) found++;
+      if (found == 0) wait_cycles(1);
+    end
     if (found == 0) sb_fail("the only line of a one-way partition was not written back");
     $display("offset %0d: victim read accepted %0d cycles after the evicting write, outcome %0d",
              k, rd.t_accept - wr.t_accept, rd.chunks[0].outcome);

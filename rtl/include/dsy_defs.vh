@@ -168,6 +168,26 @@ localparam CS_REPAIR = 3'd5;
 localparam CS_HOST = 3'd6;
 localparam CS_MAINT = 3'd7;
 
-// Source code of MSHR repair operations on the completion class
+// Source codes of maintenance steps and of MSHR repair operations
+localparam SRC_MAINT = 4'd13;
 localparam SRC_REPAIR = 4'd15;
+
+// Maintenance step fields: flags and way mask in OP_MASK, range bounds in OP_DATA
+localparam MNT_WAYS_LO = OP_MASK_LO;
+localparam MNT_SET = OP_MASK_LO + 16;
+localparam MNT_PART = OP_MASK_LO + 17;
+localparam MNT_RANGE = OP_MASK_LO + 18;
+localparam MNT_DROP = OP_MASK_LO + 19;
+localparam MNT_LO_LO = OP_DATA_LO;
+localparam MNT_HI_LO = OP_DATA_LO + 64;
+
+// Maintenance command kinds and scopes
+localparam MNT_KIND_W = 2;
+localparam MNT_CLEAN = 2'd0;
+localparam MNT_INVALIDATE = 2'd1;
+localparam MNT_CLEAN_INVALIDATE = 2'd2;
+localparam MNT_SCOPE_W = 2;
+localparam MNT_SCOPE_RANGE = 2'd0;
+localparam MNT_SCOPE_PART = 2'd1;
+localparam MNT_SCOPE_ALL = 2'd2;
 /* verilator lint_on UNUSEDPARAM */

@@ -44,6 +44,8 @@ module dsy_wbb (
     b_err,
     ev_wb_done_valid,
     ev_wb_done_line,
+    slot_busy,
+    slot_next,
     err_valid,
     err_addr
 );
@@ -113,6 +115,10 @@ module dsy_wbb (
   input b_err;
   output ev_wb_done_valid;
   output [LINE_W-1:0] ev_wb_done_line;
+
+  // Table slots awaiting a B, and the slot the next allocation takes
+  output [WBB_IFT_ENTRIES-1:0] slot_busy;
+  output [WBB_IFT_W-1:0] slot_next;
 
   // Memory write error event
   output err_valid;
@@ -481,6 +487,8 @@ module dsy_wbb (
   assign wr_part = ent_part_q[wr_ent_q];
   assign ev_wb_done_valid = ev_valid_q;
   assign ev_wb_done_line = b_line_q;
+  assign slot_busy = slot_valid_q;
+  assign slot_next = slot_free_idx_q;
   assign err_valid = err_valid_q;
   assign err_addr = {b_line_q, {(ADDR_W - LINE_W) {1'b0}}};
 

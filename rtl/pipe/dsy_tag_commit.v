@@ -30,6 +30,7 @@ module dsy_tag_commit (
     late_fill_s3,
     late_fill_half_s3,
     depend_s3,
+    mnt_more_s3,
     plru_s3,
     bank_op_s3,
     bank_vic_s3,
@@ -42,6 +43,7 @@ module dsy_tag_commit (
     set_s4,
     way_s4,
     has_way_s4,
+    twr_s4,
     alloc_s4,
     vic_wb_s4,
     touch_s4,
@@ -62,6 +64,9 @@ module dsy_tag_commit (
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
+    mnt_more,
+    mnt_wb,
+    mnt_drop,
     cm_rsp_valid,
     cm_rsp_src,
     cm_rsp_rid,
@@ -181,6 +186,7 @@ module dsy_tag_commit (
   input late_fill_s3;
   input late_fill_half_s3;
   input depend_s3;
+  input mnt_more_s3;
   input [PLRU_W-1:0] plru_s3;
   input [NUM_BANKS-1:0] bank_op_s3;
   input [NUM_BANKS-1:0] bank_vic_s3;
@@ -195,6 +201,7 @@ module dsy_tag_commit (
   output [SET_W-1:0] set_s4;
   output [WAY_W-1:0] way_s4;
   output has_way_s4;
+  output twr_s4;
   output alloc_s4;
   output vic_wb_s4;
   output touch_s4;
@@ -217,6 +224,11 @@ module dsy_tag_commit (
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
+
+  // Maintenance step result
+  output mnt_more;
+  output mnt_wb;
+  output mnt_drop;
   output cm_rsp_valid;
   output [SRC_W-1:0] cm_rsp_src;
   output [RID_W-1:0] cm_rsp_rid;
@@ -326,6 +338,8 @@ module dsy_tag_commit (
   reg tp_late_fill_s4;
   reg tp_late_fill_half_s4;
   reg tp_dep_fail_s4;
+  reg tp_mnt_more_s4;
+  reg tp_quiet_s4;
   reg [PLRU_W-1:0] tp_plru_s4;
   reg [NUM_BANKS-1:0] tp_bank_op_s4;
   reg [NUM_BANKS-1:0] tp_bank_vic_s4;
@@ -338,6 +352,24 @@ module dsy_tag_commit (
   wire [SET_W-1:0] tp_set_s3 = op_s3[OP_LINE_LO+:SET_W];
   wire tp_commit;
   wire tp_touch;
+
+  // A read that is sure to hit writes no tag, so a maintenance set step behind it may
+  // still trust the way's entry
+  wire [OPC_W-1:0] tp_opc_s3 = op_s3[OP_CODE_LO+:OPC_W];
+  wire [63:0] tp_mask_s3 = op_s3[OP_MASK_LO+:64];
+  wire [1:0] tp_need_half_s3 = {|tp_mask_s3[63:32], |tp_mask_s3[31:0]};
+  wire [3:0] tp_need_s3 = op_s3[OP_HALF] ? {tp_need_half_s3, 2'b00} : {2'b00, tp_need_half_s3};
+  reg [3:0] tp_full_s3;
+
+  always @(*) begin : full_sectors
+    integer k;
+    for (k = 0; k < 4; k = k + 1) begin
+      tp_full_s3[k] = line_states_s3[2*k+:2] == SEC_VALID;
+    end
+  end
+
+  wire tp_quiet_s3 = (cls_s3 == CLS_QUEUE) & (tp_opc_s3 == OPC_READ) & present_s3 &
+      ~|(tp_need_s3 & ms_pend_s3) & ~|(tp_need_s3 & ~tp_full_s3);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,6 +405,8 @@ module dsy_tag_commit (
     tp_late_free_s4 <= late_free_s3;
     tp_late_fill_s4 <= late_fill_s3;
     tp_late_fill_half_s4 <= late_fill_half_s3;
+    tp_mnt_more_s4 <= mnt_more_s3;
+    tp_quiet_s4 <= tp_quiet_s3;
     tp_plru_s4 <= (tp_commit & tp_touch & (tp_set_s3 == set_s4)) ? plru_new_s4 : plru_s3;
     tp_bank_op_s4 <= bank_op_s3;
     tp_bank_vic_s4 <= bank_vic_s3;
@@ -399,7 +433,10 @@ module dsy_tag_commit (
   wire tp_is_read = tp_queue & (tp_opc == OPC_READ);
   wire tp_is_write = tp_queue & (tp_opc == OPC_WRITE);
   wire tp_is_repair = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_REPAIR);
-  wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_repair;
+  wire tp_is_mnt = (tp_cls_s4 == CLS_MAINT) & (tp_opc == OPC_MAINT);
+  wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_repair & ~tp_is_mnt;
+  wire tp_mnt_set = tp_op_s4[MNT_SET];
+  wire tp_mnt_drop = tp_op_s4[MNT_DROP];
 
   // Line state before the access (empty for an allocation)
   wire [7:0] tp_states = tp_present_s4 ? tp_line_states_s4 : 8'd0;
@@ -447,6 +484,7 @@ module dsy_tag_commit (
   reg tp_act_add;
   reg tp_act_new;
   reg tp_act_write;
+  reg tp_act_mnt;
 
   always @(*) begin
     tp_pre_sb = 1'b0;
@@ -456,6 +494,7 @@ module dsy_tag_commit (
     tp_act_add = 1'b0;
     tp_act_new = 1'b0;
     tp_act_write = 1'b0;
+    tp_act_mnt = 1'b0;
 
     if ((tp_is_read | tp_is_write) & ~tp_present_s4) begin
       // An MSHR on an absent line only follows a tag parity error
@@ -495,6 +534,17 @@ module dsy_tag_commit (
       end else begin
         tp_act_write = 1'b1;
       end
+    end else if (tp_is_mnt) begin
+      // A line step waits for any MSHR of its line. A set step that found no way it
+      // could trust, while some may still need work, goes back to try again.
+      if (~tp_mnt_set & tp_ms_hit) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = WAIT_MSHR;
+      end else if (tp_mnt_set & ~tp_present_s4 & tp_mnt_more_s4) begin
+        tp_pre_sb = 1'b1;
+      end else begin
+        tp_act_mnt = tp_present_s4 & (tp_mnt_drop | (|tp_dirty));
+      end
     end
 
     // A fill of the entry last cycle is too late for a merge into that half or for an
@@ -508,10 +558,13 @@ module dsy_tag_commit (
   end
 
   // Resources of this cycle
-  wire tp_need_wb = tp_alloc_s4 & (|tp_vic_dirty_s4);
+  wire tp_need_wb = (tp_alloc_s4 | tp_act_mnt) & (|tp_vic_dirty_s4);
   wire tp_hseq_bad = tp_hwr & (tp_hseq != tp_hseq_exp_q);
   wire tp_ms_ok = ms_free_valid & ms_part_avail[tp_part];
-  wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_part];
+
+  // Maintenance write-backs count against the quota of the partition that owns the line
+  wire [PART_W-1:0] tp_wb_part = tp_is_mnt ? tp_owner : tp_part;
+  wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_wb_part];
   wire [NUM_BANKS-1:0] tp_banks = ((tp_act_hit | tp_act_write) ? tp_bank_op_s4 : {NUM_BANKS{1'b0}}) |
       (tp_need_wb ? tp_bank_vic_s4 : {NUM_BANKS{1'b0}});
   wire tp_banks_ok = ~|(tp_banks & ~da_bank_ready);
@@ -595,7 +648,7 @@ module dsy_tag_commit (
   assign wa_valid = tp_commit & tp_need_wb;
   assign wa_idx = wb_free_idx;
   assign wa_line = tp_vic_line;
-  assign wa_part = tp_part;
+  assign wa_part = tp_wb_part;
   assign wa_sectors = tp_vic_dirty_s4;
   assign wa_strb = tp_vic_bytes;
 
@@ -649,12 +702,21 @@ module dsy_tag_commit (
       tp_new_mask[32*si+:32] = (tp_new_states[2*si+:2] == SEC_PARTIAL) ?
           tp_new_bytes[32*si+:32] : mask_rdata[32*si+:32];
     end
+    if (tp_act_mnt) begin
+      tp_new_dirty = 4'd0;
+      if (tp_mnt_drop) begin
+        tp_new_states = 8'd0;
+      end
+    end
   end
 
   // Repairs keep the stored partial masks, which no access has rewritten since the miss
-  wire [TE_MAIN_W-1:0] tp_new_main = {tp_new_states, tp_owner, tp_tag};
+  // A set step names its set only, so the tag comes from the way it acts on
+  wire [TAG_W-1:0] tp_tag_eff = tp_is_mnt ? tp_vic_tag_s4 : tp_tag;
+  wire [TE_MAIN_W-1:0] tp_new_main = {tp_new_states, tp_owner, tp_tag_eff};
 
-  assign tag_we_s4 = tp_commit & (tp_act_write | tp_fetch | (tp_is_repair & tp_present_s4));
+  assign tag_we_s4 = tp_commit & (tp_act_write | tp_fetch | (tp_is_repair & tp_present_s4) |
+      tp_act_mnt);
   assign tag_wdata_s4 = {^tp_new_dirty, ^tp_new_main, tp_new_dirty, tp_new_main};
   assign mask_we_s4 = tp_commit & tp_act_write;
   assign mask_wdata_s4 = tp_new_mask;
@@ -665,7 +727,11 @@ module dsy_tag_commit (
   assign set_s4 = tp_set;
   assign way_s4 = tp_way_s4;
   assign has_way_s4 = tp_present_s4 | tp_alloc_s4;
-  assign alloc_s4 = tp_alloc_s4;
+  assign twr_s4 = tp_valid_s4 & (tp_present_s4 | tp_alloc_s4) & ~tp_quiet_s4;
+
+  // An invalidating step is forwarded like a replacement, so a younger access to the
+  // dropped line sees it absent and, if it was dirty, in the write-back buffer
+  assign alloc_s4 = tp_alloc_s4 | (tp_act_mnt & tp_mnt_drop);
   assign vic_wb_s4 = tp_need_wb;
   assign touch_s4 = tp_touch;
   assign commit_s4 = tp_commit;
@@ -677,6 +743,11 @@ module dsy_tag_commit (
       .way(tp_way_s4),
       .plru_out(plru_new_s4)
   );
+
+  // Maintenance step result
+  assign mnt_more = tp_is_mnt & tp_mnt_set & tp_mnt_more_s4;
+  assign mnt_wb = tp_commit & tp_is_mnt & tp_need_wb;
+  assign mnt_drop = tp_commit & tp_act_mnt & tp_mnt_drop;
 
   // Statistics
   assign st_slot_valid = tp_valid_s4 & tp_queue;
@@ -696,6 +767,8 @@ module dsy_tag_commit (
   always @(*) begin
     if (tp_is_repair) begin
       tp_outcome = CS_REPAIR;
+    end else if (tp_is_mnt) begin
+      tp_outcome = CS_MAINT;
     end else if (tp_is_error) begin
       tp_outcome = CS_ERROR;
     end else if (tp_is_write) begin
@@ -710,6 +783,13 @@ module dsy_tag_commit (
   wire tp_rec = tp_valid_s4;
   wire tp_has_data = tp_is_write | (tp_opc == OPC_ATOMIC);
 
+  // A maintenance record names the line acted on and what was done to it
+  wire [LINE_W-1:0] tp_rec_line = (tp_is_mnt & tp_act_mnt) ? {tp_vic_tag_s4, tp_set} : tp_line;
+  wire [PART_W-1:0] tp_rec_part = (tp_is_mnt & tp_commit) ? tp_owner : tp_part;
+  wire [63:0] tp_mnt_mask = tp_commit ? {59'd0, mnt_drop, (tp_need_wb ? tp_vic_dirty_s4 : 4'd0)} :
+      64'd0;
+  wire [63:0] tp_rec_mask = tp_is_mnt ? tp_mnt_mask : tp_mask;
+
   assign cs_valid = tp_commit;
   assign cs_sb_valid = tp_valid_s4 & tp_send_back;
   assign cs_sb_reason = cs_sb_valid ? cmt_reason : {WAIT_W{1'b0}};
@@ -717,10 +797,10 @@ module dsy_tag_commit (
   assign cs_outcome = tp_commit ? tp_outcome : {CS_OUT_W{1'b0}};
   assign cs_src = tp_rec ? tp_src : {SRC_W{1'b0}};
   assign cs_rid = tp_rec ? tp_rid : {RID_W{1'b0}};
-  assign cs_part = tp_rec ? tp_part : {PART_W{1'b0}};
-  assign cs_line = tp_rec ? tp_line : {LINE_W{1'b0}};
+  assign cs_part = tp_rec ? tp_rec_part : {PART_W{1'b0}};
+  assign cs_line = tp_rec ? tp_rec_line : {LINE_W{1'b0}};
   assign cs_half = tp_rec & tp_half;
-  assign cs_mask = tp_rec ? tp_mask : 64'd0;
+  assign cs_mask = tp_rec ? tp_rec_mask : 64'd0;
   assign cs_data = (tp_rec & tp_has_data) ? dop_data : {HALF_W{1'b0}};
   assign cs_hwr = tp_rec & tp_hwr;
   assign cs_hseq = tp_rec ? tp_hseq : {HSEQ_W{1'b0}};

@@ -24,6 +24,9 @@ module dsy_tag_pipe (
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
+    mnt_more,
+    mnt_wb,
+    mnt_drop,
     cm_rsp_valid,
     cm_rsp_src,
     cm_rsp_rid,
@@ -155,6 +158,11 @@ module dsy_tag_pipe (
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
 
+  // Maintenance step result
+  output mnt_more;
+  output mnt_wb;
+  output mnt_drop;
+
   // Commit responses
   output cm_rsp_valid;
   output [SRC_W-1:0] cm_rsp_src;
@@ -276,6 +284,7 @@ module dsy_tag_pipe (
   wire [SET_W-1:0] tp_set_s4;
   wire [WAY_W-1:0] tp_way_s4;
   wire tp_has_way_s4;
+  wire tp_twr_s4;
   wire tp_alloc_s4;
   wire tp_vic_wb_s4;
   wire tp_touch_s4;
@@ -318,6 +327,10 @@ module dsy_tag_pipe (
   wire tp_fwd_repl_s4 = tp_commit_s4 & tp_alloc_s4;
   wire tp_fwd_plru_s4 = tp_commit_s4 & tp_touch_s4;
 
+  // Ways whose tag entry an older operation may rewrite, for maintenance set steps, which
+  // read every way of the set and cannot rely on per-line order
+  wire tp_fwd_twr_s4 = tp_twr_s4;
+
   wire tp_same_s0 = tp_set_s0 == tp_set_s4;
 
   reg tp_valid_s1;
@@ -327,6 +340,7 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_excl_s1;
   reg [NUM_WAYS-1:0] tp_repl_s1;
   reg [NUM_WAYS-1:0] tp_repl_wb_s1;
+  reg [NUM_WAYS-1:0] tp_twr_s1;
   reg tp_plru_fwd_s1;
   reg [PLRU_W-1:0] tp_plru_fwd_data_s1;
 
@@ -346,6 +360,7 @@ module dsy_tag_pipe (
     tp_repl_s1 <= (tp_fwd_repl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_repl_wb_s1 <= (tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s0) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
+    tp_twr_s1 <= (tp_fwd_twr_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_plru_fwd_s1 <= tp_fwd_plru_s4 & tp_same_s0;
     tp_plru_fwd_data_s1 <= tp_plru_new_s4;
   end
@@ -419,6 +434,7 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_excl_s2;
   reg [NUM_WAYS-1:0] tp_repl_s2;
   reg [NUM_WAYS-1:0] tp_repl_wb_s2;
+  reg [NUM_WAYS-1:0] tp_twr_s2;
   reg [PLRU_W-1:0] tp_plru_s2;
   reg [NUM_WAYS*TE_W-1:0] tp_ways_s2;
 
@@ -440,6 +456,7 @@ module dsy_tag_pipe (
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
     tp_repl_wb_s2 <= tp_repl_wb_s1 | ((tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s1) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_twr_s2 <= tp_twr_s1 | ((tp_fwd_twr_s4 & tp_same_s1) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
     tp_plru_s2 <= (tp_fwd_plru_s4 & tp_same_s1) ? tp_plru_new_s4 : tp_plru_s1;
     tp_ways_s2 <= tp_tag_rdata;
   end
@@ -493,6 +510,29 @@ module dsy_tag_pipe (
     end
   end
 
+  // Lines of the set that a maintenance set step must handle
+  wire [NUM_WAYS-1:0] tp_mnt_ways_s2 = tp_op_s2[MNT_WAYS_LO+:NUM_WAYS];
+  wire [PART_W-1:0] tp_part_s2 = tp_op_s2[OP_PART_LO+:PART_W];
+  wire [LINE_W-1:0] tp_mnt_lo_s2 = tp_op_s2[MNT_LO_LO+:LINE_W];
+  wire [LINE_W-1:0] tp_mnt_hi_s2 = tp_op_s2[MNT_HI_LO+:LINE_W];
+  reg [NUM_WAYS-1:0] tp_mnt_work_s2;
+  reg [LINE_W-1:0] tp_mnt_line_s2;
+  reg [PART_W-1:0] tp_mnt_owner_s2;
+  reg [3:0] tp_mnt_dirty_s2;
+
+  always @(*) begin
+    for (wi = 0; wi < NUM_WAYS; wi = wi + 1) begin
+      tp_mnt_line_s2 = {tp_ways_s2[wi*TE_W+:TAG_W], tp_set_s2};
+      tp_mnt_owner_s2 = tp_ways_s2[wi*TE_W+TAG_W+:PART_W];
+      tp_mnt_dirty_s2 = tp_ways_s2[wi*TE_W+TE_DIRTY_LO+:4];
+      tp_mnt_work_s2[wi] = tp_way_valid_s2[wi] & tp_mnt_ways_s2[wi] &
+          (~tp_op_s2[MNT_PART] | (tp_mnt_owner_s2 == tp_part_s2)) &
+          (~tp_op_s2[MNT_RANGE] | ((tp_mnt_line_s2 >= tp_mnt_lo_s2) &
+          (tp_mnt_line_s2 <= tp_mnt_hi_s2))) &
+          (tp_op_s2[MNT_DROP] | (|tp_mnt_dirty_s2));
+    end
+  end
+
   // Lookup answers with the events of this cycle applied
   wire tp_ms_free_now_s2 = ev_ms_free_valid & (ev_ms_free_idx == lk_ms_idx);
   wire tp_ms_fill_now_s2 = ev_ms_fill_valid & (ev_ms_fill_idx == lk_ms_idx);
@@ -510,6 +550,8 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_excl_s3;
   reg [NUM_WAYS-1:0] tp_repl_s3;
   reg [NUM_WAYS-1:0] tp_repl_wb_s3;
+  reg [NUM_WAYS-1:0] tp_twr_s3;
+  reg [NUM_WAYS-1:0] tp_mnt_work_s3;
   reg [PLRU_W-1:0] tp_plru_s3;
   reg [NUM_WAYS*TE_W-1:0] tp_ways_s3;
   reg [NUM_WAYS-1:0] tp_way_valid_s3;
@@ -544,6 +586,8 @@ module dsy_tag_pipe (
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
     tp_repl_wb_s3 <= tp_repl_wb_s2 | ((tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s2) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_twr_s3 <= tp_twr_s2 | ((tp_fwd_twr_s4 & tp_same_s2) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_mnt_work_s3 <= tp_mnt_work_s2;
     tp_plru_s3 <= (tp_fwd_plru_s4 & tp_same_s2) ? tp_plru_new_s4 : tp_plru_s2;
     tp_ways_s3 <= tp_ways_s2;
     tp_way_valid_s3 <= tp_way_valid_s2;
@@ -601,22 +645,54 @@ module dsy_tag_pipe (
       .victim_way(tp_vic_way_s3)
   );
 
-  wire [WAY_W-1:0] tp_way_s3 = tp_present_s3 ? tp_hit_way_s3 : tp_vic_way_s3;
-  wire [7:0] tp_line_states_s3 = tp_ways_s3[tp_hit_way_s3*TE_W+TE_STATE_LO+:8];
-  wire [3:0] tp_line_dirty_s3 = tp_ways_s3[tp_hit_way_s3*TE_W+TE_DIRTY_LO+:4];
-  wire [PART_W-1:0] tp_line_part_s3 = tp_ways_s3[tp_hit_way_s3*TE_W+TAG_W+:PART_W];
-  wire [TAG_W-1:0] tp_vic_tag_s3 = tp_ways_s3[tp_vic_way_s3*TE_W+:TAG_W];
-  wire [7:0] tp_vic_states_s3 = tp_ways_s3[tp_vic_way_s3*TE_W+TE_STATE_LO+:8];
-  wire [3:0] tp_vic_dirty_raw_s3 = tp_ways_s3[tp_vic_way_s3*TE_W+TE_DIRTY_LO+:4];
+  // Maintenance set step: the lowest way in scope whose entry no older operation may
+  // have rewritten. Ways that are rewritten or held by an MSHR are left for a repeat.
+  wire tp_mnt_s3 = (tp_cls_s3 == CLS_MAINT) & (tp_opc_s3 == OPC_MAINT);
+  wire tp_mnt_set_s3 = tp_mnt_s3 & tp_op_s3[MNT_SET];
+  wire [NUM_WAYS-1:0] tp_twr_eff_s3 = tp_twr_s3 | ((tp_same_s3 & tp_twr_s4) ? tp_way_onehot_s4 :
+      {NUM_WAYS{1'b0}});
+  wire [NUM_WAYS-1:0] tp_mnt_unknown_s3 = (tp_twr_eff_s3 | tp_way_lock_s3) &
+      tp_op_s3[MNT_WAYS_LO+:NUM_WAYS];
+  wire [NUM_WAYS-1:0] tp_mnt_avail_s3 = tp_mnt_work_s3 & ~tp_mnt_unknown_s3;
+  wire [NUM_WAYS-1:0] tp_mnt_pick_s3 = tp_mnt_avail_s3 & ~(tp_mnt_avail_s3 - 1'b1);
+  wire tp_mnt_act_s3 = |tp_mnt_avail_s3;
+  wire tp_mnt_more_s3 = tp_mnt_set_s3 & ((|(tp_mnt_avail_s3 & ~tp_mnt_pick_s3)) |
+      (|tp_mnt_unknown_s3));
+  reg [WAY_W-1:0] tp_mnt_way_s3;
+
+  always @(*) begin
+    tp_mnt_way_s3 = {WAY_W{1'b0}};
+    for (wi = 0; wi < NUM_WAYS; wi = wi + 1) begin
+      if (tp_mnt_pick_s3[wi]) begin
+        tp_mnt_way_s3 = tp_mnt_way_s3 | wi[WAY_W-1:0];
+      end
+    end
+  end
+
+  // A maintenance step acts on its own line, so its victim fields name that line
+  wire [WAY_W-1:0] tp_sel_way_s3 = tp_mnt_set_s3 ? tp_mnt_way_s3 : tp_hit_way_s3;
+  wire tp_tgt_present_s3 = tp_mnt_set_s3 ? tp_mnt_act_s3 : tp_present_s3;
+  wire [WAY_W-1:0] tp_way_s3 = tp_mnt_set_s3 ? tp_mnt_way_s3 :
+      (tp_present_s3 ? tp_hit_way_s3 : tp_vic_way_s3);
+  wire [7:0] tp_line_states_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+TE_STATE_LO+:8];
+  wire [3:0] tp_line_dirty_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+TE_DIRTY_LO+:4];
+  wire [PART_W-1:0] tp_line_part_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+TAG_W+:PART_W];
+  wire [TAG_W-1:0] tp_line_tag_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+:TAG_W];
+  wire [TAG_W-1:0] tp_vic_tag_s3 = tp_mnt_s3 ? tp_line_tag_s3 :
+      tp_ways_s3[tp_vic_way_s3*TE_W+:TAG_W];
+  wire [7:0] tp_vic_states_s3 = tp_mnt_s3 ? tp_line_states_s3 :
+      tp_ways_s3[tp_vic_way_s3*TE_W+TE_STATE_LO+:8];
+  wire [3:0] tp_vic_dirty_raw_s3 = tp_mnt_s3 ? tp_line_dirty_s3 :
+      tp_ways_s3[tp_vic_way_s3*TE_W+TE_DIRTY_LO+:4];
 
   assign tp_valid_s3_w = tp_valid_s3;
   assign tp_mask_raddr_s3 = {tp_set_s3, tp_way_s3};
 
   // Planned allocation and write-back
   wire tp_alloc_s3 = tp_rw_s3 & ~tp_present_s3 & tp_vic_ok_s3 & ~tp_ms_hit_s3 & ~tp_wb_eff_s3;
-  wire tp_vic_valid_s3 = tp_way_valid_s3[tp_vic_way_s3];
+  wire tp_vic_valid_s3 = tp_mnt_s3 ? tp_tgt_present_s3 : tp_way_valid_s3[tp_vic_way_s3];
   wire [3:0] tp_vic_dirty_s3 = tp_vic_valid_s3 ? tp_vic_dirty_raw_s3 : 4'd0;
-  wire tp_vic_wb_s3 = tp_alloc_s3 & (|tp_vic_dirty_s3);
+  wire tp_vic_wb_s3 = (tp_alloc_s3 | tp_mnt_s3) & (|tp_vic_dirty_s3);
 
   // Banks used by the access and by the victim reads
   wire [3:0] tp_sectors_s3 = tp_half_s3 ? {|tp_mask_s3[63:32], |tp_mask_s3[31:0], 2'b00} :
@@ -671,7 +747,7 @@ module dsy_tag_pipe (
       .cls_s3(tp_cls_s3),
       .idx_s3(tp_idx_s3),
       .op_s3(tp_op_s3),
-      .present_s3(tp_present_s3),
+      .present_s3(tp_tgt_present_s3),
       .alloc_s3(tp_alloc_s3),
       .way_s3(tp_way_s3),
       .vic_ok_s3(tp_vic_ok_s3),
@@ -691,7 +767,8 @@ module dsy_tag_pipe (
       .late_free_s3(tp_late_free_s3),
       .late_fill_s3(tp_late_fill_s3),
       .late_fill_half_s3(tp_late_fill_half_s3),
-      .depend_s3(tp_evict_tent_s3),
+      .depend_s3(tp_evict_tent_s3 & ~tp_mnt_set_s3),
+      .mnt_more_s3(tp_mnt_more_s3),
       .plru_s3(tp_plru_s3),
       .bank_op_s3(tp_bank_op_s3),
       .bank_vic_s3(tp_bank_vic_s3),
@@ -704,6 +781,7 @@ module dsy_tag_pipe (
       .set_s4(tp_set_s4),
       .way_s4(tp_way_s4),
       .has_way_s4(tp_has_way_s4),
+      .twr_s4(tp_twr_s4),
       .alloc_s4(tp_alloc_s4),
       .vic_wb_s4(tp_vic_wb_s4),
       .touch_s4(tp_touch_s4),
@@ -724,6 +802,9 @@ module dsy_tag_pipe (
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),
+      .mnt_more(mnt_more),
+      .mnt_wb(mnt_wb),
+      .mnt_drop(mnt_drop),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_src(cm_rsp_src),
       .cm_rsp_rid(cm_rsp_rid),

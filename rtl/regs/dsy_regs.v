@@ -23,6 +23,20 @@ module dsy_regs (
     cfg_ing_weight,
     cfg_mem_weight,
     cfg_mnt_interval,
+    cfg_mnt_base,
+    cfg_mnt_lines,
+    mnt_cmd_wr,
+    mnt_cmd_data,
+    mnt_ways_wr,
+    mnt_ways_part,
+    mnt_ways_data,
+    mnt_cmd,
+    mnt_status,
+    mnt_progress,
+    mnt_wb_count,
+    mnt_drop_count,
+    ev_mnt_done,
+    ev_mnt_err,
     ev_err_valid,
     ev_err_uncorr,
     ev_err_addr,
@@ -76,6 +90,14 @@ module dsy_regs (
   localparam [11:0] REG_ERR_ADDR_HI = 12'h044;
   localparam [11:0] REG_ERR_INFO = 12'h048;
   localparam [11:0] REG_STAT_CTRL = 12'h050;
+  localparam [11:0] REG_MNT_CMD = 12'h060;
+  localparam [11:0] REG_MNT_BASE_LO = 12'h064;
+  localparam [11:0] REG_MNT_BASE_HI = 12'h068;
+  localparam [11:0] REG_MNT_LINES = 12'h06c;
+  localparam [11:0] REG_MNT_STATUS = 12'h070;
+  localparam [11:0] REG_MNT_PROGRESS = 12'h074;
+  localparam [11:0] REG_MNT_WB = 12'h078;
+  localparam [11:0] REG_MNT_DROP = 12'h07c;
   localparam [3:0] PAGE_PART = 4'h1;
   localparam [3:0] PAGE_STAT = 4'h2;
 
@@ -91,9 +113,14 @@ module dsy_regs (
 
   // Reset values
   localparam [MNT_INTERVAL_W-1:0] MNT_INTERVAL_RESET = 16;
-  localparam [1:0] IRQ_ENABLE_RESET = 2'b01;
+  localparam IRQ_W = 4;
+  localparam [IRQ_W-1:0] IRQ_ENABLE_RESET = 4'b0001;
   localparam IRQ_UNCORR = 0;
   localparam IRQ_CORR = 1;
+  localparam IRQ_MNT = 2;
+  localparam IRQ_MNT_ERR = 3;
+  localparam BASE_LO_W = 32 - 7;
+  localparam BASE_HI_W = LINE_W - BASE_LO_W;
   localparam HNQ_QUOTA_EQUAL = (HNQ_ENTRIES / NUM_PARTS > 0) ? HNQ_ENTRIES / NUM_PARTS : 1;
   localparam MS_QUOTA_EQUAL = (NUM_MSHRS / NUM_PARTS > 0) ? NUM_MSHRS / NUM_PARTS : 1;
   localparam WB_QUOTA_EQUAL = (WBB_ENTRIES / NUM_PARTS > 0) ? WBB_ENTRIES / NUM_PARTS : 1;
@@ -112,10 +139,7 @@ module dsy_regs (
   input apb_penable;
   input apb_pwrite;
   input [12-1:0] apb_paddr;
-  // No register field reaches the top byte of the write data
-  /* verilator lint_off UNUSEDSIGNAL */
   input [32-1:0] apb_pwdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   output [32-1:0] apb_prdata;
   output apb_pready;
   output apb_pslverr;
@@ -130,6 +154,22 @@ module dsy_regs (
   output [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
   output [MAX_PARTS*WEIGHT_W-1:0] cfg_mem_weight;
   output [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
+
+  // Maintenance
+  output [LINE_W-1:0] cfg_mnt_base;
+  output [32-1:0] cfg_mnt_lines;
+  output mnt_cmd_wr;
+  output [32-1:0] mnt_cmd_data;
+  output mnt_ways_wr;
+  output [PART_W-1:0] mnt_ways_part;
+  output [NUM_WAYS-1:0] mnt_ways_data;
+  input [32-1:0] mnt_cmd;
+  input [32-1:0] mnt_status;
+  input [32-1:0] mnt_progress;
+  input [32-1:0] mnt_wb_count;
+  input [32-1:0] mnt_drop_count;
+  input ev_mnt_done;
+  input ev_mnt_err;
 
   // Error events
   input [NUM_ERR_SRCS-1:0] ev_err_valid;
@@ -177,22 +217,46 @@ module dsy_regs (
 
   // Global configuration
   reg [MNT_INTERVAL_W-1:0] reg_mnt_interval_q;
-  reg [1:0] reg_irq_enable_q;
-  reg [1:0] reg_irq_status_q;
+  reg [IRQ_W-1:0] reg_irq_enable_q;
+  reg [IRQ_W-1:0] reg_irq_status_q;
+  reg [BASE_LO_W-1:0] reg_mnt_base_lo_q;
+  reg [BASE_HI_W-1:0] reg_mnt_base_hi_q;
+  reg [31:0] reg_mnt_lines_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_mnt_interval_q <= MNT_INTERVAL_RESET;
       reg_irq_enable_q   <= IRQ_ENABLE_RESET;
+      reg_mnt_base_lo_q  <= {BASE_LO_W{1'b0}};
+      reg_mnt_base_hi_q  <= {BASE_HI_W{1'b0}};
+      reg_mnt_lines_q    <= 32'd0;
     end else if (reg_wr_global) begin
       if (apb_paddr == REG_MNT_INTERVAL) begin
         reg_mnt_interval_q <= apb_pwdata[MNT_INTERVAL_W-1:0];
       end
       if (apb_paddr == REG_IRQ_ENABLE) begin
-        reg_irq_enable_q <= apb_pwdata[1:0];
+        reg_irq_enable_q <= apb_pwdata[IRQ_W-1:0];
+      end
+      if (apb_paddr == REG_MNT_BASE_LO) begin
+        reg_mnt_base_lo_q <= apb_pwdata[31:7];
+      end
+      if (apb_paddr == REG_MNT_BASE_HI) begin
+        reg_mnt_base_hi_q <= apb_pwdata[BASE_HI_W-1:0];
+      end
+      if (apb_paddr == REG_MNT_LINES) begin
+        reg_mnt_lines_q <= apb_pwdata;
       end
     end
   end
+
+  // The maintenance engine decides whether a command is accepted
+  assign mnt_cmd_wr = reg_wr_global & (apb_paddr == REG_MNT_CMD);
+  assign mnt_cmd_data = apb_pwdata;
+  assign mnt_ways_wr = reg_wr_part & (reg_part_field == PART_WAY_MASK);
+  assign mnt_ways_part = reg_part;
+  assign mnt_ways_data = apb_pwdata[NUM_WAYS-1:0];
+  assign cfg_mnt_base = {reg_mnt_base_hi_q, reg_mnt_base_lo_q};
+  assign cfg_mnt_lines = reg_mnt_lines_q;
 
   // Per-partition configuration and statistics
   wire [MAX_PARTS*CNT_W*NUM_STATS-1:0] reg_stats;
@@ -397,14 +461,17 @@ module dsy_regs (
   end
 
   // Interrupt status: a new event wins over a clear of the same bit
-  wire [1:0] irq_set;
+  wire [IRQ_W-1:0] irq_set;
   assign irq_set[IRQ_UNCORR] = (err_uncorr_step != 4'd0);
-  assign irq_set[IRQ_CORR]   = (err_corr_step != 4'd0);
-  wire [1:0] irq_clear = (reg_wr_global && apb_paddr == REG_IRQ_STATUS) ? apb_pwdata[1:0] : 2'b00;
+  assign irq_set[IRQ_CORR] = (err_corr_step != 4'd0);
+  assign irq_set[IRQ_MNT] = ev_mnt_done;
+  assign irq_set[IRQ_MNT_ERR] = ev_mnt_err;
+  wire [IRQ_W-1:0] irq_clear = (reg_wr_global && apb_paddr == REG_IRQ_STATUS) ?
+      apb_pwdata[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_irq_status_q <= 2'b00;
+      reg_irq_status_q <= {IRQ_W{1'b0}};
     end else begin
       reg_irq_status_q <= (reg_irq_status_q & ~irq_clear) | irq_set;
     end
@@ -431,8 +498,8 @@ module dsy_regs (
         REG_BUILD2: reg_rd_data = {16'd0, HNQ_ENTRIES[15:0]};
         REG_STATUS: reg_rd_data = {31'd0, init_done};
         REG_MNT_INTERVAL: reg_rd_data = {{(32 - MNT_INTERVAL_W) {1'b0}}, reg_mnt_interval_q};
-        REG_IRQ_STATUS: reg_rd_data = {30'd0, reg_irq_status_q};
-        REG_IRQ_ENABLE: reg_rd_data = {30'd0, reg_irq_enable_q};
+        REG_IRQ_STATUS: reg_rd_data = {{(32 - IRQ_W) {1'b0}}, reg_irq_status_q};
+        REG_IRQ_ENABLE: reg_rd_data = {{(32 - IRQ_W) {1'b0}}, reg_irq_enable_q};
         REG_ERR_CTRL: reg_rd_data = 32'd0;
         REG_ERR_CORR_CNT: reg_rd_data = err_corr_cnt_q;
         REG_ERR_UNCORR_CNT: reg_rd_data = err_uncorr_cnt_q;
@@ -441,6 +508,14 @@ module dsy_regs (
         REG_ERR_ADDR_HI: reg_rd_data = {{(64 - ADDR_W) {1'b0}}, err_addr_q[ADDR_W-1:32]};
         REG_ERR_INFO: reg_rd_data = {err_valid_q, 14'd0, err_uncorr_q, 5'd0, err_src_q, err_syn_q};
         REG_STAT_CTRL: reg_rd_data = 32'd0;
+        REG_MNT_CMD: reg_rd_data = mnt_cmd;
+        REG_MNT_BASE_LO: reg_rd_data = {reg_mnt_base_lo_q, 7'd0};
+        REG_MNT_BASE_HI: reg_rd_data = {{(32 - BASE_HI_W) {1'b0}}, reg_mnt_base_hi_q};
+        REG_MNT_LINES: reg_rd_data = reg_mnt_lines_q;
+        REG_MNT_STATUS: reg_rd_data = mnt_status;
+        REG_MNT_PROGRESS: reg_rd_data = mnt_progress;
+        REG_MNT_WB: reg_rd_data = mnt_wb_count;
+        REG_MNT_DROP: reg_rd_data = mnt_drop_count;
         default: reg_rd_hit = 1'b0;
       endcase
     end

@@ -159,8 +159,8 @@ module dsy_l2_slice (
   parameter NUM_MSHRS = 128;
   parameter NUM_PARTS = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   // Clock and reset
   input clk;
@@ -390,9 +390,11 @@ module dsy_l2_slice (
   wire aux_valid;
   wire [OP_W-1:0] aux_op;
   wire aux_ready;
-  // Maintenance class and directory lookup stay unconnected until their units exist
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire mnt_valid;
+  wire [OP_W-1:0] mnt_op;
   wire mnt_ready;
+  // Directory lookup stays unconnected until the directory exists
+  /* verilator lint_off UNUSEDSIGNAL */
   wire dir_lk_valid;
   wire [LINE_W-1:0] dir_lk_line;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -411,6 +413,27 @@ module dsy_l2_slice (
   wire [MSHR_W-1:0] cmt_mshr;
   wire ev_hseq_valid;
   wire [HSEQ_W-1:0] ev_hseq_next;
+  wire cm_mnt_more;
+  wire cm_mnt_wb;
+  wire cm_mnt_drop;
+
+  // Maintenance registers and status
+  wire [LINE_W-1:0] cfg_mnt_base;
+  wire [31:0] cfg_mnt_lines;
+  wire mnt_cmd_wr;
+  wire [31:0] mnt_cmd_data;
+  wire mnt_ways_wr;
+  wire [PART_W-1:0] mnt_ways_part;
+  wire [NUM_WAYS-1:0] mnt_ways_data;
+  wire [31:0] mnt_cmd;
+  wire [31:0] mnt_status;
+  wire [31:0] mnt_progress;
+  wire [31:0] mnt_wb_count;
+  wire [31:0] mnt_drop_count;
+  wire ev_mnt_done;
+  wire ev_mnt_err;
+  wire [WBB_IFT_ENTRIES-1:0] wb_slot_busy;
+  wire [WBB_IFT_W-1:0] wb_slot_next;
 
   // Lookups in the tag RAM stage
   wire lk_valid;
@@ -830,8 +853,8 @@ module dsy_l2_slice (
       .aux_valid(aux_valid),
       .aux_op(aux_op),
       .aux_ready(aux_ready),
-      .mnt_valid(1'b0),
-      .mnt_op({OP_W{1'b0}}),
+      .mnt_valid(mnt_valid),
+      .mnt_op(mnt_op),
       .mnt_ready(mnt_ready),
       .iss_valid(iss_valid),
       .iss_cls(iss_cls),
@@ -884,6 +907,9 @@ module dsy_l2_slice (
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),
+      .mnt_more(cm_mnt_more),
+      .mnt_wb(cm_mnt_wb),
+      .mnt_drop(cm_mnt_drop),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_src(cm_rsp_src),
       .cm_rsp_rid(cm_rsp_rid),
@@ -1163,6 +1189,8 @@ module dsy_l2_slice (
       .b_err(b_err),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
+      .slot_busy(wb_slot_busy),
+      .slot_next(wb_slot_next),
       .err_valid(wb_err_valid),
       .err_addr(wb_err_addr)
   );
@@ -1252,11 +1280,11 @@ module dsy_l2_slice (
 
   always @(*) begin
     req_err_addr = {ADDR_W{1'b0}};
-    req_err_cnt = 4'd0;
+    req_err_cnt  = 4'd0;
     for (si = NUM_SRCS - 1; si >= 0; si = si - 1) begin
       if (src_err_valid[si]) begin
         req_err_addr = src_err_addr[si*ADDR_W+:ADDR_W];
-        req_err_cnt = req_err_cnt + 4'd1;
+        req_err_cnt  = req_err_cnt + 4'd1;
       end
     end
   end
@@ -1289,10 +1317,33 @@ module dsy_l2_slice (
       .cfg_ing_weight(cfg_ing_weight),
       .cfg_mem_weight(cfg_mem_weight),
       .cfg_mnt_interval(cfg_mnt_interval),
+      .cfg_mnt_base(cfg_mnt_base),
+      .cfg_mnt_lines(cfg_mnt_lines),
+      .mnt_cmd_wr(mnt_cmd_wr),
+      .mnt_cmd_data(mnt_cmd_data),
+      .mnt_ways_wr(mnt_ways_wr),
+      .mnt_ways_part(mnt_ways_part),
+      .mnt_ways_data(mnt_ways_data),
+      .mnt_cmd(mnt_cmd),
+      .mnt_status(mnt_status),
+      .mnt_progress(mnt_progress),
+      .mnt_wb_count(mnt_wb_count),
+      .mnt_drop_count(mnt_drop_count),
+      .ev_mnt_done(ev_mnt_done),
+      .ev_mnt_err(ev_mnt_err),
       .ev_err_valid({wb_err_valid, ms_err_valid, 1'b0, tp_err_valid, da_err_valid, |src_err_valid}),
       .ev_err_uncorr({1'b1, 1'b1, 1'b0, tp_err_uncorr, da_err_uncorr, 1'b0}),
-      .ev_err_addr({wb_err_addr, ms_err_addr, {ADDR_W{1'b0}}, tp_err_addr, da_err_addr, req_err_addr}),
-      .ev_err_syn({{ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, tp_err_syn, da_err_syn, {ERR_SYN_W{1'b0}}}),
+      .ev_err_addr({
+        wb_err_addr, ms_err_addr, {ADDR_W{1'b0}}, tp_err_addr, da_err_addr, req_err_addr
+      }),
+      .ev_err_syn({
+        {ERR_SYN_W{1'b0}},
+        {ERR_SYN_W{1'b0}},
+        {ERR_SYN_W{1'b0}},
+        tp_err_syn,
+        da_err_syn,
+        {ERR_SYN_W{1'b0}}
+      }),
       .ev_req_err_cnt(req_err_cnt),
       .st_slot_valid(st_slot_valid),
       .st_slot_part(st_slot_part),
@@ -1302,6 +1353,51 @@ module dsy_l2_slice (
       .st_rbeat_part(st_rbeat_part),
       .st_wbeat_valid(st_wbeat_valid),
       .st_wbeat_part(st_wbeat_part)
+  );
+
+  // Maintenance engine
+  dsy_maint #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .NUM_PARTS(NUM_PARTS)
+  ) u_maint (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_way_mask(cfg_way_mask),
+      .cfg_mnt_base(cfg_mnt_base),
+      .cfg_mnt_lines(cfg_mnt_lines),
+      .cmd_wr(mnt_cmd_wr),
+      .cmd_data(mnt_cmd_data),
+      .ways_wr(mnt_ways_wr),
+      .ways_part(mnt_ways_part),
+      .ways_data(mnt_ways_data),
+      .mnt_valid(mnt_valid),
+      .mnt_op(mnt_op),
+      .mnt_ready(mnt_ready),
+      .cmt_valid(cmt_valid),
+      .cmt_cls(cmt_cls),
+      .cmt_done(cmt_done),
+      .cmt_reason(cmt_reason),
+      .cmt_mshr(cmt_mshr),
+      .cm_mnt_more(cm_mnt_more),
+      .cm_mnt_wb(cm_mnt_wb),
+      .cm_mnt_drop(cm_mnt_drop),
+      .ev_ms_free_valid(ev_ms_free_valid),
+      .ev_ms_free_idx(ev_ms_free_idx),
+      .wb_slot_busy(wb_slot_busy),
+      .wb_slot_next(wb_slot_next),
+      .b_valid(b_valid),
+      .b_id(b_id),
+      .b_err(b_err),
+      .mnt_cmd(mnt_cmd),
+      .mnt_status(mnt_status),
+      .mnt_progress(mnt_progress),
+      .mnt_wb_count(mnt_wb_count),
+      .mnt_drop_count(mnt_drop_count),
+      .ev_mnt_done(ev_mnt_done),
+      .ev_mnt_err(ev_mnt_err)
   );
 
   // Host ownership channels held idle until the directory is built

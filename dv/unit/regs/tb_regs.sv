@@ -32,6 +32,16 @@ module tb_regs;
   wire [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
   wire [MAX_PARTS*WEIGHT_W-1:0] cfg_mem_weight;
   wire [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
+  wire [LINE_W-1:0] cfg_mnt_base;
+  wire [31:0] cfg_mnt_lines;
+  wire mnt_cmd_wr;
+  wire [31:0] mnt_cmd_data;
+  wire mnt_ways_wr;
+  wire [PART_W-1:0] mnt_ways_part;
+  wire [NUM_WAYS-1:0] mnt_ways_data;
+  logic [31:0] mnt_in[5];
+  logic ev_mnt_done;
+  logic ev_mnt_err;
   logic [NUM_ERR_SRCS-1:0] ev_err_valid;
   logic [NUM_ERR_SRCS-1:0] ev_err_uncorr;
   logic [NUM_ERR_SRCS*ADDR_W-1:0] ev_err_addr;
@@ -73,6 +83,20 @@ module tb_regs;
       .cfg_ing_weight(cfg_ing_weight),
       .cfg_mem_weight(cfg_mem_weight),
       .cfg_mnt_interval(cfg_mnt_interval),
+      .cfg_mnt_base(cfg_mnt_base),
+      .cfg_mnt_lines(cfg_mnt_lines),
+      .mnt_cmd_wr(mnt_cmd_wr),
+      .mnt_cmd_data(mnt_cmd_data),
+      .mnt_ways_wr(mnt_ways_wr),
+      .mnt_ways_part(mnt_ways_part),
+      .mnt_ways_data(mnt_ways_data),
+      .mnt_cmd(mnt_in[0]),
+      .mnt_status(mnt_in[1]),
+      .mnt_progress(mnt_in[2]),
+      .mnt_wb_count(mnt_in[3]),
+      .mnt_drop_count(mnt_in[4]),
+      .ev_mnt_done(ev_mnt_done),
+      .ev_mnt_err(ev_mnt_err),
       .ev_err_valid(ev_err_valid),
       .ev_err_uncorr(ev_err_uncorr),
       .ev_err_addr(ev_err_addr),
@@ -97,6 +121,9 @@ module tb_regs;
   int unsigned m_quota[MAX_PARTS];
   int unsigned m_weight[MAX_PARTS];
   int unsigned m_mnt;
+  int unsigned m_mnt_base_lo;
+  int unsigned m_mnt_base_hi;
+  int unsigned m_mnt_lines;
   int unsigned m_irq_en;
   int unsigned m_irq_status;
   int unsigned m_corr;
@@ -135,6 +162,9 @@ module tb_regs;
       for (int k = 0; k < 5; k++) m_stat[p][k] = 0;
     end
     m_mnt = 16;
+    m_mnt_base_lo = 0;
+    m_mnt_base_hi = 0;
+    m_mnt_lines = 0;
     m_irq_en = 1;
     m_irq_status = 0;
     m_corr = 0;
@@ -195,6 +225,11 @@ module tb_regs;
       'h044: return m_err_addr[47:32];
       'h048: return (m_err_valid << 31) | (m_err_uncorr << 16) | (m_err_src << 8) | m_err_syn;
       'h050: return 0;
+      'h060: return mnt_in[0];
+      'h064: return m_mnt_base_lo;
+      'h068: return m_mnt_base_hi;
+      'h06c: return m_mnt_lines;
+      'h070, 'h074, 'h078, 'h07c: return mnt_in[(addr-'h06c)/4];
       default: begin
         err = 1;
         return 0;
@@ -218,8 +253,11 @@ module tb_regs;
     end
     case (addr)
       'h018: m_mnt = data & 32'hffff;
-      'h020: m_irq_status &= ~(data & 3);
-      'h024: m_irq_en = data & 3;
+      'h020: m_irq_status &= ~(data & 15);
+      'h024: m_irq_en = data & 15;
+      'h064: m_mnt_base_lo = data & 32'hffff_ff80;
+      'h068: m_mnt_base_hi = data & 32'hffff;
+      'h06c: m_mnt_lines = data;
       'h030: begin
         if (data[0]) begin
           m_corr = 0;
@@ -290,6 +328,8 @@ module tb_regs;
       end
       if (uncorr_step > 0) m_irq_status |= 1;
       if (corr_step > 0) m_irq_status |= 2;
+      if (ev_mnt_done) m_irq_status |= 4;
+      if (ev_mnt_err) m_irq_status |= 8;
       if (!err_clear) begin
         m_corr = sat(longint'(m_corr) + corr_step);
         m_uncorr = sat(longint'(m_uncorr) + uncorr_step);
@@ -308,7 +348,25 @@ module tb_regs;
         model_write(paddr, pwdata);
         if (uncorr_step > 0) m_irq_status |= 1;
         if (corr_step > 0) m_irq_status |= 2;
+        if (ev_mnt_done) m_irq_status |= 4;
+        if (ev_mnt_err) m_irq_status |= 8;
       end
+    end
+  end
+
+  // Maintenance strobes follow the APB access phase that writes them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit wr;
+      bit ways;
+      wr = psel && penable && pwrite && paddr[1:0] == 0;
+      ways = wr && paddr >= 'h100 && paddr < 'h100 + 16 * NUM_PARTS && paddr[3:2] == 1;
+      if (mnt_cmd_wr !== (wr && paddr == 'h060)) $fatal(1, "mnt_cmd_wr %b", mnt_cmd_wr);
+      if (mnt_cmd_wr && mnt_cmd_data !== pwdata) $fatal(1, "mnt_cmd_data %h", mnt_cmd_data);
+      if (mnt_ways_wr !== ways) $fatal(1, "mnt_ways_wr %b at %h", mnt_ways_wr, paddr);
+      if (ways && (mnt_ways_part !== PART_W'((paddr - 'h100) / 16) ||
+                   mnt_ways_data !== NUM_WAYS'(pwdata)))
+        $fatal(1, "mnt_ways part %0d data %h", mnt_ways_part, mnt_ways_data);
     end
   end
 
@@ -325,6 +383,8 @@ module tb_regs;
         if (cfg_mem_weight[p*WEIGHT_W+:WEIGHT_W] !== m_weight[p][15:8]) $fatal(1, "cfg_mem_weight[%0d]", p);
       end
       if (cfg_mnt_interval !== MNT_INTERVAL_W'(m_mnt)) $fatal(1, "cfg_mnt_interval");
+      if (cfg_mnt_base !== LINE_W'({m_mnt_base_hi, m_mnt_base_lo} >> 7)) $fatal(1, "cfg_mnt_base");
+      if (cfg_mnt_lines !== m_mnt_lines) $fatal(1, "cfg_mnt_lines");
       if (irq !== |(m_irq_status & m_irq_en)) $fatal(1, "irq %b, model status %0d enable %0d", irq, m_irq_status, m_irq_en);
     end
   end
@@ -347,7 +407,12 @@ module tb_regs;
         ev_err_syn[s*ERR_SYN_W+:ERR_SYN_W] <= ERR_SYN_W'($urandom);
       end
       ev_req_err_cnt <= 4'($urandom_range(10));
+      ev_mnt_done <= $urandom_range(3) == 0;
+      ev_mnt_err <= $urandom_range(3) == 0;
+      foreach (mnt_in[k]) mnt_in[k] <= $urandom;
     end else begin
+      ev_mnt_done <= 0;
+      ev_mnt_err <= 0;
       st_slot_valid <= 0;
       st_rbeat_valid <= 0;
       st_wbeat_valid <= 0;
@@ -396,7 +461,7 @@ module tb_regs;
 
   function automatic int unsigned random_addr();
     case ($urandom_range(3))
-      0: return $urandom_range('h5f);
+      0: return $urandom_range('h7f);
       1: return 'h100 + $urandom_range('h8f);
       2: return 'h200 + $urandom_range('hff);
       default: return $urandom_range('hfff);
@@ -417,6 +482,9 @@ module tb_regs;
     ev_err_addr = '0;
     ev_err_syn = '0;
     ev_req_err_cnt = 0;
+    ev_mnt_done = 0;
+    ev_mnt_err = 0;
+    foreach (mnt_in[k]) mnt_in[k] = 32'h1000_0000 * k + k;
     st_slot_valid = 0;
     st_slot_part = 0;
     st_hit = 0;

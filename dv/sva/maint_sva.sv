@@ -1,0 +1,120 @@
+// Checker bound into dsy_maint
+module dsy_maint_sva #(
+    parameter int OP_W = 719,
+    parameter int SLOTS = 4,
+    parameter int SLOT_W = 2,
+    parameter int IFT = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic mnt_valid,
+    input logic [OP_W-1:0] mnt_op,
+    input logic mnt_ready,
+    input logic cmd_wr,
+    input logic accept,
+    input logic busy,
+    input logic done,
+    input logic finish,
+    input logic walk_end,
+    input logic walking,
+    input logic idle,
+    input logic fb_valid,
+    input logic order_empty,
+    input logic order_full,
+    input logic [SLOT_W:0] order_count,
+    input logic [SLOT_W-1:0] pres_slot,
+    input logic [2*SLOTS-1:0] slot_state,
+    input logic [IFT-1:0] watch,
+    input logic ev_done
+);
+
+  // The checks start once reset has been seen low at a clock edge, because the state
+  // before the first reset is random
+  logic armed = 1'b0;
+  always @(posedge clk) if (!rst_n) armed <= 1'b1;
+
+  localparam logic [1:0] ST_FREE = 2'd0;
+  localparam logic [1:0] ST_ISSUED = 2'd2;
+
+  function automatic int live_slots(logic [2*SLOTS-1:0] st);
+    int n = 0;
+    for (int i = 0; i < SLOTS; i++) if (st[2*i+:2] == ST_ISSUED) n++;
+    return n;
+  endfunction
+
+  // Issue handshake: a presented step holds until taken
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      mnt_valid && !mnt_ready |=> mnt_valid && $stable(
+      mnt_op
+  ))
+  else $error("maint: step withdrawn or changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) mnt_ready |-> mnt_valid)
+  else $error("maint: ready without a step");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      mnt_valid |-> slot_state[2*pres_slot+:2] == ST_ISSUED)
+  else $error("maint: presented slot is not marked issued");
+
+  // Order FIFO: one entry per issued step that has not answered
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) !(mnt_valid && mnt_ready && order_full))
+  else $error("maint: order FIFO overflow");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) fb_valid |-> !order_empty)
+  else $error("maint: commit feedback with no step in flight");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      int'(order_count) + int'(mnt_valid) == live_slots(
+      slot_state
+  ))
+  else $error("maint: issued slots and FIFO entries disagree");
+
+  // Steps only while walking, and the walk ends with every slot free
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) mnt_valid |-> walking)
+  else $error("maint: step outside a walk");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      walk_end |-> slot_state == '0 && order_empty && !mnt_valid)
+  else $error("maint: walk ended with steps live");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) idle |-> slot_state == '0 && watch == '0)
+  else $error("maint: idle with live steps or write-backs watched");
+
+  // Done only after every watched write-back has its B
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) finish |-> watch == '0)
+  else $error("maint: done with a write-back outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) finish |-> busy ##1 !busy && done)
+  else $error("maint: finish does not end the command");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) finish |=> ev_done)
+  else $error("maint: done without its interrupt event");
+
+  // A command is taken only when none is busy
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) accept |-> cmd_wr && !busy)
+  else $error("maint: command accepted while busy");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) cmd_wr && busy && !finish |=> busy)
+  else $error("maint: refused command ended the running one");
+
+endmodule
+
+bind dsy_maint dsy_maint_sva #(
+    .OP_W(OP_W),
+    .SLOTS(SLOTS),
+    .SLOT_W(SLOT_W),
+    .IFT(WBB_IFT_ENTRIES)
+) u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mnt_valid(mnt_valid),
+    .mnt_op(mnt_op),
+    .mnt_ready(mnt_ready),
+    .cmd_wr(cmd_wr),
+    .accept(mn_accept),
+    .busy(mn_busy_q),
+    .done(mn_done_q),
+    .finish(mn_finish),
+    .walk_end(mn_walk_end),
+    .walking(mn_walking),
+    .idle(mn_idle),
+    .fb_valid(mn_fb_valid_q),
+    .order_empty(mn_order_empty),
+    .order_full(mn_order_full),
+    .order_count(mn_order_count),
+    .pres_slot(mn_pres_slot_q),
+    .slot_state({mn_st_q[3], mn_st_q[2], mn_st_q[1], mn_st_q[0]}),
+    .watch(mn_watch_q),
+    .ev_done(mn_ev_done_q)
+);

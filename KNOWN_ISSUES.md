@@ -5,7 +5,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Features not built yet
 - Host-ownership directory (dsy_hod): not built. The host channels are held idle (requests and write-backs never ready, no recall or grant), no line is treated as held by the host, and the directory lookup port of the tag pipeline answers "not held".
 - Atomic ALU (dsy_atomic_alu): not built. Every well-formed atomic is answered with ERR at commit and changes no state; the data array's modify stage passes data through.
-- Maintenance engine (dsy_maint): not built. No clean, invalidate or clean-invalidate command and no way-mask shrink walk; the maintenance issue class of the ordering queue is tied off.
 - Coverage target: not built yet (it joins once every unit runs at the top level).
 
 ## Checks not yet in CI
@@ -19,10 +18,13 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Tests waiting for unbuilt parts
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
-- R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
+- R2-4 (maintenance done only after earlier write-backs reach memory) and the maintenance half of DR-1 (writes into ways freed by a clean-invalidate): the engine is built and its unit bench checks the done rule, but the top-level maintenance tests are not in `dv/top/tests.list` yet.
+- Maintenance and host-held lines: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers a command over host-held lines until the directory exists.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
 ## Design weaknesses found and not yet fixed
+- A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on; each repeat costs one maintenance slot. Reads that are sure to hit do not hold it.
+- Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
 - The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to about a third of the port's bandwidth.

@@ -88,10 +88,16 @@ What works in this release, each covered by the tests named in the test lists:
   by partition per 64-byte beat, poison carried on WUSER and RUSER).
 - APB registers: configuration per partition, error log, counters and
   interrupt (register specification), with the C header `sw/dsy_l2_regs.h`.
+- Maintenance: clean, invalidate and clean-invalidate by address range, by
+  partition with a way mask, or for the whole cache, walked line by line or
+  set by set at one issue slot in every MNT_INTERVAL cycles alongside
+  traffic, done only once the write-backs outstanding at the end of the walk
+  are acknowledged, with status, progress and counters. Way-mask writes that
+  remove ways clean and invalidate the partition's lines there.
 
-Not built yet: the host-ownership directory (host channels held idle), the
-atomic ALU (atomics answered with ERR) and the maintenance engine. The host
-protocol they will follow is model-checked (`make model`).
+Not built yet: the host-ownership directory (host channels held idle) and the
+atomic ALU (atomics answered with ERR). The host protocol they will follow is
+model-checked (`make model`).
 
 ## Measured results
 
