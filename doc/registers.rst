@@ -154,16 +154,18 @@ Error log
 Every error event from the slice is counted, and one per cycle is kept as the
 last error. The sources are numbered as follows.
 
-======  ==========  ===============================================
-Source  Name        Events
-======  ==========  ===============================================
-0       REQ         malformed client request or unsupported burst
-1       DATA        data-array ECC error
-2       TAG         tag parity error
-3       DIR         directory parity error
-4       MEMRD       memory read error
-5       MEMWR       memory write error
-======  ==========  ===============================================
+======  ==========  ===============================================  ====================================
+Source  Name        Events                                           Kind
+======  ==========  ===============================================  ====================================
+0       REQ         malformed client request or unsupported burst    malformed request
+1       DATA        data-array ECC error                             correctable for a single-bit error,
+                                                                     otherwise uncorrectable
+2       TAG         tag parity error                                 uncorrectable if the line may have
+                                                                     been dirty, otherwise correctable
+3       DIR         directory parity error                           uncorrectable
+4       MEMRD       memory read error (RRESP other than OKAY)        uncorrectable
+5       MEMWR       memory write error (BRESP other than OKAY)       uncorrectable
+======  ==========  ===============================================  ====================================
 
 ``ERR_CORR`` and ``ERR_UNCORR`` count correctable and uncorrectable events of
 sources 1 to 5, one per source and cycle. ``ERR_REQ`` counts malformed requests,
