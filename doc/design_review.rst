@@ -127,7 +127,12 @@ First review
      - The repair is a scrub read-modify-write appended to the bank queue,
        which reads again at its turn. A read-modify-write over an
        uncorrectable word writes the poison codeword.
-     - Data-array unit tests with injected single and double bit errors.
+     - Data-array unit tests with injected single and double bit errors;
+       top-level ``dr11_scrub_race`` (a write to the word one to eight
+       cycles behind the read that found the error), ``dr11_poison_write``
+       (partial writes over an uncorrectable word) and ``atomic_ecc`` (an
+       atomic over an uncorrectable word), each followed by a plain read
+       that must return poison.
    * - DR-12
      - The slice is reset while the memory still owes a read beat, and after
        the clearing walk the old beat fills a new MSHR with another line's
@@ -216,4 +221,5 @@ Second reading
      - The memory port carries one poison bit per 64-bit word on WUSER and
        RUSER, the memory stores it, and a poisoned fill word is written into
        the array as the poison codeword.
-     - Top-level ``r2_poison_writeback``.
+     - Top-level ``r2_poison_writeback``; ``err_writeback`` injects the
+       double-bit error in the array before the eviction.

@@ -14,7 +14,10 @@ module dsy_cs_monitor (
     input logic cs_hwr,
     input logic [7:0] cs_hseq,
     input logic cs_sb_valid,
-    input logic [2:0] cs_sb_reason
+    input logic [2:0] cs_sb_reason,
+    input logic [3:0] cs_aop,
+    input logic [2:0] cs_atype,
+    input logic [63:0] cs_cmp
 );
   import dsy_tb_pkg::*;
 
@@ -29,7 +32,7 @@ module dsy_cs_monitor (
       // Idle records must be all zero
       if (!cs_valid && !cs_sb_valid &&
           ({cs_opc, cs_outcome, cs_src, cs_rid, cs_part, cs_line, cs_half, cs_mask, cs_hwr,
-            cs_hseq, cs_sb_reason} != 0 || cs_data != 0))
+            cs_hseq, cs_sb_reason, cs_aop, cs_atype, cs_cmp} != 0 || cs_data != 0))
         sb_fail("commit stream fields not zero while idle");
 
       if (cs_valid || cs_sb_valid) begin
@@ -50,6 +53,12 @@ module dsy_cs_monitor (
         rec.hseq = cs_hseq;
         rec.sb_valid = cs_sb_valid;
         rec.sb_reason = cs_sb_reason;
+        rec.aop = cs_aop;
+        rec.atype = cs_atype;
+        rec.cmp = cs_cmp;
+        if ((cs_sb_valid || cs_outcome != CS_ATOMIC) && {cs_aop, cs_atype, cs_cmp} != 0)
+          sb_fail("atomic fields set on a record that is not an ATOMIC commit");
+        if ($isunknown({cs_aop, cs_atype, cs_cmp})) sb_fail("atomic fields carry unknown bits");
         cs_q.push_back(rec);
       end
     end
@@ -72,5 +81,8 @@ bind dsy_tag_pipe dsy_cs_monitor u_cs_monitor (
     .cs_hwr(cs_hwr),
     .cs_hseq(cs_hseq),
     .cs_sb_valid(cs_sb_valid),
-    .cs_sb_reason(cs_sb_reason)
+    .cs_sb_reason(cs_sb_reason),
+    .cs_aop(cs_aop),
+    .cs_atype(cs_atype),
+    .cs_cmp(cs_cmp)
 );

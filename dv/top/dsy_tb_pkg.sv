@@ -62,6 +62,12 @@ package dsy_tb_pkg;
     bit [7:0] snap_pois;
     bit [7:0] snap_unk;
     dsy_req req;
+
+    // Atomic result in the reference model
+    bit [63:0] old;
+    bit old_known;
+    bit old_pois;
+    int fp_index = -1;
   endclass
 
   class dsy_req;
@@ -99,6 +105,9 @@ package dsy_tb_pkg;
     longint t_accept;
     longint t_first_rsp;
     int beats_seen;
+    bit [255:0] rsp_data[2];
+    bit [1:0] rsp_status;
+    bit [3:0] rsp_pois[2];
     bit closed;
     bit rsp_err;
     bit rsp_poison;
@@ -120,6 +129,9 @@ package dsy_tb_pkg;
     bit [7:0] hseq;
     bit sb_valid;
     bit [2:0] sb_reason;
+    bit [3:0] aop;
+    bit [2:0] atype;
+    bit [63:0] cmp;
   } cs_rec_t;
 
   typedef struct {
@@ -209,6 +221,35 @@ package dsy_tb_pkg;
   int st_sb_reason[8];
   int st_cp_rsp, st_axi_r, st_axi_b, st_malformed_err;
   int st_unpaired_err;
+
+  // Partition whose operations must never wait for an MSHR or write-back entry
+  int iso_part = -1;
+  int iso_sent_back;
+
+  // ERROR commits a test has caused on purpose, such as by disabling a partition
+  int err_commit_allow;
+
+  bit [40:0] malformed_lines[16][$];
+
+  function automatic bit err_commit_explained(cs_rec_t rec);
+    if (rec.src < 16)
+      foreach (malformed_lines[rec.src][i])
+        if (malformed_lines[rec.src][i] == rec.line) begin
+          malformed_lines[rec.src].delete(i);
+          st_unpaired_err++;
+          return 1;
+        end
+    if (rec.part < 8 && !part_enabled[rec.part]) begin
+      st_unpaired_err++;
+      return 1;
+    end
+    if (err_commit_allow > 0) begin
+      err_commit_allow--;
+      st_unpaired_err++;
+      return 1;
+    end
+    return 0;
+  endfunction
   int st_wide_read;
 
   // Failures
@@ -281,6 +322,7 @@ package dsy_tb_pkg;
     img_data[h] = d;
     img_pois[h] = p;
     img_unk[h]  = u;
+    fp_touch(h, mask, 1'b1);
   endfunction
 
   // Reset discards the cache, so the image becomes the memory contents
@@ -340,7 +382,11 @@ package dsy_tb_pkg;
     cp_out[key] = r;
     outstanding++;
     in_hand--;
-    if (r.malformed) return;
+    if (r.opcode == REQ_ATOMIC && atomic_malformed(r.aop, r.atype, r.addr)) r.malformed = 1;
+    if (r.malformed) begin
+      malformed_lines[r.src].push_back(r.addr[47:7]);
+      return;
+    end
     case (r.opcode)
       REQ_READ: begin
         m = r.size ? r.mask : (64'(r.mask[31:0]) << (r.addr[5] * 32));
@@ -356,7 +402,7 @@ package dsy_tb_pkg;
         end
         add_chunk(r, 1'b1, h, m, d, 1'b0);
       end
-      default: add_chunk(r, 1'b1, h, '0, '0, 1'b1);
+      default: atomic_accept(r);
     endcase
   endfunction
 
@@ -414,6 +460,8 @@ package dsy_tb_pkg;
     return 0;
   endfunction
 
+  `include "dsy_atomic_model.svh"
+
   // Commit stream
   function automatic void sb_commit(cs_rec_t rec);
     bit [47:0] key;
@@ -437,6 +485,8 @@ package dsy_tb_pkg;
       );
     if (rec.sb_valid) begin
       bit [47:0] k = pend_key(rec.src, rec.opc != OPC_READ, rec.line);
+      if (rec.part == iso_part && (rec.sb_reason == WAIT_MSHR_RES || rec.sb_reason == WAIT_WBB_RES))
+        iso_sent_back++;
       last_sb_reason[k] = rec.sb_reason;
       last_sb_cycle[k]  = rec.cyc;
       st_sb++;
@@ -455,10 +505,7 @@ package dsy_tb_pkg;
     is_wr = (rec.opc != OPC_READ);
     key   = pend_key(rec.src, is_wr, rec.line);
     if (!pend.exists(key) || pend[key].size() == 0) begin
-      if (rec.outcome == CS_ERROR) begin
-        st_unpaired_err++;
-        return;
-      end
+      if (rec.outcome == CS_ERROR && err_commit_explained(rec)) return;
       sb_fail($sformatf(
               "commit with no pending request: src %0d opc %0d outcome %0d line %h half %0d mask %h",
               rec.src,
@@ -470,13 +517,8 @@ package dsy_tb_pkg;
               ));
     end
     c = pend[key][0];
-    if (c.atomic != (rec.opc == OPC_ATOMIC) || (!c.atomic && (c.half != rec.half || !mask_ok(
-            c, rec.mask
-        )))) begin
-      if (rec.outcome == CS_ERROR) begin
-        st_unpaired_err++;
-        return;
-      end
+    if (c.atomic != (rec.opc == OPC_ATOMIC) || c.half != rec.half || !mask_ok(c, rec.mask)) begin
+      if (rec.outcome == CS_ERROR && err_commit_explained(rec)) return;
       sb_fail($sformatf(
               "commit out of arrival order: got opc %0d line %h half %0d mask %h, oldest pending is %s",
               rec.opc,
@@ -494,12 +536,15 @@ package dsy_tb_pkg;
     c.outcome = rec.outcome;
     c.commit_cycle = rec.cyc;
     if (c.atomic) begin
-      if (rec.outcome != CS_ERROR)
-        sb_fail($sformatf(
-                "atomic committed as outcome %0d, expected ERROR in this release", rec.outcome));
-      st_error++;
+      if (rec.outcome != CS_ATOMIC)
+        sb_fail($sformatf("well-formed atomic committed as outcome %0d: %s", rec.outcome,
+                          chunk_str(c)));
+      atomic_commit(c, rec);
+      st_atomic++;
       return;
     end
+    if (rec.outcome == CS_ERROR && !err_commit_explained(rec))
+      sb_fail($sformatf("well-formed request committed as ERROR: %s", chunk_str(c)));
     case (rec.outcome)
       CS_HIT, CS_MISS: begin
         if (c.wr)
@@ -616,6 +661,14 @@ package dsy_tb_pkg;
     cp_out.delete(key);
     who = $sformatf("port %0d cid %h tag %h addr %h", port, r.cid, r.tag, r.addr);
     r.t_first_rsp = beats[0].cyc;
+    r.rsp_status = beats[0].status;
+    foreach (beats[i]) begin
+      if (beats[i].status != RSP_OK) r.rsp_status = beats[i].status;
+      if (i < 2) begin
+        r.rsp_data[i] = beats[i].data;
+        r.rsp_pois[i] = beats[i].poison;
+      end
+    end
     if (beats[0].opcode != r.opcode || beats[0].order != r.order)
       sb_fail($sformatf(
               "%s: response opcode %0d order %0d, request had %0d and %0d",
@@ -625,23 +678,16 @@ package dsy_tb_pkg;
               r.opcode,
               r.order
               ));
-    if (r.malformed || r.opcode == REQ_ATOMIC) begin
+    if (r.malformed) begin
       if (beats.size() != 1 || beats[0].status != RSP_ERR)
-        sb_fail(
-            $sformatf(
-            "%s: expected one ERR beat for a %s request", who, r.malformed ? "malformed" : "atomic"
-            ));
-      if (r.opcode == REQ_ATOMIC && !r.malformed && r.chunks.size() > 0 && !r.chunks[0].done) begin
-        // answered without a commit: drop the chunk from its line
-        bit [47:0] k = pend_key(r.src, 1'b1, r.chunks[0].line);
-        foreach (pend[k][i])
-        if (pend[k][i] == r.chunks[0]) begin
-          pend[k].delete(i);
-          break;
-        end
-        if (pend.exists(k) && pend[k].size() == 0) pend.delete(k);
-      end
-      if (r.malformed) st_malformed_err++;
+        sb_fail($sformatf("%s: expected one ERR beat for a malformed request", who));
+      st_malformed_err++;
+      close_req(r);
+      st_cp_rsp++;
+      return;
+    end
+    if (r.opcode == REQ_ATOMIC) begin
+      atomic_rsp(r, beats, who);
       close_req(r);
       st_cp_rsp++;
       return;
@@ -777,6 +823,10 @@ package dsy_tb_pkg;
     axi_rd_out.delete();
     axi_wr_out.delete();
     foreach (cp_cur_beats[i]) cp_cur_beats[i].delete();
+    foreach (malformed_lines[i]) malformed_lines[i].delete();
+    fp_words.delete();
+    fp_lost.delete();
+    fp_taken.delete();
     outstanding = 0;
     in_hand = 0;
     hseq_seen = 0;

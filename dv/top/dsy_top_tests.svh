@@ -662,33 +662,6 @@ task automatic t_malformed();
   if (count != expected) sb_fail($sformatf("ERR_REQ counts %0d, expected %0d", count, expected));
 endtask
 
-// Atomics are answered with ERR and change nothing in this release
-task automatic t_atomic_err();
-  wait_ready();
-  for (int i = 0; i < 64; i++) begin
-    int port = i % NUM_PORTS;
-    bit [47:0] a = line_addr(1200, i % 8);
-    dsy_req r = new_client(port, REQ_ATOMIC, 1'b0, a, rand_part());
-    if (i % 2) begin
-      r.aop   = 4'($urandom % 10);
-      r.atype = ($urandom % 2) ? ATYPE_I64 : ATYPE_I32;
-    end else begin
-      r.aop   = 4'(10 + $urandom % 3);
-      r.atype = 3'(2 + $urandom % 3);
-    end
-    case (r.atype)
-      ATYPE_I64: r.addr = a + 48'(($urandom % 16) * 8);
-      ATYPE_I32, ATYPE_F32: r.addr = a + 48'(($urandom % 32) * 4);
-      default: r.addr = a + 48'(($urandom % 64) * 2);
-    endcase
-    r.beat_data[0] = rand256();
-    if (i % 3 == 0) cp_write(port, a, 1'b1, '1, 3'(0));
-    cp_req_q[port].push_back(r);
-    cp_read(port, a, 1'b1, '1, 3'(0));
-  end
-  drain();
-endtask
-
 // Random traffic on every port
 task automatic t_random_mix(int per_port);
   for (int i = 0; i < NUM_PORTS; i++) cp_rsp_ready_pct[i] = 50 + $urandom % 51;
@@ -1146,6 +1119,8 @@ task automatic t_dr1_narrow();
   restore_partitions();
 endtask
 
+`include "tests_atomic_err.svh"
+
 task automatic run_test(string name);
   case (name)
     "smoke": t_smoke();
@@ -1177,6 +1152,8 @@ task automatic run_test(string name);
     "dr10_bank_isolation": t_dr10_bank_isolation();
     "r2_evict_exact": t_r2_evict_exact();
     "dr1_narrow": t_dr1_narrow();
-    default: $fatal(1, "unknown test %s", name);
+    default:
+    if (atomic_err_test_known(name)) run_atomic_err_test(name);
+    else $fatal(1, "unknown test %s", name);
   endcase
 endtask

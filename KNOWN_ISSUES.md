@@ -22,6 +22,17 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
+## Atomics, error paths and isolation
+- `top/dr4_event_sweep@10`: its atomic commits as ERROR because the atomic ALU is not yet in the slice, and the interface specification (Atomic operations) now requires well-formed atomics to execute.
+- `top/atomic_int_hammer@39`: fails for the same reason (well-formed atomics commit as ERROR).
+- `top/atomic_int_hammer@40`: fails for the same reason, run with response backpressure.
+- `top/atomic_fp@41`: fails for the same reason; the floating-point replay has not yet run on the slice.
+- `top/atomic_directed@42`: fails for the same reason.
+- `top/atomic_ecc@43`: fails for the same reason; the DR-11 case of an atomic over an uncorrectable word is therefore not yet shown at the top level.
+- The isolation target is measured with the busy partition hammering one line with writes (top/target_isolation), because atomics do not execute yet.
+- The register specification does not say which address a tag parity error logs. The slice logs the address rebuilt from the stored tag, which is wrong when a tag bit flipped, so top/err_tag_parity checks only the set bits in that case.
+- The register specification does not say whether memory read and write errors are correctable or uncorrectable events. The slice counts them as uncorrectable, and top/err_memory expects that.
+
 ## Design weaknesses found and not yet fixed
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
