@@ -136,7 +136,11 @@ First review
        ``dr11_atomic``: an atomic on an uncorrectable word answers poison and
        leaves the poison codeword, a later read returns poison, and an atomic
        on a correctable word stores the corrected result. ``atomic_ecc``
-       mixes atomics with injected errors.
+       mixes atomics with injected errors. At the top level,
+       ``dr11_scrub_race`` writes the word one to eight cycles behind the
+       read that found the error, and ``dr11_poison_write`` and
+       ``atomic_ecc`` put partial writes and an atomic over an uncorrectable
+       word, each followed by a plain read that must return poison.
    * - DR-12
      - The slice is reset while the memory still owes a read beat, and after
        the clearing walk the old beat fills a new MSHR with another line's
@@ -228,4 +232,5 @@ Second reading
      - The memory port carries one poison bit per 64-bit word on WUSER and
        RUSER, the memory stores it, and a poisoned fill word is written into
        the array as the poison codeword.
-     - Top-level ``r2_poison_writeback``.
+     - Top-level ``r2_poison_writeback``; ``err_writeback`` injects the
+       double-bit error in the array before the eviction.
