@@ -55,20 +55,18 @@ grep -v '^$' "$out/builds.txt" | xargs -P "$(( (jobs + 1) / 2 ))" -L 1 bash -c '
 for dir in "${benches[@]}"; do
   name=$(basename "$dir")
   grep -v '^\s*#' "$dir/tests.list" | grep -v '^\s*$' | while read -r bench test seed args; do
-    exe="$out/obj_$bench/V$( [ "$bench" = top ] && echo tb_top || echo "tb_$bench")"
-    [ "$bench" = top ] && exe="$out/obj_top_default/Vtb_top"
+    # Top-level lines name their build: top (default) or top_<config>
+    case $bench in
+      top) exe="$out/obj_top_default/Vtb_top" ;;
+      top_*) exe="$out/obj_$bench/Vtb_top" ;;
+      *) exe="$out/obj_$bench/Vtb_$bench" ;;
+    esac
     # No trailing blank: xargs -L would join the next line to this one
     line="$bench/$test@$seed $exe +test=$test +verilator+seed+$seed +verilator+rand+reset+2"
     [ -n "${args:-}" ] && line="$line $args"
     echo "$line" >> "$out/tests.txt"
   done
 done
-if [ -f dv/top/configs.list ]; then
-  grep -v '^\s*#' dv/top/configs.list | grep -v '^\s*$' | while read -r cfg gparams; do
-    echo "top_$cfg/smoke@1 $out/obj_top_$cfg/Vtb_top +test=smoke +verilator+seed+1 +verilator+rand+reset+2" >> "$out/tests.txt"
-  done
-fi
-
 run_one() {
   local id=$1 exe=$2; shift 2
   local log="$out/log_${id//[\/@]/_}.txt"

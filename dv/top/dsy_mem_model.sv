@@ -52,6 +52,8 @@ module dsy_mem_model (
     int got;
     longint due;
     bit err;
+    bit from_maint;
+    mnt_copy_t copy;
   } wr_t;
 
   rd_t rd_q[$];
@@ -83,10 +85,19 @@ module dsy_mem_model (
   // Write-back data must equal the serialized image, because no write to
   // the line can commit until this write has its B
   function automatic void check_writeback(bit [41:0] h, bit [511:0] wd, bit [63:0] ws,
-                                          bit [7:0] wu);
+                                          bit [7:0] wu, wr_t e);
     bit [511:0] img = img_get(h);
     bit [  7:0] ip = img_pget(h);
     bit [  7:0] iu = img_uget(h);
+    if (e.from_maint) begin
+      img = e.copy.data[h[0]];
+      ip  = e.copy.pois[h[0]];
+      iu  = e.copy.unk[h[0]];
+      for (int b = 0; b < 64; b++)
+      if (ws[b] && !e.copy.sectors[h[0]*2+b/32])
+        sb_fail($sformatf("maintenance write-back of half %h strobes byte %0d outside its sectors",
+                          h, b));
+    end
     for (int w = 0; w < 8; w++) begin
       if (ws[w*8+:8] == 0 || iu[w]) continue;
       if (ip[w]) begin
@@ -224,6 +235,19 @@ module dsy_mem_model (
         e.beats = awlen + 1;
         e.got = 0;
         e.err = 0;
+        e.from_maint = mnt_wb_copy.exists(awaddr[47:7]);
+        // A copy is used up once writes have covered all its sectors
+        if (e.from_maint) begin
+          bit [3:0] covered;
+          covered = '0;
+          e.copy = mnt_wb_copy[awaddr[47:7]][0];
+          for (int i = 0; i <= int'(awlen); i++) covered[(int'(awaddr[6])+i)*2+:2] = 2'b11;
+          mnt_wb_copy[awaddr[47:7]][0].sectors &= ~covered;
+          if (mnt_wb_copy[awaddr[47:7]][0].sectors == 0) begin
+            void'(mnt_wb_copy[awaddr[47:7]].pop_front());
+            if (mnt_wb_copy[awaddr[47:7]].size() == 0) mnt_wb_copy.delete(awaddr[47:7]);
+          end
+        end
         aw_q.push_back(e);
         line_inc(wr_line, awaddr[47:7]);
         mem_aw_count++;
@@ -247,7 +271,7 @@ module dsy_mem_model (
         automatic bit [7:0] wu = w_user_q.pop_front();
         automatic bit wl = w_last_q.pop_front();
         mem_w_t log;
-        if (wb_check_image) check_writeback(h, wd, ws, wu);
+        if (wb_check_image) check_writeback(h, wd, ws, wu, aw_q[0]);
         for (int b = 0; b < 64; b++) if (ws[b]) d[b*8+:8] = wd[b*8+:8];
         for (int w = 0; w < 8; w++)
         if (ws[w*8+:8] == 8'hFF) p[w] = wu[w];
@@ -290,6 +314,8 @@ module dsy_mem_model (
         bvalid <= 1'b0;
         mem_b_count++;
         line_dec(wr_line, b_line);
+        mem_b_log_cycle.push_back(cycle);
+        mem_b_log_line.push_back(b_line);
       end
       if (!bvalid || bready) begin
         automatic int pick = -1;

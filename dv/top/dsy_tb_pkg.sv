@@ -211,6 +211,36 @@ package dsy_tb_pkg;
   int st_unpaired_err;
   int st_wide_read;
 
+  // Tag slots and send-backs per partition, read by the fair-sharing tests
+  longint st_part_slots[8];
+  longint st_part_sb[8][8];
+
+  // Maintenance. A step that writes back takes the image of its line, because a
+  // clean keeps the line and a later write may hit it before the write-back
+  // reaches memory. The memory model checks that write-back against the copy.
+  localparam int SRC_MAINT_TB = 14;
+  typedef struct {
+    longint cyc;
+    bit [40:0] line;
+    bit [2:0] part;
+    bit [4:0] mask;
+  } mnt_rec_t;
+  typedef struct {
+    bit [3:0] sectors;
+    bit [511:0] data[2];
+    bit [7:0] pois[2];
+    bit [7:0] unk[2];
+  } mnt_copy_t;
+  mnt_rec_t mnt_recs[$];
+  mnt_copy_t mnt_wb_copy[bit [40:0]][$];
+
+  // Scope image taken when a command is accepted, and the bytes written since
+  bit [511:0] mnt_snap[bit [41:0]];
+  bit [7:0] mnt_snap_skip[bit [41:0]];
+  bit [63:0] mnt_rewritten[bit [41:0]];
+  longint mem_b_log_cycle[$];
+  bit [40:0] mem_b_log_line[$];
+
   // Failures
   function automatic void sb_fail(string msg);
     $display("[%0d] ERROR %s", cycle, msg);
@@ -281,6 +311,7 @@ package dsy_tb_pkg;
     img_data[h] = d;
     img_pois[h] = p;
     img_unk[h]  = u;
+    if (mnt_snap.exists(h)) mnt_rewritten[h] |= mask;
   endfunction
 
   // Reset discards the cache, so the image becomes the memory contents
@@ -414,6 +445,36 @@ package dsy_tb_pkg;
     return 0;
   endfunction
 
+  // A maintenance step changes no data; one that writes back leaves a copy of its line
+  function automatic void mnt_record(cs_rec_t rec);
+    mnt_rec_t m;
+    if (rec.outcome != CS_MAINT || rec.src != 4'(SRC_MAINT_TB) || rec.half != 0 || rec.data != 0 ||
+        rec.mask[63:5] != 0)
+      sb_fail($sformatf(
+              "malformed MAINT record: outcome %0d src %0d half %0d mask %h",
+              rec.outcome,
+              rec.src,
+              rec.half,
+              rec.mask
+              ));
+    m.cyc  = rec.cyc;
+    m.line = rec.line;
+    m.part = rec.part;
+    m.mask = rec.mask[4:0];
+    mnt_recs.push_back(m);
+    st_other++;
+    if (rec.mask[3:0] != 0) begin
+      mnt_copy_t c;
+      c.sectors = rec.mask[3:0];
+      for (int i = 0; i < 2; i++) begin
+        c.data[i] = img_get({rec.line, 1'(i)});
+        c.pois[i] = img_pget({rec.line, 1'(i)});
+        c.unk[i]  = img_uget({rec.line, 1'(i)});
+      end
+      mnt_wb_copy[rec.line].push_back(c);
+    end
+  endfunction
+
   // Commit stream
   function automatic void sb_commit(cs_rec_t rec);
     bit [47:0] key;
@@ -435,6 +496,8 @@ package dsy_tb_pkg;
           rec.hwr,
           rec.hseq
       );
+    st_part_slots[rec.part]++;
+    if (rec.sb_valid) st_part_sb[rec.part][rec.sb_reason]++;
     if (rec.sb_valid) begin
       bit [47:0] k = pend_key(rec.src, rec.opc != OPC_READ, rec.line);
       last_sb_reason[k] = rec.sb_reason;
@@ -447,7 +510,11 @@ package dsy_tb_pkg;
       st_repair++;
       return;
     end
-    if (rec.opc == OPC_MAINT || rec.opc == OPC_COMPL) begin
+    if (rec.opc == OPC_MAINT) begin
+      mnt_record(rec);
+      return;
+    end
+    if (rec.opc == OPC_COMPL) begin
       st_other++;
       return;
     end
@@ -780,6 +847,9 @@ package dsy_tb_pkg;
     outstanding = 0;
     in_hand = 0;
     hseq_seen = 0;
+    mnt_wb_copy.delete();
+    mnt_snap.delete();
+    mnt_rewritten.delete();
     foreach (part_enabled[i]) part_enabled[i] = 1'b1;
     img_from_memory();
   endfunction

@@ -1146,6 +1146,8 @@ task automatic t_dr1_narrow();
   restore_partitions();
 endtask
 
+`include "tests_maint_fair.svh"
+
 task automatic run_test(string name);
   case (name)
     "smoke": t_smoke();
@@ -1177,6 +1179,6 @@ task automatic run_test(string name);
     "dr10_bank_isolation": t_dr10_bank_isolation();
     "r2_evict_exact": t_r2_evict_exact();
     "dr1_narrow": t_dr1_narrow();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_test_maint_fair(name);
   endcase
 endtask
