@@ -29,8 +29,9 @@ First review
      - The evicting commit places the victim reads in the bank queues ahead
        of its own access. Maintenance write-backs will do the same.
      - Top-level ``dr1_victim_order``; data-array unit test of victim reads
-       ahead of a write to the same row. The maintenance half waits for the
-       maintenance engine.
+       ahead of a write to the same row. The maintenance half is top-level
+       ``mnt_dr1_freed_ways``: a clean-invalidate of dirty lines followed at
+       once by writes into the freed ways, then reads of every cleaned line.
    * - DR-2
      - Dirty X is evicted into entry E1. Another partition writes X, which
        allocates with no check, and evicts it again into E2. Memory takes E2
@@ -49,8 +50,11 @@ First review
      - Resource waits are level-sensitive: while a partition has waiters and
        a free resource under its quota, its oldest waiter is woken, and this
        is checked again after every free, quota write and failed retry.
-     - Ordering-queue unit test of both cases; top-level quota changes under
-       traffic with the watchdog; ordering-queue proof.
+     - Ordering-queue unit test of both cases; top-level
+       ``config_under_traffic`` and ``part_quota_churn`` (every quota of a
+       partition at zero under dirty traffic, then raised) and
+       ``part_target_full`` (more reads of one missing half than an MSHR can
+       hold), all with the watchdog; ordering-queue proof.
    * - DR-4
      - An atomic sees MSHR m pending in the RAM stage, m is freed before the
        atomic commits, and the atomic parks on an event that has passed. A
@@ -82,7 +86,11 @@ First review
        smallest eligible virtual time. Increments are 18 bits and virtual
        times 19 bits.
      - ``dsy_wfq`` unit test with a partition returning after 300,000 idle
-       cycles; bounded-grant proof from any reachable state.
+       cycles; bounded-grant proof from any reachable state. Top-level
+       ``fair_idle_return``: a partition returns after 300,000 cycles in which
+       the others kept the ingress, the queue issue and the memory port busy
+       at weight 1, and is granted within the two-grant bound of equal
+       weights.
    * - DR-7
      - The scheduler loop of minimum, grant, add and residue over 34-bit
        values takes about 3.6 ns against 3.0 ns.
@@ -98,9 +106,10 @@ First review
      - Shares hold while quotas are in proportion to the weights, and a
        memory share is measured while the memory port is the bottleneck. The
        specification says so.
-     - The 4:2:1:1 fair-share test with quotas 64:32:16:16 (known-issues
-       list until it runs at the top level); memory-scheduler unit test of
-       shares.
+     - Top-level ``fair_share``: 4:2:1:1 with quotas 64:32:16:16, tag slots
+       over 100,000 cycles, then memory beats over 100,000 cycles with the
+       memory paced to be the bottleneck; ``fair_reweight`` changes the
+       weights under traffic. Memory-scheduler unit test of shares.
    * - DR-9
      - Reserving response space at issue holds it for a whole miss, so two
        streaming ports need about 6 KiB of buffer each and streaming falls
@@ -195,8 +204,9 @@ Second reading
      - Medium
      - Done is reported only after every write-back that was in the buffer
        or its in-flight table when the walk ended has its B.
-     - Not built yet: the maintenance engine. The rule is in the
-       specification and the test in the known-issues list.
+     - Top-level ``mnt_r24_slow_b``: dirty lines evicted just before a clean
+       of their range, with B delayed by 1,500 cycles or more, and DONE
+       checked against the last B.
    * - R2-5
      - Sys-scope requests parked on slow recalls fill a partition's
        ordering-queue quota, so gpu-scope traffic to lines the host never held

@@ -218,7 +218,7 @@ package dsy_tb_pkg;
   // Maintenance. A step that writes back takes the image of its line, because a
   // clean keeps the line and a later write may hit it before the write-back
   // reaches memory. The memory model checks that write-back against the copy.
-  localparam int SRC_MAINT_TB = 14;
+  localparam int SRC_MAINT_TB = 13;
   typedef struct {
     longint cyc;
     bit [40:0] line;

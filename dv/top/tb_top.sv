@@ -398,8 +398,13 @@ module tb_top;
     end
   end
 
-  // APB
+  // APB, shared by the test and its background processes: the check and the set
+  // of the lock have no time step between them, so one process wins
+  bit apb_lock;
+
   task automatic apb_write(input bit [11:0] addr, input bit [31:0] data, output bit err);
+    while (apb_lock) @(posedge clk);
+    apb_lock = 1'b1;
     @(posedge clk);
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
@@ -412,9 +417,12 @@ module tb_top;
     err = apb_pslverr;
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
+    apb_lock = 1'b0;
   endtask
 
   task automatic apb_read(input bit [11:0] addr, output bit [31:0] data, output bit err);
+    while (apb_lock) @(posedge clk);
+    apb_lock = 1'b1;
     @(posedge clk);
     apb_psel <= 1'b1;
     apb_penable <= 1'b0;
@@ -427,6 +435,7 @@ module tb_top;
     err  = apb_pslverr;
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
+    apb_lock = 1'b0;
   endtask
 
   // Reset of the slice together with the memory model

@@ -598,20 +598,25 @@ function automatic void mnt_snapshot_scope();
 endfunction
 
 // Memory against the image taken at acceptance, except bytes written since
+function automatic int mnt_first_diff(bit [41:0] h);
+  bit [511:0] m = mem_get(h);
+  for (int b = 0; b < 64; b++)
+  if (!mnt_rewritten[h][b] && !mnt_snap_skip[h][b/8] && m[b*8+:8] != mnt_snap[h][b*8+:8])
+    return b;
+  return -1;
+endfunction
+
 function automatic int mnt_check_memory(string who);
   int bad = 0;
   foreach (mnt_snap[h]) begin
-    bit [511:0] m = mem_get(h);
-    for (int b = 0; b < 64; b++)
-    if (!mnt_rewritten[h][b] && !mnt_snap_skip[h][b/8] && m[b*8+:8] != mnt_snap[h][b*8+:8]) begin
-      if (bad < 4) begin
-        print_history(h, b);
-        $display("  %s: half %h byte %0d is %h in memory, %h when the command was accepted", who, h,
-                 b, m[b*8+:8], mnt_snap[h][b*8+:8]);
-      end
-      bad++;
-      break;
+    int b = mnt_first_diff(h);
+    if (b < 0) continue;
+    if (bad == 0) begin
+      print_history(h, b);
+      $display("  %s: half %h byte %0d is %h in memory, %h when the command was accepted", who, h, b,
+               mem_get(h) [b*8+:8], mnt_snap[h][b*8+:8]);
     end
+    bad++;
   end
   $display("%s: %0d halves in scope checked against memory", who, mnt_snap.size());
   mnt_snap.delete();
@@ -621,8 +626,8 @@ function automatic int mnt_check_memory(string who);
 endfunction
 
 // Write a command; the scope image is taken first unless the test has set one up
-task automatic mnt_command(int kind, int scope, int part = 0, bit [15:0] ways = '0,
-                           bit [47:0] base = '0, longint lines = 0, bit own_snapshot = 1'b0);
+task automatic mnt_command_body(int kind, int scope, int part, bit [15:0] ways, bit [47:0] base,
+                                longint lines, bit own_snapshot);
   bit [31:0] st;
   mnt_kind  = kind;
   mnt_scope = scope;
@@ -651,21 +656,22 @@ function automatic longint mnt_expected_progress();
 endfunction
 
 // Wait for DONE, then check the status, the walk's records and memory
-task automatic mnt_wait(longint limit = 300000);
+task automatic mnt_wait_body();
   bit [31:0] st, progress, wb, drop;
   longint start = cycle;
   int n_wb = 0;
   int n_drop = 0;
   int bad;
   do begin
-    wait_cycles(16);
-    reg_read(REG_MNT_STATUS, st);
-    if (cycle - start > limit)
-      sb_fail($sformatf("maintenance command not done after %0d cycles, status %h", limit, st));
-  end while (!(st & MNT_DONE));
-  mnt_done_cycle = (mnt_irq_rise > mnt_accept) ? mnt_irq_rise : cycle;
-  if (mnt_irq_rise <= mnt_accept) sb_fail("DONE set without the maintenance interrupt");
-  if (st & (MNT_BUSY | MNT_ERROR | MNT_REJECT))
+    @(posedge clk);
+    if (mnt_abort) return;
+    if (cycle - start > 400000)
+      sb_fail($sformatf("maintenance command not done after %0d cycles", cycle - start));
+  end while (mnt_irq_rise <= mnt_accept);
+  mnt_done_cycle = mnt_irq_rise;
+  reg_read(REG_MNT_STATUS, st);
+  if (!(st & MNT_DONE)) sb_fail($sformatf("maintenance interrupt with status %h", st));
+  if (st & (MNT_BUSY | MNT_ERROR) || (st & MNT_REJECT) && !mnt_reject_seen)
     sb_fail($sformatf("maintenance status %h at done", st));
   if (((st & MNT_SETWALK) != 0) != (mnt_scope != MNT_RANGE || mnt_lines > SETS))
     sb_fail($sformatf("SETWALK is %0d", (st & MNT_SETWALK) != 0));
@@ -697,6 +703,50 @@ task automatic mnt_wait(longint limit = 300000);
            mnt_kind, mnt_scope, mnt_done_cycle - mnt_accept, n_wb, n_drop);
   bad = mnt_check_memory("at done");
   if (bad != 0) sb_fail($sformatf("%0d halves in scope lost dirty data at done", bad));
+endtask
+
+// One driver process writes every command and checks it, so the command and
+// check code is elaborated once however many tests use it
+int mnt_req_kind;
+int mnt_req_scope;
+int mnt_req_part;
+bit [15:0] mnt_req_ways;
+bit [47:0] mnt_req_base;
+longint mnt_req_lines;
+bit mnt_req_own;
+int mnt_posted;
+int mnt_accepted;
+int mnt_finished;
+bit mnt_abort;
+bit mnt_reject_seen;
+
+initial begin
+  forever begin
+    while (mnt_posted == mnt_accepted) @(posedge clk);
+    mnt_command_body(mnt_req_kind, mnt_req_scope, mnt_req_part, mnt_req_ways, mnt_req_base,
+                     mnt_req_lines, mnt_req_own);
+    mnt_accepted++;
+    mnt_wait_body();
+    mnt_finished++;
+  end
+end
+
+task automatic mnt_command(int kind, int scope, int part = 0, bit [15:0] ways = '0,
+                           bit [47:0] base = '0, longint lines = 0, bit own_snapshot = 1'b0);
+  mnt_req_kind = kind;
+  mnt_req_scope = scope;
+  mnt_req_part = part;
+  mnt_req_ways = ways;
+  mnt_req_base = base;
+  mnt_req_lines = lines;
+  mnt_req_own = own_snapshot;
+  mnt_reject_seen = 1'b0;
+  mnt_posted++;
+  while (mnt_accepted != mnt_posted) @(posedge clk);
+endtask
+
+task automatic mnt_wait();
+  while (mnt_finished != mnt_accepted) @(posedge clk);
 endtask
 
 task automatic mnt_setup(int interval);
@@ -1052,6 +1102,7 @@ task automatic t_mnt_back_to_back();
   fair_preload(4'hF);
   fair_start(4'hF, NUM_PORTS - 1);
   mnt_command(MNT_CLEAN, MNT_ALL);
+  mnt_reject_seen = 1'b1;
   reg_write(REG_MNT_CMD, 32'(MNT_INVAL | (MNT_ALL << 2)));
   reg_read(REG_MNT_STATUS, st);
   if (!(st & MNT_REJECT) || !(st & MNT_BUSY))
@@ -1076,29 +1127,36 @@ task automatic t_mnt_back_to_back();
   mnt_command(MNT_CLEAN, MNT_RANGE, 0, '0, line_addr(42000, 0), 0);
   mnt_wait();
   fair_start(4'hF, NUM_PORTS - 1);
-  mnt_command(MNT_CLEAN, MNT_RANGE, 0, '0, mnt_region_base(0), fair_hot_sets);
-  for (int i = 1; i < 4; i++) begin
+  for (int i = 0; i < 4; i++) begin
     bit [47:0] base = mnt_region_base(i);
     int bad;
     reg_write(REG_MNT_BASE_LO, base[31:0]);
     reg_write(REG_MNT_BASE_HI, {16'b0, base[47:32]});
     reg_write(REG_MNT_LINES, 32'(fair_hot_sets));
-    while (mnt_irq_rise <= mnt_accept) @(posedge clk);
-    bad = mnt_check_memory("back to back");
-    if (bad != 0) sb_fail($sformatf("%0d halves lost dirty data at done", bad));
+    if (i > 0) begin
+      while (mnt_irq_rise <= mnt_accept) @(posedge clk);
+      bad = mnt_check_memory("back to back");
+      if (bad != 0) sb_fail($sformatf("%0d halves lost dirty data at done", bad));
+    end
     mnt_kind = i % 3;
+    mnt_scope = MNT_RANGE;
     mnt_base = base[47:7];
+    mnt_lines = fair_hot_sets;
     mnt_snapshot_scope();
-    mnt_first_rec = mnt_recs.size();
     reg_write(REG_MNT_CMD, 32'(mnt_kind));
     mnt_accept = cycle;
-    $display("command %0d accepted %0d cycles after the previous one was done", i,
-             mnt_accept - mnt_irq_rise);
+    if (i > 0)
+      $display("command %0d accepted %0d cycles after the previous one was done", i,
+               mnt_accept - mnt_irq_rise);
     reg_read(REG_MNT_STATUS, st);
     if (st & MNT_REJECT) sb_fail($sformatf("command written after DONE refused, status %h", st));
     reg_write(REG_IRQ_STATUS, 32'h4);
   end
-  mnt_wait();
+  while (mnt_irq_rise <= mnt_accept) @(posedge clk);
+  if (mnt_check_memory("back to back") != 0) sb_fail("the last command lost dirty data at done");
+  reg_read(REG_MNT_STATUS, st);
+  if ((st & (MNT_DONE | MNT_BUSY | MNT_ERROR)) != MNT_DONE)
+    sb_fail($sformatf("maintenance status %h after the last command", st));
   fair_stop();
 endtask
 
@@ -1115,6 +1173,9 @@ task automatic t_mnt_reset_walk();
     wait_cycles(300 + $urandom % 400);
     reg_read(REG_MNT_STATUS, st);
     if (!(st & MNT_BUSY)) sb_fail("the walk ended before the reset");
+    mnt_abort = 1'b1;
+    while (mnt_finished != mnt_accepted) @(posedge clk);
+    mnt_abort = 1'b0;
     $display("reset in the walk at cycle %0d, %0d requests outstanding", cycle, outstanding);
     fair_on = 1'b0;
     clear_stimulus();
