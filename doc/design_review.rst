@@ -27,7 +27,9 @@ First review
        same happens after a clean-invalidate frees a way.
      - High
      - The evicting commit places the victim reads in the bank queues ahead
-       of its own access. Maintenance write-backs will do the same.
+       of its own access. A maintenance step that writes a line back uses the
+       same victim path at its commit, so its reads enter the bank queues
+       before any later access to the freed way.
      - Top-level ``dr1_victim_order``; data-array unit test of victim reads
        ahead of a write to the same row. The maintenance half is top-level
        ``mnt_dr1_freed_ways``: a clean-invalidate of dirty lines followed at
@@ -206,7 +208,9 @@ Second reading
        or its in-flight table when the walk ended has its B.
      - Top-level ``mnt_r24_slow_b``: dirty lines evicted just before a clean
        of their range, with B delayed by 1,500 cycles or more, and DONE
-       checked against the last B.
+       checked against the last B. Maintenance unit tests ``barrier`` (a
+       zero-length command under write-back traffic), ``line_clean``,
+       ``range_set_walk`` and ``part_and_all``.
    * - R2-5
      - Sys-scope requests parked on slow recalls fill a partition's
        ordering-queue quota, so gpu-scope traffic to lines the host never held
