@@ -1127,6 +1127,7 @@ task automatic t_dr1_narrow();
 endtask
 
 `include "tests_atomic_err.svh"
+`include "tests_maint_fair.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1162,5 +1163,6 @@ task automatic run_test(string name);
     default:
     if (atomic_err_test_known(name)) run_atomic_err_test(name);
     else $fatal(1, "unknown test %s", name);
+    default: run_test_maint_fair(name);
   endcase
 endtask
