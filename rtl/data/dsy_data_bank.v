@@ -443,7 +443,7 @@ module dsy_data_bank (
       at_hit_mop[st]   = at_live[st] && (at_rows[BANK_ROW_W*st+:BANK_ROW_W] == mop_cand_row);
     end
     for (st = 0; st < AT_READ_STAGES; st = st + 1) begin
-      at_hit_scrub[st] = at_live[st] && (at_rows[BANK_ROW_W*st+:BANK_ROW_W] == scrub_row_q);
+      at_hit_scrub[st] = at_live[st] && (at_rows[BANK_ROW_W*st+:BANK_ROW_W] == scrub_row_q[0]);
     end
   end
 

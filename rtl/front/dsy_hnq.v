@@ -474,7 +474,7 @@ module dsy_hnq (
       wire seq_hit = hnq_ev_hseq_valid_q && (hnq_ev_hseq_next_q == hnq_hseq_q[gk]);
       wire ms_park = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_mshr_q[gk]);
       wire ms_sback = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_cm_mshr_q);
-      wire set_free = hnq_ev_msf_valid_q && (hnq_ev_msf_set_q == hnq_line_q[gk][SET_W-1:0]);
+      wire set_free = hnq_ev_msf_valid_q && (hnq_ev_msf_set_q == hnq_line_q[gk*LINE_W+:SET_W]);
 
       reg  park_event;
       reg  sback_ready;
