@@ -12,6 +12,7 @@ localparam bit [11:0] REG_ERR_UNCORR = 12'h038;
 localparam bit [11:0] REG_ERR_REQ = 12'h03C;
 localparam bit [11:0] REG_ERR_INFO = 12'h048;
 localparam bit [11:0] REG_IRQ_STATUS = 12'h020;
+localparam bit [11:0] REG_IRQ_ENABLE = 12'h024;
 
 function automatic bit [11:0] reg_part(int p, int index);
   return 12'(12'h100 + 16 * p + 4 * index);

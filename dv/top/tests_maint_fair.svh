@@ -497,7 +497,6 @@ task automatic t_part_quota_churn();
 endtask
 
 // Maintenance registers and commands
-localparam bit [11:0] REG_IRQ_ENABLE = 12'h024;
 localparam bit [11:0] REG_MNT_INTERVAL = 12'h018;
 localparam bit [11:0] REG_MNT_CMD = 12'h060;
 localparam bit [11:0] REG_MNT_BASE_LO = 12'h064;
