@@ -195,6 +195,13 @@ tag, mask and PLRU writes, its way choices and its write-back allocations to
 younger operations of the same set, so a read of a line that an older
 operation is evicting sees the line absent and in the write-back buffer.
 
+The MSHR file's answer leaves out one change of the lookup cycle: the
+allocation or merge requested by the commit stage in that same cycle. That
+request is for another line, because only one operation of a line is between
+issue and commit, and its way reaches the looked-up operation through the
+pipeline's own way forwarding. Keeping ``ma_*`` out of the lookup keeps the
+commit decision off the MSHR file's 128-entry reductions.
+
 Commit outputs
 --------------
 

@@ -239,9 +239,10 @@ module dsy_mshr (
   wire [NUM_MSHRS*4-1:0] ent_partial_d;
   wire [NUM_MSHRS-1:0] ent_rep_sent_d;
   wire [NUM_MSHRS-1:0] ent_rep_done_d;
-  wire [NUM_MSHRS-1:0] ent_merge_ok0_d;
-  wire [NUM_MSHRS-1:0] ent_merge_ok1_d;
-  wire [NUM_MSHRS-1:0] ent_full_d;
+  wire [NUM_MSHRS-1:0] lk_valid_x;
+  wire [NUM_MSHRS*4-1:0] lk_pend_x;
+  wire [NUM_MSHRS*2-1:0] lk_merge_ok_x;
+  wire [NUM_MSHRS-1:0] lk_full_x;
   wire [NUM_MSHRS-1:0] ent_merge;
   wire [NUM_MSHRS-1:0] retire_req;
   wire [NUM_MSHRS-1:0] repair_req;
@@ -348,7 +349,7 @@ module dsy_mshr (
         {2{close_gnt[2*ge+1] & ~reopen[1]}}, {2{close_gnt[2*ge] & ~reopen[0]}}
       };
       wire any_err = half_err_q[2*ge] | half_err_q[2*ge+1];
-      wire [2-1:0] list_full;
+      wire [2-1:0] lk_list_full;
 
       for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
         localparam HI = 2 * ge + gh;
@@ -377,7 +378,10 @@ module dsy_mshr (
         assign half_occ_d[HI*LIST_SLOTS+:LIST_SLOTS] = alloc ? occ_add :
             ((occ_q & ~occ_clear) | ((merge & rd_here) ? occ_add : {LIST_SLOTS{1'b0}}));
 
-        assign list_full[gh] = &half_occ_d[HI*LIST_SLOTS+:LIST_SLOTS];
+        // Lookup view: this cycle's own events, but not the commit stage's request
+        assign lk_merge_ok_x[HI] = ~half_fetch_q[HI] |
+            (~half_closed_q[HI] & ~close_gnt[HI] & ~half_err_q[HI] & ~(ld_hit & ld_err));
+        assign lk_list_full[gh] = &(occ_q & ~occ_clear);
 
         // Fetched halves finish by closing, or by answering every read with an error
         assign half_ok[HI] = ~half_fetch_q[HI] | half_closed_q[HI] | (half_err_q[HI] & idle);
@@ -407,10 +411,10 @@ module dsy_mshr (
       assign ent_rep_sent_d[ge] = ~alloc & (ent_rep_sent_q[ge] | (repair_gnt[ge] & aux_load));
       assign ent_rep_done_d[ge] = ~alloc & (ent_rep_done_q[ge] | rep_commit[ge]);
 
-      assign ent_merge_ok0_d[ge] = ~half_fetch_d[2*ge] | (~half_closed_d[2*ge] & ~half_err_d[2*ge]);
-      assign ent_merge_ok1_d[ge] = ~half_fetch_d[2*ge+1] |
-          (~half_closed_d[2*ge+1] & ~half_err_d[2*ge+1]);
-      assign ent_full_d[ge] = |list_full;
+      assign lk_valid_x[ge] = ent_valid_q[ge] & ~ent_retire_q[ge];
+      assign lk_pend_x[ge*4+:4] = ent_pend_q[ge*4+:4] &
+          ~{{2{close_gnt[2*ge+1]}}, {2{close_gnt[2*ge]}}};
+      assign lk_full_x[ge] = |lk_list_full;
 
       assign rep_commit[ge] = cmt_valid & cmt_done & (cmt_cls == CLS_AUX) & (cmt_src == SRC_REPAIR) &
           (cmt_rid == {{(RID_W - MSHR_W) {1'b0}}, IDX});
@@ -465,18 +469,18 @@ module dsy_mshr (
     half_dsrc_q <= half_dsrc_d;
   end
 
-  // Lookup against the state after this cycle
+  // Lookup against the state after this cycle's own events. The allocation or merge
+  // of the commit stage in the same cycle is left out to keep it off the lookup's
+  // wide reductions. It never concerns the looked-up line, because the ordering
+  // queue keeps one operation per line between issue and commit, and the tag
+  // pipeline already keeps that operation's way from younger operations of the set.
   wire [SET_W-1:0] lk_set = lk_line[SET_W-1:0];
-  wire lk_ma_line_eq = (ma_line == lk_line);
-  wire lk_ma_set_eq = (ma_line[SET_W-1:0] == lk_set);
   reg [NUM_MSHRS-1:0] lk_match;
   reg [MSHR_W-1:0] lk_idx_d;
   reg [4-1:0] lk_pend_d;
   reg [2-1:0] lk_merge_ok_d;
   reg lk_full_d;
   reg [NUM_WAYS-1:0] lk_lock_d;
-  reg line_eq;
-  reg set_eq;
   integer e;
 
   always @(*) begin
@@ -486,22 +490,15 @@ module dsy_mshr (
     lk_full_d = 1'b0;
     lk_lock_d = {NUM_WAYS{1'b0}};
     for (e = 0; e < NUM_MSHRS; e = e + 1) begin
-      if (ma_alloc && ma_idx == e[MSHR_W-1:0]) begin
-        line_eq = lk_ma_line_eq;
-        set_eq  = lk_ma_set_eq;
-      end else begin
-        line_eq = (ent_line_q[e*LINE_W+:LINE_W] == lk_line);
-        set_eq  = (ent_line_q[e*LINE_W+:SET_W] == lk_set);
-      end
-      lk_match[e] = ent_valid_d[e] & line_eq;
+      lk_match[e] = lk_valid_x[e] & (ent_line_q[e*LINE_W+:LINE_W] == lk_line);
       if (lk_match[e]) begin
         lk_idx_d = lk_idx_d | e[MSHR_W-1:0];
-        lk_pend_d = lk_pend_d | ent_pend_d[e*4+:4];
-        lk_merge_ok_d = lk_merge_ok_d | {ent_merge_ok1_d[e], ent_merge_ok0_d[e]};
-        lk_full_d = lk_full_d | ent_full_d[e];
+        lk_pend_d = lk_pend_d | lk_pend_x[e*4+:4];
+        lk_merge_ok_d = lk_merge_ok_d | lk_merge_ok_x[2*e+:2];
+        lk_full_d = lk_full_d | lk_full_x[e];
       end
-      if (ent_valid_d[e] && set_eq) begin
-        lk_lock_d[ent_way_d[e*WAY_W+:WAY_W]] = 1'b1;
+      if (lk_valid_x[e] && (ent_line_q[e*LINE_W+:SET_W] == lk_set)) begin
+        lk_lock_d[ent_way_q[e*WAY_W+:WAY_W]] = 1'b1;
       end
     end
   end

@@ -1253,6 +1253,10 @@ module tb_mshr #(
       flight[$].hit = 0;
       for (int e = 0; e < NUM_MSHRS; e++) begin
         if (!mv[e]) continue;
+        // The commit stage's allocation of this cycle and an entry retiring now are
+        // left out of the answer
+        if (ma_valid && ma_new && int'(ma_idx) == e) continue;
+        if (ev_ms_free_valid && int'(ev_ms_free_idx) == e) continue;
         if (ml[e] == l) begin
           flight[$].exp_hit  = 1;
           flight[$].exp_idx  = e;
@@ -1260,6 +1264,9 @@ module tb_mshr #(
         end
         if (set_of(ml[e]) == set_of(l)) flight[$].exp_lock[mway[e]] = 1;
       end
+      // The pipeline forwards the way of this cycle's allocation to the new operation
+      if (ma_valid && ma_new && ma_line[SET_W-1:0] == line_addr[l][SET_W-1:0])
+        flight[$].lock[ma_way] = 1;
     end
   endtask
 
