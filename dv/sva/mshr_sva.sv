@@ -41,6 +41,7 @@ module dsy_mshr_sva #(
     input logic ev_ms_fill_half,
     input logic ev_ms_free_valid,
     input logic [MSHR_W-1:0] ev_ms_free_idx,
+    input logic [SET_W-1:0] ev_ms_free_set,
     input logic rd_valid,
     input logic rd_ready,
     input logic [MEM_ID_W-1:0] rd_id,
@@ -245,6 +246,9 @@ module dsy_mshr_sva #(
   else $error("mshr: fill event for a half that is not fetched or failed");
   assert property (@(posedge clk) disable iff (!rst_n) ev_ms_free_valid |-> ent_valid[ev_ms_free_idx])
   else $error("mshr: free event for an idle entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_ms_free_valid |-> ev_ms_free_set == ent_line[ev_ms_free_idx*LINE_W+:SET_W])
+  else $error("mshr: free event names another set");
   assert property (@(posedge clk) disable iff (!rst_n) ms_free_valid |-> !ent_valid[ms_free_idx])
   else $error("mshr: offered entry is busy");
 
@@ -308,6 +312,7 @@ bind dsy_mshr dsy_mshr_sva #(
     .ev_ms_fill_idx(ev_ms_fill_idx),
     .ev_ms_fill_half(ev_ms_fill_half),
     .ev_ms_free_valid(ev_ms_free_valid),
+    .ev_ms_free_set(ev_ms_free_set),
     .ev_ms_free_idx(ev_ms_free_idx),
     .rd_valid(rd_valid),
     .rd_ready(rd_ready),
