@@ -24,4 +24,5 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Design weaknesses found and not yet fixed
 - Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated) is the tightest. The MSHR file's free-entry search and lookup no longer wait for the commit decision of the same cycle and its pickers search in parallel, but no synthesized path confirms the MSHR file at 3.0 ns yet.
 - An entry parked on a locked way (WAIT_WAY) wakes on every MSHR free in its set, also the free of an MSHR that held another partition's way, so n parked entries of one set can spend up to n tag slots per free.
+- An allocation whose last own way is held by an older operation still in the tag pipeline is sent back WAIT_NONE and retries once before it can park on WAIT_WAY, because parking on a way that is not yet an MSHR lock could lose the wake-up. So k reads of one set on a one-way partition cost up to k(k-1) send-backs, not k(k-1)/2 + k (reasoned; the top-level test that counts them is on another branch).
 - The copy-engine streaming rate with 128 reorder chunks per AXI port is derived from the round trip, not measured: no top-level test streams misses through an AXI port at its full rate.
