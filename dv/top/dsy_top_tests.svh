@@ -1163,7 +1163,6 @@ task automatic run_test(string name);
     "dr1_narrow": t_dr1_narrow();
     default:
     if (atomic_err_test_known(name)) run_atomic_err_test(name);
-    else $fatal(1, "unknown test %s", name);
-    default: run_test_maint_fair(name);
+    else run_test_maint_fair(name);
   endcase
 endtask
