@@ -14,6 +14,11 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 
+# ABC maps with the area script: the speed script did not finish the ordering queue
+# (about 130,000 gates into ABC) in 50 minutes. The area script still sizes and
+# buffers against the clock.
+export ABC_AREA = 1
+
 # Memory macros used by the RAM wrappers
 MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
