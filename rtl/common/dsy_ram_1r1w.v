@@ -23,9 +23,11 @@ module dsy_ram_1r1w (
   output [WIDTH-1:0] rdata;
 
 `ifdef DSY_ASAP7_MACROS
-  // Arrays over 4,096 bits become tiles of the platform's register-file macros
+  // Arrays over 4,096 bits become tiles of the platform's register-file macros. We map
+  // arrays of 16 rows or more from 2,048 bits as well, because flops and a read mux
+  // take about ten times the macro's area there.
   localparam BITS = DEPTH * WIDTH;
-  localparam USE_MACRO = (BITS > 4096);
+  localparam USE_MACRO = (BITS > 4096) || ((DEPTH >= 16) && (BITS >= 2048));
   localparam TILE_DEPTH = (DEPTH >= 128) ? 128 : (DEPTH >= 64) ? 64 : 32;
   localparam TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
   localparam TILE_ADDR_W = $clog2(TILE_DEPTH);
