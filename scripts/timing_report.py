@@ -97,6 +97,20 @@ def main():
         for start, end, slack, depth in members:
             print(f"    {slack:9.1f} ps  {depth:3d} cells  {start} -> {end}")
 
+    # The fair schedulers' loop
+    print()
+    for name in ("u_ingress.u_wfq", "u_hnq.u_wfq", "u_mem_sched.u_wfq"):
+        report = folder / f"sched_{name}.json"
+        if not report.is_file():
+            fail(f"{report.name} missing in {folder}")
+        try:
+            check = json.loads(report.read_text())["checks"][0]
+            slack = float(check["slack"]) * 1e12
+            start, end = check["startpoint"], check["endpoint"]
+        except (KeyError, ValueError, TypeError, IndexError) as error:
+            fail(f"unparsed scheduler report {report.name} ({error})")
+        print(f"scheduler {name}: worst {slack:.1f} ps, {start} -> {end}")
+
     if wns < 0:
         print("\ntiming: NOT MET at the slow corner")
         sys.exit(1)

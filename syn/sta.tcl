@@ -7,8 +7,9 @@ link_design dsy_l2_slice
 read_sdc $::env(DSY_ROOT)/syn/constraint.sdc
 
 # The reset tree is only built at placement, so we time data pins alone and leave
-# recovery and removal of the asynchronous reset pins to the layout run
+# recovery, removal and the synchronized reset's own fanout to the layout run
 set sta_recovery_removal_checks_enabled 0
+set_false_path -from [get_cells -quiet {u_reset_sync/* u_reset_sync.*}]
 
 set out $::env(DSY_STA_OUT)
 
@@ -16,6 +17,7 @@ set out $::env(DSY_STA_OUT)
 set unit_cells [dict create]
 set unit_area [dict create]
 set macro_count [dict create]
+set lib_area [dict create]
 foreach cell [get_cells -hierarchical *] {
   if { [get_property $cell is_hierarchical] } {
     continue
@@ -28,7 +30,10 @@ foreach cell [get_cells -hierarchical *] {
     set unit "(top)"
   }
   set lib_cell [get_property $cell ref_name]
-  set area [get_property [get_lib_cells */$lib_cell] area]
+  if { ![dict exists $lib_area $lib_cell] } {
+    dict set lib_area $lib_cell [get_property [lindex [get_lib_cells */$lib_cell] 0] area]
+  }
+  set area [dict get $lib_area $lib_cell]
   dict incr unit_cells $unit
   if { [dict exists $unit_area $unit] } {
     dict set unit_area $unit [expr { [dict get $unit_area $unit] + $area }]
@@ -66,3 +71,9 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -format json > $out/paths.json
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/paths_full.rpt
+
+# The three fair schedulers, for the loop of compare, grant and select
+foreach sched {u_ingress/u_wfq u_hnq/u_wfq u_mem_sched/u_wfq} {
+  set name [string map {/ .} $sched]
+  report_checks -path_delay max -to [get_pins $sched/*/D] -format json > $out/sched_$name.json
+}
