@@ -89,8 +89,9 @@ First review
      - High
      - 19-bit values, next virtual time and residue computed ahead, so the
        loop is compare, grant and select.
-     - Synthesis of ``dsy_wfq`` alone at 333 MHz; the full ``make synth``
-       report.
+     - Synthesis of ``dsy_wfq`` alone at 333 MHz, and the ``make synth``
+       timing report, which lists the worst path into each of the three
+       schedulers (all three met at 1 MiB, the tightest with 686 ps).
    * - DR-8
      - With mixed hits and equal MSHR quotas the weight-4 partition is
        capped by its own quota and shares end near 30:30:20:20.

@@ -11,7 +11,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Checks not yet in CI
 - Mutants: the table of 30 is drawn and committed, but the first run was stopped after 13 mutants: 8 killed (M01, M02, M03, M05, M07, M10, M12, M13) and 5 survived (M04 axi_port, M06 data_array, M08 ingress, M14 client_port, M15 data_array), 17 not run. The survivors need new tests or an equivalence proof, so no unit's share is in CI yet; `make mutants` runs all 30.
 - Formal proofs (`make formal`) run outside CI. On the final tree the three ordering-queue proofs and both ingress proofs were rerun and passed; the MSHR proof and the two-partition scheduler proof passed before the last changes and were not rerun. They are bounded for the ordering queue (9, 13 and 14 cycles), the MSHR file (17 cycles) and the ingress wait bound (22 cycles), and the three-partition proof of the fair scheduler did not finish and is not in the suite.
-- `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` was synthesized alone (ASAP7 slow corner, no layout).
+- `make pnr` has not been run on the slice, and `make synth SYNTH_KIB=128` (the cell count that layout would place) has not been run either, because one synthesis of the slice takes about 45 minutes on a loaded machine.
+- `make synth` at 1 MiB was run once, before 1R1W wrappers of 2,048 to 4,096 bits were moved from flops to register-file macros. That change takes twelve flop arrays of about 22,000 cells each (the client ports' response metadata and the MSHR file's keep masks) out of the netlist and has not been synthesized yet.
+- The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 
 ## Targets missed
 - Streaming misses reach 0.873 of the memory R bandwidth against the 0.90 target (`make test`, top/target_stream): every partition streams at its reset MSHR quota of 16 entries; the cause of the remaining gap is not yet found.
@@ -26,4 +28,5 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
 - The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to about a third of the port's bandwidth.
-- Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated), the MSHR allocate path and its 256-wide round-robin pickers are the tightest.
+- Timing at 333 MHz is not closed (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -4875 ps with 1809 failing endpoints. The worst paths run from the tag pipeline's stage-3 line address (`tp_op_s3`, set bit 0) through victim choice to the commit stage's bank selection (`tp_bank_op_s4`, `tp_bank_vic_s4`, -4875 ps, 32 cells) and to `dop_way` (-4305 ps). Most of their delay is in two unbuffered nets of 131 and 135 loads (1.1 ns and 4.1 ns), which ABC cannot buffer because their loads sit in other modules. The same path has about 1.6 ns of logic, so a buffered netlist is expected to meet it, but that was not measured. No RTL change was made for timing yet, and the remaining failing paths per unit are not yet listed.
+- The fair schedulers meet 333 MHz in the same run: the worst path into the ingress scheduler has +686 ps, the ordering queue's +1078 ps and the memory port's +1516 ps.

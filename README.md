@@ -93,6 +93,22 @@ Not built yet: the host-ownership directory (host channels held idle), the
 atomic ALU (atomics answered with ERR) and the maintenance engine. The host
 protocol they will follow is model-checked (`make model`).
 
+## Synthesis and timing
+
+`make synth` runs the OpenROAD flow's Yosys synthesis on the full 1 MiB build
+with the configuration and constraints in `syn/`, and `make synth SYNTH_KIB=128`
+runs the size that `make pnr` places. RAM wrappers over 4,096 bits, and 1R1W
+wrappers of 16 rows or more from 2,048 bits, are built from the platform's
+fakeram7 and fakeregfile macros. The target fails when a macro view is missing,
+when the flow infers any other array over 4,096 bits, or when the flow stops.
+OpenSTA then times the netlist at the slow corner (`syn/sta.tcl`). This is done
+before placement, so only data pins are timed, and the reset tree and the
+buffering of high-fanout nets are left to layout. `scripts/timing_report.py`
+prints the cells and area of every top-level unit, the macros, the worst setup
+slack, the twenty worst paths grouped by start and end unit and the worst path
+into each fair scheduler. It fails on a missing or unparsed report and when
+timing is not met.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -104,6 +120,10 @@ protocol they will follow is model-checked (`make model`).
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
 | Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
+| Synthesis at 1 MiB, cells and area | none | 1,261,184 cells, 680,956 um2 (macros: 128 fakeram7_2048x39, 218 fakeregfile_128x64, 36 fakeregfile_64x64, 228 fakeregfile_32x46); measured before 1R1W wrappers from 2,048 bits were moved to macros | `make synth` |
+| Worst setup slack at 333 MHz, slow corner, before placement | at least 0 ps | -4875 ps, 1809 failing endpoints (missed; see the known-issues file) | `make synth` |
+| Fair-scheduler loop, worst path into each scheduler | at least 0 ps | ingress +686 ps, ordering queue +1078 ps, memory port +1516 ps | `make synth` |
+| Synthesis at 128 KiB, cells | none | not run | `make synth SYNTH_KIB=128` |
 | Proofs at small sizes | pass | 5 of the 7 proofs rerun on the final tree, all passed; depths in the known-issues file | `make formal` |
 
 
