@@ -28,5 +28,5 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
 - The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to about a third of the port's bandwidth.
-- Timing at 333 MHz is not closed (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -4875 ps with 1809 failing endpoints. The worst paths run from the tag pipeline's stage-3 line address (`tp_op_s3`, set bit 0) through victim choice to the commit stage's bank selection (`tp_bank_op_s4`, `tp_bank_vic_s4`, -4875 ps, 32 cells) and to `dop_way` (-4305 ps). Most of their delay is in two unbuffered nets of 131 and 135 loads (1.1 ns and 4.1 ns), which ABC cannot buffer because their loads sit in other modules. The same path has about 1.6 ns of logic, so a buffered netlist is expected to meet it, but that was not measured. No RTL change was made for timing yet, and the remaining failing paths per unit are not yet listed.
+- Timing at 333 MHz is not closed (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -4875 ps with 1809 failing endpoints. The worst paths run from the tag pipeline's stage-3 line address (`tp_op_s3`, set bit 0) through victim choice to the commit stage's bank selection (`tp_bank_op_s4`, `tp_bank_vic_s4`, -4875 ps, 32 cells) and to `dop_way` (-4305 ps). Most of their delay is in two unbuffered nets of 131 and 135 loads (1.1 ns and 4.1 ns), which ABC cannot buffer because their loads sit in other modules. The same path has about 1.6 ns of logic, so a buffered netlist is expected to meet it, but that was not measured. No RTL change was made for timing yet. The worst path into the flops of every other unit (up to three hierarchy levels below it) meets: ordering queue +1078 ps, ingress +686 ps, memory scheduler +1461 ps, MSHR file +540 ps, data array +619 ps, write-back buffer +1592 ps, client port +987 ps, AXI ports +568 ps, registers +1505 ps. Paths into macro pins and deeper flops were not listed one by one.
 - The fair schedulers meet 333 MHz in the same run: the worst path into the ingress scheduler has +686 ps, the ordering queue's +1078 ps and the memory port's +1516 ps.
