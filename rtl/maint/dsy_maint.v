@@ -539,10 +539,10 @@ module dsy_maint (
     end
   end
 
-  // Done and its interrupts; an error answered in the last cycle still counts
-  wire mn_err_final = mn_err_q | mn_b_bad;
-  reg  mn_ev_done_q;
-  reg  mn_ev_err_q;
+  // Done and its interrupts. No watched B can arrive in the finishing cycle, because the
+  // watch is empty by then, so the error flag is already final.
+  reg mn_ev_done_q;
+  reg mn_ev_err_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -550,7 +550,7 @@ module dsy_maint (
       mn_ev_err_q  <= 1'b0;
     end else begin
       mn_ev_done_q <= mn_finish;
-      mn_ev_err_q  <= mn_finish & mn_err_final;
+      mn_ev_err_q  <= mn_finish & mn_err_q;
     end
   end
 
