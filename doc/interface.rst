@@ -433,6 +433,7 @@ Signal        Value in a MAINT record
 ============  =============================================================
 cs_line       the line acted on
 cs_part       the partition that allocated that line
+cs_rid        0 for a step of a command, 1 for a step of a way-mask walk
 cs_mask       bits 3:0 the sectors written back, bit 4 the line was dropped
 cs_half       0
 cs_data       0

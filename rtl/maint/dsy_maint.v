@@ -563,6 +563,7 @@ module dsy_maint (
     mn_op = {OP_W{1'b0}};
     mn_op[OP_CODE_LO+:OPC_W] = OPC_MAINT;
     mn_op[OP_SRC_LO+:SRC_W] = SRC_MAINT;
+    mn_op[OP_RID_LO] = ~mn_walk_sw_q;
     mn_op[OP_PART_LO+:PART_W] = mn_walk_part_q;
     mn_op[OP_LINE_LO+:LINE_W] = mn_st_line_q[mn_pres_slot_q];
     mn_op[MNT_WAYS_LO+:NUM_WAYS] = mn_walk_ways_q;

@@ -236,6 +236,7 @@ module tb_maint;
 
   // Fields of the command under test, to check the steps against
   bit x_active;
+  bit x_shrink;
   bit x_set_walk;
   bit x_drop;
   bit x_part_f;
@@ -265,6 +266,8 @@ module tb_maint;
     r.reason = WAIT_NONE;
 
     // The step must carry the command's scope
+    if (op[OP_RID_LO+:RID_W] != RID_W'(x_shrink))
+      $fatal(1, "step names walk %0d", op[OP_RID_LO+:RID_W]);
     if (op[OP_CODE_LO+:OPC_W] != OPC_MAINT || op[OP_SRC_LO+:SRC_W] != SRC_MAINT)
       $fatal(1, "step with code %0d source %0d", op[OP_CODE_LO+:OPC_W], op[OP_SRC_LO+:SRC_W]);
     if (set_step != x_set_walk || op[MNT_DROP] != x_drop || op[MNT_PART] != x_part_f ||
@@ -505,6 +508,7 @@ module tb_maint;
     longint top = (longint'(1) << LINE_W) - 1;
     longint eff = lines;
     if (base + eff - 1 > top) eff = top - base + 1;
+    x_shrink = 0;
     x_drop = (kind != MNT_CLEAN);
     x_part_f = (scope == MNT_SCOPE_PART);
     x_range_f = (scope == MNT_SCOPE_RANGE);
@@ -722,6 +726,7 @@ module tb_maint;
         bit [NUM_WAYS-1:0] later = 8'b0001_0000;
         longint done_at;
         start_misses(6);
+        x_shrink = 1;
         x_drop = 1;
         x_part_f = 1;
         x_range_f = 0;
