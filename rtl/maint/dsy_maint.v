@@ -539,10 +539,10 @@ module dsy_maint (
     end
   end
 
-  // Done and its interrupts; an error answered in the last cycle still counts
-  wire mn_err_final = mn_err_q | mn_b_bad;
-  reg  mn_ev_done_q;
-  reg  mn_ev_err_q;
+  // Done and its interrupts. No watched B can arrive in the finishing cycle, because the
+  // watch is empty by then, so the error flag is already final.
+  reg mn_ev_done_q;
+  reg mn_ev_err_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -550,7 +550,7 @@ module dsy_maint (
       mn_ev_err_q  <= 1'b0;
     end else begin
       mn_ev_done_q <= mn_finish;
-      mn_ev_err_q  <= mn_finish & mn_err_final;
+      mn_ev_err_q  <= mn_finish & mn_err_q;
     end
   end
 
@@ -563,6 +563,7 @@ module dsy_maint (
     mn_op = {OP_W{1'b0}};
     mn_op[OP_CODE_LO+:OPC_W] = OPC_MAINT;
     mn_op[OP_SRC_LO+:SRC_W] = SRC_MAINT;
+    mn_op[OP_RID_LO] = ~mn_walk_sw_q;
     mn_op[OP_PART_LO+:PART_W] = mn_walk_part_q;
     mn_op[OP_LINE_LO+:LINE_W] = mn_st_line_q[mn_pres_slot_q];
     mn_op[MNT_WAYS_LO+:NUM_WAYS] = mn_walk_ways_q;
