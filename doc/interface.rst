@@ -173,28 +173,28 @@ value of the word in the serialization order at the atomic's commit, so a
 number of atomics to one word from any ports behave as if applied one at a
 time in commit order.
 
-=========  ==================================================================
-Operation  New value
-=========  ==================================================================
-ADD        old + operand, wrapping at the operand size
-SMIN/SMAX  signed minimum or maximum of old and operand
-UMIN/UMAX  unsigned minimum or maximum of old and operand
-AND/OR/XOR bitwise
-XCHG       operand
-CAS        operand if old equals the compare value, otherwise old (the word
-           is written back unchanged and the atomic still counts as a write)
-FADD       IEEE 754 addition of old and operand, rounded to nearest even
-FMIN/FMAX  IEEE 754 minimumNumber or maximumNumber of old and operand
-=========  ==================================================================
+==========  ==================================================================
+Operation   New value
+==========  ==================================================================
+ADD         old + operand, wrapping at the operand size
+SMIN/SMAX   signed minimum or maximum of old and operand
+UMIN/UMAX   unsigned minimum or maximum of old and operand
+AND/OR/XOR  bitwise
+XCHG        operand
+CAS         operand if old equals the compare value, otherwise old (the word
+            is written back unchanged and the atomic still counts as a write)
+FADD        IEEE 754 addition of old and operand, rounded to nearest even
+FMIN/FMAX   IEEE 754 minimumNumber or maximumNumber of old and operand
+==========  ==================================================================
 
 Floating-point atomics follow IEEE 754 for binary32 (F32) and binary16 (F16),
 and the same rules for bfloat16 (BF16, 8 exponent and 7 fraction bits).
 Subnormal inputs and results are kept and never flushed. A result too large
 for the format is an infinity of the right sign. Any NaN result is the
 canonical quiet NaN of the format, positive with only the top fraction bit
-set (0x7FC00000, 0x7E00 and 0x7FC0). A sum that is exactly
-zero is +0 when the operands have opposite signs (1.0 plus -1.0, or +0 plus
--0) and keeps their sign when they have the same sign (-0 plus -0 is -0).
+set (0x7FC00000, 0x7E00 and 0x7FC0). A sum that is exactly zero is +0 when
+the operands have opposite signs (1.0 plus -1.0, or +0 plus -0) and keeps
+their sign when they have the same sign (-0 plus -0 is -0).
 FMIN and FMAX treat a NaN operand as missing: with one NaN they return the
 other operand unchanged, and with two NaNs the canonical NaN. They order -0
 below +0. Exception flags are not kept.
