@@ -26,6 +26,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4); the atomic version of that test is not written yet.
 
 ## Design weaknesses found and not yet fixed
+- Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all (`make synth_unit UNIT=atomic_alu`). At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
 - An atomic whose fetch ends in a memory read error is never answered with ERR. The MSHR's repair restores the sectors, and the atomic fetches again when it is retried, so a persistent read error keeps it retrying.
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
