@@ -262,6 +262,8 @@ module tb_data_array;
     logic [AOP_W-1:0] aop;
     logic [ATYPE_W-1:0] atype;
     logic [63:0] cmp;
+    bit fixed;
+    logic [63:0] result;
   } op_t;
 
   typedef struct {
@@ -503,7 +505,10 @@ module tb_data_array;
       dop_atype = o.atype;
       dop_cmp = o.cmp;
       atomics_seen++;
-      if (!m_poison[li][mw]) begin
+      if (o.fixed) begin
+        // A generated vector: the whole new word comes with it
+        m_data[li][64*mw+:64] = o.result;
+      end else if (!m_poison[li][mw]) begin
         logic [63:0] old_word = m_data[li][64*mw+:64];
         logic [63:0] res = atomic_ref(o.aop, o.atype, old_word >> (8 * offset),
                                       o.data[64*w+:64] >> (8 * offset), o.cmp);
@@ -1603,6 +1608,55 @@ module tb_data_array;
     end
   endtask
 
+  // Every vector of the ALU's SoftFloat set through the bank: a whole-word write of the old
+  // word, the atomic, and a read of the result, over words, rows and banks
+  task automatic test_atomic_vectors();
+    int fd;
+    int n = 0;
+    string line;
+    fill_line(26, 3);
+    fill_line(27, 4);
+    drain();
+    fd = $fopen("dv/tests/cases/atomic_alu_vectors.txt", "r");
+    if (fd == 0) $fatal(1, "cannot open the atomic vectors");
+    while ($fgets(line, fd) > 0) begin
+      op_t o;
+      logic [3:0] aop;
+      logic [2:0] atype;
+      logic [2:0] offset;
+      logic [63:0] old_word, operand, cmp, expected;
+      string name;
+      int size;
+      int set, way, half, w;
+      if (line.len() < 2 || line[0] == "#") continue;
+      if ($sscanf(line, "%h %h %h %h %h %h %h %s", aop, atype, offset, old_word, operand, cmp,
+                  expected, name) != 8)
+        $fatal(1, "unparsed vector line: %s", line);
+      n++;
+      set = (n % 2) ? 26 : 27;
+      way = (n % 2) ? 3 : 4;
+      half = (n / 2) % 2;
+      w = (n / 4) % 8;
+      size = (atype == ATYPE_I64) ? 8 : ((atype == ATYPE_I32 || atype == ATYPE_F32) ? 4 : 2);
+      o = mk(DOP_WRITE, set, way, half, 64'hff << (8 * w));
+      o.data[64*w+:64] = old_word;
+      push_op(o);
+      o = mk(DOP_ATOMIC, set, way, half, 64'(((1 << size) - 1) << (8 * w + offset)));
+      o.data[64*w+:64] = operand;
+      o.aop = aop;
+      o.atype = atype;
+      o.cmp = cmp;
+      o.fixed = 1'b1;
+      o.result = expected;
+      push_op(o);
+      if (n % 3 == 0) push_op(mk(DOP_READ, set, way, half, '1));
+      if (n % 64 == 0) wait_dir();
+    end
+    $fclose(fd);
+    wait_dir();
+    if (n < 1000) $fatal(1, "only %0d vectors run", n);
+  endtask
+
   initial begin
     string test;
     build_matrix();
@@ -1640,6 +1694,7 @@ module tb_data_array;
       "perf_mix": test_perf_mix();
       "fill_wait": test_fill_wait();
       "atomic_forward": test_atomic_forward();
+      "atomic_vectors": test_atomic_vectors();
       "dr11_atomic": test_dr11_atomic();
       "atomic_random": begin
         atomic_pct = 30;

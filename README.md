@@ -89,7 +89,8 @@ What works in this release, each covered by the tests named in the test lists:
   to the next access of its row, an atomic that misses fetches its half and
   runs when the fill is in, and an atomic on an uncorrectable word leaves the
   poison codeword and answers poison. The ALU is checked against vectors from
-  Berkeley SoftFloat (`scripts/gen_atomic_vectors.py`).
+  Berkeley SoftFloat (`scripts/gen_atomic_vectors.py`), alone and through a
+  data bank.
 - The MSHR file (128 entries, 256 reads in flight, secondary-miss merging,
   deferred answers when a port is full), the write-back buffer (masked
   write-back, same-line write order) and the memory scheduler (weighted fair
