@@ -310,7 +310,9 @@ operands are unpacked into one form for all three formats (the format's own
 biased exponent in 8 bits and a 24-bit significand), added with guard, round
 and sticky bits, and rounded to nearest even at the last fraction bit of their
 format. A normalizing shift stops at the smallest exponent, which keeps
-subnormal results. Every bank has its own ALU.
+subnormal results. Every bank has its own ALU, in ``dsy_atomic_stage``
+together with the row, word and poison bit that travel beside it and the
+encoder of the atomic's write.
 
 Synthesized alone for the slow corner (``make synth_unit UNIT=atomic_alu``),
 the ALU is about 7,900 cells and its longest register-to-register path is
