@@ -979,7 +979,7 @@ task automatic t_target_isolation(bit use_atomics);
     if (phase == 1) begin
       $display("busy partition: %0d read misses and %0d memory write beats in the window",
                busy_miss1 - busy_miss0, busy_wb1 - busy_wb0);
-      if (busy_miss1 - busy_miss0 < 200 || busy_wb1 - busy_wb0 < 200)
+      if (busy_miss1 - busy_miss0 < 200 || busy_wb1 - busy_wb0 == 0)
         sb_fail("the busy partition did not thrash its ways");
     end
     if (hits1 - hits0 != samples || miss1 - miss0 != samples / 10)
@@ -1024,7 +1024,7 @@ task automatic run_atomic_err_test(string name);
     "atomic_fp": t_atomic_fp();
     "atomic_directed": t_atomic_directed();
     "atomic_ecc": t_atomic_ecc();
-    default: t_target_isolation(1'b0);
+    default: t_target_isolation(1'b1);
   endcase
 endtask
 

@@ -15,26 +15,16 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Targets missed
 - Streaming misses reach 0.873 of the memory R bandwidth against the 0.90 target (`make test`, top/target_stream): every partition streams at its reset MSHR quota of 16 entries; the cause of the remaining gap is not yet found.
 
-## Tests whose expectations predate atomics
-- `top/atomic_err@16`: the test expects every well-formed atomic to be answered with ERR and to change nothing, as in the release without atomics. Atomics now execute as the interface specification's Atomic operations section states, so the test fails until it checks the atomics' results.
-- `top/dr4_event_sweep@10`: the scoreboard expects the atomic in each sweep step to commit as ERROR; it now commits as ATOMIC, and the scoreboard stops the test there.
-
 ## Tests waiting for unbuilt parts
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
-- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4); the atomic version of that test is not written yet.
+- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with atomics by top/target_isolation.
 
-## Atomics, error paths and isolation
-- `top/dr4_event_sweep@10`: its atomic commits as ERROR because the atomic ALU is not yet in the slice, and the interface specification (Atomic operations) now requires well-formed atomics to execute.
-- `top/atomic_int_hammer@39`: fails for the same reason (well-formed atomics commit as ERROR).
-- `top/atomic_int_hammer@40`: fails for the same reason, run with response backpressure.
-- `top/atomic_fp@41`: fails for the same reason; the floating-point replay has not yet run on the slice.
-- `top/atomic_directed@42`: fails for the same reason.
-- `top/atomic_ecc@43`: fails for the same reason; the DR-11 case of an atomic over an uncorrectable word is therefore not yet shown at the top level.
-- The isolation target is measured with the busy partition hammering one line with writes (top/target_isolation), because atomics do not execute yet.
+## Error paths
 - The register specification does not say which address a tag parity error logs. The slice logs the address rebuilt from the stored tag, which is wrong when a tag bit flipped, so top/err_tag_parity checks only the set bits in that case.
 - The register specification does not say whether memory read and write errors are correctable or uncorrectable events. The slice counts them as uncorrectable, and top/err_memory expects that.
+- Two correctable errors that one read finds in one cycle are counted once, as the register specification allows (one event per source and cycle), so top/err_two_events accepts a count of one there and checks that both words are repaired.
 
 ## Design weaknesses found and not yet fixed
 - An atomic whose fetch ends in a memory read error is never answered with ERR. The MSHR's repair restores the sectors, and the atomic fetches again when it is retried, so a persistent read error keeps it retrying.
