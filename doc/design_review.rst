@@ -118,7 +118,8 @@ First review
      - One in-order queue per bank, issue gated by the credits of the banks
        used, and the bank taken from the sector and way bit 0 XOR set bit 0.
      - Top-level ``dr10_bank_isolation`` with the busy partition's way mask on
-       even ways; the isolation target once atomics exist.
+       even ways; ``target_isolation``, the isolation target, with the busy
+       partition hammering one line with atomics.
    * - DR-11
      - A read finds a correctable error, a younger write commits to the word,
        and the repair writes the old value over it. An atomic on an
