@@ -27,6 +27,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Two correctable errors that one read finds in one cycle are counted once, as the register specification allows (one event per source and cycle), so top/err_two_events accepts a count of one there and checks that both words are repaired.
 
 ## Design weaknesses found and not yet fixed
+- `top/err_poison_flip@45`: a poison codeword with one more flipped bit decodes as a correctable error, so the read returns data without poison. The poison check pattern has weight two, and one flipped bit on top of it can look like a single-bit error.
 - An atomic whose fetch ends in a memory read error is never answered with ERR. The MSHR's repair restores the sectors, and the atomic fetches again when it is retried, so a persistent read error keeps it retrying.
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.

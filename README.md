@@ -108,6 +108,7 @@ maintenance engine. The host protocol they will follow is model-checked
 | Unloaded hit latency, request handshake to first response beat | at most 14 cycles | 12 cycles | `make test` (top/target_hit_latency) |
 | Lookups per cycle, eight ports of random sector reads that hit | at least 0.95 | 1.000 | `make test` (top/target_lookups) |
 | Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 0.873 (missed) | `make test` (top/target_stream) |
+| Added mean hit latency of a quiet partition beside one that hammers a line with atomics and thrashes its own ways | at most 4 cycles | 0.64 cycles (12.00 alone, 12.64 beside) | `make test` (top/target_isolation) |
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
