@@ -18,26 +18,16 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Targets missed
 
-## Tests whose expectations predate atomics
-- `top/atomic_err@16`: the test expects every well-formed atomic to be answered with ERR and to change nothing, as in the release without atomics. Atomics now execute as the interface specification's Atomic operations section states, so the test fails until it checks the atomics' results.
-- `top/dr4_event_sweep@10`: the scoreboard expects the atomic in each sweep step to commit as ERROR; it now commits as ATOMIC, and the scoreboard stops the test there.
-
 ## Tests waiting for unbuilt parts
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
-- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4); the atomic version of that test is not written yet.
+- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with atomics by top/target_isolation.
 
-## Atomics, error paths and isolation
-- `top/dr4_event_sweep@10`: its atomic commits as ERROR because the atomic ALU is not yet in the slice, and the interface specification (Atomic operations) now requires well-formed atomics to execute.
-- `top/atomic_int_hammer@39`: fails for the same reason (well-formed atomics commit as ERROR).
-- `top/atomic_int_hammer@40`: fails for the same reason, run with response backpressure.
-- `top/atomic_fp@41`: fails for the same reason; the floating-point replay has not yet run on the slice.
-- `top/atomic_directed@42`: fails for the same reason.
-- `top/atomic_ecc@43`: fails for the same reason; the DR-11 case of an atomic over an uncorrectable word is therefore not yet shown at the top level.
-- The isolation target is measured with the busy partition hammering one line with writes (top/target_isolation), because atomics do not execute yet.
+## Error paths
 - The register specification does not say which address a tag parity error logs. The slice logs the address rebuilt from the stored tag, which is wrong when a tag bit flipped, so top/err_tag_parity checks only the set bits in that case.
 - The register specification does not say whether memory read and write errors are correctable or uncorrectable events. The slice counts them as uncorrectable, and top/err_memory expects that.
+- Two correctable errors that one read finds in one cycle are counted once, as the register specification allows (one event per source and cycle), so top/err_two_events accepts a count of one there and checks that both words are repaired.
 
 ## Design weaknesses found and not yet fixed
 - Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated) is the tightest. The MSHR file's free-entry search and lookup no longer wait for the commit decision of the same cycle and its pickers search in parallel, but no synthesized path confirms the MSHR file at 3.0 ns yet.
@@ -45,6 +35,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - An allocation whose last own way is held by an older operation still in the tag pipeline is sent back WAIT_NONE and retries once before it can park on WAIT_WAY, because parking on a way that is not yet an MSHR lock could lose the wake-up. So k reads of one set on a one-way partition cost up to k(k-1) send-backs, not k(k-1)/2 + k (reasoned; the top-level test that counts them is on another branch).
 - The copy-engine streaming rate with 128 reorder chunks per AXI port is derived from the round trip, not measured: no top-level test streams misses through an AXI port at its full rate.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all (`make synth_unit UNIT=atomic_alu`). At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
+- `top/err_poison_flip@45`: a poison codeword with one more flipped bit decodes as a correctable error, so the read returns data without poison. The poison check pattern has weight two, and one flipped bit on top of it can look like a single-bit error.
 - An atomic whose fetch ends in a memory read error is never answered with ERR. The MSHR's repair restores the sectors, and the atomic fetches again when it is retried, so a persistent read error keeps it retrying.
 - R2-4 (maintenance done only after earlier write-backs reach memory) and the maintenance half of DR-1 (writes into ways freed by a clean-invalidate): the engine is built and its unit bench checks the done rule, but the top-level maintenance tests are not in `dv/top/tests.list` yet.
 - Maintenance and host-held lines: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers a command over host-held lines until the directory exists.
