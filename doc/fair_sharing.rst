@@ -187,6 +187,21 @@ idle_return       a partition returns after 300,000 idle cycles           pass
 churn             random requests, weights, costs and take                pass
 ================  ======================================================  ======
 
+At the top level, partitions 0 to 3 run at ingress and memory weights 4:2:1:1
+with queue, MSHR and write-back quotas and way masks in the same proportion,
+each offering a mix of hits, misses and writes on two client ports. Their tag
+slots are counted on the commit stream over 100,000 cycles, and their memory
+data beats over another 100,000 cycles with the memory model accepting a
+command in about one cycle in five, so that the memory port is the
+bottleneck. Both must be within 2% of each weight's share (``make test``,
+top/fair_share; the figures are in the README). A second test changes the
+weights to 1:1:2:4 under traffic and back, and the shares follow within the
+same 2% (top/fair_reweight). A third keeps three partitions busy at weight 1
+for 300,000 cycles while the fourth is idle, and then checks that the
+returning partition's first hit and first miss wait for no more than two
+grants to each other partition at each scheduler, plus the grants that fit in
+the unloaded path (top/fair_idle_return).
+
 The grant shape, the spread bound and the wait bound of 511 are also proved
 with SymbiYosys at two partitions, by k-induction, so from any reachable
 state and for any weights, costs and take. The proof at three partitions was

@@ -496,8 +496,10 @@ package dsy_tb_pkg;
           rec.hwr,
           rec.hseq
       );
-    st_part_slots[rec.part]++;
-    if (rec.sb_valid) st_part_sb[rec.part][rec.sb_reason]++;
+    if (rec.src < 4'(num_ports + 2)) begin
+      st_part_slots[rec.part]++;
+      if (rec.sb_valid) st_part_sb[rec.part][rec.sb_reason]++;
+    end
     if (rec.sb_valid) begin
       bit [47:0] k = pend_key(rec.src, rec.opc != OPC_READ, rec.line);
       last_sb_reason[k] = rec.sb_reason;

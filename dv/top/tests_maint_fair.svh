@@ -137,6 +137,7 @@ task automatic fair_weights(int w[4], bit with_ways);
     if (with_ways) begin
       set_ways(p, 16'(((32'h1 << nw) - 1) << way_base));
       way_base += nw;
+      mnt_wait_shrink();
     end
     $display("partition %0d: weight %0d, quotas %0d queue, %0d MSHR, %0d write-back", p, w[p],
              hq, mq, bq);
@@ -224,6 +225,9 @@ task automatic fair_common_setup();
   fair_cold_sets = SETS / 2;
   wait_ready();
   max_cycles = cycle + 600000;
+
+  // Way-mask walks of the set-up run one step per cycle; none runs during a window
+  reg_write(12'h018, 32'h1);
 endtask
 
 // Four backlogged partitions at 4:2:1:1: tag slots with the memory unpaced,
@@ -393,7 +397,7 @@ task automatic t_part_locked_ways();
   wait_ready();
   max_cycles = cycle + 200000;
   set_ways(p, 16'h1);
-  wait_cycles(2000);
+  mnt_wait_shrink();
   for (int round = 0; round < 6; round++) begin
     int set = (round * 37 + 5) % SETS;
     longint sb0[8];
@@ -682,7 +686,7 @@ task automatic mnt_wait_body();
     if (m.cyc < mnt_accept || m.cyc > mnt_done_cycle) continue;
     if (m.mask[3:0] != 0) n_wb++;
     if (m.mask[4]) n_drop++;
-    if (mnt_scope == MNT_RANGE && !mnt_line_in_scope(m.line))
+    if (mnt_scope == MNT_RANGE && m.mask != 0 && !mnt_line_in_scope(m.line))
       sb_fail($sformatf("maintenance step on line %h outside the range", m.line));
     if (mnt_scope == MNT_PART && m.mask != 0 && m.part != 3'(mnt_part))
       sb_fail($sformatf("maintenance of partition %0d acted on a line of partition %0d", mnt_part,
@@ -1063,6 +1067,7 @@ task automatic t_mnt_r24_slow_b();
 
     // Dirty lines in a one-way partition, then evicted by the same partition
     set_ways(p, 16'h1 << round);
+    mnt_wait_shrink();
     for (int i = 0; i < n; i++)
     cp_write(i % NUM_PORTS, base + 48'(i * 128), 1'b1, {rand_mask32(), rand_mask32()}, 3'(p));
     drain();
@@ -1212,6 +1217,7 @@ task automatic t_mnt_dr1_freed_ways();
   int p = NUM_PARTS - 1;
   mnt_setup(1);
   set_ways(p, 16'h3);
+  mnt_wait_shrink();
   for (int round = 0; round < 4; round++) begin
     bit [47:0] base = line_addr(43000 + round * 4, 0);
     int n = 16;

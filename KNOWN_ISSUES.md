@@ -18,9 +18,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Tests waiting for unbuilt parts
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
-- R2-4 (maintenance done only after earlier write-backs reach memory) and the maintenance half of DR-1 (writes into ways freed by a clean-invalidate): the engine is built and its unit bench checks the done rule, but the top-level maintenance tests are not in `dv/top/tests.list` yet.
 - Maintenance and host-held lines: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers a command over host-held lines until the directory exists.
-- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
+- Isolation target: measured with a partition hammering one line with writes instead of atomics until atomics exist (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
 ## Design weaknesses found and not yet fixed
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on; each repeat costs one maintenance slot. Reads that are sure to hit do not hold it.
