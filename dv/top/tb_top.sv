@@ -465,17 +465,21 @@ module tb_top;
     ready_cycle = cycle;
   endtask
 
-  // Wait until every queued request has been answered
-  task automatic drain(longint limit = 200000);
-    longint start = cycle;
-    while (cp_queued() > 0 || outstanding > 0) begin
-      @(posedge clk);
-      if (cycle - start > limit) begin
-        sb_dump();
-        $fatal(1, "drain: %0d queued, %0d outstanding, %0d chunks uncommitted after %0d cycles",
-               cp_queued(), outstanding, pending_chunks(), limit);
-      end
+  // Wait until every queued request has been answered. The time-out is checked
+  // by one process because Verilator copies a task into every call site.
+  longint drain_give_up;
+
+  always @(posedge clk)
+    if (drain_give_up != 0 && cycle > drain_give_up) begin
+      sb_dump();
+      $fatal(1, "drain: %0d queued, %0d outstanding, %0d chunks uncommitted at the time limit",
+             cp_queued(), outstanding, pending_chunks());
     end
+
+  task automatic drain(longint limit = 200000);
+    drain_give_up = cycle + limit;
+    while (cp_queued() > 0 || outstanding > 0) @(posedge clk);
+    drain_give_up = 0;
     repeat (4) @(posedge clk);
     if (pending_chunks() != 0) sb_fail("chunks left uncommitted after every response");
     if (hio_order.size() != 0) sb_fail("host I/O writes left uncommitted");
