@@ -29,7 +29,11 @@ behind it. Its commit stage decides the order of every access to a line.
 | NUM_PARTS | 8 | 1 to 8 | 8, 1 |
 
 The default build is every upper end; the `small` build is every lower end
-(128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition).
+(128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition), and the `mixed`
+test build takes 8 ways and 32 MSHRs with 1 MiB, 8 ports and 8 partitions.
+The random mixed test and the directed feature tests run on the default and
+the small build, and a line of `dv/top/tests.list` names its build
+(`top`, `top_small` or `top_mixed`; the builds are in `dv/top/configs.list`).
 
 ## Layout
 
