@@ -775,6 +775,12 @@ task automatic mnt_wait_shrink(longint limit = 200000);
   end while (st & MNT_SHRINK);
 endtask
 
+// A whole line written, both halves, so that a later read of either half hits
+function automatic void mnt_write_line(int port, bit [47:0] a, int part);
+  cp_write(port, a, 1'b1, '1, 3'(part));
+  cp_write(port, a + 48'h40, 1'b1, '1, 3'(part));
+endfunction
+
 // Outcome of a read of a whole line, both halves, from one port
 task automatic mnt_read_line(int port, bit [47:0] a, int part, output bit [2:0] outcome[2]);
   dsy_req r[2];
@@ -855,15 +861,13 @@ task automatic t_mnt_scopes();
   set_ways(part3, low);
   for (int s = ab_set0; s < ab_set0 + 8; s++)
   for (int k = 0; k < half_ways; k++)
-  cp_write(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3000 + k, s), 1'b1, '1,
-           3'(part3));
+  mnt_write_line(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3000 + k, s), part3);
   drain();
   mnt_wait_shrink();
   set_ways(part3, all);
   for (int s = ab_set0; s < ab_set0 + 8; s++)
   for (int k = 0; k < half_ways; k++)
-  cp_write(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3100 + k, s), 1'b1, '1,
-           3'(part3));
+  mnt_write_line(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3100 + k, s), part3);
   drain();
   fair_preload(4'hF);
 
@@ -975,8 +979,7 @@ task automatic t_mnt_shrink_ways();
   // Partition 3 fills sets with dirty lines in every way
   for (int s = set0; s < set0 + nsets; s++)
   for (int k = 0; k < NUM_WAYS; k++)
-  cp_write((s + k) % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3200 + k, s), 1'b1, {
-           rand_mask32(), rand_mask32()}, 3'(p));
+  mnt_write_line((s + k) % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3200 + k, s), p);
   drain();
 
   // Shrink under traffic of partitions 0 and 1, and partition 0 writes into the sets
@@ -1034,8 +1037,8 @@ task automatic t_mnt_shrink_ways();
   // Grown back, the partition fills every way of a set again
   set_ways(p, all);
   for (int k = 0; k < NUM_WAYS; k++)
-  cp_write(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3400 + k, set0 + nsets),
-           1'b1, '1, 3'(p));
+  mnt_write_line(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3400 + k, set0 + nsets),
+                 p);
   drain();
   for (int k = 0; k < NUM_WAYS; k++) begin
     bit [2:0] outcome[2];
