@@ -111,7 +111,7 @@ model-checked (`make model`).
 | Lookups per cycle, eight ports of random sector reads that hit | at least 0.95 | 1.000 | `make test` (top/target_lookups) |
 | Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 0.873 (missed) | `make test` (top/target_stream) |
 | Fair share of tag slots, partitions 0 to 3 at 4:2:1:1 with quotas in proportion, mixed hits and misses, 100,000 cycles | each within 2% of its weight's share | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (top/fair_share) |
-| Fair share of memory beats, the same partitions with the memory paced to be the bottleneck, 100,000 cycles | each within 2% of its weight's share | 0.5000, 0.2500, 0.1251, 0.1249 | `make test` (top/fair_share) |
+| Fair share of memory beats, the same partitions with the memory paced to be the bottleneck, 100,000 cycles | each within 2% of its weight's share | 0.4999, 0.2500, 0.1251, 0.1250 | `make test` (top/fair_share) |
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
