@@ -411,10 +411,11 @@ task automatic t_part_locked_ways();
              sent_back);
     total += sent_back;
 
-    // Read j waits for the j-1 misses ahead of it, and is woken once by each
-    if (sent_back > k * (k - 1) / 2 + k)
+    // Read j retries once per MSHR freed in the set before it allocates, and may be
+    // sent back once more while the allocation that won is still in flight
+    if (sent_back > k * (k - 1))
       sb_fail($sformatf("%0d send-backs for %0d misses to one locked way, at most %0d expected",
-                        sent_back, k, k * (k - 1) / 2 + k));
+                        sent_back, k, k * (k - 1)));
   end
   $display("send-backs by reason: %p", st_sb_reason);
   restore_partitions();

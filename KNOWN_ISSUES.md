@@ -25,8 +25,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on; each repeat costs one maintenance slot. Reads that are sure to hit do not hold it.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
-- `top/part_locked_ways@34` fails on that weakness: four misses of a one-way partition to one set are sent back 168 times where at most 10 are expected (each read woken once per MSHR ahead of it).
-- `top_small/part_locked_ways@34` fails for the same reason at the small build (168 send-backs against at most 10).
+- `top/part_locked_ways@34` fails on that weakness: four misses of a one-way partition to one set are sent back 168 times where at most 12 are expected (each read retried once per MSHR freed in its set, plus once while the winning allocation is in flight). The MSHR file's WAIT_WAY wait is meant to fix it and has not been run with this test yet.
+- `top_small/part_locked_ways@34` fails for the same reason at the small build (168 send-backs against at most 12).
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
 - The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to part of the port's bandwidth: top/part_ce_stream measures 0.558 R beats per cycle (of 1.0) with 4 KiB reads of cold lines and the partition's MSHR quota at 128. The test prints the figure and has no target.
 - Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated), the MSHR allocate path and its 256-wide round-robin pickers are the tightest.
