@@ -212,8 +212,10 @@ function automatic int fair_check(string what, longint count[4], int w[4]);
 endfunction
 
 // Memory is the bottleneck: the port accepts a command in about one cycle in five
+// at 128 MSHRs. Fewer MSHRs get a slower port, or a weight-1 partition with its
+// few MSHRs could not keep enough reads waiting and would be held back by its quota.
 task automatic fair_pace_memory(bit on);
-  mem_ready_pct = on ? 20 : 100;
+  mem_ready_pct = on ? 20 * NUM_MSHRS / 128 : 100;
 endtask
 
 task automatic fair_common_setup();

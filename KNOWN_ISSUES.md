@@ -21,6 +21,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Maintenance and host-held lines: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers a command over host-held lines until the directory exists.
 - Isolation target: measured with a partition hammering one line with writes instead of atomics until atomics exist (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
+## Tests failing or not yet rerun
+- `top_mixed/fair_share@31` failed its memory share at the mixed build (32 MSHRs, quotas 16:8:4:4): partition 3 got 0.1223 against 0.1250 (2.2% low) because with 4 MSHRs and the memory accepting a command in one cycle in five it could not keep reads waiting, so it was held back by its own quota (design review DR-8). The test now paces the memory in proportion to NUM_MSHRS (one cycle in twenty at 32 MSHRs) and has not been rerun at that build. Its tag-slot shares were exact.
+
 ## Design weaknesses found and not yet fixed
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on; each repeat costs one maintenance slot. Reads that are sure to hit do not hold it.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
