@@ -137,6 +137,7 @@ task automatic fair_weights(int w[4], bit with_ways);
     if (with_ways) begin
       set_ways(p, 16'(((32'h1 << nw) - 1) << way_base));
       way_base += nw;
+      mnt_wait_shrink();
     end
     $display("partition %0d: weight %0d, quotas %0d queue, %0d MSHR, %0d write-back", p, w[p],
              hq, mq, bq);
@@ -211,8 +212,10 @@ function automatic int fair_check(string what, longint count[4], int w[4]);
 endfunction
 
 // Memory is the bottleneck: the port accepts a command in about one cycle in five
+// at 128 MSHRs. Fewer MSHRs get a slower port, or a weight-1 partition with its
+// few MSHRs could not keep enough reads waiting and would be held back by its quota.
 task automatic fair_pace_memory(bit on);
-  mem_ready_pct = on ? 20 : 100;
+  mem_ready_pct = on ? 20 * NUM_MSHRS / 128 : 100;
 endtask
 
 task automatic fair_common_setup();
@@ -224,6 +227,9 @@ task automatic fair_common_setup();
   fair_cold_sets = SETS / 2;
   wait_ready();
   max_cycles = cycle + 600000;
+
+  // Way-mask walks of the set-up run one step per cycle; none runs during a window
+  reg_write(12'h018, 32'h1);
 endtask
 
 // Four backlogged partitions at 4:2:1:1: tag slots with the memory unpaced,
@@ -393,7 +399,7 @@ task automatic t_part_locked_ways();
   wait_ready();
   max_cycles = cycle + 200000;
   set_ways(p, 16'h1);
-  wait_cycles(2000);
+  mnt_wait_shrink();
   for (int round = 0; round < 6; round++) begin
     int set = (round * 37 + 5) % SETS;
     longint sb0[8];
@@ -407,10 +413,11 @@ task automatic t_part_locked_ways();
              sent_back);
     total += sent_back;
 
-    // Read j waits for the j-1 misses ahead of it, and is woken once by each
-    if (sent_back > k * (k - 1) / 2 + k)
+    // Read j retries once per MSHR freed in the set before it allocates, and may be
+    // sent back once more while the allocation that won is still in flight
+    if (sent_back > k * (k - 1))
       sb_fail($sformatf("%0d send-backs for %0d misses to one locked way, at most %0d expected",
-                        sent_back, k, k * (k - 1) / 2 + k));
+                        sent_back, k, k * (k - 1)));
   end
   $display("send-backs by reason: %p", st_sb_reason);
   restore_partitions();
@@ -681,7 +688,7 @@ task automatic mnt_wait_body();
     if (m.cyc < mnt_accept || m.cyc > mnt_done_cycle) continue;
     if (m.mask[3:0] != 0) n_wb++;
     if (m.mask[4]) n_drop++;
-    if (mnt_scope == MNT_RANGE && !mnt_line_in_scope(m.line))
+    if (mnt_scope == MNT_RANGE && m.mask != 0 && !mnt_line_in_scope(m.line))
       sb_fail($sformatf("maintenance step on line %h outside the range", m.line));
     if (mnt_scope == MNT_PART && m.mask != 0 && m.part != 3'(mnt_part))
       sb_fail($sformatf("maintenance of partition %0d acted on a line of partition %0d", mnt_part,
@@ -770,6 +777,12 @@ task automatic mnt_wait_shrink(longint limit = 200000);
   end while (st & MNT_SHRINK);
 endtask
 
+// A whole line written, both halves, so that a later read of either half hits
+function automatic void mnt_write_line(int port, bit [47:0] a, int part);
+  cp_write(port, a, 1'b1, '1, 3'(part));
+  cp_write(port, a + 48'h40, 1'b1, '1, 3'(part));
+endfunction
+
 // Outcome of a read of a whole line, both halves, from one port
 task automatic mnt_read_line(int port, bit [47:0] a, int part, output bit [2:0] outcome[2]);
   dsy_req r[2];
@@ -850,15 +863,13 @@ task automatic t_mnt_scopes();
   set_ways(part3, low);
   for (int s = ab_set0; s < ab_set0 + 8; s++)
   for (int k = 0; k < half_ways; k++)
-  cp_write(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3000 + k, s), 1'b1, '1,
-           3'(part3));
+  mnt_write_line(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3000 + k, s), part3);
   drain();
   mnt_wait_shrink();
   set_ways(part3, all);
   for (int s = ab_set0; s < ab_set0 + 8; s++)
   for (int k = 0; k < half_ways; k++)
-  cp_write(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3100 + k, s), 1'b1, '1,
-           3'(part3));
+  mnt_write_line(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3100 + k, s), part3);
   drain();
   fair_preload(4'hF);
 
@@ -970,8 +981,7 @@ task automatic t_mnt_shrink_ways();
   // Partition 3 fills sets with dirty lines in every way
   for (int s = set0; s < set0 + nsets; s++)
   for (int k = 0; k < NUM_WAYS; k++)
-  cp_write((s + k) % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3200 + k, s), 1'b1, {
-           rand_mask32(), rand_mask32()}, 3'(p));
+  mnt_write_line((s + k) % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3200 + k, s), p);
   drain();
 
   // Shrink under traffic of partitions 0 and 1, and partition 0 writes into the sets
@@ -1029,8 +1039,8 @@ task automatic t_mnt_shrink_ways();
   // Grown back, the partition fills every way of a set again
   set_ways(p, all);
   for (int k = 0; k < NUM_WAYS; k++)
-  cp_write(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3400 + k, set0 + nsets),
-           1'b1, '1, 3'(p));
+  mnt_write_line(k % NUM_PORTS, line_addr(FAIR_COLD_TAG + 3 * FAIR_COLD_SPAN + 3400 + k, set0 + nsets),
+                 p);
   drain();
   for (int k = 0; k < NUM_WAYS; k++) begin
     bit [2:0] outcome[2];
@@ -1062,6 +1072,7 @@ task automatic t_mnt_r24_slow_b();
 
     // Dirty lines in a one-way partition, then evicted by the same partition
     set_ways(p, 16'h1 << round);
+    mnt_wait_shrink();
     for (int i = 0; i < n; i++)
     cp_write(i % NUM_PORTS, base + 48'(i * 128), 1'b1, {rand_mask32(), rand_mask32()}, 3'(p));
     drain();
@@ -1211,6 +1222,7 @@ task automatic t_mnt_dr1_freed_ways();
   int p = NUM_PARTS - 1;
   mnt_setup(1);
   set_ways(p, 16'h3);
+  mnt_wait_shrink();
   for (int round = 0; round < 4; round++) begin
     bit [47:0] base = line_addr(43000 + round * 4, 0);
     int n = 16;

@@ -15,6 +15,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `make pnr` has not been run on the slice, and `make synth SYNTH_KIB=128` (the cell count that layout would place) has not been run either, because one synthesis of the slice takes about 45 minutes on a loaded machine.
 - `make synth` at 1 MiB was run once, before 1R1W wrappers of 2,048 to 4,096 bits were moved from flops to register-file macros. That change takes twelve flop arrays of about 22,000 cells each (the client ports' response metadata and the MSHR file's keep masks) out of the netlist and has not been synthesized yet.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
+- `make test` does not fit the ten-minute CI aim on two cores. Single-core run times measured on a loaded machine: top/fair_share 196 s, top/fair_idle_return 264 s, top/fair_reweight 91 s, the maintenance tests 14 to 39 s each, and the mixed build's fair_share about as long as the default's; each top-level build takes 15 to 35 minutes there, most of it compiling the testbench module, and the mixed build adds a third.
+- `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` was synthesized alone (ASAP7 slow corner, no layout).
 
 ## Targets missed
 
@@ -39,13 +41,20 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - An atomic whose fetch ends in a memory read error is never answered with ERR. The MSHR's repair restores the sectors, and the atomic fetches again when it is retried, so a persistent read error keeps it retrying.
 - R2-4 (maintenance done only after earlier write-backs reach memory) and the maintenance half of DR-1 (writes into ways freed by a clean-invalidate): the engine is built and its unit bench checks the done rule, but the top-level maintenance tests are not in `dv/top/tests.list` yet.
 - Maintenance and host-held lines: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers a command over host-held lines until the directory exists.
-- Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
+- Isolation target: measured with a partition hammering one line with writes instead of atomics until atomics exist (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
+
+## Tests failing or not yet rerun
+- `top_mixed/fair_share@31` failed its memory share at the mixed build (32 MSHRs, quotas 16:8:4:4): partition 3 got 0.1223 against 0.1250 (2.2% low) because with 4 MSHRs and the memory accepting a command in one cycle in five it could not keep reads waiting, so it was held back by its own quota (design review DR-8). The test now paces the memory in proportion to NUM_MSHRS (one cycle in twenty at 32 MSHRs) and has not been rerun at that build. Its tag-slot shares were exact.
 
 ## Design weaknesses found and not yet fixed
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on; each repeat costs one maintenance slot. Reads that are sure to hit do not hold it.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
+- `top/part_locked_ways@34` fails on that weakness: four misses of a one-way partition to one set are sent back 168 times where at most 12 are expected (each read retried once per MSHR freed in its set, plus once while the winning allocation is in flight). The MSHR file's WAIT_WAY wait is meant to fix it and has not been run with this test yet.
+- `top_small/part_locked_ways@34` fails for the same reason at the small build (168 send-backs against at most 12).
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
 - The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to about a third of the port's bandwidth.
 - Timing at 333 MHz is not closed (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -4875 ps with 1809 failing endpoints. The worst paths run from the tag pipeline's stage-3 line address (`tp_op_s3`, set bit 0) through victim choice to the commit stage's bank selection (`tp_bank_op_s4`, `tp_bank_vic_s4`, -4875 ps, 32 cells) and to `dop_way` (-4305 ps). Most of their delay is in two unbuffered nets of 131 and 135 loads (1.1 ns and 4.1 ns), which ABC cannot buffer because their loads sit in other modules. The same path has about 1.6 ns of logic, so a buffered netlist is expected to meet it, but that was not measured. No RTL change was made for timing yet. The worst path into the flops of every other unit (up to three hierarchy levels below it) meets: ordering queue +1078 ps, ingress +686 ps, memory scheduler +1461 ps, MSHR file +540 ps, data array +619 ps, write-back buffer +1592 ps, client port +987 ps, AXI ports +568 ps, registers +1505 ps. Paths into macro pins and deeper flops were not listed one by one.
 - The fair schedulers meet 333 MHz in the same run: the worst path into the ingress scheduler has +686 ps, the ordering queue's +1078 ps and the memory port's +1516 ps.
+- The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to part of the port's bandwidth: top/part_ce_stream measures 0.558 R beats per cycle (of 1.0) with 4 KiB reads of cold lines and the partition's MSHR quota at 128. The test prints the figure and has no target.
+- Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated), the MSHR allocate path and its 256-wide round-robin pickers are the tightest.

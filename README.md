@@ -29,7 +29,11 @@ behind it. Its commit stage decides the order of every access to a line.
 | NUM_PARTS | 8 | 1 to 8 | 8, 1 |
 
 The default build is every upper end; the `small` build is every lower end
-(128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition).
+(128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition), and the `mixed`
+test build takes 8 ways and 32 MSHRs with 1 MiB, 8 ports and 8 partitions.
+The random mixed test and the directed feature tests run on the default and
+the small build, and a line of `dv/top/tests.list` names its build
+(`top`, `top_small` or `top_mixed`; the builds are in `dv/top/configs.list`).
 
 ## Layout
 
@@ -131,6 +135,9 @@ timing is not met.
 | Lookups per cycle, eight ports of random sector reads that hit | at least 0.95 | 1.000 | `make test` (top/target_lookups) |
 | Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 1.000 | `make test` (top/target_stream) |
 | Added mean hit latency of a quiet partition beside one that hammers a line with atomics and thrashes its own ways | at most 4 cycles | 0.64 cycles (12.00 alone, 12.64 beside) | `make test` (top/target_isolation) |
+| Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 0.873 (missed) | `make test` (top/target_stream) |
+| Fair share of tag slots, partitions 0 to 3 at 4:2:1:1 with quotas in proportion, mixed hits and misses, 100,000 cycles | each within 2% of its weight's share | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (top/fair_share) |
+| Fair share of memory beats, the same partitions with the memory paced to be the bottleneck, 100,000 cycles | each within 2% of its weight's share | 0.4999, 0.2500, 0.1251, 0.1250 | `make test` (top/fair_share) |
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
