@@ -535,6 +535,7 @@ module tb_top;
   function automatic void target(string name, real value, real goal, bit at_least);
     bit met = at_least ? (value >= goal) : (value <= goal);
     $display("TARGET %s %0.3f %0.3f %s", name, value, goal, met ? "MET" : "MISSED");
+    if (!met) sb_fail($sformatf("target %s missed: %0.3f against %0.3f", name, value, goal));
   endfunction
 
   `include "dsy_top_tests.svh"
