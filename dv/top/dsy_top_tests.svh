@@ -1130,39 +1130,33 @@ endtask
 `include "tests_atomic_err.svh"
 `include "tests_maint_fair.svh"
 
-task automatic run_test(string name);
-  case (name)
-    "smoke": t_smoke();
-    "hits_misses": t_hits_misses();
-    "random_client": t_random_client(200, 96, 40);
-    "partial_fill": t_partial_fill();
-    "full_sector_write": t_full_sector_write();
-    "dirty_evict": t_dirty_evict();
-    "dr1_victim_order": t_dr1_victim_order();
-    "r2_evict_then_read": t_r2_evict_then_read();
-    "dr2_writeback_order": t_dr2_writeback_order();
-    "dr4_event_sweep": t_dr4_event_sweep();
-    "dr9_blocked_port": t_dr9_blocked_port();
-    "hio_order": t_hio_order();
-    "axi_bursts": t_axi_bursts();
-    "axi_errors": t_axi_errors();
-    "malformed": t_malformed();
-    "atomic_err": t_atomic_err();
-    "random_mix": t_random_mix(150);
-    "mem_errors": t_mem_errors();
-    "r2_axi_miss_then_hits": t_r2_axi_miss_then_hits();
-    "r2_poison_writeback": t_r2_poison_writeback();
-    "reset_mid_traffic": t_reset_mid_traffic();
-    "target_hit_latency": t_target_hit_latency();
-    "target_lookups": t_target_lookups();
-    "target_stream": t_target_stream();
-    "apb_regs": t_apb_regs();
-    "config_under_traffic": t_config_under_traffic();
-    "dr10_bank_isolation": t_dr10_bank_isolation();
-    "r2_evict_exact": t_r2_evict_exact();
-    "dr1_narrow": t_dr1_narrow();
-    default:
-    if (atomic_err_test_known(name)) run_atomic_err_test(name);
-    else run_test_maint_fair(name);
-  endcase
-endtask
+// Tests of this file, each started by an initial block of its own
+`DSY_TEST("smoke", t_smoke())
+`DSY_TEST("hits_misses", t_hits_misses())
+`DSY_TEST("random_client", t_random_client(200, 96, 40))
+`DSY_TEST("partial_fill", t_partial_fill())
+`DSY_TEST("full_sector_write", t_full_sector_write())
+`DSY_TEST("dirty_evict", t_dirty_evict())
+`DSY_TEST("dr1_victim_order", t_dr1_victim_order())
+`DSY_TEST("r2_evict_then_read", t_r2_evict_then_read())
+`DSY_TEST("dr2_writeback_order", t_dr2_writeback_order())
+`DSY_TEST("dr4_event_sweep", t_dr4_event_sweep())
+`DSY_TEST("dr9_blocked_port", t_dr9_blocked_port())
+`DSY_TEST("hio_order", t_hio_order())
+`DSY_TEST("axi_bursts", t_axi_bursts())
+`DSY_TEST("axi_errors", t_axi_errors())
+`DSY_TEST("malformed", t_malformed())
+`DSY_TEST("atomic_err", t_atomic_err())
+`DSY_TEST("random_mix", t_random_mix(150))
+`DSY_TEST("mem_errors", t_mem_errors())
+`DSY_TEST("r2_axi_miss_then_hits", t_r2_axi_miss_then_hits())
+`DSY_TEST("r2_poison_writeback", t_r2_poison_writeback())
+`DSY_TEST("reset_mid_traffic", t_reset_mid_traffic())
+`DSY_TEST("target_hit_latency", t_target_hit_latency())
+`DSY_TEST("target_lookups", t_target_lookups())
+`DSY_TEST("target_stream", t_target_stream())
+`DSY_TEST("apb_regs", t_apb_regs())
+`DSY_TEST("config_under_traffic", t_config_under_traffic())
+`DSY_TEST("dr10_bank_isolation", t_dr10_bank_isolation())
+`DSY_TEST("r2_evict_exact", t_r2_evict_exact())
+`DSY_TEST("dr1_narrow", t_dr1_narrow())

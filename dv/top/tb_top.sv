@@ -538,10 +538,26 @@ module tb_top;
     if (!met) sb_fail($sformatf("target %s missed: %0.3f against %0.3f", name, value, goal));
   endfunction
 
+  // Test selection. Every test starts from an initial block of its own, so each one
+  // becomes a separate coroutine; one block calling them all makes a single C++
+  // function too large to compile in reasonable time.
+  string test_name;
+  bit test_go;
+  bit test_found;
+  bit test_over;
+
+`define DSY_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_found = 1'b1; \
+      CALL; \
+      test_over = 1'b1; \
+    end \
+  end
+
   `include "dsy_top_tests.svh"
 
-  // Test selection
-  string test_name;
   initial begin
     num_ports = NUM_PORTS;
     num_parts = NUM_PARTS;
@@ -560,7 +576,10 @@ module tb_top;
     $display("test %s: %0d KiB, %0d ways, %0d ports, %0d MSHRs, %0d partitions", test_name,
              CAPACITY_KIB, NUM_WAYS, NUM_PORTS, NUM_MSHRS, NUM_PARTS);
     do_reset(5);
-    run_test(test_name);
+    test_go = 1'b1;
+    @(posedge clk);
+    if (!test_found) $fatal(1, "unknown test %s", test_name);
+    wait (test_over);
     print_stats();
     $display("PASS %s", test_name);
     $finish;

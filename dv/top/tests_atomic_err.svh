@@ -1050,35 +1050,21 @@ task automatic t_target_isolation(bit use_atomics);
 endtask
 
 // Dispatch of the tests in this file
-function automatic bit atomic_err_test_known(string name);
-  case (name)
-    "err_data_read", "err_fill_merge", "err_writeback", "err_tag_parity", "err_memory",
-    "err_two_events", "dr11_scrub_race", "dr11_scrub_atomic", "dr11_poison_write",
-    "err_poison_flip", "atomic_int_hammer", "atomic_fp",
-    "atomic_directed", "atomic_ecc", "target_isolation":
-    return 1;
-    default: return 0;
-  endcase
-endfunction
-
-task automatic run_atomic_err_test(string name);
-  case (name)
-    "err_data_read": t_err_data_read();
-    "err_fill_merge": t_err_fill_merge();
-    "err_writeback": t_err_writeback();
-    "err_tag_parity": t_err_tag_parity();
-    "err_memory": t_err_memory();
-    "err_two_events": t_err_two_events();
-    "dr11_scrub_race": t_dr11_scrub_race();
-    "dr11_scrub_atomic": t_dr11_scrub_atomic();
-    "dr11_poison_write": t_dr11_poison_write();
-    "err_poison_flip": t_err_poison_flip();
-    "atomic_int_hammer": t_atomic_int_hammer();
-    "atomic_fp": t_atomic_fp();
-    "atomic_directed": t_atomic_directed();
-    "atomic_ecc": t_atomic_ecc();
-    default: t_target_isolation(1'b1);
-  endcase
-endtask
+// Tests of this file, each started by an initial block of its own
+`DSY_TEST("err_data_read", t_err_data_read())
+`DSY_TEST("err_fill_merge", t_err_fill_merge())
+`DSY_TEST("err_writeback", t_err_writeback())
+`DSY_TEST("err_tag_parity", t_err_tag_parity())
+`DSY_TEST("err_memory", t_err_memory())
+`DSY_TEST("err_two_events", t_err_two_events())
+`DSY_TEST("dr11_scrub_race", t_dr11_scrub_race())
+`DSY_TEST("dr11_scrub_atomic", t_dr11_scrub_atomic())
+`DSY_TEST("dr11_poison_write", t_dr11_poison_write())
+`DSY_TEST("err_poison_flip", t_err_poison_flip())
+`DSY_TEST("atomic_int_hammer", t_atomic_int_hammer())
+`DSY_TEST("atomic_fp", t_atomic_fp())
+`DSY_TEST("atomic_directed", t_atomic_directed())
+`DSY_TEST("atomic_ecc", t_atomic_ecc())
+`DSY_TEST("target_isolation", t_target_isolation(1'b1))
 
 `undef DSY_DRAM

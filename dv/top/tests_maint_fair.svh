@@ -1249,23 +1249,19 @@ task automatic t_mnt_dr1_freed_ways();
   restore_partitions();
 endtask
 
-task automatic run_test_maint_fair(string name);
-  case (name)
-    "fair_share": t_fair_share();
-    "fair_reweight": t_fair_reweight();
-    "fair_idle_return": t_fair_idle_return();
-    "part_locked_ways": t_part_locked_ways();
-    "part_ce_stream": t_part_ce_stream();
-    "part_target_full": t_part_target_full();
-    "part_quota_churn": t_part_quota_churn();
-    "mnt_clean_all": t_mnt_clean_all();
-    "mnt_scopes": t_mnt_scopes();
-    "mnt_range_misses": t_mnt_range_misses();
-    "mnt_shrink_ways": t_mnt_shrink_ways();
-    "mnt_r24_slow_b": t_mnt_r24_slow_b();
-    "mnt_back_to_back": t_mnt_back_to_back();
-    "mnt_reset_walk": t_mnt_reset_walk();
-    "mnt_dr1_freed_ways": t_mnt_dr1_freed_ways();
-    default: $fatal(1, "unknown test %s", name);
-  endcase
-endtask
+// Tests of this file, each started by an initial block of its own
+`DSY_TEST("fair_share", t_fair_share())
+`DSY_TEST("fair_reweight", t_fair_reweight())
+`DSY_TEST("fair_idle_return", t_fair_idle_return())
+`DSY_TEST("part_locked_ways", t_part_locked_ways())
+`DSY_TEST("part_ce_stream", t_part_ce_stream())
+`DSY_TEST("part_target_full", t_part_target_full())
+`DSY_TEST("part_quota_churn", t_part_quota_churn())
+`DSY_TEST("mnt_clean_all", t_mnt_clean_all())
+`DSY_TEST("mnt_scopes", t_mnt_scopes())
+`DSY_TEST("mnt_range_misses", t_mnt_range_misses())
+`DSY_TEST("mnt_shrink_ways", t_mnt_shrink_ways())
+`DSY_TEST("mnt_r24_slow_b", t_mnt_r24_slow_b())
+`DSY_TEST("mnt_back_to_back", t_mnt_back_to_back())
+`DSY_TEST("mnt_reset_walk", t_mnt_reset_walk())
+`DSY_TEST("mnt_dr1_freed_ways", t_mnt_dr1_freed_ways())
