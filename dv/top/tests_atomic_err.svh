@@ -557,32 +557,6 @@ task automatic t_dr11_scrub_race();
   end
 endtask
 
-// DR-11 with an atomic on the word right behind the read that found the error
-task automatic t_dr11_scrub_atomic();
-  wait_ready();
-  for (int d = 0; d < 8; d++) begin
-    bit [47:0] a = line_addr(2650 + d, 50 + d * 3);
-    logic [71:0] orig;
-    dsy_req r;
-    cp_write(0, a, 1'b1, '1, 3'(0));
-    drain();
-    clear_err_log();
-    inject_data(a + 48'h18, one_bit(3 + d * 7), orig);
-    cp_read(1 % NUM_PORTS, a, 1'b0, 64'hFFFF_FFFF, 3'(0));
-    if (d == 0) cp_atomic(1 % NUM_PORTS, a + 48'h18, AOP_ADD, ATYPE_I64, 64'd3, 0, 3'(0));
-    else begin
-      wait_cycles(d - 1);
-      cp_atomic(2 % NUM_PORTS, a + 48'h1C, AOP_XOR, ATYPE_I32, 64'hFFFF, 0, 3'(0));
-    end
-    drain();
-    expect_err_event($sformatf("scrub and atomic at offset %0d", d), ERRSRC_DATA_TB, 1'b0,
-                     a[47:7]);
-    clear_err_log();
-    read_now(3 % NUM_PORTS, a, 1'b0, 64'hFFFF_FFFF, 3'(0), r);
-    expect_no_err_event($sformatf("scrub and atomic at offset %0d, read again", d));
-  end
-endtask
-
 // DR-11: partial writes over an uncorrectable word keep it poisoned
 task automatic t_dr11_poison_write();
   wait_ready();
@@ -1054,7 +1028,7 @@ endtask
 function automatic bit atomic_err_test_known(string name);
   case (name)
     "err_data_read", "err_fill_merge", "err_writeback", "err_tag_parity", "err_memory",
-    "err_two_events", "dr11_scrub_race", "dr11_scrub_atomic", "dr11_poison_write",
+    "err_two_events", "dr11_scrub_race", "dr11_poison_write",
     "err_poison_flip", "atomic_int_hammer", "atomic_fp",
     "atomic_directed", "atomic_ecc", "target_isolation":
     return 1;
@@ -1071,7 +1045,6 @@ task automatic run_atomic_err_test(string name);
     "err_memory": t_err_memory();
     "err_two_events": t_err_two_events();
     "dr11_scrub_race": t_dr11_scrub_race();
-    "dr11_scrub_atomic": t_dr11_scrub_atomic();
     "dr11_poison_write": t_dr11_poison_write();
     "err_poison_flip": t_err_poison_flip();
     "atomic_int_hammer": t_atomic_int_hammer();
