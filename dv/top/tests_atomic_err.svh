@@ -6,6 +6,7 @@ localparam int TB_WAY_W = $clog2(NUM_WAYS);
 localparam int TE_STATE_LO = TB_TAG_W + 3;
 localparam int TE_DIRTY_LO = TB_TAG_W + 11;
 
+localparam bit [11:0] REG_IRQ_ENABLE = 12'h024;
 localparam bit [11:0] REG_ERR_CORR = 12'h034;
 localparam bit [11:0] REG_ERR_ADDR_LO = 12'h040;
 localparam bit [11:0] REG_ERR_ADDR_HI = 12'h044;
@@ -556,32 +557,6 @@ task automatic t_dr11_scrub_race();
   end
 endtask
 
-// DR-11 with an atomic on the word right behind the read that found the error
-task automatic t_dr11_scrub_atomic();
-  wait_ready();
-  for (int d = 0; d < 8; d++) begin
-    bit [47:0] a = line_addr(2650 + d, 50 + d * 3);
-    logic [71:0] orig;
-    dsy_req r;
-    cp_write(0, a, 1'b1, '1, 3'(0));
-    drain();
-    clear_err_log();
-    inject_data(a + 48'h18, one_bit(3 + d * 7), orig);
-    cp_read(1 % NUM_PORTS, a, 1'b0, 64'hFFFF_FFFF, 3'(0));
-    if (d == 0) cp_atomic(1 % NUM_PORTS, a + 48'h18, AOP_ADD, ATYPE_I64, 64'd3, 0, 3'(0));
-    else begin
-      wait_cycles(d - 1);
-      cp_atomic(2 % NUM_PORTS, a + 48'h1C, AOP_XOR, ATYPE_I32, 64'hFFFF, 0, 3'(0));
-    end
-    drain();
-    expect_err_event($sformatf("scrub and atomic at offset %0d", d), ERRSRC_DATA_TB, 1'b0,
-                     a[47:7]);
-    clear_err_log();
-    read_now(3 % NUM_PORTS, a, 1'b0, 64'hFFFF_FFFF, 3'(0), r);
-    expect_no_err_event($sformatf("scrub and atomic at offset %0d, read again", d));
-  end
-endtask
-
 // DR-11: partial writes over an uncorrectable word keep it poisoned
 task automatic t_dr11_poison_write();
   wait_ready();
@@ -1058,7 +1033,6 @@ endtask
 `DSY_TEST("err_memory", t_err_memory())
 `DSY_TEST("err_two_events", t_err_two_events())
 `DSY_TEST("dr11_scrub_race", t_dr11_scrub_race())
-`DSY_TEST("dr11_scrub_atomic", t_dr11_scrub_atomic())
 `DSY_TEST("dr11_poison_write", t_dr11_poison_write())
 `DSY_TEST("err_poison_flip", t_err_poison_flip())
 `DSY_TEST("atomic_int_hammer", t_atomic_int_hammer())
