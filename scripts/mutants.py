@@ -74,7 +74,7 @@ def mutate(text):
     return None
 
 
-def draw(count, seed):
+def draw(count, seed, control, taken):
     rows = []
     pool_control = []
     pool_data = []
@@ -82,12 +82,14 @@ def draw(count, seed):
         for path in glob_files(patterns):
             with open(os.path.join(ROOT, path)) as handle:
                 for number, line in enumerate(handle, 1):
-                    if candidate(line):
+                    if candidate(line) and (path, line.strip()) not in taken:
                         entry = f"{unit}\t{path}\t{number}"
                         (pool_control if CONTROL.search(line) else pool_data).append(entry)
     source = f"<(yes {seed})"
     chosen = []
-    for pool, share in ((pool_control, count // 2), (pool_data, count - count // 2)):
+    if control is None:
+        control = count // 2
+    for pool, share in ((pool_control, control), (pool_data, count - control)):
         listing = "\n".join(pool) + "\n"
         result = subprocess.run(["bash", "-c", f"shuf -n {share} --random-source={source}"],
                                 input=listing, capture_output=True, text=True, check=True)
@@ -106,8 +108,10 @@ def cmd_draw(args):
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = [line.rstrip("\n").split("\t") for line in handle if not line.startswith("id\t")]
-    rows = draw(args.count, args.seed)
-    next_id = len(existing) + 1
+    # Lines already in the table are not drawn again
+    taken = {(row[2], row[5]) for row in existing if len(row) > 5}
+    rows = draw(args.count, args.seed, args.control, taken)
+    next_id = max([int(row[0][1:]) for row in existing if row[0].startswith("M")] + [0]) + 1
     with open(TABLE, "a" if existing else "w") as handle:
         if not existing:
             handle.write("# Deliberate test bugs: one-line faults applied to a copy of the RTL to check that the tests catch them\n")
@@ -151,6 +155,7 @@ def main():
     p_draw = sub.add_parser("draw")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", default="dursey")
+    p_draw.add_argument("--control", type=int, help="rows from control lines, half of the count by default")
     p_apply = sub.add_parser("apply")
     p_apply.add_argument("id")
     p_apply.add_argument("dest")
