@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run the mutants of the units that are due against their tests, each on its own copy.
+# Run the mutants of the units that are due, each on its own copy, against the test or proof in its row.
 set -u
 out=${1:-build/mutants}
 jobs=${2:-2}
@@ -10,17 +10,37 @@ waivers=$root/dv/mutants/waivers.tsv
 mkdir -p "$out"
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
 [ -f "$due" ] || { echo "no list of units due"; exit 1; }
+export TMPDIR=/tmp
 
+# The test column holds bench/test@seed, eqy:<file> for a proof of equivalence, or a
+# bench name, which runs every test of that bench until one fails
 run_one() {
   local id=$1 unit=$2 test=$3
   local copy=$out/$id
   python3 "$DSY_ROOT/scripts/mutants.py" apply "$id" "$copy" > "$out/$id.apply.log" 2>&1
   case $? in
     0) ;;
-    3) echo "GONE $id $unit"; return ;;
-    *) echo "ERROR $id $unit (apply)"; return ;;
+    3) echo "GONE $id $unit"; rm -rf "$copy"; return ;;
+    *) echo "ERROR $id $unit (apply)"; rm -rf "$copy"; return ;;
   esac
-  local bench=$test
+
+  # Proof of equivalence: the tree is gold, the copy is gate
+  if [ "${test#eqy:}" != "$test" ]; then
+    local proof=${test#eqy:}
+    ln -sfn "$DSY_ROOT" "$copy/gold"
+    ln -sfn . "$copy/gate"
+    if (cd "$copy" && timeout 1200 eqy -f -d eqy "$DSY_ROOT/$proof" > "$out/$id.eqy.log" 2>&1) &&
+        grep -q 'DONE (PASS, rc=0)' "$out/$id.eqy.log"; then
+      echo "EQUIVALENT $id $unit by $proof"
+    else
+      echo "UNPROVED $id $unit ($proof, see $out/$id.eqy.log)"
+    fi
+    rm -rf "$copy"; return
+  fi
+
+  local bench=${test%%/*}
+  local only=
+  [ "$bench" != "$test" ] && only=${test#*/}
   local top=tb_$bench
   local dir=dv/unit/$bench
   [ "$bench" = top ] && dir=dv/top
@@ -30,23 +50,29 @@ run_one() {
   if [ ! -x "$copy/obj/V$top" ]; then
     echo "NOBUILD $id $unit"; rm -rf "$copy"; return
   fi
-  # Every test of the bench runs; the first failure kills the mutant
+
+  # A test listed as failing in KNOWN_ISSUES.md cannot kill a mutant
   local verdict=SURVIVED
   local known
   known=$(grep -o '`[a-z_0-9]*/[A-Za-z_0-9]*@[0-9]*`' "$DSY_ROOT/KNOWN_ISSUES.md" 2>/dev/null | tr -d '`')
+  local ran=0
   while read -r b name seed args; do
+    if [ -n "$only" ] && [ "$name@$seed" != "$only" ]; then continue; fi
     if echo "$known" | grep -qx "$b/$name@$seed"; then continue; fi
+    ran=$((ran + 1))
     (cd "$copy" && DSY_ROOT=$copy timeout 600 "$copy/obj/V$top" +test="$name" +verilator+seed+"$seed" \
         +verilator+rand+reset+2 $args > "$out/$id.run.log" 2>&1)
     local rc=$?
     if [ $rc -eq 124 ]; then
       verdict=TIMEOUT; break
     elif [ $rc -ne 0 ] || ! grep -q '^PASS' "$out/$id.run.log"; then
-      verdict="KILLED $name@$seed"; break
+      verdict="KILLED $b/$name@$seed"; break
     fi
   done < <(grep -v '^\s*#' "$copy/$dir/tests.list" | grep -v '^\s*$')
+  [ $ran -eq 0 ] && verdict="NOTEST"
   case $verdict in
     KILLED*) echo "KILLED $id $unit by ${verdict#KILLED }" ;;
+    NOTEST) echo "NOTEST $id $unit ($test is not a runnable test)" ;;
     *) echo "$verdict $id $unit" ;;
   esac
   rm -rf "$copy"
@@ -54,20 +80,21 @@ run_one() {
 export -f run_one
 export out
 
+# Waived rows are not run; the tally lists them with their reason
 grep '^M' "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
+  if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then continue; fi
   if grep -qx "$unit" "$due"; then echo "$id $unit $test"; fi
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
 
-killed=$(grep -c '^KILLED' "$out/results.txt")
-survived=0
-while read -r verdict id rest; do
-  if [ "$verdict" = SURVIVED ] || [ "$verdict" = TIMEOUT ] || [ "$verdict" = ERROR ]; then
-    if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
-      echo "waived $id: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
-    else
-      survived=$((survived + 1))
-    fi
-  fi
-done < "$out/results.txt"
-echo "mutants: $killed killed, $survived not killed"
-[ "$survived" -eq 0 ]
+killed=$(grep -c -E '^(KILLED|EQUIVALENT)' "$out/results.txt")
+failed=$(grep -c -v -E '^(KILLED|EQUIVALENT)' "$out/results.txt")
+waived=0
+if [ -f "$waivers" ]; then
+  while IFS=$'\t' read -r id reason; do
+    case $id in M*) ;; *) continue ;; esac
+    echo "WAIVED $id: $reason"
+    waived=$((waived + 1))
+  done < "$waivers"
+fi
+echo "mutants: $killed killed or proved equivalent, $waived waived, $failed not killed"
+[ "$failed" -eq 0 ] && [ "$killed" -gt 0 ]
