@@ -263,7 +263,12 @@ the bytes whose ``mop_keep`` bit is clear and returns the merged half on
 is uncorrectable, is written as the poison codeword and returned poisoned.
 Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle.
 MSHR work is kept in arrival order in eight slots, and each bank is offered
-its two oldest sectors, so a bank can take MSHR work in every cycle.
+its two oldest sectors, so a bank can take MSHR work in every cycle. The
+oldest entry counts the cycles it has been waiting with a sector not yet
+issued. Once it has waited ``FILL_WAIT`` (16) cycles, the banks of its
+unissued sectors are closed to the commit stage until they take it. The count
+starts again when the entry issues or leaves, and an empty table does not
+count.
 
 The poison codeword is the SECDED encoding of the data with its check bits
 XORed with ``POISON_CHECK`` (``8'h7f``). Its syndrome has weight seven, which

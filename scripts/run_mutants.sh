@@ -17,6 +17,12 @@ export TMPDIR=/tmp
 run_one() {
   local id=$1 unit=$2 test=$3
   local copy=$out/$id
+  run_row "$@" | tee "$out/$id.verdict"
+}
+
+run_row() {
+  local id=$1 unit=$2 test=$3
+  local copy=$out/$id
   python3 "$DSY_ROOT/scripts/mutants.py" apply "$id" "$copy" > "$out/$id.apply.log" 2>&1
   case $? in
     0) ;;
@@ -77,7 +83,7 @@ run_one() {
   esac
   rm -rf "$copy"
 }
-export -f run_one
+export -f run_one run_row
 export out
 
 # Waived rows are not run; the tally lists them with their reason

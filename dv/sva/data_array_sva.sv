@@ -241,7 +241,8 @@ module dsy_data_mop_sva #(
     input logic [7:0] cand_valid,
     input logic [8*MOP_W-1:0] cand_idx,
     input logic [7:0] wr_valid,
-    input logic [8*MOP_W-1:0] wr_idx
+    input logic [8*MOP_W-1:0] wr_idx,
+    input logic [7:0] block
 );
 
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> (count_q < SLOTS))
@@ -265,6 +266,19 @@ module dsy_data_mop_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ent_valid_q[head_q] && !head_issued |-> ##[0:FILL_WAIT+32] head_issued)
   else $fatal(1, "fill table: head starved");
+
+  // Head wait, counted while the head entry is valid and not fully issued
+  int unsigned head_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_wait <= 0;
+    else if (pop || !ent_valid_q[head_q] || head_issued) head_wait <= 0;
+    else if (head_wait < FILL_WAIT) head_wait <= head_wait + 1;
+  end
+
+  // Banks are closed to the commit stage only for a head that has waited FILL_WAIT cycles
+  assert property (@(posedge clk) disable iff (!rst_n) (block != 8'h00) |-> head_wait >= FILL_WAIT)
+  else $fatal(1, "fill table: banks closed for a head that waited %0d cycles", head_wait);
 
 endmodule
 
@@ -421,7 +435,8 @@ bind dsy_data_mop dsy_data_mop_sva #(
     .cand_valid(cand_valid),
     .cand_idx(cand_idx),
     .wr_valid(wr_valid),
-    .wr_idx(wr_idx)
+    .wr_idx(wr_idx),
+    .block(block)
 );
 
 bind dsy_data_rsp_join dsy_data_rsp_join_sva #(
