@@ -9,9 +9,15 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Coverage target: not built yet (it joins once every unit runs at the top level).
 
 ## Checks not yet in CI
-- Mutants: the table of 30 is drawn and committed, but the first run was stopped after 13 mutants: 8 killed (M01, M02, M03, M05, M07, M10, M12, M13) and 5 survived (M04 axi_port, M06 data_array, M08 ingress, M14 client_port, M15 data_array), 17 not run. The survivors need new tests or an equivalence proof, so no unit's share is in CI yet; `make mutants` runs all 30.
 - Formal proofs (`make formal`) run outside CI. On the final tree the three ordering-queue proofs and both ingress proofs were rerun and passed; the MSHR proof and the two-partition scheduler proof passed before the last changes and were not rerun. They are bounded for the ordering queue (9, 13 and 14 cycles), the MSHR file (17 cycles) and the ingress wait bound (22 cycles), and the three-partition proof of the fair scheduler did not finish and is not in the suite.
 - `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` and `dsy_atomic_alu` were synthesized alone (ASAP7 slow corner, no layout). The data bank around the ALU, whose correct stage now also forwards an atomic's result, has not been timed.
+
+## Mutants
+- M08 (ingress) is waived: it differs only in builds with fewer than eight partitions, and there only for partition NUM_PARTS, whose quota the registers hold at zero (reason in `dv/mutants/waivers.tsv`).
+- M14 (client port) is waived: it changes only the beats of writes and of atomics answered with ERR, which always arrive with zero data (reason in `dv/mutants/waivers.tsv`).
+- M01 (tag pipeline) and M06 (data array) left the table because their lines were rewritten. M31 (data array) and M32 (registers) were drawn in their place, so the tag pipeline's share is now four rows.
+- Not every row has been run on the current tree. Rows whose test column still names a bench rather than `bench/test@seed` or a proof have no recorded kill yet, and `make mutants` runs every test of that bench for them until one fails.
+- Each row costs one Verilator build of its bench, which took about three minutes here with two compile threads on a loaded machine, and the M04 proof takes about two minutes. The whole table therefore runs for most of an hour with two rows at a time, well past the CI budget, and it has not yet been timed end to end.
 
 ## Targets missed
 

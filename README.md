@@ -56,7 +56,9 @@ multiply driven net, and `make test` builds every testbench and runs every
 listed test with assertions on, from random initial state, on fixed seeds. It
 ends with a line `N passed, N failed`. `make formal` runs the proofs and `make
 model` the protocol models, both outside CI for now. `.ci/run` runs the same
-targets and the mutants due.
+targets and the mutants due. `make mutants` applies each row of the mutant
+table (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the tree
+and runs the test or the eqy equivalence proof that the row names.
 
 ## Features
 
@@ -118,6 +120,7 @@ model-checked (`make model`).
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
 | Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
+| Mutants killed or proved equivalent, at most two waived | all | M15 killed by the fill-wait assertion and M04 proved equivalent on the final tree, M03, M05 and M07 killed in the run before, M08 and M14 waived, the other 23 not yet run on the final tree | `make mutants` |
 | Proofs at small sizes | pass | 5 of the 7 proofs rerun on the final tree, all passed; depths in the known-issues file | `make formal` |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
