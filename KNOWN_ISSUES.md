@@ -16,8 +16,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - M08 (ingress) is waived: it differs only in builds with fewer than eight partitions, and there only for partition NUM_PARTS, whose quota the registers hold at zero (reason in `dv/mutants/waivers.tsv`).
 - M14 (client port) is waived: it changes only the beats of writes and of atomics answered with ERR, which always arrive with zero data (reason in `dv/mutants/waivers.tsv`).
 - M01 (tag pipeline) and M06 (data array) left the table because their lines were rewritten. M31 (data array) and M32 (registers) were drawn in their place, so the tag pipeline's share is now four rows.
-- Survivors without a test or proof yet: M11 (MSHR file, a credit bit for a source that does not exist, likely equivalent), M17 (MSHR file, list write enabled by `ma_rd_valid` without `ma_valid`), M18 (ordering queue, write-back-done event valid out of reset), M21 (memory scheduler, B error flag out of reset), M23 (fair arbiter, weight table register out of reset) and M24 (write-back buffer, data half out of reset). No waiver is left for them.
-- M02 and M26 to M32 have not been run on the current tree; their test column names only the bench, so `make mutants` runs every test of that bench for them until one fails. M05 was killed by the ordering-queue bench, but the killing test was not recorded.
+- Survivors without a test or proof yet: M11 (MSHR file, a credit bit for a source that does not exist, likely equivalent), M17 (MSHR file, list write enabled by `ma_rd_valid` without `ma_valid`), M18 (ordering queue, write-back-done event valid out of reset), M21 (memory scheduler, B error flag out of reset), M23 (fair arbiter, weight table register out of reset), M24 (write-back buffer, data half out of reset) and M27 (AXI write port, burst cut flags out of reset). No waiver is left for them.
+- M02 and M31 have not been run on the current tree; their test column names only the bench, so `make mutants` runs every test of that bench for them until one fails. M05 was killed by the ordering-queue bench, but the killing test was not recorded.
 - `dv/mutants/due.txt` still lists every unit. Of the unit benches, only the data array's was rerun in full on the current tree (all 25 tests pass), so the rule that a unit joins once its own tests pass has not been checked for the others.
 - Each row costs one Verilator build of its bench, which took about three minutes here with two compile threads on a loaded machine, and the M04 proof takes about two minutes. The whole table therefore runs for most of an hour with two rows at a time, well past the CI budget, and it has not yet been timed end to end.
 

@@ -120,7 +120,7 @@ model-checked (`make model`).
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Tests | all pass | 124 of 126 passed in the last full run; the two failures were test faults, corrected and since passing when rerun alone | `make test` |
 | Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 13 killed and 1 proved equivalent (M04), 2 waived (M08, M14), 6 survived (M11, M17, M18, M21, M23, M24), 8 not yet run (M02, M26 to M32) | `make mutants` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 18 killed and 1 proved equivalent (M04), 2 waived (M08, M14), 7 survived (M11, M17, M18, M21, M23, M24, M27), 2 not yet run (M02, M31) | `make mutants` |
 | Proofs at small sizes | pass | 5 of the 7 proofs rerun on the final tree, all passed; depths in the known-issues file | `make formal` |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
