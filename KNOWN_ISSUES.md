@@ -9,7 +9,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Coverage target: not built yet (it joins once every unit runs at the top level).
 
 ## Checks not yet in CI
-- Mutants: the table of 30 is drawn and committed, but the first run was stopped after 13 mutants: 8 killed (M01, M02, M03, M05, M07, M10, M12, M13) and 5 survived (M04 axi_port, M06 data_array, M08 ingress, M14 client_port, M15 data_array), 17 not run. The survivors need new tests or an equivalence proof, so no unit's share is in CI yet; `make mutants` runs all 30.
 - Formal proofs (`make formal`) run outside CI. On the final tree the three ordering-queue proofs and both ingress proofs were rerun and passed; the MSHR proof and the two-partition scheduler proof passed before the last changes and were not rerun. They are bounded for the ordering queue (9, 13 and 14 cycles), the MSHR file (17 cycles) and the ingress wait bound (22 cycles), and the three-partition proof of the fair scheduler did not finish and is not in the suite.
 - `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` and `dsy_atomic_alu` were synthesized alone (ASAP7 slow corner, no layout). The data bank around the ALU, whose correct stage now also forwards an atomic's result, has not been timed.
 - `make pnr` has not been run on the slice, and `make synth SYNTH_KIB=128` (the cell count that layout would place) has not been run either, because one synthesis of the slice takes about 45 minutes on a loaded machine.
@@ -17,6 +16,15 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - `make test` does not fit the ten-minute CI aim on two cores. Single-core run times measured on a loaded machine: top/fair_share 196 s, top/fair_idle_return 264 s, top/fair_reweight 91 s, the maintenance tests 14 to 39 s each, and the mixed build's fair_share about as long as the default's; each top-level build takes 15 to 35 minutes there, most of it compiling the testbench module, and the mixed build adds a third.
 - `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` was synthesized alone (ASAP7 slow corner, no layout).
+
+## Mutants
+- M08 (ingress) is waived: it differs only in builds with fewer than eight partitions, and there only for partition NUM_PARTS, whose quota the registers hold at zero (reason in `dv/mutants/waivers.tsv`).
+- M14 (client port) is waived: it changes only the beats of writes and of atomics answered with ERR, which always arrive with zero data (reason in `dv/mutants/waivers.tsv`).
+- M01 (tag pipeline) and M06 (data array) left the table because their lines were rewritten. M31 (data array) and M32 (registers) were drawn in their place, so the tag pipeline's share is now four rows.
+- Survivors without a test or proof yet: M11 (MSHR file, a credit bit for a source that does not exist, likely equivalent), M17 (MSHR file, list write enabled by `ma_rd_valid` without `ma_valid`), M18 (ordering queue, write-back-done event valid out of reset), M21 (memory scheduler, B error flag out of reset), M23 (fair arbiter, weight table register out of reset), M24 (write-back buffer, data half out of reset) and M27 (AXI write port, burst cut flags out of reset). No waiver is left for them.
+- M02 and M31 have not been run on the current tree; their test column names only the bench, so `make mutants` runs every test of that bench for them until one fails. M05 was killed by the ordering-queue bench, but the killing test was not recorded.
+- `dv/mutants/due.txt` still lists every unit. Of the unit benches, only the data array's was rerun in full on the current tree (all 25 tests pass), so the rule that a unit joins once its own tests pass has not been checked for the others.
+- Each row costs one Verilator build of its bench, which took about three minutes here with two compile threads on a loaded machine, and the M04 proof takes about two minutes. The whole table therefore runs for most of an hour with two rows at a time, well past the CI budget, and it has not yet been timed end to end.
 
 ## Targets missed
 
