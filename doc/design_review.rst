@@ -244,3 +244,65 @@ Second reading
        the array as the poison codeword.
      - Top-level ``r2_poison_writeback``; ``err_writeback`` injects the
        double-bit error in the array before the eviction.
+
+Review of the landed main path
+------------------------------
+
+Once the main path ran end to end, its behaviour was read against the
+requirements again. These findings changed the design or the testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - L-1
+     - A partition with one way in a set sends four misses to that set. The
+       first takes the way and its MSHR locks it, and the other three are
+       sent back with no wait reason, so they retry in every free tag slot of
+       their partition until the fill returns.
+     - Medium
+     - A new wait reason, WAIT_WAY, parks an allocation whose own ways in
+       the set are all held by MSHRs until an MSHR of that set is freed. A
+       free that falls between the lookup and the commit sends the operation
+       back ready instead, so the wake-up cannot be lost.
+     - Unit ``tag_pipe/way_wait``; top-level ``part_locked_ways`` at the
+       default and small builds counts the send-backs against the bound.
+   * - L-2
+     - A second ECC error on a bank whose scrub is still pending was neither
+       logged nor repaired, and a single flipped bit on a poison codeword
+       decoded as a correctable error, so the read returned data without
+       poison.
+     - Medium
+     - Every bank reports its events, the registers count up to eight a
+       cycle, each bank keeps a four-deep scrub queue and holds a read that
+       could overflow it, and the poison check pattern has weight seven.
+     - Unit ``data_array/scrub_burst`` and ``data_array/poison_flip``;
+       top-level ``err_two_events`` and ``err_poison_flip``.
+   * - L-3
+     - A copy-engine stream of misses stalls on the AXI port's 64 chunks of
+       reorder space, about a third of a 200-cycle round trip at 32 bytes
+       per cycle.
+     - Medium
+     - The reorder space holds 128 chunks per port.
+     - Top-level ``part_ce_stream`` prints the rate.
+   * - L-4
+     - Streaming misses reached 0.873 of the read bandwidth because each data
+       bank took MSHR work only every other cycle, so the fill path backed up
+       into R.
+     - Medium
+     - Each bank is offered its two oldest MSHR sectors, with more fill and
+       answer slots in the MSHR file.
+     - Top-level ``target_stream``, which prints the miss-path breakdown.
+   * - L-5
+     - The scoreboard accepted an ERROR commit that paired with no pending
+       request, or with the wrong one, so an operation failing at commit
+       went unnoticed.
+     - Medium
+     - An ERROR commit fails the test unless a malformed request of the same
+       source and line, a disabled partition or the test itself explains it.
+     - Every top-level test.
