@@ -6,7 +6,6 @@ localparam int TB_WAY_W = $clog2(NUM_WAYS);
 localparam int TE_STATE_LO = TB_TAG_W + 3;
 localparam int TE_DIRTY_LO = TB_TAG_W + 11;
 
-localparam bit [11:0] REG_IRQ_ENABLE = 12'h024;
 localparam bit [11:0] REG_ERR_CORR = 12'h034;
 localparam bit [11:0] REG_ERR_ADDR_LO = 12'h040;
 localparam bit [11:0] REG_ERR_ADDR_HI = 12'h044;
