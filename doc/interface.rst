@@ -50,11 +50,14 @@ while the memory still owes it a response is not allowed.
 
 While ``rst_n`` is low no port is ready, and no output valid is high. After
 ``rst_n`` rises the slice clears its tag, byte-mask and replacement state by
-walking every set and way, one entry per cycle. The walk takes NUM_SETS x
-NUM_WAYS cycles plus at most 16 (8,192 cycles at the default build and 1,024
-at 128 KiB with 8 ways), and every port stays not ready until it is done. The first request may be taken in
-the first cycle in which a ready rises. Reset discards the cache contents, all
-dirty data and everything in flight. Configuration registers return to their
+walking every set and way, one entry per cycle, and clears the 2,048
+directory sets at the same time, one set per cycle. The walk takes the larger
+of NUM_SETS x NUM_WAYS and 2,048 cycles, plus at most 16 (8,192 cycles at the
+default build and 2,048 at 128 KiB with 8 ways), and every port stays not
+ready until it is done, the host ownership channels included. The first
+request may be taken in the first cycle in which a ready rises. Reset discards the cache contents, all
+dirty data, the directory and everything in flight, so the host agent must
+drop every copy it holds when it is reset with the slice. Configuration registers return to their
 reset values.
 
 Ordering and visibility
@@ -101,6 +104,12 @@ Two write-backs of one line                    The second is sent only after the
                                                first.
 Copy-engine and host I/O reads of one burst    Returned in AXI order per ID.
 Client responses                               Any order, named by client ID and tag.
+A host request and a GPU chunk of one line     Order free: the ingress arbiter decides, as for
+                                               two ports.
+A write-back channel message and a chunk of    Order free. The message is never held behind
+one line                                       the chunk's wait for a recall.
+Host requests to one directory set             Each takes its own entry, or waits for a
+                                               directory eviction (see below).
 =============================================  ================================================
 
 Client ports
@@ -281,24 +290,189 @@ WUSER and RUSER (prefix ``m_``).
 Host ownership channels
 -----------------------
 
-The host caches lines of the range over four channels:
+The host caches lines of the range and the slice keeps a directory of the
+lines it holds. The slice is the coherence point: a GPU access that conflicts
+with a host copy recalls it first, and every host request is serialized with
+GPU traffic by line. The protocol rules, which both sides must follow, are in
+the host ownership protocol specification. This section gives what is seen at
+the ports and in the commit stream.
 
-==========  =============  ==================================================
-Channel     Direction      Messages
-==========  =============  ==================================================
-Request     host to slice  ReadShared, ReadUnique (``ho_req_*``)
-Write-back  host to slice  CleanEvict, DirtyEvict, RecallAck, RecallAckData,
-                           GrantAck (``ho_wb_*``)
-Recall      slice to host  Recall to invalid, Recall to shared (``ho_rcl_*``)
-Grant       slice to host  GrantShared, GrantExclusive, EvictAck (``ho_gnt_*``)
-==========  =============  ==================================================
+There are four channels. Each is in order, and there is no order between
+channels. Every transfer is a beat in a cycle where valid and ready are both
+high. A sender holds valid and the beat stable until it transfers, and may
+raise valid without looking at ready.
 
-Each channel is in order, and there is no order between channels. The
-messages, their fields and the rules both sides follow are in the host
-ownership protocol specification. The host-ownership directory is not built
-in this release. The slice holds
-``ho_req_ready`` and ``ho_wb_ready`` low and never raises ``ho_rcl_valid`` or
-``ho_gnt_valid``, and no line is treated as held by the host.
+==============  =====  ====  =========================================================
+Signal          Width  Dir   Meaning
+==============  =====  ====  =========================================================
+ho_req_valid    1      in    a request is offered
+ho_req_ready    1      out   the slice takes it
+ho_req_op       1      in    ReadShared (0), ReadUnique (1)
+ho_req_addr     48     in    line address; bits 6:0 are ignored
+ho_req_txn      8      in    host transaction tag, returned with the grant
+ho_wb_valid     1      in    a write-back channel beat is offered
+ho_wb_ready     1      out   the slice takes it
+ho_wb_op        3      in    CleanEvict (0), DirtyEvict (1), RecallAck (2),
+                             RecallAckData (3), GrantAck (4)
+ho_wb_addr      48     in    line address; bits 6:0 are ignored
+ho_wb_txn       8      in    host transaction tag, returned with EvictAck
+ho_wb_data      512    in    one half line, bytes 0 to 63 of the half
+ho_wb_last      1      in    last beat of the message
+ho_rcl_valid    1      out   a recall is offered
+ho_rcl_ready    1      in    the host takes it
+ho_rcl_op       1      out   RecallToInvalid (0), RecallToShared (1)
+ho_rcl_addr     48     out   line address, bits 6:0 zero
+ho_gnt_valid    1      out   a grant channel beat is offered
+ho_gnt_ready    1      in    the host takes it
+ho_gnt_op       2      out   GrantShared (0), GrantExclusive (1), EvictAck (2)
+ho_gnt_addr     48     out   line address, bits 6:0 zero
+ho_gnt_txn      8      out   tag of the request (grants) or of the evict (EvictAck)
+ho_gnt_data     512    out   one half line of a grant, zero on EvictAck
+ho_gnt_last     1      out   last beat of the message
+==============  =====  ====  =========================================================
+
+Messages and beats
+~~~~~~~~~~~~~~~~~~
+
+A request is one beat. DirtyEvict and RecallAckData are two beats, the lower
+half of the line (bytes 0 to 63) first, with ``ho_wb_last`` on the second.
+Op, address and tag must be the same on both beats, and the slice takes them
+from the first. CleanEvict, RecallAck and GrantAck are one beat with
+``ho_wb_last`` high, and their data are ignored. A recall is one beat.
+GrantShared and GrantExclusive are two beats, lower half first, with
+``ho_gnt_last`` on the second. EvictAck is one beat with ``ho_gnt_last`` high.
+
+ReadShared is answered with GrantShared and ReadUnique with GrantExclusive.
+The tag of a GrantAck should be that of the grant it acknowledges. The slice
+does not check it.
+
+The host must take recalls and grant channel beats whatever it has pending,
+and must answer every recall as the protocol specification says, without
+waiting for a grant. The slice never makes the acceptance of a recall answer
+or of an evict depend on a request.
+
+Serialization and the commit stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Host requests and write-back channel messages are serialized at the commit
+stage like GPU chunks, and the commit stream shows them:
+
+=====================  ============  ========  ===========================================
+Message                ``cs_opc``    Records   Outcome and fields
+=====================  ============  ========  ===========================================
+ReadShared             HOST_RS (3)   one       HOST (6) when granted
+ReadUnique             HOST_RU (4)   one       HOST (6) when granted
+DirtyEvict             COMPL (5)     two       WRITE (2), ``cs_half`` 0 then 1, ``cs_mask``
+                                               all ones, ``cs_data`` the half
+RecallAckData          COMPL (5)     two       as DirtyEvict
+CleanEvict, RecallAck  COMPL (5)     one       HOST (6), ``cs_mask`` and ``cs_data`` zero
+GrantAck               COMPL (5)     one       HOST (6), ``cs_mask`` and ``cs_data`` zero
+=====================  ============  ========  ===========================================
+
+A host request has ``cs_src`` NUM_PORTS+2, ``cs_part`` 0 and ``cs_half`` 0.
+A write-back channel message has ``cs_src`` 14 and ``cs_part`` 0. COMPL
+records commit in the order in which the write-back channel delivered their
+messages, so a reference model pairs them with the messages it sent. Both
+kinds may be sent back (``cs_sb_valid``) any number of times before they
+commit.
+
+* A grant carries the values of the whole line at its HOST record. Grant
+  channel messages leave in the order of their commits, and EvictAck of an
+  evict is sent after its last record.
+* A DirtyEvict or RecallAckData is a full-line write of two halves, each
+  visible from its WRITE record. The directory changes at the second record.
+* A recall is decided at a send-back record with reason WAIT_RECALL (2) of
+  the operation that needs it, and recalls are offered on the recall channel
+  in the order of those records. A recall is outstanding until the COMPL
+  record of its RecallAck, or the second record of its RecallAckData. When the
+  slice's queue of 8 recalls not yet taken by the host is full, an operation
+  that needs a new recall is sent back with reason WAIT_NONE (0) and retried.
+
+Host requests are charged to partition 0: they take its ordering-queue quota
+and are scheduled under its ingress weight, and a line they bring in is
+allocated in partition 0's ways under its MSHR and write-back quotas.
+Completions use partition 0's ways and write-back quota. At most 8 host
+requests are in the ordering queue at a time. ``ho_req_ready`` is high when
+the slice can take a request in that cycle. Grant data are held in 4 line
+buffers, reserved when a request issues into the tag pipeline, so a request
+issues only with buffer space for its grant, and a host that stops taking
+grants stops only its own requests.
+
+A request whose line is absent or not fully valid in the cache first brings
+it in. The missing halves are fetched, merged under the byte masks, and the
+request is then granted from the array. It is sent back until the fill is in
+the array, so its HOST record follows every write serialized before it. A
+request never waits for the host except on its own line's recall or for a
+directory entry, below.
+
+Write-back channel messages are completions. They go into a buffer of 4
+messages that never waits for a request, and ``ho_wb_ready`` is high while it
+has room (one entry per message, both beats). They issue ahead of queue
+operations, one at a time and in channel order. A data message allocates the
+line if it is absent and may therefore wait for a victim way, a write-back
+entry of partition 0 or a write-back of the same line. The buffer always
+drains, because none of these waits depends on the host.
+
+Directory and recalls
+~~~~~~~~~~~~~~~~~~~~~
+
+The directory has 16,384 entries in 2,048 sets of 8 ways, indexed by line
+address bits 10:0 (byte address bits 17:7). An entry records the line, shared
+or exclusive, whether its latest grant is still unacknowledged, and whether a
+recall is outstanding. It is not inclusive of the cache, and the cache is
+not inclusive of it.
+
+A GPU chunk of any source (client, copy-engine or host I/O port) looks at the
+directory as follows:
+
+=================================  ===================================================
+Chunk and line state               Outcome
+=================================  ===================================================
+Any chunk, recall outstanding      Waits for the recall to finish
+sys-scope read, host exclusive     RecallToShared, waits, then reads
+write or atomic, host shared or    RecallToInvalid, waits, then writes
+exclusive
+gpu-scope read, host exclusive     Served from the slice's copy at once
+Read of a line held shared         Served at once
+Line not held                      Served at once
+=================================  ===================================================
+
+No recall is sent for a line until the latest grant of that line has its
+GrantAck. Until then a chunk that needs a recall waits for the GrantAck. After
+a RecallToShared the host holds the line shared. After a RecallToInvalid it
+holds nothing. A recall that crosses an evict of the same line is answered
+with RecallAck, and the evict's data are written first. At most one recall per
+line is outstanding.
+
+A host request for a line the directory does not hold needs an entry in the
+line's set. A free entry is taken first. When the set is full, the slice picks
+a victim entry that has no recall outstanding and no unacknowledged grant,
+round robin from a pointer shared by all sets, recalls it to invalid (a
+directory eviction), and the request waits for that recall. If no entry can be
+picked, the request waits for the next recall or GrantAck of the set. A request
+also waits while its own line has a recall outstanding. A cache eviction
+leaves the directory alone.
+
+A directory entry with a parity error is dropped the first time a chunk or
+host request of its set meets it. The line that operation names is then recalled
+to invalid before the operation goes on, because the lost entry may have
+tracked it, and the error is logged as uncorrectable from source DIR with an
+interrupt. When that line has its own good entry in the set, the bad entry is
+only dropped and logged.
+
+Recall waits and queue quotas
+-----------------------------
+
+An entry that waits for a recall must not keep gpu-scope traffic of its
+partition out of the queue. The queue sets aside a pool of 16 entries for
+recall waiters, the ordering-queue quotas are meant to be set against the
+other 112 entries, and each partition may hold at most a quarter of its queue
+quota (rounded down, at least 1) in the pool. An entry that is sent back to
+wait for a recall moves from its partition's quota to the pool, together with
+every younger entry of the same line, and returns to the quota when it becomes
+ready. So while a partition's requests wait on a slow host, its other chunks
+are still admitted up to its full quota. When the pool or the partition's share
+of it is full, the entry stays in the quota and waits as the others do.
 
 Configuration
 -------------
@@ -334,19 +508,6 @@ therefore means that all dirty data in the command's scope that was
 acknowledged before the command started has reached memory, including lines
 evicted by ordinary traffic just before the walk found them absent.
 
-Recall waits and queue quotas
------------------------------
-
-Recalls are not built in this release. When they are, an entry that waits for
-a recall must not keep gpu-scope traffic of its partition out of the queue.
-The queue sets aside a pool of 16 entries for recall waiters, the
-ordering-queue quotas are set against the other 112 entries, and each
-partition may hold at most a quarter of its queue quota in the pool. An entry
-that parks on a recall moves from its partition's quota to the pool. When the
-pool or the partition's share of it is full, an operation that needs a recall
-goes back ready and is retried only in issue slots that no other operation
-wants, so it cannot start a retry storm.
-
 Errors
 ------
 
@@ -359,6 +520,8 @@ Correctable data error            corrected data used, word rewritten, logged
 Uncorrectable data error          POISON on client responses, SLVERR on AXI, logged
 Tag parity error                  way treated as invalid, logged; uncorrectable if the
                                   line may have been dirty
+Directory parity error            entry dropped, the operation's line recalled to
+                                  invalid, logged as uncorrectable, interrupt
 Memory read error                 ERR to the waiting reads, sectors restored, logged
 Memory write error                logged with its address
 Unmapped APB access               PSLVERR
@@ -381,7 +544,8 @@ cs_opc         4         operation code (READ 0, WRITE 1, ATOMIC 2, HOST_RS 3, H
 cs_outcome     3         HIT (0), MISS (1), WRITE (2), ATOMIC (3), ERROR (4), REPAIR (5),
                          HOST (6), MAINT (7)
 cs_src         4         source: client port number, copy engine (NUM_PORTS), host I/O
-                         (NUM_PORTS+1), MSHR repair (15)
+                         (NUM_PORTS+1), host request (NUM_PORTS+2), host write-back
+                         channel (14), MSHR repair (15)
 cs_rid         7         the source port's response identifier
 cs_part        3         partition
 cs_line        41        line address (byte address bits 47:7)
