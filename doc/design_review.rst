@@ -70,9 +70,13 @@ First review
        directory entry.
      - High
      - Directory writes and directory victim choices are forwarded to younger
-       operations of the same set.
-     - Not built yet: the directory. The pipeline model of the host protocol
-       includes the bypass; the directed test waits in the known-issues list.
+       operations of the same set. The victim is chosen at commit from the
+       forwarded set.
+     - Unit tests ``hod/dir_forward`` and ``hod/dir_one_set``: back-to-back
+       lookups and writes to one or two sets against a model of the
+       directory. The pipeline model in ``make model`` with forwarding off.
+       The top-level test of two requests to one set waits in the
+       known-issues list.
    * - DR-6
      - A partition idles while another at weight 1 gains 2^16 per grant.
        After 2^17 grants the signed compare wraps and the returning partition
@@ -143,7 +147,9 @@ First review
      - Medium
      - The entry is dropped, the requested line is recalled to invalid first,
        and the error is logged as uncorrectable with an interrupt.
-     - Not built yet: the directory. The test waits in the known-issues list.
+     - Unit test ``hod/dir_parity`` (soft errors in the directory RAM are
+       flagged in the set view). The top-level injection test waits in the
+       known-issues list.
 
 Second reading
 --------------
@@ -185,9 +191,10 @@ Second reading
      - High
      - The host acknowledges every grant with GrantAck on the write-back
        channel, and the slice sends no recall for a line until the latest
-       grant of that line is acknowledged.
-     - Not built yet: the rule is in the host-channel protocol and checked by
-       the message model; the directed test waits in the known-issues list.
+       grant of that line is acknowledged. The directory entry records the
+       unacknowledged grant, and the GrantAck wakes the waiters.
+     - The message model in ``make model`` with the rule off. The top-level
+       test waits in the known-issues list.
    * - R2-4
      - A clean reports done while an earlier eviction of a line in its range
        still waits for memory, so software that then resets the slice loses

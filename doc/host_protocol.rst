@@ -3,8 +3,10 @@ Host ownership protocol
 
 The host caches lines of the slice's range and the slice tracks them in its
 directory. The rules below were settled by model checking the protocol with
-rumur before the directory is written (``make model``). The directory RTL is
-not built yet, so these rules are the specification it will be built to.
+rumur before the directory was written (``make model``), and the directory
+(``dsy_hod`` with the directory decision of the commit stage) is built to
+them. The port-level view, with signal names, beats and commit-stream records,
+is in the interface specification (section Host ownership channels).
 
 Channels and messages
 ---------------------
@@ -58,13 +60,23 @@ Rules
    the eviction's recall is still on its way, and the recall then takes the
    fresh copy without the directory knowing (found by the pipeline model).
 7. When a host request finds its directory set full, the slice recalls a victim
-   entry to invalid and the request waits for that recall. The wait therefore
-   names a line that is not the request's own, so the send-back of the tag
-   pipeline will carry the awaited line when the directory is built.
+   entry to invalid and the request waits for that recall. The victim is never
+   an entry with a recall outstanding or with an unacknowledged grant (rule 2
+   would hold its recall back). The wait names a line that is not the
+   request's own, so the ordering queue wakes recall waiters by directory set:
+   every recall answer and grant acknowledgement wakes the waiters of its set,
+   and a waiter woken for another line simply looks again.
 8. Directory writes at commit and directory victim choices are forwarded to
    younger operations of the same set. Without forwarding two requests to one
    set in flight together both take the same way (review finding DR-5, found
-   by the pipeline model with forwarding switched off).
+   by the pipeline model with forwarding switched off). The victim is chosen
+   in the commit cycle itself from the forwarded set, so forwarding the writes
+   forwards the choices too.
+9. The directory entry itself records an unacknowledged grant and an
+   outstanding recall, so the recall table of rule 6 is the directory. An evict
+   that arrives while its line's recall is outstanding therefore keeps the
+   entry, marked as holding nothing, until the recall answer removes it. The
+   messages model keeps the same facts in separate variables.
 
 A GPU operation waits for the host as the architecture states: a sys-scope
 read of an exclusive line recalls it to shared, a write or atomic of any scope
@@ -92,14 +104,20 @@ operation per line between issue and commit, and that every run can finish.
 
 Both models leave out the data array, the MSHRs and the write-back buffer,
 message payloads other than a small data value, more than one host agent, and
-directory parity errors. Each finishes in seconds. ``make model`` also runs
+directory parity errors. A parity error is handled by dropping the entry and
+recalling the requested line (interface specification, section Directory and
+recalls), which is an ordinary recall to invalid of a line the directory may
+not hold, a case the messages model already covers because the host answers a
+recall for a line it does not hold with RecallAck. Each finishes in seconds. ``make model`` also runs
 each model with one of its rules switched off and expects the counterexample,
 so the rules above stay justified.
 
 Counterexamples as tests
 ------------------------
 
-Each counterexample is kept as a directed test case in ``dv/tests/cases`` for
-the directory RTL: ``host_recall_before_grant_ack.txt``,
-``host_directory_set_race.txt`` and ``host_request_under_recall.txt``. They are
-listed in the known-issues file until the directory exists.
+Each counterexample is kept as a directed test case in ``dv/tests/cases``:
+``host_recall_before_grant_ack.txt``, ``host_directory_set_race.txt`` and
+``host_request_under_recall.txt``. The forwarding case is also run at unit
+level (``hod/dir_forward`` and ``hod/dir_one_set``). The top-level tests that
+replay the cases drive the host agent model of the top-level testbench and are
+listed in the known-issues file until they run.

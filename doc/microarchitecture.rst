@@ -36,9 +36,10 @@ operands sit in their byte lanes of the half. For an atomic, the operand is in
 the lanes of the addressed word and a compare-swap compare value is in
 ``OP_CMP``.
 
-Sources 0 to ``NUM_PORTS-1`` are the client ports, ``SRC_CE`` the copy engine
-and ``SRC_HIO`` the host I/O port. ``SRC_REPAIR`` marks repair operations from
-the MSHR file. Each port names an outstanding request by a response identifier
+Sources 0 to ``NUM_PORTS-1`` are the client ports, ``SRC_CE`` the copy engine,
+``SRC_HIO`` the host I/O port and ``SRC_HREQ`` the host request channel.
+``SRC_HCPL`` (14) marks write-back channel operations and ``SRC_REPAIR`` (15)
+repair operations from the MSHR file, both on the completion class. Each port names an outstanding request by a response identifier
 (``RID``) that it chooses, and every internal response carries the source and
 identifier back.
 
@@ -136,7 +137,7 @@ Reason              The entry becomes ready when
 ==================  =====================================================
 ``WAIT_NONE``       at once
 ``WAIT_MSHR``       ``ev_ms_free`` names ``cmt_mshr``
-``WAIT_RECALL``     ``ev_rcl_done`` names the entry's line
+``WAIT_RECALL``     ``ev_rcl_done`` names a line of the entry's directory set
 ``WAIT_WB``         ``ev_wb_done`` names the entry's line
 ``WAIT_HSEQ``       ``ev_hseq_next`` equals the entry's sequence number
 ``WAIT_MSHR_RES``   level wake-up on ``ms_part_avail`` of its partition
@@ -251,6 +252,77 @@ until ``b_*``, when it pulses ``ev_wb_done``.
 The memory scheduler keeps per-partition read and write queues, shares the
 AXI port with ``dsy_wfq`` under the memory weights at one unit per 64-byte
 beat, and forwards R and B. Poison travels per 64-bit word on WUSER and RUSER.
+
+Host agent and directory
+------------------------
+
+``dsy_hod`` holds the directory RAM and the four host channels, and the
+commit stage (``dsy_tag_host`` inside ``dsy_tag_commit``) makes every
+directory decision. The directory is read with the other lookups and written
+at commit, like the tags, so a host message and a GPU chunk of one line are
+ordered by the queue's per-line rule.
+
+In the RAM stage the tag pipeline drives ``dir_lk_valid`` and
+``dir_lk_line``, and ``dsy_hod`` reads the line's set (address bits 10:0 of
+the line). In the mask-read stage it shows the set on ``dir_entries`` with one
+flag per way: ``dir_match`` (the line's own entry), ``dir_use`` (entry in
+use), ``dir_rcl`` (recall outstanding), ``dir_gpend`` (grant not yet
+acknowledged) and ``dir_bad`` (parity error). Every directory write up to and
+including the one of that cycle is already applied, so the commit stage
+decides on the set as its older operations left it, and a directory victim
+chosen at commit is never a way that an older operation has just taken. The
+commit stage registers these with the rest of its stage register.
+
+In the commit cycle the commit stage drives at most one directory write
+(``dw_*``, written in that cycle), one recall (``rcl_push``, taken only with
+``rcl_room``), one grant (``gnt_push``) or evict acknowledgement
+(``eack_push``), the recall-done event (``ev_rcl_done_*``) and a directory
+parity event (``derr_*``, source DIR of the error log). A recall or a parity
+drop happens on a send-back, a grant and a completion's directory change on a
+commit. ``dir_rr_ptr`` is the round-robin pointer for directory victims, and
+it moves on every directory eviction.
+
+Directory entries are ``DE_W`` (36) bits:
+
+========  =====  ===============================================
+Bits      Field  Meaning
+========  =====  ===============================================
+29:0      TAG    line address bits 40:11
+31:30     STATE  0 none, 1 shared, 2 exclusive
+32        GPEND  latest grant not yet acknowledged
+33        RCL    recall outstanding
+34        RCL_S  the outstanding recall is RecallToShared
+35        PAR    even parity over bits 34:0
+========  =====  ===============================================
+
+An all-zero entry is free. For error injection, the simulation model of way
+``w`` is ``u_hod.u_dir.g_way[w].u_ram.mem[set]`` under the slice instance,
+with the layout above. Flipping any one bit makes the entry a parity error.
+
+Host requests come from ``u_req`` as source ``SRC_HREQ`` of the ingress, one
+holding register, partition 0, at most ``HREQ_MAX`` (8) between loading and
+commit. The host tag travels in ``OP_CMP[7:0]``. Their response credit is the
+number of free grant buffers (``GNT_SLOTS``, 4) less the reservations of
+issued requests. A request whose line is not fully valid commits the fetch
+(``ma_valid`` with ``ma_rd_valid`` low, both halves that need bytes) and is
+sent back with ``WAIT_MSHR`` naming the new MSHR, so it issues again once the
+fill is in the array. A granting commit reads the whole line through the
+victim-read path: ``dop_vic_idx`` has its top bit set and names the grant
+buffer, the four sectors return on ``vd_*`` with the same top bit, and the
+write-back buffer ignores them.
+
+Write-back channel messages issue on the completion class, which ``dsy_hod``
+shares with the MSHR repairs. The source that raised ``aux_valid`` first
+keeps it until the queue takes it, because the queue captures the line before
+it takes the operation. One operation is in flight at a time. Its fields are
+``OP_AOP[2:0]`` (the message code), ``OP_CMP[7:0]`` (the host tag),
+``OP_HALF`` and, for a data message, ``OP_MASK`` all ones and the half in
+``OP_DATA``. When the commit stage sends it back, ``dsy_hod`` waits for the
+named event itself (``ev_wb_done`` of the line, ``ev_ms_free`` of the MSHR,
+or ``wb_part_avail[0]``) before offering it again.
+
+The slice's ``init_done`` is the tag pipeline's walk and the directory walk
+together (2,048 cycles, one set of every way per cycle).
 
 Commit stream
 -------------

@@ -55,6 +55,9 @@ Offset                  Name         Access  Reset        Description
 0x044                   ERR_ADDR_HI  RO      0            Last error address, bits 47:32
 0x048                   ERR_INFO     RO      0            Last error source, syndrome and kind
 0x050                   STAT_CTRL    WO      0            Statistics control
+0x080                   DIR_GRANTS   RO      0            Host grants
+0x084                   DIR_RECALLS  RO      0            Recalls sent
+0x088                   DIR_EVICTS   RO      0            Directory evictions
 0x100 + 0x10 * p        PART_CTRL    RW      see below    Partition p enable
 0x104 + 0x10 * p        PART_WAYS    RW      see below    Partition p way mask
 0x108 + 0x10 * p        PART_QUOTA   RW      see below    Partition p quotas
@@ -152,7 +155,7 @@ Source  Name        Events
 0       REQ         malformed client request or unsupported burst
 1       DATA        data-array ECC error
 2       TAG         tag parity error
-3       DIR         directory parity error
+3       DIR         directory parity error (always uncorrectable, syndrome = way)
 4       MEMRD       memory read error
 5       MEMWR       memory write error
 ======  ==========  ===============================================
@@ -219,3 +222,12 @@ window, clear the counters, wait, and read them:
 
 The counters are read one at a time, so counters read later have run a few
 cycles longer. Over a long window the difference is negligible.
+
+Directory counters
+------------------
+
+The three directory counters count grants (GrantShared and GrantExclusive),
+recalls (RecallToShared and RecallToInvalid, directory evictions included) and
+directory evictions, each when the commit stage decides it. They stop at
+0xFFFFFFFF and are zeroed together with the partition statistics by
+``STAT_CTRL``.

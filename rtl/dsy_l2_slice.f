@@ -18,6 +18,7 @@ ${DSY_ROOT}/rtl/front/dsy_hnq_xt.v
 ${DSY_ROOT}/rtl/front/dsy_hnq.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_plru_touch.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_victim.v
+${DSY_ROOT}/rtl/pipe/dsy_tag_host.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_commit.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_pipe.v
 ${DSY_ROOT}/rtl/data/dsy_secded_enc.v
@@ -37,4 +38,9 @@ ${DSY_ROOT}/rtl/miss/dsy_mshr.v
 ${DSY_ROOT}/rtl/miss/dsy_wbb.v
 ${DSY_ROOT}/rtl/miss/dsy_mem_sched.v
 ${DSY_ROOT}/rtl/regs/dsy_regs.v
+${DSY_ROOT}/rtl/host/dsy_hod_dir.v
+${DSY_ROOT}/rtl/host/dsy_hod_req.v
+${DSY_ROOT}/rtl/host/dsy_hod_gnt.v
+${DSY_ROOT}/rtl/host/dsy_hod_wb.v
+${DSY_ROOT}/rtl/host/dsy_hod.v
 ${DSY_ROOT}/rtl/top/dsy_l2_slice.v

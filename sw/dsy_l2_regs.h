@@ -59,6 +59,11 @@
 #define DSY_STAT_CTRL          0x050u
 #define DSY_STAT_CTRL_CLEAR    0x1u
 
+/* Directory counters */
+#define DSY_DIR_GRANTS         0x080u
+#define DSY_DIR_RECALLS        0x084u
+#define DSY_DIR_EVICTS         0x088u
+
 /* Partition configuration, p from 0 to NUM_PARTS-1 */
 #define DSY_PART_CTRL(p)       (0x100u + 0x10u * (uint32_t)(p))
 #define DSY_PART_WAYS(p)       (0x104u + 0x10u * (uint32_t)(p))

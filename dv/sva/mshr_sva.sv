@@ -89,7 +89,7 @@ module dsy_mshr_sva #(
     input logic beat_full
 );
 
-  localparam int NUM_SRCS = NUM_PORTS + 2;
+  localparam int NUM_SRCS = NUM_PORTS + 3;
   localparam int NUM_RIDS = 1 << RID_W;
   localparam logic [1:0] CLS_AUX = 2'd1;
   localparam logic [3:0] SRC_REPAIR = 4'd15;

@@ -43,6 +43,9 @@ module dsy_tag_pipe_sva #(
     input logic [63:0] dop_mask,
     input logic dop_vic_valid,
     input logic [3:0] dop_vic_sectors,
+    input logic dop_vic_grant,
+    input logic ma_rd_valid,
+    input logic tp_commit_s4,
     input logic [7:0] da_bank_ready,
     input logic cs_valid,
     input logic cs_sb_valid,
@@ -116,11 +119,17 @@ module dsy_tag_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) cmt_done |-> cmt_valid && cmt_reason == 0)
   else $error("committed operation carries a wait reason");
 
-  // Unit requests only from a committing operation
+  // Unit requests only from a committing operation, or from a host request that brings
+  // its line in and parks on the fill
   a_req_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ma_valid || wa_valid || dop_valid || cm_rsp_valid || ev_hseq_valid) |-> cmt_done)
+      (ma_rd_valid || dop_valid || cm_rsp_valid || ev_hseq_valid) |-> cmt_done)
   else $error("unit request without a commit");
+
+  a_req_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ma_valid || wa_valid) |-> tp_commit_s4 && (cmt_done || (ma_valid && ma_new && !ma_rd_valid)))
+  else $error("allocation without a commit or a host fetch");
 
   a_ma_new_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,7 +142,8 @@ module dsy_tag_pipe_sva #(
   else $error("write-back entry allocated without a free entry under quota");
 
   a_vic_with_wa :
-  assert property (@(posedge clk) disable iff (!rst_n) dop_vic_valid == wa_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dop_vic_valid == (wa_valid || (dop_vic_grant && dop_vic_sectors == 4'hf && cmt_done)))
   else $error("victim reads and write-back allocation disagree");
 
   a_vic_with_dop :
@@ -154,7 +164,7 @@ module dsy_tag_pipe_sva #(
 
   // At most one tag write per cycle and only one allocation per commit
   a_one_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_tag_we_s4 |-> cmt_done && !tp_walk_busy_q)
+  assert property (@(posedge clk) disable iff (!rst_n) tp_tag_we_s4 |-> tp_commit_s4 && !tp_walk_busy_q)
   else $error("tag write without a commit");
 
   a_victim_legal :
@@ -232,6 +242,9 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .dop_mask(dop_mask),
     .dop_vic_valid(dop_vic_valid),
     .dop_vic_sectors(dop_vic_sectors),
+    .dop_vic_grant(dop_vic_idx[VIC_ID_W-1]),
+    .ma_rd_valid(ma_rd_valid),
+    .tp_commit_s4(tp_commit_s4),
     .da_bank_ready(da_bank_ready),
     .cs_valid(cs_valid),
     .cs_sb_valid(cs_sb_valid),

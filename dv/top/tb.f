@@ -4,6 +4,7 @@ ${DSY_ROOT}/dv/sva/axi_port_sva.sv
 ${DSY_ROOT}/dv/sva/client_port_sva.sv
 ${DSY_ROOT}/dv/sva/data_array_sva.sv
 ${DSY_ROOT}/dv/sva/hnq_sva.sv
+${DSY_ROOT}/dv/sva/hod_sva.sv
 ${DSY_ROOT}/dv/sva/ingress_sva.sv
 ${DSY_ROOT}/dv/sva/mem_sched_sva.sv
 ${DSY_ROOT}/dv/sva/mshr_sva.sv

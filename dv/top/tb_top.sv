@@ -391,10 +391,9 @@ module tb_top;
           m_arvalid !== 0 || m_awvalid !== 0 || m_wvalid !== 0)
         sb_fail("valid output during reset");
     end else if (rst_n) begin
+      // The host agent sends nothing here, so the slice has nothing to recall or grant
       if (ho_rcl_valid !== 1'b0 || ho_gnt_valid !== 1'b0)
-        sb_fail("host ownership channel active while the directory is not built");
-      if (ho_req_ready !== 1'b0 || ho_wb_ready !== 1'b0)
-        sb_fail("host ownership channel ready while the directory is not built");
+        sb_fail("host ownership channel active with no host traffic");
     end
   end
 

@@ -92,7 +92,7 @@ module dsy_data_array (
   input [64-1:0] dop_cmp;
   input [PART_W-1:0] dop_part;
   input dop_vic_valid;
-  input [WBB_W-1:0] dop_vic_idx;
+  input [VIC_ID_W-1:0] dop_vic_idx;
   input [LINE_W-1:0] dop_vic_line;
   input [4-1:0] dop_vic_sectors;
   input [128-1:0] dop_vic_vmask;
@@ -106,7 +106,7 @@ module dsy_data_array (
 
   // Victim data to the write-back buffer
   output vd_valid;
-  output [WBB_W-1:0] vd_idx;
+  output [VIC_ID_W-1:0] vd_idx;
   output [2-1:0] vd_sector;
   output [SECTOR_W-1:0] vd_data;
   output [4-1:0] vd_poison;
@@ -326,7 +326,7 @@ module dsy_data_array (
   wire [NUM_BANKS-1:0] bank_ready;
   wire [NUM_BANKS-1:0] vic_avail;
   wire [NUM_BANKS-1:0] vic_pop;
-  wire [NUM_BANKS*WBB_W-1:0] vic_idx;
+  wire [NUM_BANKS*VIC_ID_W-1:0] vic_idx;
   wire [NUM_BANKS*SECTOR_W-1:0] vic_data;
   wire [NUM_BANKS*4-1:0] vic_poison;
   wire [NUM_BANKS-1:0] ev_valid;
@@ -389,7 +389,7 @@ module dsy_data_array (
           .mop_wr_poison(mop_wr_poison[4*gb+:4]),
           .vic_avail(vic_avail[gb]),
           .vic_pop(vic_pop[gb]),
-          .vic_idx(vic_idx[WBB_W*gb+:WBB_W]),
+          .vic_idx(vic_idx[VIC_ID_W*gb+:VIC_ID_W]),
           .vic_data(vic_data[SECTOR_W*gb+:SECTOR_W]),
           .vic_poison(vic_poison[4*gb+:4]),
           .ev_valid(ev_valid[gb]),
@@ -409,7 +409,7 @@ module dsy_data_array (
   reg vic_any;
   reg [BANK_W-1:0] vic_pick;
   reg vd_valid_q;
-  reg [WBB_W-1:0] vd_idx_q;
+  reg [VIC_ID_W-1:0] vd_idx_q;
   reg [2-1:0] vd_sector_q;
   reg [SECTOR_W-1:0] vd_data_q;
   reg [4-1:0] vd_poison_q;
@@ -444,7 +444,7 @@ module dsy_data_array (
 
   always @(posedge clk) begin
     if (vic_any) begin
-      vd_idx_q <= vic_idx[WBB_W*vic_pick+:WBB_W];
+      vd_idx_q <= vic_idx[VIC_ID_W*vic_pick+:VIC_ID_W];
       vd_sector_q <= vic_pick[BANK_W-1:1];
       vd_data_q <= vic_data[SECTOR_W*vic_pick+:SECTOR_W];
       vd_poison_q <= vic_poison[4*vic_pick+:4];

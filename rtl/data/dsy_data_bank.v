@@ -67,7 +67,7 @@ module dsy_data_bank (
   `include "dsy_defs.vh"
 
   localparam VCNT_W = $clog2(VIC_DEPTH + 1);
-  localparam IDX_W = 4;
+  localparam IDX_W = VIC_ID_W;
   localparam SCRUB_AGE_W = $clog2(SCRUB_WAIT + 1);
   localparam WORD_CW = 72;
 
@@ -87,7 +87,7 @@ module dsy_data_bank (
   input [BANK_ROW_W-1:0] in_row;
   input in_vic;
   input [4-1:0] in_vic_check;
-  input [WBB_W-1:0] in_vic_idx;
+  input [VIC_ID_W-1:0] in_vic_idx;
   input [LINE_W-1:0] in_vic_line;
   input in_rd;
   input in_wr;
@@ -121,7 +121,7 @@ module dsy_data_bank (
   output [4-1:0] mop_wr_poison;
   output vic_avail;
   input vic_pop;
-  output [WBB_W-1:0] vic_idx;
+  output [VIC_ID_W-1:0] vic_idx;
   output [SECTOR_W-1:0] vic_data;
   output [4-1:0] vic_poison;
 
@@ -569,19 +569,19 @@ module dsy_data_bank (
   wire vic_full;
   wire [VCNT_W-1:0] vic_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [WBB_W+SECTOR_W+4-1:0] vic_head;
+  wire [VIC_ID_W+SECTOR_W+4-1:0] vic_head;
   reg [VCNT_W-1:0] vic_rsv_q;
 
   assign vic_push = op_valid_s2 && (op_dest_s2 == DEST_VIC);
 
   dsy_fifo #(
       .DEPTH(VIC_DEPTH),
-      .WIDTH(WBB_W + SECTOR_W + 4)
+      .WIDTH(VIC_ID_W + SECTOR_W + 4)
   ) u_vic (
       .clk(clk),
       .rst_n(rst_n),
       .push(vic_push),
-      .push_data({op_idx_s2[WBB_W-1:0], out_data_s2, out_poison_s2}),
+      .push_data({op_idx_s2[VIC_ID_W-1:0], out_data_s2, out_poison_s2}),
       .pop(vic_pop),
       .pop_data(vic_head),
       .empty(vic_empty),
@@ -590,7 +590,7 @@ module dsy_data_bank (
   );
 
   assign vic_avail = !vic_empty;
-  assign vic_idx = vic_head[SECTOR_W+4+:WBB_W];
+  assign vic_idx = vic_head[SECTOR_W+4+:VIC_ID_W];
   assign vic_data = vic_head[4+:SECTOR_W];
   assign vic_poison = vic_head[0+:4];
 

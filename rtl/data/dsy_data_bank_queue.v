@@ -57,7 +57,7 @@ module dsy_data_bank_queue (
   localparam E_RD = E_WR + 1;
   localparam E_VLINE = E_RD + 1;
   localparam E_VIDX = E_VLINE + LINE_W;
-  localparam E_VCHECK = E_VIDX + WBB_W;
+  localparam E_VCHECK = E_VIDX + VIC_ID_W;
   localparam E_VIC = E_VCHECK + 4;
   localparam E_ROW = E_VIC + 1;
   localparam ENTRY_W = E_ROW + BANK_ROW_W;
@@ -71,7 +71,7 @@ module dsy_data_bank_queue (
   input [BANK_ROW_W-1:0] in_row;
   input in_vic;
   input [4-1:0] in_vic_check;
-  input [WBB_W-1:0] in_vic_idx;
+  input [VIC_ID_W-1:0] in_vic_idx;
   input [LINE_W-1:0] in_vic_line;
   input in_rd;
   input in_wr;
@@ -155,7 +155,7 @@ module dsy_data_bank_queue (
   assign head_mask = head[E_MASK+:SECTOR_BYTES];
   assign head_check = head_vic_step ? head[E_VCHECK+:4] : head[E_CHECK+:4];
   assign head_data = head[E_DATA+:SECTOR_W];
-  assign head_idx = head_vic_step ? {{(IDX_W - WBB_W) {1'b0}}, head[E_VIDX+:WBB_W]} :
+  assign head_idx = head_vic_step ? {{(IDX_W - VIC_ID_W) {1'b0}}, head[E_VIDX+:VIC_ID_W]} :
       {{(IDX_W - RSP_SLOT_W) {1'b0}}, head[E_SLOT+:RSP_SLOT_W]};
   assign head_line = head_vic_step ? head[E_VLINE+:LINE_W] : head[E_LINE+:LINE_W];
 

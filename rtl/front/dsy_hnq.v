@@ -124,7 +124,10 @@ module dsy_hnq (
   input ev_wb_done_valid;
   input [LINE_W-1:0] ev_wb_done_line;
   input ev_rcl_done_valid;
+  // Recall waiters are woken by directory set
+  /* verilator lint_off UNUSEDSIGNAL */
   input [LINE_W-1:0] ev_rcl_done_line;
+  /* verilator lint_on UNUSEDSIGNAL */
   input ev_hseq_valid;
   input [HSEQ_W-1:0] ev_hseq_next;
   input [MAX_PARTS-1:0] ms_part_avail;
@@ -178,7 +181,7 @@ module dsy_hnq (
   reg hnq_ev_wbd_valid_q;
   reg [LINE_W-1:0] hnq_ev_wbd_line_q;
   reg hnq_ev_rcl_valid_q;
-  reg [LINE_W-1:0] hnq_ev_rcl_line_q;
+  reg [DIR_SET_W-1:0] hnq_ev_rcl_set_q;
   reg hnq_ev_hseq_valid_q;
   reg [HSEQ_W-1:0] hnq_ev_hseq_next_q;
 
@@ -195,7 +198,7 @@ module dsy_hnq (
       hnq_ev_wbd_valid_q <= 1'b0;
       hnq_ev_wbd_line_q <= {LINE_W{1'b0}};
       hnq_ev_rcl_valid_q <= 1'b0;
-      hnq_ev_rcl_line_q <= {LINE_W{1'b0}};
+      hnq_ev_rcl_set_q <= {DIR_SET_W{1'b0}};
       hnq_ev_hseq_valid_q <= 1'b0;
       hnq_ev_hseq_next_q <= {HSEQ_W{1'b0}};
     end else begin
@@ -210,7 +213,7 @@ module dsy_hnq (
       hnq_ev_wbd_valid_q <= ev_wb_done_valid;
       hnq_ev_wbd_line_q <= ev_wb_done_line;
       hnq_ev_rcl_valid_q <= ev_rcl_done_valid;
-      hnq_ev_rcl_line_q <= ev_rcl_done_line;
+      hnq_ev_rcl_set_q <= ev_rcl_done_line[DIR_SET_W-1:0];
       hnq_ev_hseq_valid_q <= ev_hseq_valid;
       hnq_ev_hseq_next_q <= ev_hseq_next;
     end
@@ -463,7 +466,9 @@ module dsy_hnq (
     for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_upd
       // Event matches, for the parked reason and for a send-back in progress
       wire line_wb = hnq_ev_wbd_valid_q && (hnq_ev_wbd_line_q == hnq_line_q[gk]);
-      wire line_rcl = hnq_ev_rcl_valid_q && (hnq_ev_rcl_line_q == hnq_line_q[gk]);
+      // A recall answer or grant acknowledgement wakes every recall waiter of its directory
+      // set, which covers requests waiting for a directory victim of that set
+      wire line_rcl = hnq_ev_rcl_valid_q && (hnq_ev_rcl_set_q == hnq_line_q[gk][DIR_SET_W-1:0]);
       wire seq_hit = hnq_ev_hseq_valid_q && (hnq_ev_hseq_next_q == hnq_hseq_q[gk]);
       wire ms_park = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_mshr_q[gk]);
       wire ms_sback = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_cm_mshr_q);

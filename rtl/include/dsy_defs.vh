@@ -168,6 +168,13 @@ localparam CS_REPAIR = 3'd5;
 localparam CS_HOST = 3'd6;
 localparam CS_MAINT = 3'd7;
 
-// Source code of MSHR repair operations on the completion class
+// Source codes of the completion class: host write-back channel and MSHR repairs
+localparam SRC_HCPL = 4'd14;
 localparam SRC_REPAIR = 4'd15;
+
+// Directory entry states
+localparam DST_W = 2;
+localparam DST_NONE = 2'd0;
+localparam DST_SHARED = 2'd1;
+localparam DST_EXCL = 2'd2;
 /* verilator lint_on UNUSEDPARAM */

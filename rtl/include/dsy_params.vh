@@ -24,11 +24,12 @@ localparam BANK_ROW_W = $clog2(BANK_ROWS);
 localparam MAX_PARTS = 8;
 localparam PART_W = 3;
 
-// Sources: client ports, then the copy engine and the host I/O port
-localparam NUM_SRCS = NUM_PORTS + 2;
+// Sources: client ports, then the copy engine, the host I/O port and host requests
+localparam NUM_SRCS = NUM_PORTS + 3;
 localparam SRC_W = 4;
 localparam SRC_CE = NUM_PORTS;
 localparam SRC_HIO = NUM_PORTS + 1;
+localparam SRC_HREQ = NUM_PORTS + 2;
 
 // Ordering queue, MSHRs, write-back buffer
 localparam HNQ_ENTRIES = 128;
@@ -44,4 +45,29 @@ localparam WBB_IFT_W = 5;
 
 // Response bookkeeping at the ports
 localparam RSP_CREDIT_W = 8;
+
+// Victim-read destinations: write-back entries, then grant buffers
+localparam VIC_ID_W = WBB_W + 1;
+
+// Host-ownership directory and its entry: tag, state, grant unacknowledged, recall
+// outstanding, recall kind, parity
+localparam DIR_SETS = 2048;
+localparam DIR_SET_W = 11;
+localparam DIR_WAYS = 8;
+localparam DIR_WAY_W = 3;
+localparam DIR_TAG_W = LINE_W - DIR_SET_W;
+localparam DE_STATE_LO = DIR_TAG_W;
+localparam DE_GPEND = DIR_TAG_W + 2;
+localparam DE_RCL = DIR_TAG_W + 3;
+localparam DE_RCL_SHARED = DIR_TAG_W + 4;
+localparam DE_PAR = DIR_TAG_W + 5;
+localparam DE_W = DIR_TAG_W + 6;
+
+// Host channel buffers
+localparam GNT_SLOTS = 4;
+localparam GNT_SLOT_W = 2;
+localparam HWB_SLOTS = 4;
+localparam HWB_SLOT_W = 2;
+localparam RCL_DEPTH = 8;
+localparam HREQ_MAX = 8;
 /* verilator lint_on UNUSEDPARAM */

@@ -38,6 +38,36 @@ module dsy_tag_commit (
     err_way_s3,
     err_tag_s3,
     mask_rdata,
+    dir_entries_s3,
+    dir_match_s3,
+    dir_use_s3,
+    dir_rcl_s3,
+    dir_gpend_s3,
+    dir_bad_s3,
+    bank_all_s3,
+    dir_rr_ptr,
+    rcl_room,
+    gnt_free_slot,
+    dw_valid,
+    dw_set,
+    dw_way,
+    dw_entry,
+    rcl_push,
+    rcl_to_shared,
+    rcl_line,
+    rcl_dir_evict,
+    gnt_push,
+    gnt_exclusive,
+    gnt_line,
+    gnt_txn,
+    eack_push,
+    eack_line,
+    eack_txn,
+    ev_rcl_done_valid,
+    ev_rcl_done_line,
+    derr_valid,
+    derr_addr,
+    derr_syn,
     valid_s4,
     set_s4,
     way_s4,
@@ -190,6 +220,42 @@ module dsy_tag_commit (
   input [TAG_W-1:0] err_tag_s3;
   input [127:0] mask_rdata;
 
+  // Directory set and the banks of a whole-line read, from the mask-read stage
+  input [DIR_WAYS*DE_W-1:0] dir_entries_s3;
+  input [DIR_WAYS-1:0] dir_match_s3;
+  input [DIR_WAYS-1:0] dir_use_s3;
+  input [DIR_WAYS-1:0] dir_rcl_s3;
+  input [DIR_WAYS-1:0] dir_gpend_s3;
+  input [DIR_WAYS-1:0] dir_bad_s3;
+  input [NUM_BANKS-1:0] bank_all_s3;
+
+  // Host agent status of this cycle
+  input [DIR_WAY_W-1:0] dir_rr_ptr;
+  input rcl_room;
+  input [GNT_SLOT_W-1:0] gnt_free_slot;
+
+  // Directory write, recall, grant and evict acknowledgement
+  output dw_valid;
+  output [DIR_SET_W-1:0] dw_set;
+  output [DIR_WAY_W-1:0] dw_way;
+  output [DE_W-1:0] dw_entry;
+  output rcl_push;
+  output rcl_to_shared;
+  output [LINE_W-1:0] rcl_line;
+  output rcl_dir_evict;
+  output gnt_push;
+  output gnt_exclusive;
+  output [LINE_W-1:0] gnt_line;
+  output [HTXN_W-1:0] gnt_txn;
+  output eack_push;
+  output [LINE_W-1:0] eack_line;
+  output [HTXN_W-1:0] eack_txn;
+  output ev_rcl_done_valid;
+  output [LINE_W-1:0] ev_rcl_done_line;
+  output derr_valid;
+  output [ADDR_W-1:0] derr_addr;
+  output [ERR_SYN_W-1:0] derr_syn;
+
   // Commit-stage view for forwarding and RAM writes
   output valid_s4;
   output [SET_W-1:0] set_s4;
@@ -269,7 +335,7 @@ module dsy_tag_commit (
   output [63:0] dop_cmp;
   output [PART_W-1:0] dop_part;
   output dop_vic_valid;
-  output [WBB_W-1:0] dop_vic_idx;
+  output [VIC_ID_W-1:0] dop_vic_idx;
   output [LINE_W-1:0] dop_vic_line;
   output [3:0] dop_vic_sectors;
   output [127:0] dop_vic_vmask;
@@ -334,6 +400,13 @@ module dsy_tag_commit (
   reg [WAY_W-1:0] tp_err_way_s4;
   reg [TAG_W-1:0] tp_err_tag_s4;
   reg [HSEQ_W-1:0] tp_hseq_exp_q;
+  reg [DIR_WAYS*DE_W-1:0] tp_dir_entries_s4;
+  reg [DIR_WAYS-1:0] tp_dir_match_s4;
+  reg [DIR_WAYS-1:0] tp_dir_use_s4;
+  reg [DIR_WAYS-1:0] tp_dir_rcl_s4;
+  reg [DIR_WAYS-1:0] tp_dir_gpend_s4;
+  reg [DIR_WAYS-1:0] tp_dir_bad_s4;
+  reg [NUM_BANKS-1:0] tp_bank_all_s4;
 
   wire [SET_W-1:0] tp_set_s3 = op_s3[OP_LINE_LO+:SET_W];
   wire tp_commit;
@@ -380,6 +453,13 @@ module dsy_tag_commit (
     tp_err_uncorr_s4 <= err_uncorr_s3;
     tp_err_way_s4 <= err_way_s3;
     tp_err_tag_s4 <= err_tag_s3;
+    tp_dir_entries_s4 <= dir_entries_s3;
+    tp_dir_match_s4 <= dir_match_s3;
+    tp_dir_use_s4 <= dir_use_s3;
+    tp_dir_rcl_s4 <= dir_rcl_s3;
+    tp_dir_gpend_s4 <= dir_gpend_s3;
+    tp_dir_bad_s4 <= dir_bad_s3;
+    tp_bank_all_s4 <= bank_all_s3;
   end
 
   // Operation fields
@@ -399,7 +479,15 @@ module dsy_tag_commit (
   wire tp_is_read = tp_queue & (tp_opc == OPC_READ);
   wire tp_is_write = tp_queue & (tp_opc == OPC_WRITE);
   wire tp_is_repair = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_REPAIR);
-  wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_repair;
+  wire tp_is_hreq = tp_queue & ((tp_opc == OPC_HOST_RS) | (tp_opc == OPC_HOST_RU));
+  wire tp_is_cpl = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_COMPL);
+  wire tp_is_chunk = tp_queue & ((tp_opc == OPC_READ) | (tp_opc == OPC_WRITE) |
+      (tp_opc == OPC_ATOMIC));
+  wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_repair & ~tp_is_hreq & ~tp_is_cpl;
+
+  // Write-back channel data are full-half writes
+  wire tp_cpl_data = tp_is_cpl & (|tp_mask);
+  wire tp_wlike = tp_is_write | tp_cpl_data;
 
   // Line state before the access (empty for an allocation)
   wire [7:0] tp_states = tp_present_s4 ? tp_line_states_s4 : 8'd0;
@@ -437,6 +525,11 @@ module dsy_tag_commit (
   wire tp_merge_ok = tp_half ? tp_ms_merge_ok_s4[1] : tp_ms_merge_ok_s4[0];
   wire tp_can_merge = tp_merge_ok & ~tp_ms_full_s4;
   wire tp_bytes_ok = &(tp_half_bytes | ~tp_mask);
+
+  // A host request reads the whole line, so every sector must be valid
+  wire tp_line_full = tp_states == {4{SEC_VALID}};
+  wire [1:0] tp_hf_halves = {tp_states[7:4] != {2{SEC_VALID}}, tp_states[3:0] != {2{SEC_VALID}}};
+  wire [3:0] tp_hf_sectors = {{2{tp_hf_halves[1]}}, {2{tp_hf_halves[0]}}};
   wire [WAIT_W-1:0] tp_wb_reason = tp_wb_done_s4 ? WAIT_NONE : WAIT_WB;
 
   // Outcome from the line state
@@ -447,6 +540,8 @@ module dsy_tag_commit (
   reg tp_act_add;
   reg tp_act_new;
   reg tp_act_write;
+  reg tp_act_grant;
+  reg tp_act_hfetch;
 
   always @(*) begin
     tp_pre_sb = 1'b0;
@@ -456,8 +551,10 @@ module dsy_tag_commit (
     tp_act_add = 1'b0;
     tp_act_new = 1'b0;
     tp_act_write = 1'b0;
+    tp_act_grant = 1'b0;
+    tp_act_hfetch = 1'b0;
 
-    if ((tp_is_read | tp_is_write) & ~tp_present_s4) begin
+    if ((tp_is_read | tp_wlike | tp_is_hreq) & ~tp_present_s4) begin
       // An MSHR on an absent line only follows a tag parity error
       if (tp_ms_hit) begin
         tp_pre_sb = 1'b1;
@@ -468,8 +565,9 @@ module dsy_tag_commit (
       end else if (~tp_vic_ok_s4) begin
         tp_pre_sb = 1'b1;
       end else begin
-        tp_act_new   = tp_is_read;
-        tp_act_write = tp_is_write;
+        tp_act_new = tp_is_read;
+        tp_act_write = tp_wlike;
+        tp_act_hfetch = tp_is_hreq;
       end
     end else if (tp_is_read) begin
       if (|(tp_half_need & tp_half_pend)) begin
@@ -488,12 +586,22 @@ module dsy_tag_commit (
       end else begin
         tp_act_new = 1'b1;
       end
-    end else if (tp_is_write) begin
+    end else if (tp_wlike) begin
       if (|(tp_half_need & tp_half_pend)) begin
         tp_pre_sb = 1'b1;
         tp_pre_reason = WAIT_MSHR;
       end else begin
         tp_act_write = 1'b1;
+      end
+    end else if (tp_is_hreq) begin
+      // The grant is read from the array, so a missing byte is fetched first
+      if (tp_ms_hit) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = WAIT_MSHR;
+      end else if (tp_line_full) begin
+        tp_act_grant = 1'b1;
+      end else begin
+        tp_act_hfetch = 1'b1;
       end
     end
 
@@ -507,47 +615,114 @@ module dsy_tag_commit (
     end
   end
 
+  // Directory
+  wire dh_wait_host;
+  wire [WAIT_W-1:0] dh_wait_reason;
+  wire dh_wait_write;
+  wire dh_wait_recall;
+  wire dh_wait_error;
+  wire dh_commit_write;
+  wire [DIR_WAY_W-1:0] dh_wr_way;
+  wire [DE_W-1:0] dh_wr_entry;
+  wire dh_rcl_to_shared;
+  wire [LINE_W-1:0] dh_rcl_line;
+  wire dh_rcl_dir_evict;
+  wire [DIR_WAY_W-1:0] dh_err_way;
+  wire dh_gnt_exclusive;
+  wire dh_cpl_last;
+  wire dh_cpl_evict;
+
+  dsy_tag_host #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_host (
+      .is_chunk(tp_is_chunk),
+      .is_hreq(tp_is_hreq),
+      .is_cpl(tp_is_cpl),
+      .opc(tp_opc),
+      .scope(tp_op_s4[OP_SCOPE]),
+      .line(tp_line),
+      .half(tp_half),
+      .cpl_op(tp_op_s4[OP_AOP_LO+:HWB_OP_W]),
+      .dir_entries(tp_dir_entries_s4),
+      .dir_match(tp_dir_match_s4),
+      .dir_use(tp_dir_use_s4),
+      .dir_rcl(tp_dir_rcl_s4),
+      .dir_gpend(tp_dir_gpend_s4),
+      .dir_bad(tp_dir_bad_s4),
+      .dir_rr_ptr(dir_rr_ptr),
+      .rcl_room(rcl_room),
+      .wait_host(dh_wait_host),
+      .wait_reason(dh_wait_reason),
+      .wait_write(dh_wait_write),
+      .wait_recall(dh_wait_recall),
+      .wait_error(dh_wait_error),
+      .commit_write(dh_commit_write),
+      .wr_way(dh_wr_way),
+      .wr_entry(dh_wr_entry),
+      .rcl_to_shared(dh_rcl_to_shared),
+      .rcl_line(dh_rcl_line),
+      .rcl_dir_evict(dh_rcl_dir_evict),
+      .err_way(dh_err_way),
+      .gnt_exclusive(dh_gnt_exclusive),
+      .cpl_last(dh_cpl_last),
+      .cpl_evict(dh_cpl_evict)
+  );
+
   // Resources of this cycle
   wire tp_need_wb = tp_alloc_s4 & (|tp_vic_dirty_s4);
   wire tp_hseq_bad = tp_hwr & (tp_hseq != tp_hseq_exp_q);
   wire tp_ms_ok = ms_free_valid & ms_part_avail[tp_part];
   wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_part];
   wire [NUM_BANKS-1:0] tp_banks = ((tp_act_hit | tp_act_write) ? tp_bank_op_s4 : {NUM_BANKS{1'b0}}) |
-      (tp_need_wb ? tp_bank_vic_s4 : {NUM_BANKS{1'b0}});
+      (tp_need_wb ? tp_bank_vic_s4 : {NUM_BANKS{1'b0}}) |
+      (tp_act_grant ? tp_bank_all_s4 : {NUM_BANKS{1'b0}});
   wire tp_banks_ok = ~|(tp_banks & ~da_bank_ready);
+  wire tp_early_sb = tp_hseq_bad | tp_dep_fail_s4;
+  wire tp_host_sb = ~tp_early_sb & dh_wait_host;
+  wire tp_ms_need = tp_act_new | tp_act_hfetch;
 
+  // A host request that brings its line in commits the fetch but parks on it
   always @(*) begin
     if (tp_hseq_bad) begin
       cmt_reason = WAIT_HSEQ;
     end else if (tp_dep_fail_s4) begin
       cmt_reason = WAIT_NONE;
+    end else if (dh_wait_host) begin
+      cmt_reason = dh_wait_reason;
     end else if (tp_pre_sb) begin
       cmt_reason = tp_pre_reason;
-    end else if (tp_act_new & ~tp_ms_ok) begin
+    end else if (tp_ms_need & ~tp_ms_ok) begin
       cmt_reason = WAIT_MSHR_RES;
     end else if (tp_need_wb & ~tp_wb_ok) begin
       cmt_reason = WAIT_WBB_RES;
+    end else if (tp_act_hfetch & tp_banks_ok) begin
+      cmt_reason = WAIT_MSHR;
     end else begin
       cmt_reason = WAIT_NONE;
     end
   end
 
-  wire tp_send_back = tp_hseq_bad | tp_dep_fail_s4 | tp_pre_sb | (tp_act_new & ~tp_ms_ok) |
+  wire tp_send_back = tp_early_sb | dh_wait_host | tp_pre_sb | (tp_ms_need & ~tp_ms_ok) |
       (tp_need_wb & ~tp_wb_ok) | ~tp_banks_ok;
   assign tp_commit = tp_valid_s4 & ~tp_send_back;
+  wire tp_done = tp_commit & ~tp_act_hfetch;
   wire tp_read_miss = tp_act_merge | tp_act_add | tp_act_new;
   wire tp_fetch = tp_act_add | tp_act_new;
 
   assign cmt_valid = tp_valid_s4;
-  assign cmt_cls   = tp_cls_s4;
-  assign cmt_idx   = tp_idx_s4;
-  assign cmt_src   = tp_src;
-  assign cmt_rid   = tp_rid;
-  assign cmt_done  = tp_commit;
-  assign cmt_mshr  = (tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}};
+  assign cmt_cls = tp_cls_s4;
+  assign cmt_idx = tp_idx_s4;
+  assign cmt_src = tp_src;
+  assign cmt_rid = tp_rid;
+  assign cmt_done = tp_done;
+  assign cmt_mshr  = (~tp_done & (cmt_reason == WAIT_MSHR)) ?
+      (tp_act_hfetch ? ms_free_idx : tp_ms_idx_s4) : {MSHR_W{1'b0}};
 
   // Response credit back for a send-back or a read that now waits in an MSHR
-  wire tp_release = tp_valid_s4 & tp_queue & (tp_send_back | tp_read_miss);
+  wire tp_release = tp_valid_s4 & tp_queue & (~tp_done | tp_read_miss);
   wire [NUM_SRCS-1:0] tp_src_onehot = {{(NUM_SRCS - 1) {1'b0}}, 1'b1} << tp_src;
   assign cmt_rel = tp_release ? tp_src_onehot : {NUM_SRCS{1'b0}};
 
@@ -575,16 +750,18 @@ module dsy_tag_commit (
   // the waiting read is answered from the half as the fill leaves it.
   wire [3:0] tp_half_sectors = tp_half ? 4'b1100 : 4'b0011;
 
-  assign ma_valid = tp_commit & tp_read_miss;
-  assign ma_new = tp_act_new;
-  assign ma_idx = tp_act_new ? ms_free_idx : tp_ms_idx_s4;
+  // A host request's fetch has no waiting read
+  assign ma_valid = tp_commit & (tp_read_miss | tp_act_hfetch);
+  assign ma_new = tp_ms_need;
+  assign ma_idx = tp_ms_need ? ms_free_idx : tp_ms_idx_s4;
   assign ma_line = tp_line;
   assign ma_way = tp_way_s4;
   assign ma_part = tp_part;
-  assign ma_pend = tp_fetch ? tp_half_sectors : 4'd0;
-  assign ma_fetch = tp_fetch ? (tp_half ? 2'b10 : 2'b01) : 2'b00;
-  assign ma_keep = tp_fetch ? (tp_half ? {tp_half_bytes, 64'd0} : {64'd0, tp_half_bytes}) : 128'd0;
-  assign ma_rd_valid = ma_valid;
+  assign ma_pend = tp_act_hfetch ? tp_hf_sectors : (tp_fetch ? tp_half_sectors : 4'd0);
+  assign ma_fetch = tp_act_hfetch ? tp_hf_halves : (tp_fetch ? (tp_half ? 2'b10 : 2'b01) : 2'b00);
+  assign ma_keep = tp_act_hfetch ? (tp_line_bytes & {{64{tp_hf_halves[1]}}, {64{tp_hf_halves[0]}}}) :
+      tp_fetch ? (tp_half ? {tp_half_bytes, 64'd0} : {64'd0, tp_half_bytes}) : 128'd0;
+  assign ma_rd_valid = tp_commit & tp_read_miss;
   assign ma_rd_src = tp_src;
   assign ma_rd_rid = tp_rid;
   assign ma_rd_half = tp_half;
@@ -599,8 +776,11 @@ module dsy_tag_commit (
   assign wa_sectors = tp_vic_dirty_s4;
   assign wa_strb = tp_vic_bytes;
 
-  // Data-array operation. A read miss with a dirty victim sends only the victim reads.
-  assign dop_valid = tp_commit & (tp_act_hit | tp_act_write | tp_need_wb);
+  // Data-array operation. A read miss with a dirty victim sends only the victim reads, and
+  // a grant reads its whole line through the victim path into a grant buffer.
+  wire tp_gnt_read = tp_commit & tp_act_grant;
+
+  assign dop_valid = tp_commit & (tp_act_hit | tp_act_write | tp_need_wb | tp_act_grant);
   assign dop_kind = tp_act_hit ? DOP_READ : (tp_act_write ? DOP_WRITE : DOP_NONE);
   assign dop_set = tp_set;
   assign dop_way = tp_way_s4;
@@ -615,11 +795,41 @@ module dsy_tag_commit (
   assign dop_atype = tp_op_s4[OP_ATYPE_LO+:ATYPE_W];
   assign dop_cmp = tp_op_s4[OP_CMP_LO+:OP_CMP_W];
   assign dop_part = tp_part;
-  assign dop_vic_valid = wa_valid;
-  assign dop_vic_idx = wb_free_idx;
-  assign dop_vic_line = tp_vic_line;
-  assign dop_vic_sectors = tp_vic_dirty_s4;
-  assign dop_vic_vmask = tp_vic_bytes;
+  assign dop_vic_valid = wa_valid | tp_gnt_read;
+  assign dop_vic_idx = tp_act_grant ? {1'b1, {(WBB_W - GNT_SLOT_W) {1'b0}}, gnt_free_slot} :
+      {1'b0, wb_free_idx};
+  assign dop_vic_line = tp_act_grant ? tp_line : tp_vic_line;
+  assign dop_vic_sectors = tp_act_grant ? 4'b1111 : tp_vic_dirty_s4;
+  assign dop_vic_vmask = tp_act_grant ? {128{1'b1}} : tp_vic_bytes;
+
+  // Host agent
+  wire tp_host_fx = tp_valid_s4 & tp_host_sb;
+  wire tp_cpl_end = tp_commit & tp_is_cpl & dh_cpl_last;
+  wire tp_dir_commit = tp_commit & dh_commit_write & (tp_act_grant | tp_is_cpl);
+
+  assign dw_valid = (tp_host_fx & dh_wait_write) | tp_dir_commit;
+  assign dw_set = tp_line[DIR_SET_W-1:0];
+  assign dw_way = dh_wr_way;
+  assign dw_entry = dh_wr_entry;
+  assign rcl_push = tp_host_fx & dh_wait_recall;
+  assign rcl_to_shared = dh_rcl_to_shared;
+  assign rcl_line = dh_rcl_line;
+  assign rcl_dir_evict = dh_rcl_dir_evict;
+  assign gnt_push = tp_gnt_read;
+  assign gnt_exclusive = dh_gnt_exclusive;
+  assign gnt_line = tp_line;
+  assign gnt_txn = tp_op_s4[OP_CMP_LO+:HTXN_W];
+  assign eack_push = tp_cpl_end & dh_cpl_evict;
+  assign eack_line = tp_line;
+  assign eack_txn = tp_op_s4[OP_CMP_LO+:HTXN_W];
+
+  // Recall answers and grant acknowledgements wake the waiters of the directory set
+  assign ev_rcl_done_valid = tp_cpl_end;
+  assign ev_rcl_done_line = tp_line;
+
+  assign derr_valid = tp_host_fx & dh_wait_error;
+  assign derr_addr = {tp_line, 7'd0};
+  assign derr_syn = {{(ERR_SYN_W - DIR_WAY_W) {1'b0}}, dh_err_way};
 
   // New sector states, dirty bits and byte masks
   wire [63:0] tp_new_half_bytes = tp_half_bytes | tp_mask;
@@ -639,7 +849,7 @@ module dsy_tag_commit (
         tp_new_states[2*si+:2] = (&tp_new_bytes[32*si+:32]) ? SEC_VALID : SEC_PARTIAL;
         tp_new_dirty[si] = 1'b1;
       end
-      if (tp_fetch & tp_half_sectors[si]) begin
+      if ((tp_fetch & tp_half_sectors[si]) | (tp_act_hfetch & tp_hf_sectors[si])) begin
         tp_new_states[2*si+:2] = SEC_VALID;
       end
       if (tp_is_repair & tp_repair_sectors[si]) begin
@@ -654,13 +864,14 @@ module dsy_tag_commit (
   // Repairs keep the stored partial masks, which no access has rewritten since the miss
   wire [TE_MAIN_W-1:0] tp_new_main = {tp_new_states, tp_owner, tp_tag};
 
-  assign tag_we_s4 = tp_commit & (tp_act_write | tp_fetch | (tp_is_repair & tp_present_s4));
+  assign tag_we_s4 = tp_commit & (tp_act_write | tp_fetch | tp_act_hfetch |
+      (tp_is_repair & tp_present_s4));
   assign tag_wdata_s4 = {^tp_new_dirty, ^tp_new_main, tp_new_dirty, tp_new_main};
   assign mask_we_s4 = tp_commit & tp_act_write;
   assign mask_wdata_s4 = tp_new_mask;
 
   // Forwarding view
-  assign tp_touch = (tp_is_read | tp_is_write) & (tp_present_s4 | tp_alloc_s4);
+  assign tp_touch = (tp_is_read | tp_wlike | tp_is_hreq) & (tp_present_s4 | tp_alloc_s4);
   assign valid_s4 = tp_valid_s4;
   assign set_s4 = tp_set;
   assign way_s4 = tp_way_s4;
@@ -698,8 +909,10 @@ module dsy_tag_commit (
       tp_outcome = CS_REPAIR;
     end else if (tp_is_error) begin
       tp_outcome = CS_ERROR;
-    end else if (tp_is_write) begin
+    end else if (tp_wlike) begin
       tp_outcome = CS_WRITE;
+    end else if (tp_is_hreq | tp_is_cpl) begin
+      tp_outcome = CS_HOST;
     end else if (tp_act_hit) begin
       tp_outcome = CS_HIT;
     end else begin
@@ -708,13 +921,13 @@ module dsy_tag_commit (
   end
 
   wire tp_rec = tp_valid_s4;
-  wire tp_has_data = tp_is_write | (tp_opc == OPC_ATOMIC);
+  wire tp_has_data = tp_wlike | (tp_opc == OPC_ATOMIC);
 
-  assign cs_valid = tp_commit;
-  assign cs_sb_valid = tp_valid_s4 & tp_send_back;
+  assign cs_valid = tp_done;
+  assign cs_sb_valid = tp_valid_s4 & ~tp_done;
   assign cs_sb_reason = cs_sb_valid ? cmt_reason : {WAIT_W{1'b0}};
   assign cs_opc = tp_rec ? tp_opc : {OPC_W{1'b0}};
-  assign cs_outcome = tp_commit ? tp_outcome : {CS_OUT_W{1'b0}};
+  assign cs_outcome = tp_done ? tp_outcome : {CS_OUT_W{1'b0}};
   assign cs_src = tp_rec ? tp_src : {SRC_W{1'b0}};
   assign cs_rid = tp_rec ? tp_rid : {RID_W{1'b0}};
   assign cs_part = tp_rec ? tp_part : {PART_W{1'b0}};

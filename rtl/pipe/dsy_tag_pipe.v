@@ -39,7 +39,35 @@ module dsy_tag_pipe (
     lk_wb_hit,
     dir_lk_valid,
     dir_lk_line,
-    dir_lk_state,
+    dir_entries,
+    dir_match,
+    dir_use,
+    dir_rcl,
+    dir_gpend,
+    dir_bad,
+    dir_rr_ptr,
+    rcl_room,
+    gnt_free_slot,
+    dw_valid,
+    dw_set,
+    dw_way,
+    dw_entry,
+    rcl_push,
+    rcl_to_shared,
+    rcl_line,
+    rcl_dir_evict,
+    gnt_push,
+    gnt_exclusive,
+    gnt_line,
+    gnt_txn,
+    eack_push,
+    eack_line,
+    eack_txn,
+    ev_rcl_done_valid,
+    ev_rcl_done_line,
+    derr_valid,
+    derr_addr,
+    derr_syn,
     ev_ms_fill_valid,
     ev_ms_fill_idx,
     ev_ms_fill_half,
@@ -172,13 +200,40 @@ module dsy_tag_pipe (
   input [NUM_WAYS-1:0] lk_ms_way_lock;
   input lk_wb_hit;
 
-  // Directory lookup
+  // Directory lookup, answered with the set as the mask-read stage sees it
   output dir_lk_valid;
   output [LINE_W-1:0] dir_lk_line;
-  // Every line reads as not held until the recall waits are added
-  /* verilator lint_off UNUSEDSIGNAL */
-  input [2-1:0] dir_lk_state;
-  /* verilator lint_on UNUSEDSIGNAL */
+  input [DIR_WAYS*DE_W-1:0] dir_entries;
+  input [DIR_WAYS-1:0] dir_match;
+  input [DIR_WAYS-1:0] dir_use;
+  input [DIR_WAYS-1:0] dir_rcl;
+  input [DIR_WAYS-1:0] dir_gpend;
+  input [DIR_WAYS-1:0] dir_bad;
+
+  // Host agent status and commit requests
+  input [DIR_WAY_W-1:0] dir_rr_ptr;
+  input rcl_room;
+  input [GNT_SLOT_W-1:0] gnt_free_slot;
+  output dw_valid;
+  output [DIR_SET_W-1:0] dw_set;
+  output [DIR_WAY_W-1:0] dw_way;
+  output [DE_W-1:0] dw_entry;
+  output rcl_push;
+  output rcl_to_shared;
+  output [LINE_W-1:0] rcl_line;
+  output rcl_dir_evict;
+  output gnt_push;
+  output gnt_exclusive;
+  output [LINE_W-1:0] gnt_line;
+  output [HTXN_W-1:0] gnt_txn;
+  output eack_push;
+  output [LINE_W-1:0] eack_line;
+  output [HTXN_W-1:0] eack_txn;
+  output ev_rcl_done_valid;
+  output [LINE_W-1:0] ev_rcl_done_line;
+  output derr_valid;
+  output [ADDR_W-1:0] derr_addr;
+  output [ERR_SYN_W-1:0] derr_syn;
 
   // Unit events
   input ev_ms_fill_valid;
@@ -236,7 +291,7 @@ module dsy_tag_pipe (
   output [64-1:0] dop_cmp;
   output [PART_W-1:0] dop_part;
   output dop_vic_valid;
-  output [WBB_W-1:0] dop_vic_idx;
+  output [VIC_ID_W-1:0] dop_vic_idx;
   output [LINE_W-1:0] dop_vic_line;
   output [4-1:0] dop_vic_sectors;
   output [128-1:0] dop_vic_vmask;
@@ -569,7 +624,9 @@ module dsy_tag_pipe (
   wire tp_half_s3 = tp_op_s3[OP_HALF];
   wire [63:0] tp_mask_s3 = tp_op_s3[OP_MASK_LO+:64];
   wire tp_queue_s3 = tp_cls_s3 == CLS_QUEUE;
-  wire tp_rw_s3 = tp_queue_s3 & ((tp_opc_s3 == OPC_READ) | (tp_opc_s3 == OPC_WRITE));
+  wire tp_cpl_data_s3 = (tp_cls_s3 == CLS_AUX) & (tp_opc_s3 == OPC_COMPL) & (|tp_mask_s3);
+  wire tp_rw_s3 = (tp_queue_s3 & ((tp_opc_s3 == OPC_READ) | (tp_opc_s3 == OPC_WRITE) |
+      (tp_opc_s3 == OPC_HOST_RS) | (tp_opc_s3 == OPC_HOST_RU))) | tp_cpl_data_s3;
 
   // The operation in commit is assumed to go ahead. If it replaces our line and
   // is then sent back, we are sent back too (see the dependency flag below).
@@ -624,13 +681,16 @@ module dsy_tag_pipe (
   wire tp_bank_lsb_s3 = tp_way_s3[0] ^ tp_set_s3[0];
   reg [NUM_BANKS-1:0] tp_bank_op_s3;
   reg [NUM_BANKS-1:0] tp_bank_vic_s3;
+  reg [NUM_BANKS-1:0] tp_bank_all_s3;
 
   always @(*) begin
     tp_bank_op_s3  = {NUM_BANKS{1'b0}};
     tp_bank_vic_s3 = {NUM_BANKS{1'b0}};
+    tp_bank_all_s3 = {NUM_BANKS{1'b0}};
     for (si = 0; si < 4; si = si + 1) begin
       tp_bank_op_s3[2*si+tp_bank_lsb_s3]  = tp_sectors_s3[si];
       tp_bank_vic_s3[2*si+tp_bank_lsb_s3] = tp_vic_dirty_s3[si];
+      tp_bank_all_s3[2*si+tp_bank_lsb_s3] = 1'b1;
     end
   end
 
@@ -700,6 +760,36 @@ module dsy_tag_pipe (
       .err_way_s3(tp_err_way_s3),
       .err_tag_s3(tp_err_tag_s3),
       .mask_rdata(tp_mask_rdata),
+      .dir_entries_s3(dir_entries),
+      .dir_match_s3(dir_match),
+      .dir_use_s3(dir_use),
+      .dir_rcl_s3(dir_rcl),
+      .dir_gpend_s3(dir_gpend),
+      .dir_bad_s3(dir_bad),
+      .bank_all_s3(tp_bank_all_s3),
+      .dir_rr_ptr(dir_rr_ptr),
+      .rcl_room(rcl_room),
+      .gnt_free_slot(gnt_free_slot),
+      .dw_valid(dw_valid),
+      .dw_set(dw_set),
+      .dw_way(dw_way),
+      .dw_entry(dw_entry),
+      .rcl_push(rcl_push),
+      .rcl_to_shared(rcl_to_shared),
+      .rcl_line(rcl_line),
+      .rcl_dir_evict(rcl_dir_evict),
+      .gnt_push(gnt_push),
+      .gnt_exclusive(gnt_exclusive),
+      .gnt_line(gnt_line),
+      .gnt_txn(gnt_txn),
+      .eack_push(eack_push),
+      .eack_line(eack_line),
+      .eack_txn(eack_txn),
+      .ev_rcl_done_valid(ev_rcl_done_valid),
+      .ev_rcl_done_line(ev_rcl_done_line),
+      .derr_valid(derr_valid),
+      .derr_addr(derr_addr),
+      .derr_syn(derr_syn),
       .valid_s4(tp_valid_s4),
       .set_s4(tp_set_s4),
       .way_s4(tp_way_s4),

@@ -35,7 +35,10 @@ module dsy_regs (
     st_rbeat_valid,
     st_rbeat_part,
     st_wbeat_valid,
-    st_wbeat_part
+    st_wbeat_part,
+    st_dir_grant,
+    st_dir_recall,
+    st_dir_evict
 );
 
   parameter CAPACITY_KIB = 1024;
@@ -76,6 +79,9 @@ module dsy_regs (
   localparam [11:0] REG_ERR_ADDR_HI = 12'h044;
   localparam [11:0] REG_ERR_INFO = 12'h048;
   localparam [11:0] REG_STAT_CTRL = 12'h050;
+  localparam [11:0] REG_DIR_GRANTS = 12'h080;
+  localparam [11:0] REG_DIR_RECALLS = 12'h084;
+  localparam [11:0] REG_DIR_EVICTS = 12'h088;
   localparam [3:0] PAGE_PART = 4'h1;
   localparam [3:0] PAGE_STAT = 4'h2;
 
@@ -147,6 +153,9 @@ module dsy_regs (
   input [PART_W-1:0] st_rbeat_part;
   input st_wbeat_valid;
   input [PART_W-1:0] st_wbeat_part;
+  input st_dir_grant;
+  input st_dir_recall;
+  input st_dir_evict;
 
   function [CNT_W-1:0] sat_add;
     input [CNT_W-1:0] count;
@@ -411,6 +420,27 @@ module dsy_regs (
   end
 
 
+  // Directory counters
+  reg [CNT_W-1:0] dir_grants_q;
+  reg [CNT_W-1:0] dir_recalls_q;
+  reg [CNT_W-1:0] dir_evicts_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_grants_q  <= {CNT_W{1'b0}};
+      dir_recalls_q <= {CNT_W{1'b0}};
+      dir_evicts_q  <= {CNT_W{1'b0}};
+    end else if (reg_wr_stat_clear) begin
+      dir_grants_q  <= {CNT_W{1'b0}};
+      dir_recalls_q <= {CNT_W{1'b0}};
+      dir_evicts_q  <= {CNT_W{1'b0}};
+    end else begin
+      dir_grants_q  <= sat_add(dir_grants_q, {3'd0, st_dir_grant});
+      dir_recalls_q <= sat_add(dir_recalls_q, {3'd0, st_dir_recall});
+      dir_evicts_q  <= sat_add(dir_evicts_q, {3'd0, st_dir_evict});
+    end
+  end
+
   // Read data, selected in the setup phase
   wire [NUM_STATS*CNT_W-1:0] reg_stat_sel = reg_stats[reg_stat_part*NUM_STATS*CNT_W+:NUM_STATS*CNT_W];
   reg [31:0] reg_rd_data;
@@ -441,6 +471,9 @@ module dsy_regs (
         REG_ERR_ADDR_HI: reg_rd_data = {{(64 - ADDR_W) {1'b0}}, err_addr_q[ADDR_W-1:32]};
         REG_ERR_INFO: reg_rd_data = {err_valid_q, 14'd0, err_uncorr_q, 5'd0, err_src_q, err_syn_q};
         REG_STAT_CTRL: reg_rd_data = 32'd0;
+        REG_DIR_GRANTS: reg_rd_data = dir_grants_q;
+        REG_DIR_RECALLS: reg_rd_data = dir_recalls_q;
+        REG_DIR_EVICTS: reg_rd_data = dir_evicts_q;
         default: reg_rd_hit = 1'b0;
       endcase
     end

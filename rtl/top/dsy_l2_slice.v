@@ -159,8 +159,8 @@ module dsy_l2_slice (
   parameter NUM_MSHRS = 128;
   parameter NUM_PARTS = 8;
 
-`include "dsy_params.vh"
-`include "dsy_defs.vh"
+  `include "dsy_params.vh"
+  `include "dsy_defs.vh"
 
   // Clock and reset
   input clk;
@@ -342,6 +342,8 @@ module dsy_l2_slice (
 
   // Configuration
   wire init_done;
+  wire tp_init_done;
+  wire dir_walk_done;
   wire [MAX_PARTS-1:0] cfg_part_en;
   wire [MAX_PARTS*NUM_WAYS-1:0] cfg_way_mask;
   wire [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
@@ -387,14 +389,15 @@ module dsy_l2_slice (
   wire cm_rsp_err;
 
   // Issue and commit
+  wire ms_aux_valid;
+  wire [OP_W-1:0] ms_aux_op;
+  wire ms_aux_ready;
   wire aux_valid;
   wire [OP_W-1:0] aux_op;
   wire aux_ready;
-  // Maintenance class and directory lookup stay unconnected until their units exist
+  // Maintenance class stays unconnected until its unit exists
   /* verilator lint_off UNUSEDSIGNAL */
   wire mnt_ready;
-  wire dir_lk_valid;
-  wire [LINE_W-1:0] dir_lk_line;
   /* verilator lint_on UNUSEDSIGNAL */
   wire iss_valid;
   wire [CLS_W-1:0] iss_cls;
@@ -411,6 +414,42 @@ module dsy_l2_slice (
   wire [MSHR_W-1:0] cmt_mshr;
   wire ev_hseq_valid;
   wire [HSEQ_W-1:0] ev_hseq_next;
+
+  // Host agent and directory
+  wire dir_lk_valid;
+  wire [LINE_W-1:0] dir_lk_line;
+  wire [DIR_WAYS*DE_W-1:0] dir_entries;
+  wire [DIR_WAYS-1:0] dir_match;
+  wire [DIR_WAYS-1:0] dir_use;
+  wire [DIR_WAYS-1:0] dir_rcl;
+  wire [DIR_WAYS-1:0] dir_gpend;
+  wire [DIR_WAYS-1:0] dir_bad;
+  wire [DIR_WAY_W-1:0] dir_rr_ptr;
+  wire rcl_room;
+  wire [GNT_SLOT_W-1:0] gnt_free_slot;
+  wire dw_valid;
+  wire [DIR_SET_W-1:0] dw_set;
+  wire [DIR_WAY_W-1:0] dw_way;
+  wire [DE_W-1:0] dw_entry;
+  wire rcl_push;
+  wire rcl_to_shared;
+  wire [LINE_W-1:0] rcl_line;
+  wire rcl_dir_evict;
+  wire gnt_push;
+  wire gnt_exclusive;
+  wire [LINE_W-1:0] gnt_line;
+  wire [HTXN_W-1:0] gnt_txn;
+  wire eack_push;
+  wire [LINE_W-1:0] eack_line;
+  wire [HTXN_W-1:0] eack_txn;
+  wire ev_rcl_done_valid;
+  wire [LINE_W-1:0] ev_rcl_done_line;
+  wire derr_valid;
+  wire [ADDR_W-1:0] derr_addr;
+  wire [ERR_SYN_W-1:0] derr_syn;
+  wire st_dir_grant;
+  wire st_dir_recall;
+  wire st_dir_evict;
 
   // Lookups in the tag RAM stage
   wire lk_valid;
@@ -479,14 +518,14 @@ module dsy_l2_slice (
   wire [63:0] dop_cmp;
   wire [PART_W-1:0] dop_part;
   wire dop_vic_valid;
-  wire [WBB_W-1:0] dop_vic_idx;
+  wire [VIC_ID_W-1:0] dop_vic_idx;
   wire [LINE_W-1:0] dop_vic_line;
   wire [3:0] dop_vic_sectors;
   wire [127:0] dop_vic_vmask;
 
   // Victim data
   wire vd_valid;
-  wire [WBB_W-1:0] vd_idx;
+  wire [VIC_ID_W-1:0] vd_idx;
   wire [1:0] vd_sector;
   wire [SECTOR_W-1:0] vd_data;
   wire [3:0] vd_poison;
@@ -848,8 +887,8 @@ module dsy_l2_slice (
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
-      .ev_rcl_done_valid(1'b0),
-      .ev_rcl_done_line({LINE_W{1'b0}}),
+      .ev_rcl_done_valid(ev_rcl_done_valid),
+      .ev_rcl_done_line(ev_rcl_done_line),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .ms_part_avail(ms_part_avail),
@@ -866,7 +905,7 @@ module dsy_l2_slice (
   ) u_tag_pipe (
       .clk(clk),
       .rst_n(rst_sync_n),
-      .init_done(init_done),
+      .init_done(tp_init_done),
       .cfg_way_mask(cfg_way_mask),
       .iss_valid(iss_valid),
       .iss_cls(iss_cls),
@@ -899,7 +938,35 @@ module dsy_l2_slice (
       .lk_wb_hit(lk_wb_hit),
       .dir_lk_valid(dir_lk_valid),
       .dir_lk_line(dir_lk_line),
-      .dir_lk_state(2'b00),
+      .dir_entries(dir_entries),
+      .dir_match(dir_match),
+      .dir_use(dir_use),
+      .dir_rcl(dir_rcl),
+      .dir_gpend(dir_gpend),
+      .dir_bad(dir_bad),
+      .dir_rr_ptr(dir_rr_ptr),
+      .rcl_room(rcl_room),
+      .gnt_free_slot(gnt_free_slot),
+      .dw_valid(dw_valid),
+      .dw_set(dw_set),
+      .dw_way(dw_way),
+      .dw_entry(dw_entry),
+      .rcl_push(rcl_push),
+      .rcl_to_shared(rcl_to_shared),
+      .rcl_line(rcl_line),
+      .rcl_dir_evict(rcl_dir_evict),
+      .gnt_push(gnt_push),
+      .gnt_exclusive(gnt_exclusive),
+      .gnt_line(gnt_line),
+      .gnt_txn(gnt_txn),
+      .eack_push(eack_push),
+      .eack_line(eack_line),
+      .eack_txn(eack_txn),
+      .ev_rcl_done_valid(ev_rcl_done_valid),
+      .ev_rcl_done_line(ev_rcl_done_line),
+      .derr_valid(derr_valid),
+      .derr_addr(derr_addr),
+      .derr_syn(derr_syn),
       .ev_ms_fill_valid(ev_ms_fill_valid),
       .ev_ms_fill_idx(ev_ms_fill_idx),
       .ev_ms_fill_half(ev_ms_fill_half),
@@ -1103,9 +1170,9 @@ module dsy_l2_slice (
       .rsp_credit(src_rsp_credit),
       .iss_rsv(iss_rsv),
       .ms_rsv(ms_rsv),
-      .aux_valid(aux_valid),
-      .aux_op(aux_op),
-      .aux_ready(aux_ready),
+      .aux_valid(ms_aux_valid),
+      .aux_op(ms_aux_op),
+      .aux_ready(ms_aux_ready),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_src(cmt_src),
@@ -1138,8 +1205,8 @@ module dsy_l2_slice (
       .wa_part(wa_part),
       .wa_sectors(wa_sectors),
       .wa_strb(wa_strb),
-      .vd_valid(vd_valid),
-      .vd_idx(vd_idx),
+      .vd_valid(vd_valid & ~vd_idx[WBB_W]),
+      .vd_idx(vd_idx[WBB_W-1:0]),
       .vd_sector(vd_sector),
       .vd_data(vd_data),
       .vd_poison(vd_poison),
@@ -1252,11 +1319,11 @@ module dsy_l2_slice (
 
   always @(*) begin
     req_err_addr = {ADDR_W{1'b0}};
-    req_err_cnt = 4'd0;
+    req_err_cnt  = 4'd0;
     for (si = NUM_SRCS - 1; si >= 0; si = si - 1) begin
       if (src_err_valid[si]) begin
         req_err_addr = src_err_addr[si*ADDR_W+:ADDR_W];
-        req_err_cnt = req_err_cnt + 4'd1;
+        req_err_cnt  = req_err_cnt + 4'd1;
       end
     end
   end
@@ -1289,10 +1356,14 @@ module dsy_l2_slice (
       .cfg_ing_weight(cfg_ing_weight),
       .cfg_mem_weight(cfg_mem_weight),
       .cfg_mnt_interval(cfg_mnt_interval),
-      .ev_err_valid({wb_err_valid, ms_err_valid, 1'b0, tp_err_valid, da_err_valid, |src_err_valid}),
-      .ev_err_uncorr({1'b1, 1'b1, 1'b0, tp_err_uncorr, da_err_uncorr, 1'b0}),
-      .ev_err_addr({wb_err_addr, ms_err_addr, {ADDR_W{1'b0}}, tp_err_addr, da_err_addr, req_err_addr}),
-      .ev_err_syn({{ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, tp_err_syn, da_err_syn, {ERR_SYN_W{1'b0}}}),
+      .ev_err_valid({
+        wb_err_valid, ms_err_valid, derr_valid, tp_err_valid, da_err_valid, |src_err_valid
+      }),
+      .ev_err_uncorr({1'b1, 1'b1, 1'b1, tp_err_uncorr, da_err_uncorr, 1'b0}),
+      .ev_err_addr({wb_err_addr, ms_err_addr, derr_addr, tp_err_addr, da_err_addr, req_err_addr}),
+      .ev_err_syn({
+        {ERR_SYN_W{1'b0}}, {ERR_SYN_W{1'b0}}, derr_syn, tp_err_syn, da_err_syn, {ERR_SYN_W{1'b0}}
+      }),
       .ev_req_err_cnt(req_err_cnt),
       .st_slot_valid(st_slot_valid),
       .st_slot_part(st_slot_part),
@@ -1301,20 +1372,109 @@ module dsy_l2_slice (
       .st_rbeat_valid(st_rbeat_valid),
       .st_rbeat_part(st_rbeat_part),
       .st_wbeat_valid(st_wbeat_valid),
-      .st_wbeat_part(st_wbeat_part)
+      .st_wbeat_part(st_wbeat_part),
+      .st_dir_grant(st_dir_grant),
+      .st_dir_recall(st_dir_recall),
+      .st_dir_evict(st_dir_evict)
   );
 
-  // Host ownership channels held idle until the directory is built
-  assign ho_req_ready = 1'b0;
-  assign ho_wb_ready = 1'b0;
-  assign ho_rcl_valid = 1'b0;
-  assign ho_rcl_op = 1'b0;
-  assign ho_rcl_addr = {ADDR_W{1'b0}};
-  assign ho_gnt_valid = 1'b0;
-  assign ho_gnt_op = {HGNT_OP_W{1'b0}};
-  assign ho_gnt_addr = {ADDR_W{1'b0}};
-  assign ho_gnt_txn = {HTXN_W{1'b0}};
-  assign ho_gnt_data = {MEM_DATA_W{1'b0}};
-  assign ho_gnt_last = 1'b0;
+  // Host agent
+  assign init_done = tp_init_done & dir_walk_done;
+  assign src_err_valid[SRC_HREQ] = 1'b0;
+  assign src_err_addr[SRC_HREQ*ADDR_W+:ADDR_W] = {ADDR_W{1'b0}};
+
+  dsy_hod #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_hod (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .init_done(init_done),
+      .dir_walk_done(dir_walk_done),
+      .ho_req_valid(ho_req_valid),
+      .ho_req_ready(ho_req_ready),
+      .ho_req_op(ho_req_op),
+      .ho_req_addr(ho_req_addr),
+      .ho_req_txn(ho_req_txn),
+      .ho_wb_valid(ho_wb_valid),
+      .ho_wb_ready(ho_wb_ready),
+      .ho_wb_op(ho_wb_op),
+      .ho_wb_addr(ho_wb_addr),
+      .ho_wb_txn(ho_wb_txn),
+      .ho_wb_data(ho_wb_data),
+      .ho_wb_last(ho_wb_last),
+      .ho_rcl_valid(ho_rcl_valid),
+      .ho_rcl_ready(ho_rcl_ready),
+      .ho_rcl_op(ho_rcl_op),
+      .ho_rcl_addr(ho_rcl_addr),
+      .ho_gnt_valid(ho_gnt_valid),
+      .ho_gnt_ready(ho_gnt_ready),
+      .ho_gnt_op(ho_gnt_op),
+      .ho_gnt_addr(ho_gnt_addr),
+      .ho_gnt_txn(ho_gnt_txn),
+      .ho_gnt_data(ho_gnt_data),
+      .ho_gnt_last(ho_gnt_last),
+      .load_ok(src_load_ok[SRC_HREQ*MAX_PARTS+:MAX_PARTS]),
+      .hold(src_hold[SRC_HREQ]),
+      .hold_part(src_hold_part[SRC_HREQ*PART_W+:PART_W]),
+      .chk_valid(src_chk_valid[SRC_HREQ]),
+      .chk_op(src_chk_op[SRC_HREQ*OP_W+:OP_W]),
+      .chk_admit(src_chk_admit[SRC_HREQ]),
+      .iss_rsv(iss_rsv[SRC_HREQ]),
+      .rsp_credit(src_rsp_credit[SRC_HREQ*RSP_CREDIT_W+:RSP_CREDIT_W]),
+      .ms_aux_valid(ms_aux_valid),
+      .ms_aux_op(ms_aux_op),
+      .ms_aux_ready(ms_aux_ready),
+      .aux_valid(aux_valid),
+      .aux_op(aux_op),
+      .aux_ready(aux_ready),
+      .cmt_valid(cmt_valid),
+      .cmt_cls(cmt_cls),
+      .cmt_src(cmt_src),
+      .cmt_done(cmt_done),
+      .cmt_reason(cmt_reason),
+      .cmt_mshr(cmt_mshr),
+      .ev_ms_free_valid(ev_ms_free_valid),
+      .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_wb_done_valid(ev_wb_done_valid),
+      .ev_wb_done_line(ev_wb_done_line),
+      .ms_part_avail(ms_part_avail),
+      .wb_part_avail(wb_part_avail),
+      .dir_lk_valid(dir_lk_valid),
+      .dir_lk_line(dir_lk_line),
+      .dir_entries(dir_entries),
+      .dir_match(dir_match),
+      .dir_use(dir_use),
+      .dir_rcl(dir_rcl),
+      .dir_gpend(dir_gpend),
+      .dir_bad(dir_bad),
+      .dir_rr_ptr(dir_rr_ptr),
+      .rcl_room(rcl_room),
+      .gnt_free_slot(gnt_free_slot),
+      .dw_valid(dw_valid),
+      .dw_set(dw_set),
+      .dw_way(dw_way),
+      .dw_entry(dw_entry),
+      .rcl_push(rcl_push),
+      .rcl_to_shared(rcl_to_shared),
+      .rcl_line(rcl_line),
+      .rcl_dir_evict(rcl_dir_evict),
+      .gnt_push(gnt_push),
+      .gnt_exclusive(gnt_exclusive),
+      .gnt_line(gnt_line),
+      .gnt_txn(gnt_txn),
+      .eack_push(eack_push),
+      .eack_line(eack_line),
+      .eack_txn(eack_txn),
+      .vd_valid(vd_valid),
+      .vd_idx(vd_idx),
+      .vd_sector(vd_sector),
+      .vd_data(vd_data),
+      .st_grant(st_dir_grant),
+      .st_recall(st_dir_recall),
+      .st_dir_evict(st_dir_evict)
+  );
 
 endmodule

@@ -40,7 +40,7 @@ module tb_data_array;
   logic [63:0] dop_cmp;
   logic [PART_W-1:0] dop_part;
   logic dop_vic_valid;
-  logic [WBB_W-1:0] dop_vic_idx;
+  logic [VIC_ID_W-1:0] dop_vic_idx;
   logic [LINE_W-1:0] dop_vic_line;
   logic [3:0] dop_vic_sectors;
   logic [127:0] dop_vic_vmask;
@@ -52,7 +52,7 @@ module tb_data_array;
   wire [HALF_W-1:0] da_rsp_data;
   wire [POISON_W-1:0] da_rsp_poison;
   wire vd_valid;
-  wire [WBB_W-1:0] vd_idx;
+  wire [VIC_ID_W-1:0] vd_idx;
   wire [1:0] vd_sector;
   wire [SECTOR_W-1:0] vd_data;
   wire [3:0] vd_poison;
@@ -355,7 +355,7 @@ module tb_data_array;
       vi = free_vic_idx();
       if (vi < 0) $fatal(1, "testbench ran out of victim indices");
       vic_busy[vi] = 1'b1;
-      dop_vic_idx = WBB_W'(vi);
+      dop_vic_idx = VIC_ID_W'(vi);
       for (int s = 0; s < 4; s++) begin
         if (o.vic_sectors[s]) begin
           vic_exp_t e;

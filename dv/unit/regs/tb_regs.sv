@@ -44,6 +44,9 @@ module tb_regs;
   logic st_rbeat_valid;
   logic [PART_W-1:0] st_rbeat_part;
   logic st_wbeat_valid;
+  logic st_dir_grant;
+  logic st_dir_recall;
+  logic st_dir_evict;
   logic [PART_W-1:0] st_wbeat_part;
 
   dsy_regs #(
@@ -85,7 +88,10 @@ module tb_regs;
       .st_rbeat_valid(st_rbeat_valid),
       .st_rbeat_part(st_rbeat_part),
       .st_wbeat_valid(st_wbeat_valid),
-      .st_wbeat_part(st_wbeat_part)
+      .st_wbeat_part(st_wbeat_part),
+      .st_dir_grant(st_dir_grant),
+      .st_dir_recall(st_dir_recall),
+      .st_dir_evict(st_dir_evict)
   );
 
   initial clk = 1'b0;
@@ -108,6 +114,7 @@ module tb_regs;
   int unsigned m_err_src;
   bit m_err_uncorr;
   int unsigned m_stat[MAX_PARTS][5];
+  int unsigned m_dir[3];
 
   // Unmapped and unaligned addresses that must answer PSLVERR
   int unsigned unmapped_list[] = '{'h001, 'h01c, 'h028, 'h02c, 'h04c, 'h054, 'h0fc, 'h180, 'h1f0,
@@ -134,6 +141,7 @@ module tb_regs;
       m_weight[p] = 32'h0101;
       for (int k = 0; k < 5; k++) m_stat[p][k] = 0;
     end
+    for (int k = 0; k < 3; k++) m_dir[k] = 0;
     m_mnt = 16;
     m_irq_en = 1;
     m_irq_status = 0;
@@ -195,6 +203,9 @@ module tb_regs;
       'h044: return m_err_addr[47:32];
       'h048: return (m_err_valid << 31) | (m_err_uncorr << 16) | (m_err_src << 8) | m_err_syn;
       'h050: return 0;
+      'h080: return m_dir[0];
+      'h084: return m_dir[1];
+      'h088: return m_dir[2];
       default: begin
         err = 1;
         return 0;
@@ -270,6 +281,11 @@ module tb_regs;
         end
         if (st_rbeat_valid && st_rbeat_part < NUM_PARTS) m_stat[st_rbeat_part][3]++;
         if (st_wbeat_valid && st_wbeat_part < NUM_PARTS) m_stat[st_wbeat_part][4]++;
+        if (st_dir_grant) m_dir[0]++;
+        if (st_dir_recall) m_dir[1]++;
+        if (st_dir_evict) m_dir[2]++;
+      end else begin
+        for (int k = 0; k < 3; k++) m_dir[k] = 0;
       end
 
       // Error log
@@ -340,6 +356,9 @@ module tb_regs;
       st_rbeat_part <= PART_W'($urandom);
       st_wbeat_valid <= $urandom_range(1);
       st_wbeat_part <= PART_W'($urandom);
+      st_dir_grant <= $urandom_range(1);
+      st_dir_recall <= $urandom_range(1);
+      st_dir_evict <= $urandom_range(1);
       ev_err_valid <= NUM_ERR_SRCS'($urandom) & NUM_ERR_SRCS'($urandom);
       ev_err_uncorr <= NUM_ERR_SRCS'($urandom);
       for (int s = 0; s < NUM_ERR_SRCS; s++) begin
@@ -351,6 +370,9 @@ module tb_regs;
       st_slot_valid <= 0;
       st_rbeat_valid <= 0;
       st_wbeat_valid <= 0;
+      st_dir_grant <= 0;
+      st_dir_recall <= 0;
+      st_dir_evict <= 0;
       ev_err_valid <= '0;
       ev_req_err_cnt <= 0;
     end
@@ -425,6 +447,9 @@ module tb_regs;
     st_rbeat_part = 0;
     st_wbeat_valid = 0;
     st_wbeat_part = 0;
+    st_dir_grant = 0;
+    st_dir_recall = 0;
+    st_dir_evict = 0;
     model_reset();
     repeat (3) @(posedge clk);
     @(negedge clk);

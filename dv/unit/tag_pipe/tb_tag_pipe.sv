@@ -121,7 +121,7 @@ module tb_tag_pipe;
   logic [63:0] dop_cmp;
   logic [PART_W-1:0] dop_part;
   logic dop_vic_valid;
-  logic [WBB_W-1:0] dop_vic_idx;
+  logic [VIC_ID_W-1:0] dop_vic_idx;
   logic [LINE_W-1:0] dop_vic_line;
   logic [3:0] dop_vic_sectors;
   logic [127:0] dop_vic_vmask;
@@ -176,7 +176,35 @@ module tb_tag_pipe;
       .lk_wb_hit(lk_wb_hit),
       .dir_lk_valid(dir_lk_valid),
       .dir_lk_line(dir_lk_line),
-      .dir_lk_state(2'b00),
+      .dir_entries('0),
+      .dir_match('0),
+      .dir_use('0),
+      .dir_rcl('0),
+      .dir_gpend('0),
+      .dir_bad('0),
+      .dir_rr_ptr('0),
+      .rcl_room(1'b1),
+      .gnt_free_slot('0),
+      .dw_valid(),
+      .dw_set(),
+      .dw_way(),
+      .dw_entry(),
+      .rcl_push(),
+      .rcl_to_shared(),
+      .rcl_line(),
+      .rcl_dir_evict(),
+      .gnt_push(),
+      .gnt_exclusive(),
+      .gnt_line(),
+      .gnt_txn(),
+      .eack_push(),
+      .eack_line(),
+      .eack_txn(),
+      .ev_rcl_done_valid(),
+      .ev_rcl_done_line(),
+      .derr_valid(),
+      .derr_addr(),
+      .derr_syn(),
       .ev_ms_fill_valid(ev_ms_fill_valid),
       .ev_ms_fill_idx(ev_ms_fill_idx),
       .ev_ms_fill_half(ev_ms_fill_half),

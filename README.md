@@ -7,14 +7,14 @@ an ordered host I/O AXI port reach it, and it is the only writer of the memory
 behind it. Its commit stage decides the order of every access to a line.
 
 ```
- client ports 0..7 --+                                         +--> responses
+ client ports 0..7 --+                                           +--> responses
  copy engine (AXI) --+--> ingress --> ordering --> tag pipeline --+--> data array (8 banks, SECDED)
  host I/O (AXI) -----+    (WFQ)       queue        (commit point)  |        ^
-                                        ^               |          |        | fills
-                                        | events        v          v        |
-                                        +---------- MSHR file   write-back buffer
-                                                        \          /
-                                                    memory scheduler (WFQ) --> memory AXI 512-bit
+ host requests ------+                  ^   ^        |     ^       |        | fills
+                                        |   |        v     |       v        |
+ host cache <--> host agent ------------+---+   directory  |  MSHR file   write-back buffer
+  (request, write-back,   completions       (dsy_hod)     |        \          /
+   recall, grant channels)                   events ------+    memory scheduler (WFQ) --> memory AXI 512-bit
  APB --> registers, error log, counters, interrupt
 ```
 
@@ -88,10 +88,17 @@ What works in this release, each covered by the tests named in the test lists:
   by partition per 64-byte beat, poison carried on WUSER and RUSER).
 - APB registers: configuration per partition, error log, counters and
   interrupt (register specification), with the C header `sw/dsy_l2_regs.h`.
+- The host-ownership directory (16K entries, 2048 sets of 8 ways, parity per
+  entry) and the four host channels: host requests serialized with GPU
+  traffic and granted with the line read at their commit, write-back channel
+  messages as completions that never wait for requests, recalls to shared and
+  to invalid with no recall ahead of an unacknowledged grant, directory
+  eviction, directory writes forwarded through the tag pipeline, parity
+  errors recalled and logged, and directory counters. The protocol is
+  model-checked (`make model`).
 
-Not built yet: the host-ownership directory (host channels held idle), the
-atomic ALU (atomics answered with ERR) and the maintenance engine. The host
-protocol they will follow is model-checked (`make model`).
+Not built yet: the atomic ALU (atomics answered with ERR), the maintenance
+engine and the recall-wait pool of the ordering queue.
 
 ## Measured results
 
