@@ -147,9 +147,10 @@ First review
      - Medium
      - The entry is dropped, the requested line is recalled to invalid first,
        and the error is logged as uncorrectable with an interrupt.
-     - Unit test ``hod/dir_parity`` (soft errors in the directory RAM are
-       flagged in the set view). The top-level injection test waits in the
-       known-issues list.
+     - Unit tests ``hod/dir_parity`` (soft errors in the directory RAM are
+       flagged in the set view) and ``tag_host/parity`` (the entry is dropped,
+       the line recalled and the error raised). The top-level injection test
+       waits in the known-issues list.
 
 Second reading
 --------------
@@ -193,8 +194,10 @@ Second reading
        channel, and the slice sends no recall for a line until the latest
        grant of that line is acknowledged. The directory entry records the
        unacknowledged grant, and the GrantAck wakes the waiters.
-     - The message model in ``make model`` with the rule off. The top-level
-       test waits in the known-issues list.
+     - The message model in ``make model`` with the rule off. Unit test
+       ``tag_host/random`` (a chunk that needs a recall of a line with an
+       unacknowledged grant waits and sends none). The top-level test waits
+       in the known-issues list.
    * - R2-4
      - A clean reports done while an earlier eviction of a line in its range
        still waits for memory, so software that then resets the slice loses
@@ -209,12 +212,15 @@ Second reading
        ordering-queue quota, so gpu-scope traffic to lines the host never held
        cannot be admitted.
      - High
-     - Not built yet: recalls. The rule is in the interface specification
-       (section Recall waits and queue quotas): entries that wait for a recall
-       move to a separate pool of 16 entries with a per-partition share, and
-       an operation that finds the pool full is retried only in idle issue
-       slots.
-     - Known-issues list until the directory exists.
+     - Entries that wait for a recall move to a separate pool of 16 entries
+       with a share of a quarter of the partition's queue quota (interface
+       specification, section Recall waits and queue quotas). An entry that
+       finds the pool full parks in its quota as before, so no retry storm
+       can start. The earlier plan of retrying such an entry in idle issue
+       slots was dropped for this.
+     - Ordering-queue checker (pool count and membership) and unit testbench
+       (occupancy plus pool against the model). The top-level test with a
+       slow host waits in the known-issues list.
    * - R2-6
      - A dirty word with an uncorrectable error is evicted, the memory port
        carries only data and strobes, and a later fill re-encodes the bad

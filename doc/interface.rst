@@ -468,11 +468,12 @@ partition out of the queue. The queue sets aside a pool of 16 entries for
 recall waiters, the ordering-queue quotas are meant to be set against the
 other 112 entries, and each partition may hold at most a quarter of its queue
 quota (rounded down, at least 1) in the pool. An entry that is sent back to
-wait for a recall moves from its partition's quota to the pool, together with
-every younger entry of the same line, and returns to the quota when it becomes
-ready. So while a partition's requests wait on a slow host, its other chunks
-are still admitted up to its full quota. When the pool or the partition's share
-of it is full, the entry stays in the quota and waits as the others do.
+wait for a recall moves from its partition's quota to the pool, and returns to
+the quota when it is woken. So while a partition's requests wait on a slow
+host, its chunks to other lines are still admitted up to its full quota. When
+the pool or the partition's share of it is full, the entry stays in the quota
+and waits as the others do. Younger chunks of a waiting line stay in the
+quota, because they wait for their older chunk and not for the host.
 
 Configuration
 -------------

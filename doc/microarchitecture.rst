@@ -152,6 +152,13 @@ partition while that partition's resource is available, and keeps one woken
 waiter per partition and resource until it has committed or been sent back.
 A wake-up is therefore never lost, and a retry storm cannot start.
 
+An entry sent back with ``WAIT_RECALL`` that is not woken in the same cycle
+moves into the recall-wait pool when the pool has room (16 entries, and a
+quarter of the partition's ``cfg_hnq_quota``, at least one). ``hnq_occ`` does
+not count pool entries, so the ingress admits the partition's other chunks in
+their place. An entry leaves the pool when it is woken and is counted in
+``hnq_occ`` again from then on.
+
 The host-write sequence is kept at commit. A host write commits only when
 its sequence number equals the next one expected, and each such commit pulses
 ``ev_hseq_valid`` with the new expected number.

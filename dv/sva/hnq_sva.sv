@@ -35,6 +35,10 @@ module dsy_hnq_sva #(
     input logic [DEPTH-1:0] hnq_pred_vld_q,
     input logic [DEPTH-1:0] hnq_id_used_q,
     input logic [$clog2(DEPTH):0] hnq_count_q,
+    input logic [4:0] hnq_pool_cnt_q,
+    input logic [DEPTH-1:0] hnq_pool_q,
+    input logic [1:0] hnq_st_q[DEPTH],
+    input logic [2:0] hnq_reason_q[DEPTH],
     input logic [DEPTH-1:0] pos_ready,
     input logic [DEPTH-1:0] pos_issued,
     input logic [LINE_W-1:0] hnq_line_q[DEPTH],
@@ -151,8 +155,26 @@ module dsy_hnq_sva #(
       hnq_id_used_q
   ) == hnq_count_q && hnq_free == DEPTH - hnq_count_q)
   else $error("hnq: identifiers or free count disagree with the array");
-  assert property (@(posedge clk) disable iff (!rst_n) occ_sum == DEPTH - hnq_free)
-  else $error("hnq: partition occupancies do not add up");
+  assert property (@(posedge clk) disable iff (!rst_n) occ_sum + hnq_pool_cnt_q == DEPTH - hnq_free)
+  else $error("hnq: partition occupancies and the recall-wait pool do not add up");
+
+  // The recall-wait pool holds parked recall waiters only, at most 16
+  logic [7:0] pool_seen;
+  logic pool_stray;
+  always_comb begin
+    pool_seen = '0;
+    pool_stray = 1'b0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (hnq_pool_q[k]) begin
+        pool_seen++;
+        if (!hnq_vld_q[k] || hnq_st_q[k] != 2'd2 || hnq_reason_q[k] != 3'd2) pool_stray = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pool_seen == 8'(hnq_pool_cnt_q) && hnq_pool_cnt_q <= 16 && !pool_stray)
+  else $error("hnq: recall-wait pool count or membership wrong");
   assert property (@(posedge clk) disable iff (!rst_n) !id_clash)
   else $error("hnq: identifier held twice or not marked used");
   assert property (@(posedge clk) disable iff (!rst_n) !order_broken)
@@ -207,6 +229,10 @@ bind dsy_hnq dsy_hnq_sva #(
     .hnq_pred_vld_q(hnq_pred_vld_q),
     .hnq_id_used_q(hnq_id_used_q),
     .hnq_count_q(hnq_count_q),
+    .hnq_pool_cnt_q(hnq_pool_cnt_q),
+    .hnq_pool_q(hnq_pool_q),
+    .hnq_st_q(hnq_st_q),
+    .hnq_reason_q(hnq_reason_q),
     .pos_ready(pos_ready),
     .pos_issued(pos_issued),
     .hnq_line_q(hnq_line_q),

@@ -7,6 +7,7 @@ module dsy_hnq (
     clk,
     rst_n,
     cfg_ing_weight,
+    cfg_hnq_quota,
     cfg_mnt_interval,
     adm_valid,
     adm_op,
@@ -61,6 +62,10 @@ module dsy_hnq (
   localparam XT_SLOTS = 8;
   localparam XT_W = 3;
 
+  // Recall-wait pool
+  localparam POOL_ENTRIES = 16;
+  localparam POOL_CNT_W = 5;
+
   // Entry states
   localparam ST_W = 2;
   localparam ST_READY = 2'd0;
@@ -83,6 +88,8 @@ module dsy_hnq (
   // Weights of partitions past NUM_PARTS have no requester
   input [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Quotas set the recall-wait pool share of a partition
+  input [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
   input [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
 
   // Admission
@@ -234,6 +241,7 @@ module dsy_hnq (
   reg [DEPTH-1:0] hnq_tail_q;
   reg [XT_SLOTS-1:0] hnq_blk_q[0:DEPTH-1];
   reg [DEPTH-1:0] hnq_retry_q;
+  reg [DEPTH-1:0] hnq_pool_q;
   reg [ID_W-1:0] hnq_id_q[0:DEPTH-1];
   reg [LINE_W-1:0] hnq_line_q[0:DEPTH-1];
   reg [PART_W-1:0] hnq_part_q[0:DEPTH-1];
@@ -461,6 +469,10 @@ module dsy_hnq (
   wire [DEPTH:0] upd_tail;
   wire [XT_SLOTS-1:0] upd_blk[0:DEPTH];
   wire [DEPTH:0] upd_retry;
+  wire [DEPTH:0] upd_pool;
+  wire [DEPTH-1:0] pos_pool_enter;
+  wire [DEPTH-1:0] pos_pool_leave;
+  wire hnq_pool_room;
 
   generate
     for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_upd
@@ -509,6 +521,12 @@ module dsy_hnq (
       assign upd_tail[gk] = hnq_tail_q[gk] && !hnq_link_oh[gk];
       assign upd_blk[gk] = (hnq_blk_q[gk] & ~hnq_xt_free_oh) | blk_set;
       assign upd_retry[gk] = hnq_retry_q[gk] || pos_sback[gk];
+
+      // A recall waiter leaves its partition's quota for the pool until it is woken
+      assign pos_pool_enter[gk] = pos_sback[gk] && (hnq_cm_reason_q == WAIT_RECALL) &&
+          !sback_ready && hnq_pool_room;
+      assign pos_pool_leave[gk] = hnq_pool_q[gk] && (hnq_st_q[gk] == ST_PARK) && park_event;
+      assign upd_pool[gk] = (hnq_pool_q[gk] && !pos_pool_leave[gk]) || pos_pool_enter[gk];
     end
   endgenerate
 
@@ -520,6 +538,7 @@ module dsy_hnq (
   assign upd_tail[DEPTH] = 1'b0;
   assign upd_blk[DEPTH] = {XT_SLOTS{1'b0}};
   assign upd_retry[DEPTH] = 1'b0;
+  assign upd_pool[DEPTH] = 1'b0;
 
   // Control state
   always @(posedge clk or negedge rst_n) begin : ctrl_seq
@@ -529,6 +548,7 @@ module dsy_hnq (
       hnq_pred_vld_q <= {DEPTH{1'b0}};
       hnq_tail_q <= {DEPTH{1'b0}};
       hnq_retry_q <= {DEPTH{1'b0}};
+      hnq_pool_q <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         hnq_st_q[i] <= ST_READY;
         hnq_reason_q[i] <= WAIT_NONE;
@@ -544,6 +564,7 @@ module dsy_hnq (
           hnq_tail_q[i] <= 1'b1;
           hnq_blk_q[i] <= hnq_new_blk;
           hnq_retry_q[i] <= 1'b0;
+          hnq_pool_q[i] <= 1'b0;
         end else if (hnq_shift[i]) begin
           hnq_vld_q[i] <= upd_vld[i+1];
           hnq_st_q[i] <= upd_st[i+1];
@@ -552,6 +573,7 @@ module dsy_hnq (
           hnq_tail_q[i] <= upd_tail[i+1];
           hnq_blk_q[i] <= upd_blk[i+1];
           hnq_retry_q[i] <= upd_retry[i+1];
+          hnq_pool_q[i] <= upd_pool[i+1];
         end else begin
           hnq_vld_q[i] <= upd_vld[i];
           hnq_st_q[i] <= upd_st[i];
@@ -560,6 +582,7 @@ module dsy_hnq (
           hnq_tail_q[i] <= upd_tail[i];
           hnq_blk_q[i] <= upd_blk[i];
           hnq_retry_q[i] <= upd_retry[i];
+          hnq_pool_q[i] <= upd_pool[i];
         end
       end
     end
@@ -597,17 +620,46 @@ module dsy_hnq (
   // Occupancy
 
   reg [PART_W-1:0] hnq_free_part;
+  reg [PART_W-1:0] hnq_sback_part;
   reg [HSEQ_W-1:0] hnq_sback_hseq;
   reg hnq_sback_hwr;
   always @(*) begin : retire_gather
     integer i;
     hnq_free_part  = {PART_W{1'b0}};
+    hnq_sback_part = {PART_W{1'b0}};
     hnq_sback_hseq = {HSEQ_W{1'b0}};
     hnq_sback_hwr  = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       hnq_free_part  = hnq_free_part | ({PART_W{pos_free[i]}} & hnq_part_q[i]);
+      hnq_sback_part = hnq_sback_part | ({PART_W{pos_sback[i]}} & hnq_part_q[i]);
       hnq_sback_hseq = hnq_sback_hseq | ({HSEQ_W{pos_sback[i]}} & hnq_hseq_q[i]);
       hnq_sback_hwr  = hnq_sback_hwr | (pos_sback[i] & hnq_hwr_q[i]);
+    end
+  end
+
+  // Recall-wait pool: at most POOL_ENTRIES entries, and a quarter of its queue quota (at
+  // least one) for each partition. Entries enter one per cycle but many can wake together.
+  reg [POOL_CNT_W-1:0] hnq_pool_cnt_q;
+  reg [POOL_CNT_W-1:0] hnq_pool_part_q[0:MAX_PARTS-1];
+  wire hnq_pool_enter_any = |pos_pool_enter;
+  wire [QUOTA_W-1:0] hnq_sback_quota = cfg_hnq_quota[hnq_sback_part*QUOTA_W+:QUOTA_W];
+  wire [QUOTA_W-1:0] hnq_sback_share = (hnq_sback_quota < 8) ? 1 : (hnq_sback_quota >> 2);
+  assign hnq_pool_room = (hnq_pool_cnt_q < POOL_ENTRIES[POOL_CNT_W-1:0]) &&
+      ({{(QUOTA_W - POOL_CNT_W) {1'b0}}, hnq_pool_part_q[hnq_sback_part]} < hnq_sback_share);
+
+  reg [HNQ_CNT_W-1:0] hnq_pool_leave_cnt [0:MAX_PARTS-1];
+  reg [HNQ_CNT_W-1:0] hnq_pool_leave_all;
+  always @(*) begin : pool_leave_count
+    integer i;
+    integer q;
+    hnq_pool_leave_all = {HNQ_CNT_W{1'b0}};
+    for (q = 0; q < MAX_PARTS; q = q + 1) begin
+      hnq_pool_leave_cnt[q] = {HNQ_CNT_W{1'b0}};
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        hnq_pool_leave_cnt[q] = hnq_pool_leave_cnt[q] +
+            {{(HNQ_CNT_W - 1) {1'b0}}, pos_pool_leave[i] && pos_part_oh[q][i]};
+      end
+      hnq_pool_leave_all = hnq_pool_leave_all + hnq_pool_leave_cnt[q];
     end
   end
 
@@ -628,10 +680,14 @@ module dsy_hnq (
       hnq_count_q <= {(POS_W + 1) {1'b0}};
       hnq_id_used_q <= {DEPTH{1'b0}};
       hnq_free_q <= DEPTH[HNQ_CNT_W-1:0];
+      hnq_pool_cnt_q <= {POOL_CNT_W{1'b0}};
       for (i = 0; i < MAX_PARTS; i = i + 1) begin
         hnq_occ_q[i] <= {HNQ_CNT_W{1'b0}};
+        hnq_pool_part_q[i] <= {POOL_CNT_W{1'b0}};
       end
     end else begin
+      hnq_pool_cnt_q <= hnq_pool_cnt_q + {{(POOL_CNT_W - 1) {1'b0}}, hnq_pool_enter_any} -
+          hnq_pool_leave_all[POOL_CNT_W-1:0];
       hnq_count_q <= hnq_new_pos + {{POS_W{1'b0}}, adm_valid};
       hnq_id_used_q <= (hnq_id_used_q & ~hnq_cm_id_oh) | hnq_adm_id_oh;
       hnq_free_q <= hnq_free_q + {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any} -
@@ -639,7 +695,12 @@ module dsy_hnq (
       for (i = 0; i < MAX_PARTS; i = i + 1) begin
         hnq_occ_q[i] <= hnq_occ_q[i] +
             {{(HNQ_CNT_W - 1) {1'b0}}, adm_valid && (adm_part == i[PART_W-1:0])} -
-            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any && (hnq_free_part == i[PART_W-1:0])};
+            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any && (hnq_free_part == i[PART_W-1:0])} -
+            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_pool_enter_any && (hnq_sback_part == i[PART_W-1:0])} +
+            hnq_pool_leave_cnt[i];
+        hnq_pool_part_q[i] <= hnq_pool_part_q[i] +
+            {{(POOL_CNT_W - 1) {1'b0}}, hnq_pool_enter_any && (hnq_sback_part == i[PART_W-1:0])} -
+            hnq_pool_leave_cnt[i][POOL_CNT_W-1:0];
       end
     end
   end

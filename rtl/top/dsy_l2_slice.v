@@ -859,6 +859,7 @@ module dsy_l2_slice (
       .clk(clk),
       .rst_n(rst_sync_n),
       .cfg_ing_weight(cfg_ing_weight),
+      .cfg_hnq_quota(cfg_hnq_quota),
       .cfg_mnt_interval(cfg_mnt_interval),
       .adm_valid(adm_valid),
       .adm_op(adm_op),

@@ -29,6 +29,7 @@ module tb_hnq;
 
   logic [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
   logic [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
+  logic [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
   logic adm_valid;
   logic [OP_W-1:0] adm_op;
   wire [MAX_PARTS*HNQ_CNT_W-1:0] hnq_occ;
@@ -73,6 +74,7 @@ module tb_hnq;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_ing_weight(cfg_ing_weight),
+      .cfg_hnq_quota(cfg_hnq_quota),
       .cfg_mnt_interval(cfg_mnt_interval),
       .adm_valid(adm_valid),
       .adm_op(adm_op),
@@ -737,7 +739,9 @@ module tb_hnq;
       if (r.state == M_PARKED && r.reason == kind && !r.wake_ok) begin
         case (kind)
           WAIT_MSHR: if (r.mshr == key) r.wake_ok = 1;
-          WAIT_WB, WAIT_RECALL: if (r.line == key) r.wake_ok = 1;
+          WAIT_WB: if (r.line == key) r.wake_ok = 1;
+          // A recall event wakes every recall waiter of its directory set
+          WAIT_RECALL: if (r.line[DIR_SET_W-1:0] == key[DIR_SET_W-1:0]) r.wake_ok = 1;
           WAIT_HSEQ: if ((r.hseq % 256) == key) r.wake_ok = 1;
           default: ;
         endcase
@@ -768,9 +772,14 @@ module tb_hnq;
   task automatic check_counts();
     int total = 0;
     for (int p = 0; p < MAX_PARTS; p++) begin
+      // Recall waiters in the pool are not counted against the partition
       int want = adm_part_cnt[p] - done_part_prev[p];
-      if (int'(hnq_occ[p*HNQ_CNT_W+:HNQ_CNT_W]) != want)
-        fail($sformatf("hnq_occ[%0d] %0d, model %0d", p, hnq_occ[p*HNQ_CNT_W+:HNQ_CNT_W], want));
+      int pooled = int'(u_dut.hnq_pool_part_q[p]);
+      if (pooled > ((8 + 4 * p) / 4 > 1 ? (8 + 4 * p) / 4 : 1))
+        fail($sformatf("partition %0d holds %0d pool entries, above its share", p, pooled));
+      if (int'(hnq_occ[p*HNQ_CNT_W+:HNQ_CNT_W]) + pooled != want)
+        fail($sformatf("hnq_occ[%0d] %0d plus pool %0d, model %0d", p,
+                       hnq_occ[p*HNQ_CNT_W+:HNQ_CNT_W], pooled, want));
       total += want;
       done_part_prev[p] = done_part_cnt[p];
     end
@@ -1267,6 +1276,7 @@ module tb_hnq;
       wb_low_until[p] = 0;
     end
     cfg_mnt_interval = 16'd6;
+    for (int p = 0; p < MAX_PARTS; p++) cfg_hnq_quota[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(8 + 4 * p);
     for (int s = 0; s < NUM_SRCS; s++) begin
       cap[s] = (s < NUM_PORTS) ? credit_cap : 200;
       reserved[s] = 0;

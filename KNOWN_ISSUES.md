@@ -3,7 +3,6 @@
 One line each, with the reason. A test named here as `bench/test@seed` is run by `make test` and reported apart when it fails.
 
 ## Features not built yet
-- Recall-wait pool of the ordering queue (interface specification, Recall waits and queue quotas; review finding R2-5): not built. An entry parked on a recall stays in its partition's queue quota, so a partition whose requests wait on a slow host can fill its quota and stop admitting its gpu-scope traffic to other lines.
 - Atomic ALU (dsy_atomic_alu): not built. Every well-formed atomic is answered with ERR at commit and changes no state; the data array's modify stage passes data through.
 - Maintenance engine (dsy_maint): not built. No clean, invalidate or clean-invalidate command and no way-mask shrink walk; the maintenance issue class of the ordering queue is tied off.
 - Coverage target: not built yet (it joins once every unit runs at the top level).
@@ -17,7 +16,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Streaming misses reach 0.873 of the memory R bandwidth against the 0.90 target (`make test`, top/target_stream): every partition streams at its reset MSHR quota of 16 entries; the cause of the remaining gap is not yet found.
 
 ## Tests waiting for unbuilt parts
-- Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`), and the top-level tests of DR-5, DR-13, R2-3 and R2-5: they need the host agent model of the top-level testbench, which is not in this tree yet. The directory is covered by its unit testbench only (dv/unit/hod), which drives the directory lookup and the channels but not the commit-stage decision (dsy_tag_host).
+- Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`), and the top-level tests of DR-5, DR-13, R2-3 and R2-5: they need the host agent model of the top-level testbench, which is not in this tree yet. Until then the host agent is covered by its unit testbenches only: dv/unit/hod (directory lookup with forwarding, parity flags, and the four channels) and dv/unit/tag_host (the commit-stage directory decision against a reference of the specification's rules). The integration of that decision into the commit stage (fetch before grant, grant read through the victim path, completions as full-half writes) is not run by any test in this tree.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
@@ -29,3 +28,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Host ownership: a grant carries a word that is uncorrectable in the array as read, because the grant channel has no poison field; the data array logs the error.
 - Host ownership: a host request whose line is evicted again between its fill and its retry fetches it again, so under heavy thrashing of its set a request can be delayed repeatedly.
 - Host ownership: a GPU chunk that needs a new recall while the slice's recall queue (8) is full is sent back WAIT_NONE and retries, spending its partition's tag slots until the host takes recalls.
+- Recall-wait pool: younger chunks of a line that waits for a recall stay in their partition's queue quota, so many chunks to one recalled line can still fill the quota.
+- Recall-wait pool: the reset queue quotas (16 per partition at 8 partitions) add up to all 128 entries, not to the 112 that the pool rule assumes, so with every partition at its quota the pool competes for physical entries and the ingress waits on the free count.
+- Host ownership timing is not estimated: the directory write of the commit cycle is forwarded through the tag compare of the directory view into the commit stage register, after the commit decision that gates it, and the write-back channel buffer and grant buffers are 4,096 bits of flops each.

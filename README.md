@@ -97,8 +97,12 @@ What works in this release, each covered by the tests named in the test lists:
   errors recalled and logged, and directory counters. The protocol is
   model-checked (`make model`).
 
-Not built yet: the atomic ALU (atomics answered with ERR), the maintenance
-engine and the recall-wait pool of the ordering queue.
+- The recall-wait pool of the ordering queue: entries parked on a recall leave
+  their partition's queue quota (16 entries, a quarter of a partition's quota
+  each).
+
+Not built yet: the atomic ALU (atomics answered with ERR) and the maintenance
+engine.
 
 ## Measured results
 
