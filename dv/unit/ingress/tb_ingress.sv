@@ -317,7 +317,7 @@ module tb_ingress;
         load_pct = 100;
         two_beat_pct = 0;
         fixed_parts = 1;
-        part_of_src = '{0, 1, 2, 3, 0, 1, 2, 3, 0, 1};
+        foreach (part_of_src[s]) part_of_src[s] = s % 4;
         reset_dut();
         repeat (500) @(posedge clk);
         for (int p = 0; p < MAX_PARTS; p++) admitted[p] = 0;

@@ -10,7 +10,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Checks not yet in CI
 - Mutants: the table of 30 is drawn and committed, but the first run was stopped after 13 mutants: 8 killed (M01, M02, M03, M05, M07, M10, M12, M13) and 5 survived (M04 axi_port, M06 data_array, M08 ingress, M14 client_port, M15 data_array), 17 not run. The survivors need new tests or an equivalence proof, so no unit's share is in CI yet; `make mutants` runs all 30.
 - Formal proofs (`make formal`) run outside CI. On the final tree the three ordering-queue proofs and both ingress proofs were rerun and passed; the MSHR proof and the two-partition scheduler proof passed before the last changes and were not rerun. They are bounded for the ordering queue (9, 13 and 14 cycles), the MSHR file (17 cycles) and the ingress wait bound (22 cycles), and the three-partition proof of the fair scheduler did not finish and is not in the suite.
-- Host requests made the source count NUM_PORTS+3. Since then the unit benches of the MSHR file, ingress, ports, write-back buffer and fair scheduler have not been rerun; those of the data array, ordering queue, tag pipeline and registers, and all 30 top-level tests, have, and pass.
+- Host requests made the source count NUM_PORTS+3. The ports, write-back buffer, fair scheduler, data array, ordering queue, tag pipeline and register unit benches and all 30 top-level tests pass since. The MSHR bench failed on its checker's port widths (still NUM_PORTS+2) and the ingress bench did not build (a ten-source pattern); both testbench faults are corrected but the two benches have not been rerun.
 - `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` was synthesized alone (ASAP7 slow corner, no layout).
 
 ## Targets missed
