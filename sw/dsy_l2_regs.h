@@ -88,6 +88,10 @@
 #define DSY_MNT_STATUS_REJECT        0x08u
 #define DSY_MNT_STATUS_SHRINK        0x10u
 #define DSY_MNT_STATUS_SETWALK       0x20u
+/* Directory counters */
+#define DSY_DIR_GRANTS         0x080u
+#define DSY_DIR_RECALLS        0x084u
+#define DSY_DIR_EVICTS         0x088u
 
 /* Partition configuration, p from 0 to NUM_PARTS-1 */
 #define DSY_PART_CTRL(p)       (0x100u + 0x10u * (uint32_t)(p))

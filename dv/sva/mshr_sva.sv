@@ -58,9 +58,9 @@ module dsy_mshr_sva #(
     input logic ms_rsp_valid,
     input logic [SRC_W-1:0] ms_rsp_src,
     input logic [RID_W-1:0] ms_rsp_rid,
-    input logic [(NUM_PORTS+2)*RSP_CREDIT_W-1:0] rsp_credit,
-    input logic [NUM_PORTS+1:0] iss_rsv,
-    input logic [NUM_PORTS+1:0] ms_rsv,
+    input logic [(NUM_PORTS+3)*RSP_CREDIT_W-1:0] rsp_credit,
+    input logic [NUM_PORTS+2:0] iss_rsv,
+    input logic [NUM_PORTS+2:0] ms_rsv,
     input logic aux_valid,
     input logic aux_ready,
     input logic [OP_W-1:0] aux_op,
@@ -90,7 +90,7 @@ module dsy_mshr_sva #(
     input logic beat_full
 );
 
-  localparam int NUM_SRCS = NUM_PORTS + 2;
+  localparam int NUM_SRCS = NUM_PORTS + 3;
   localparam int NUM_RIDS = 1 << RID_W;
   localparam logic [1:0] CLS_AUX = 2'd1;
   localparam logic [3:0] SRC_REPAIR = 4'd15;

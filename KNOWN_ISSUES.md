@@ -3,9 +3,6 @@
 One line each, with the reason. A test named here as `bench/test@seed` is run by `make test` and reported apart when it fails.
 
 ## Features not built yet
-- Host-ownership directory (dsy_hod): not built. The host channels are held idle (requests and write-backs never ready, no recall or grant), no line is treated as held by the host, and the directory lookup port of the tag pipeline answers "not held".
-- Maintenance engine (dsy_maint): not built. No clean, invalidate or clean-invalidate command and no way-mask shrink walk; the maintenance issue class of the ordering queue is tied off.
-- Atomic ALU (dsy_atomic_alu): not built. Every well-formed atomic is answered with ERR at commit and changes no state; the data array's modify stage passes data through.
 - Coverage target: not built yet (it joins once every unit runs at the top level).
 
 ## Checks not yet in CI
@@ -16,13 +13,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `make synth` at 1 MiB was run once, before 1R1W wrappers of 2,048 to 4,096 bits were moved from flops to register-file macros. That change takes twelve flop arrays of about 22,000 cells each (the client ports' response metadata and the MSHR file's keep masks) out of the netlist and has not been synthesized yet.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - `make test` does not fit the ten-minute CI aim on two cores. Single-core run times measured on a loaded machine: top/fair_share 196 s, top/fair_idle_return 264 s, top/fair_reweight 91 s, the maintenance tests 14 to 39 s each, and the mixed build's fair_share about as long as the default's; each top-level build takes 15 to 35 minutes there, most of it compiling the testbench module, and the mixed build adds a third.
-- `make synth` and `make pnr` have not been run on the slice; the configuration in `syn/` is untested. Only `dsy_wfq` was synthesized alone (ASAP7 slow corner, no layout).
+- Host requests made the source count NUM_PORTS+3. The ports, write-back buffer, fair scheduler, data array, ordering queue, tag pipeline and register unit benches and all 30 top-level tests pass since. The MSHR bench failed on its checker's port widths (still NUM_PORTS+2) and the ingress bench did not build (a ten-source pattern); both testbench faults are corrected but the two benches have not been rerun.
 
 ## Targets missed
 
 ## Tests waiting for unbuilt parts
-- Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
-- DR-5, DR-13 and second-reading cases R2-3 and R2-5: need the directory; rules are in the specification, tests wait.
+- Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`), and the top-level tests of DR-5, DR-13, R2-3 and R2-5: they need the host agent model of the top-level testbench, which is not in this tree yet. Until then the host agent is covered by its unit testbenches only: dv/unit/hod (directory lookup with forwarding, parity flags, and the four channels) and dv/unit/tag_host (the commit-stage directory decision against a reference of the specification's rules). The integration of that decision into the commit stage (fetch before grant, grant read through the victim path, completions as full-half writes) is not run by any test in this tree.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with atomics by top/target_isolation.
 
@@ -58,3 +54,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The fair schedulers meet 333 MHz in the same run: the worst path into the ingress scheduler has +686 ps, the ordering queue's +1078 ps and the memory port's +1516 ps.
 - The AXI reorder buffer has 64 chunk slots per port, which limits copy-engine streaming of misses to part of the port's bandwidth: top/part_ce_stream measures 0.558 R beats per cycle (of 1.0) with 4 KiB reads of cold lines and the partition's MSHR quota at 128. The test prints the figure and has no target.
 - Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated), the MSHR allocate path and its 256-wide round-robin pickers are the tightest.
+- Host ownership: a grant carries a word that is uncorrectable in the array as read, because the grant channel has no poison field; the data array logs the error.
+- Host ownership: a host request whose line is evicted again between its fill and its retry fetches it again, so under heavy thrashing of its set a request can be delayed repeatedly.
+- Host ownership: a GPU chunk that needs a new recall while the slice's recall queue (8) is full is sent back WAIT_NONE and retries, spending its partition's tag slots until the host takes recalls.
+- Recall-wait pool: younger chunks of a line that waits for a recall stay in their partition's queue quota, so many chunks to one recalled line can still fill the quota.
+- Recall-wait pool: the reset queue quotas (16 per partition at 8 partitions) add up to all 128 entries, not to the 112 that the pool rule assumes, so with every partition at its quota the pool competes for physical entries and the ingress waits on the free count.
+- Host ownership timing is not estimated: the directory write of the commit cycle is forwarded through the tag compare of the directory view into the commit stage register, after the commit decision that gates it, and the write-back channel buffer and grant buffers are 4,096 bits of flops each.
