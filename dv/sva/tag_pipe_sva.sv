@@ -123,7 +123,8 @@ module dsy_tag_pipe_sva #(
   // its line in and parks on the fill
   a_req_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ma_rd_valid || dop_valid || cm_rsp_valid || ev_hseq_valid) |-> cmt_done)
+      (ma_rd_valid || dop_valid || cm_rsp_valid || ev_hseq_valid) |->
+      cmt_done || (dop_valid && dop_kind == 2'd0 && wa_valid && ma_valid && ma_new && !ma_rd_valid))
   else $error("unit request without a commit");
 
   a_req_fetch :

@@ -21,6 +21,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
+## Host tests run from a scratch copy
+- The host tests of the top-level testbench under development elsewhere (with a two-line fix to its agent) were run once against the directory RTL before the recall-wait pool: host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall, host_recall_cross_evict, host_sys_read, host_write_shared, dr5_dir_set_pair and host_random passed. host_dir_evict stopped on the tag pipeline checker, which did not allow the victim reads of a host request that parks on its fetch; the checker is corrected and the test not rerun. r2_5_recall_pool failed ("a parked read finished before the host answered") and is not yet analysed.
+
 ## Design weaknesses found and not yet fixed
 - A partition whose every way in a set is locked by MSHRs is sent back WAIT_NONE and retries, spending its own tag slots, because no event names the way's release.
 - The data array drops a second ECC event or scrub request on a bank while one is pending (the next read finds the error again), and a single flipped bit on top of a poison codeword can decode as correctable.
