@@ -414,6 +414,8 @@ package dsy_tb_pkg;
     return 0;
   endfunction
 
+  `include "dsy_host_ref.svh"
+
   // Commit stream
   function automatic void sb_commit(cs_rec_t rec);
     bit [47:0] key;
@@ -447,6 +449,7 @@ package dsy_tb_pkg;
       st_repair++;
       return;
     end
+    if (host_commit(rec)) return;
     if (rec.opc == OPC_MAINT || rec.opc == OPC_COMPL) begin
       st_other++;
       return;
@@ -493,6 +496,7 @@ package dsy_tb_pkg;
     c.done = 1;
     c.outcome = rec.outcome;
     c.commit_cycle = rec.cyc;
+    host_check_gpu(c, rec.outcome);
     if (c.atomic) begin
       if (rec.outcome != CS_ERROR)
         sb_fail($sformatf(
@@ -782,6 +786,7 @@ package dsy_tb_pkg;
     hseq_seen = 0;
     foreach (part_enabled[i]) part_enabled[i] = 1'b1;
     img_from_memory();
+    host_ref_reset();
   endfunction
 
   // Outstanding work, printed when a watchdog fires

@@ -1146,6 +1146,8 @@ task automatic t_dr1_narrow();
   restore_partitions();
 endtask
 
+`include "tests_host.svh"
+
 task automatic run_test(string name);
   case (name)
     "smoke": t_smoke();
@@ -1177,6 +1179,19 @@ task automatic run_test(string name);
     "dr10_bank_isolation": t_dr10_bank_isolation();
     "r2_evict_exact": t_r2_evict_exact();
     "dr1_narrow": t_dr1_narrow();
+    // Host ownership
+    "host_smoke": t_host_smoke();
+    "host_recall_before_grant_ack": t_host_recall_before_grant_ack();
+    "host_directory_set_race": t_host_directory_set_race();
+    "host_request_under_recall": t_host_request_under_recall();
+    "host_recall_cross_evict": t_host_recall_cross_evict();
+    "host_dir_evict": t_host_dir_evict();
+    "host_sys_read": t_host_sys_read();
+    "host_write_shared": t_host_write_shared();
+    "dr5_dir_set_pair": t_dr5_dir_set_pair();
+    "r2_5_recall_pool": t_r2_5_recall_pool();
+    "host_reset": t_host_reset();
+    "host_random": t_host_random(120);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

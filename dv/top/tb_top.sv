@@ -65,12 +65,14 @@ module tb_top;
   logic [511:0] m_wdata, m_rdata;
   logic [63:0] m_wstrb;
 
-  // Host ownership, held idle
-  logic ho_req_ready, ho_wb_ready, ho_rcl_valid, ho_rcl_op, ho_gnt_valid, ho_gnt_last;
-  logic [47:0] ho_rcl_addr, ho_gnt_addr;
+  // Host ownership
+  logic ho_req_valid, ho_req_ready, ho_req_op, ho_wb_valid, ho_wb_ready, ho_wb_last;
+  logic ho_rcl_valid, ho_rcl_ready, ho_rcl_op, ho_gnt_valid, ho_gnt_ready, ho_gnt_last;
+  logic [47:0] ho_req_addr, ho_wb_addr, ho_rcl_addr, ho_gnt_addr;
+  logic [7:0] ho_req_txn, ho_wb_txn, ho_gnt_txn;
+  logic [2:0] ho_wb_op;
   logic [1:0] ho_gnt_op;
-  logic [7:0] ho_gnt_txn;
-  logic [511:0] ho_gnt_data;
+  logic [511:0] ho_wb_data, ho_gnt_data;
 
   // APB
   logic apb_psel = 1'b0;
@@ -208,24 +210,24 @@ module tb_top;
       .m_rresp(m_rresp),
       .m_ruser(m_ruser),
       .m_rlast(m_rlast),
-      .ho_req_valid(1'b0),
+      .ho_req_valid(ho_req_valid),
       .ho_req_ready(ho_req_ready),
-      .ho_req_op(1'b0),
-      .ho_req_addr(48'b0),
-      .ho_req_txn(8'b0),
-      .ho_wb_valid(1'b0),
+      .ho_req_op(ho_req_op),
+      .ho_req_addr(ho_req_addr),
+      .ho_req_txn(ho_req_txn),
+      .ho_wb_valid(ho_wb_valid),
       .ho_wb_ready(ho_wb_ready),
-      .ho_wb_op(3'b0),
-      .ho_wb_addr(48'b0),
-      .ho_wb_txn(8'b0),
-      .ho_wb_data(512'b0),
-      .ho_wb_last(1'b0),
+      .ho_wb_op(ho_wb_op),
+      .ho_wb_addr(ho_wb_addr),
+      .ho_wb_txn(ho_wb_txn),
+      .ho_wb_data(ho_wb_data),
+      .ho_wb_last(ho_wb_last),
       .ho_rcl_valid(ho_rcl_valid),
-      .ho_rcl_ready(1'b1),
+      .ho_rcl_ready(ho_rcl_ready),
       .ho_rcl_op(ho_rcl_op),
       .ho_rcl_addr(ho_rcl_addr),
       .ho_gnt_valid(ho_gnt_valid),
-      .ho_gnt_ready(1'b1),
+      .ho_gnt_ready(ho_gnt_ready),
       .ho_gnt_op(ho_gnt_op),
       .ho_gnt_addr(ho_gnt_addr),
       .ho_gnt_txn(ho_gnt_txn),
@@ -318,6 +320,35 @@ module tb_top;
     );
   end
 
+  // Host agent, reset together with the slice
+  dsy_host_agent u_host (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req_valid(ho_req_valid),
+      .req_ready(ho_req_ready),
+      .req_op(ho_req_op),
+      .req_addr(ho_req_addr),
+      .req_txn(ho_req_txn),
+      .wb_valid(ho_wb_valid),
+      .wb_ready(ho_wb_ready),
+      .wb_op(ho_wb_op),
+      .wb_addr(ho_wb_addr),
+      .wb_txn(ho_wb_txn),
+      .wb_data(ho_wb_data),
+      .wb_last(ho_wb_last),
+      .rcl_valid(ho_rcl_valid),
+      .rcl_ready(ho_rcl_ready),
+      .rcl_op(ho_rcl_op),
+      .rcl_addr(ho_rcl_addr),
+      .gnt_valid(ho_gnt_valid),
+      .gnt_ready(ho_gnt_ready),
+      .gnt_op(ho_gnt_op),
+      .gnt_addr(ho_gnt_addr),
+      .gnt_txn(ho_gnt_txn),
+      .gnt_data(ho_gnt_data),
+      .gnt_last(ho_gnt_last)
+  );
+
   // Memory, reset together with the slice
   dsy_mem_model u_mem (
       .clk(clk),
@@ -390,11 +421,6 @@ module tb_top;
       if (rvalid[0] !== 0 || bvalid[0] !== 0 || rvalid[1] !== 0 || bvalid[1] !== 0 ||
           m_arvalid !== 0 || m_awvalid !== 0 || m_wvalid !== 0)
         sb_fail("valid output during reset");
-    end else if (rst_n) begin
-      if (ho_rcl_valid !== 1'b0 || ho_gnt_valid !== 1'b0)
-        sb_fail("host ownership channel active while the directory is not built");
-      if (ho_req_ready !== 1'b0 || ho_wb_ready !== 1'b0)
-        sb_fail("host ownership channel ready while the directory is not built");
     end
   end
 
@@ -446,7 +472,7 @@ module tb_top;
   task automatic wait_ready();
     while (cp_req_ready[7:0] == 0) begin
       @(posedge clk);
-      if (cycle - reset_cycle > SETS * NUM_WAYS + 16 + 8) begin
+      if (cycle - reset_cycle > ((SETS * NUM_WAYS > 2048) ? SETS * NUM_WAYS : 2048) + 16 + 8) begin
         $display(
             "client ready %h, copy engine ready ar %b aw %b w %b, host I/O ready ar %b aw %b w %b",
             cp_req_ready, arready[0], awready[0], wready[0], arready[1], awready[1], wready[1]);
@@ -547,6 +573,7 @@ module tb_top;
              CAPACITY_KIB, NUM_WAYS, NUM_PORTS, NUM_MSHRS, NUM_PARTS);
     do_reset(5);
     run_test(test_name);
+    host_final_check();
     print_stats();
     $display("PASS %s", test_name);
     $finish;

@@ -1,0 +1,299 @@
+// Host agent state and the host part of the reference model, included in dsy_tb_pkg
+
+typedef enum int {
+  HS_I,
+  HS_S,
+  HS_E
+} host_state_e;
+
+typedef enum int {
+  HREQ_NONE,
+  HREQ_RS,
+  HREQ_RU
+} host_pending_e;
+
+// One line as the host agent sees it
+class dsy_host_line;
+  bit [40:0] line;
+  host_state_e state = HS_I;
+  bit [1023:0] data;
+  bit dirty;
+  host_pending_e pending = HREQ_NONE;
+  bit [7:0] txn;
+  bit evicting;
+  bit ack_queued;  // GrantAck not yet taken by the slice
+  int answers_queued;  // recall answers not yet taken by the slice
+  int answers_open;  // recall answers whose COMPL has not committed
+  bit [7:0] evict_txn;
+  int recalls;
+  int grants;
+  longint t_request;
+endclass
+
+// A message on the request or write-back channel, with its earliest send cycle
+typedef struct {
+  bit [2:0] op;
+  bit [40:0] line;
+  bit [7:0] txn;
+  bit [1023:0] data;
+  bit has_data;
+  longint not_before;
+} host_msg_t;
+
+// Expected grant data, snapshot of the serialization order at the HOST commit
+typedef struct {
+  bit [1023:0] data;
+  bit [15:0] skip;  // poisoned or unknown words, not compared
+  longint cyc;
+} host_snap_t;
+
+// Host data on its way into the slice's order
+typedef struct {
+  bit [1023:0] data;
+  bit [1:0] halves;
+  bit [2:0] op;
+} host_data_t;
+
+// A write-back channel message taken by the slice, waiting for its COMPL records
+typedef struct {
+  bit [2:0] op;
+  bit [40:0] line;
+  bit [1023:0] data;
+  bit has_data;
+  int records;
+} host_compl_t;
+
+// Directed-test commands
+typedef enum int {
+  HCMD_RS,
+  HCMD_RU,
+  HCMD_STORE,
+  HCMD_EVICT
+} host_cmd_e;
+
+typedef struct {
+  host_cmd_e kind;
+  bit [40:0] line;
+} host_cmd_t;
+
+// Knobs
+bit host_active;  // random traffic on host_pool
+bit [40:0] host_pool[$];
+int host_op_pct = 5;
+int host_ru_pct = 40;
+int host_store_pct = 50;
+int host_evict_pct = 20;
+int host_max_pending = 8;
+int host_req_gap_max = 3;
+int host_wb_gap_max = 3;
+int host_rcl_ready_pct = 80;
+int host_gnt_ready_pct = 80;
+int host_recall_delay;  // slow mode: cycles before a recall is answered
+bit host_hold_recalls;  // recall channel held not ready
+bit host_hold_grants;  // grant channel held not ready
+longint host_stall_limit = 40000;
+
+// Agent and reference state
+dsy_host_line host_lines[bit [40:0]];
+host_msg_t host_req_out[$];
+host_msg_t host_wb_out[$];
+host_cmd_t host_cmd_q[$];
+host_snap_t host_grant_exp[bit [40:0]][$];
+host_data_t host_data_exp[bit [40:0]][$];
+host_compl_t host_compl_q[$];
+bit host_txn_busy[256];
+int host_pending_count;
+int host_evicting_count;
+longint host_last_progress;
+
+// Statistics and event logs for the directed tests
+int st_host_req, st_host_grant, st_host_recall, st_host_evict, st_host_data, st_host_compl;
+int st_host_sys_checked, st_host_wr_checked;
+longint host_rcl_log_cycle[$];
+bit [40:0] host_rcl_log_line[$];
+bit host_rcl_log_shared[$];
+longint host_gnt_log_cycle[$];
+bit [40:0] host_gnt_log_line[$];
+longint host_ack_log_cycle[$];
+bit [40:0] host_ack_log_line[$];
+bit [2:0] host_ack_log_op[$];
+
+function automatic dsy_host_line host_line(bit [40:0] line);
+  if (!host_lines.exists(line)) begin
+    host_lines[line] = new;
+    host_lines[line].line = line;
+  end
+  return host_lines[line];
+endfunction
+
+function automatic bit [1023:0] img_line(bit [40:0] line);
+  return {img_get({line, 1'b1}), img_get({line, 1'b0})};
+endfunction
+
+function automatic bit [15:0] img_line_skip(bit [40:0] line);
+  return {img_pget({line, 1'b1}) | img_uget({line, 1'b1}),
+          img_pget({line, 1'b0}) | img_uget({line, 1'b0})};
+endfunction
+
+// The slice still owes the host data that entered no commit yet
+function automatic bit host_data_owed(bit [40:0] line);
+  return host_data_exp.exists(line) && host_data_exp[line].size() > 0;
+endfunction
+
+// A grant was decided at commit and has not reached the agent
+function automatic bit host_grant_owed(bit [40:0] line);
+  return host_grant_exp.exists(line) && host_grant_exp[line].size() > 0;
+endfunction
+
+// Copies the slice must know about: held, or granted at commit and on the way
+function automatic bit host_holds(bit [40:0] line);
+  dsy_host_line h;
+  if (host_grant_owed(line) || host_data_owed(line)) return 1;
+  if (!host_lines.exists(line)) return 0;
+  h = host_lines[line];
+  return h.state != HS_I;
+endfunction
+
+function automatic bit host_holds_exclusive(bit [40:0] line);
+  dsy_host_line h;
+  if (host_data_owed(line)) return 1;
+  if (host_grant_owed(line) && host_lines.exists(line) && host_lines[line].pending == HREQ_RU)
+    return 1;
+  if (!host_lines.exists(line)) return 0;
+  h = host_lines[line];
+  return h.state == HS_E;
+endfunction
+
+function automatic void host_fail(bit [40:0] line, string msg);
+  $display("[%0d] host line %h: %s", cycle, line, msg);
+  if (host_lines.exists(line)) begin
+    dsy_host_line h = host_lines[line];
+    $display("  agent state %s pending %s evicting %0d ack queued %0d answers queued %0d", h.state.name(),
+             h.pending.name(), h.evicting, h.ack_queued, h.answers_queued);
+  end
+  $display("  grants owed %0d, data owed %0d", host_grant_owed(line) ? host_grant_exp[line].size() : 0,
+           host_data_owed(line) ? host_data_exp[line].size() : 0);
+  sb_fail(msg);
+endfunction
+
+function automatic bit host_recall_open(bit [40:0] line);
+  return host_lines.exists(line) && host_lines[line].answers_open > 0;
+endfunction
+
+// GPU operations against the host's copies, called at every client and AXI commit
+function automatic void host_check_gpu(dsy_chunk c, bit [2:0] outcome);
+  bit sys = (c.req.kind == KIND_CLIENT) ? c.req.scope : c.req.user[3];
+  if (outcome == CS_ERROR) return;
+  if (host_recall_open(c.line))
+    host_fail(c.line, $sformatf("%s committed while a recall of the line is outstanding", chunk_str(
+              c)));
+  if (c.wr || outcome == CS_ATOMIC) begin
+    if (host_holds(c.line))
+      host_fail(c.line, $sformatf("%s committed while the host holds the line", chunk_str(c)));
+    st_host_wr_checked++;
+  end else if (sys) begin
+    if (host_holds_exclusive(c.line))
+      host_fail(c.line, $sformatf(
+                "sys-scope %s committed while the host holds the line exclusive", chunk_str(c)));
+    st_host_sys_checked++;
+  end
+endfunction
+
+// Host records of the commit stream; returns 1 when the record is the host's
+function automatic bit host_commit(cs_rec_t rec);
+  bit [40:0] line = rec.line;
+  host_compl_t m;
+  if (rec.opc != OPC_HOST_RS && rec.opc != OPC_HOST_RU && rec.opc != OPC_COMPL) return 0;
+  host_last_progress = cycle;
+
+  // Requests: one HOST record when granted
+  if (rec.opc == OPC_HOST_RS || rec.opc == OPC_HOST_RU) begin
+    dsy_host_line h = host_line(line);
+    host_snap_t s;
+    if (rec.src != 4'(num_ports + 2) || rec.part != 0 || rec.half != 0)
+      host_fail(line, $sformatf("host request record with source %0d partition %0d half %0d",
+                                rec.src, rec.part, rec.half));
+    if (rec.outcome != CS_HOST)
+      host_fail(line, $sformatf("host request committed with outcome %0d", rec.outcome));
+    if (h.pending == HREQ_NONE) host_fail(line, "host request committed with none outstanding");
+    if ((h.pending == HREQ_RU) != (rec.opc == OPC_HOST_RU))
+      host_fail(line, "host request committed with the wrong operation");
+    if (host_grant_owed(line)) host_fail(line, "second host request committed before its grant");
+    if (host_data_owed(line))
+      host_fail(line, "host request committed before the host's data entered the order");
+    if (h.answers_open > 0)
+      host_fail(line, "host request granted while a recall of the line is outstanding");
+    s.data = img_line(line);
+    s.skip = img_line_skip(line);
+    s.cyc = rec.cyc;
+    host_grant_exp[line].push_back(s);
+    st_host_req++;
+    return 1;
+  end
+
+  // Completions, paired in write-back channel order
+  if (rec.src != 4'd14 || rec.part != 0)
+    host_fail(line, $sformatf("completion record with source %0d partition %0d", rec.src, rec.part));
+  if (host_compl_q.size() == 0) host_fail(line, "completion record with no write-back message");
+  m = host_compl_q[0];
+  if (m.line != line)
+    host_fail(line, $sformatf("completion record out of channel order, oldest message is op %0d line %h",
+                              m.op, m.line));
+  if (m.has_data) begin
+    host_data_t d;
+    bit [41:0] hh = {line, rec.half};
+    if (rec.outcome != CS_WRITE)
+      host_fail(line, $sformatf("data message op %0d committed with outcome %0d", m.op, rec.outcome));
+    if (rec.half != 1'(m.records))
+      host_fail(line, $sformatf("half %0d of host data committed in place of half %0d", rec.half,
+                                m.records));
+    if (rec.mask != '1)
+      host_fail(line, $sformatf("host data committed with mask %h, expected the whole half", rec.mask));
+    if (rec.data != m.data[rec.half*512+:512])
+      host_fail(line, $sformatf("host data of half %0d changed on the way to commit", rec.half));
+    img_write(hh, rec.mask, rec.data);
+    img_hist[hh].push_back($sformatf("%0d: host data op %0d", rec.cyc, m.op));
+    st_host_data++;
+    host_compl_q[0].records++;
+    if (rec.half == 1'b0) return 1;
+    void'(host_data_exp[line].pop_front());
+    if (host_data_exp[line].size() == 0) host_data_exp.delete(line);
+  end else if (rec.outcome != CS_HOST || rec.mask != 0 || rec.data != 0) begin
+    host_fail(line, $sformatf("message op %0d committed with outcome %0d mask %h", m.op,
+                              rec.outcome, rec.mask));
+  end
+  void'(host_compl_q.pop_front());
+  if (m.op == HWB_RECALL_ACK || m.op == HWB_RECALL_ACK_DATA) host_line(line).answers_open--;
+  st_host_compl++;
+  return 1;
+endfunction
+
+function automatic int host_busy_lines();
+  int n = 0;
+  foreach (host_lines[l])
+  if (host_lines[l].pending != HREQ_NONE || host_lines[l].evicting || host_lines[l].ack_queued ||
+      host_lines[l].answers_queued > 0)
+    n++;
+  return n + host_data_exp.num() + host_compl_q.size() + host_req_out.size() + host_wb_out.size() +
+      host_cmd_q.size();
+endfunction
+
+function automatic int host_held_lines();
+  int n = 0;
+  foreach (host_lines[l]) if (host_lines[l].state != HS_I) n++;
+  return n;
+endfunction
+
+// Reset discards the agent's cache together with the slice's
+function automatic void host_ref_reset();
+  host_lines.delete();
+  host_req_out.delete();
+  host_wb_out.delete();
+  host_cmd_q.delete();
+  host_grant_exp.delete();
+  host_data_exp.delete();
+  host_compl_q.delete();
+  foreach (host_txn_busy[i]) host_txn_busy[i] = 0;
+  host_pending_count = 0;
+  host_evicting_count = 0;
+endfunction
