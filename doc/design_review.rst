@@ -71,8 +71,11 @@ First review
      - High
      - Directory writes and directory victim choices are forwarded to younger
        operations of the same set.
-     - Not built yet: the directory. The pipeline model of the host protocol
-       includes the bypass; the directed test waits in the known-issues list.
+     - Top-level ``dr5_dir_set_pair``: two host requests to one directory
+       set in flight together, with the set empty, with one way free and
+       full, then a GPU write to each held line must recall it. Also
+       ``host_directory_set_race``, the pipeline model's case. The pipeline
+       model of the host protocol includes the bypass.
    * - DR-6
      - A partition idles while another at weight 1 gains 2^16 per grant.
        After 2^17 grants the signed compare wraps and the returning partition
@@ -136,7 +139,10 @@ First review
      - The memory controller and the host agent are in the slice's reset
        domain. The specification says so.
      - Top-level ``reset_mid_traffic`` with the models reset together, then an
-       access in the first cycle after the walk.
+       access in the first cycle after the walk. Top-level ``host_reset`` does
+       the same with the host agent holding lines, requests and recall
+       answers: a host request goes in at the first ready cycle, and no line
+       held before the reset is recalled after it.
    * - DR-13
      - A directory parity error is treated as invalid, so a write to a line
        the host holds exclusive skips the recall.
@@ -186,8 +192,9 @@ Second reading
      - The host acknowledges every grant with GrantAck on the write-back
        channel, and the slice sends no recall for a line until the latest
        grant of that line is acknowledged.
-     - Not built yet: the rule is in the host-channel protocol and checked by
-       the message model; the directed test waits in the known-issues list.
+     - Top-level ``host_recall_before_grant_ack``, the message model's case,
+       with the grant held in its channel. In every test the host agent fails
+       a recall offered before the GrantAck of the line's latest grant.
    * - R2-4
      - A clean reports done while an earlier eviction of a line in its range
        still waits for memory, so software that then resets the slice loses
@@ -207,7 +214,9 @@ Second reading
        move to a separate pool of 16 entries with a per-partition share, and
        an operation that finds the pool full is retried only in idle issue
        slots.
-     - Known-issues list until the directory exists.
+     - Top-level ``r2_5_recall_pool``: 16 sys-scope reads of one partition
+       parked on recalls that the host answers after 5,000 cycles, while
+       gpu-scope hits of that partition keep their unloaded latency.
    * - R2-6
      - A dirty word with an uncorrectable error is evicted, the memory port
        carries only data and strobes, and a later fill re-encodes the bad

@@ -36,6 +36,8 @@ module dsy_host_agent (
   bit [7:0] gnt_first_txn;
   longint req_gap_until;
   longint wb_gap_until;
+  bit req_free;
+  bit wb_free;
   int reset_age;
 
   function automatic int free_txn();
@@ -253,14 +255,17 @@ module dsy_host_agent (
           host_fail(gnt_addr[47:7], "grant offered while a recall of the line is offered");
       end
 
-      // Request channel
+      // Request channel, back to back when the gap comes out zero
+      req_free = !req_valid;
       if (req_valid && req_ready) begin
         void'(host_req_out.pop_front());
         req_valid <= 1'b0;
+        req_free = 1;
         req_gap_until = cycle + $urandom % (host_req_gap_max + 1);
         host_last_progress = cycle;
-      end else if (!req_valid && host_req_out.size() > 0 && cycle >= req_gap_until &&
-                   cycle >= host_req_out[0].not_before) begin
+      end
+      if (req_free && host_req_out.size() > 0 && cycle >= req_gap_until &&
+          cycle >= host_req_out[0].not_before) begin
         req_valid <= 1'b1;
         req_op <= host_req_out[0].op[0];
         req_addr <= {host_req_out[0].line, 7'b0};
@@ -268,6 +273,7 @@ module dsy_host_agent (
       end
 
       // Write-back channel, two beats for a line of data
+      wb_free = !wb_valid;
       if (wb_valid && wb_ready) begin
         host_msg_t m = host_wb_out[0];
         host_last_progress = cycle;
@@ -290,6 +296,7 @@ module dsy_host_agent (
           dsy_host_line h = host_line(m.line);
           void'(host_wb_out.pop_front());
           wb_valid <= 1'b0;
+          wb_free = 1;
           wb_beat = 0;
           wb_gap_until = cycle + $urandom % (host_wb_gap_max + 1);
           if (m.op == HWB_GRANT_ACK) h.ack_queued = 0;
@@ -298,8 +305,9 @@ module dsy_host_agent (
           host_ack_log_line.push_back(m.line);
           host_ack_log_op.push_back(m.op);
         end
-      end else if (!wb_valid && host_wb_out.size() > 0 && cycle >= wb_gap_until &&
-                   cycle >= host_wb_out[0].not_before) begin
+      end
+      if (wb_free && host_wb_out.size() > 0 && cycle >= wb_gap_until &&
+          cycle >= host_wb_out[0].not_before) begin
         wb_valid <= 1'b1;
         wb_op <= host_wb_out[0].op;
         wb_addr <= {host_wb_out[0].line, 7'b0};

@@ -340,7 +340,7 @@ task automatic t_host_request_under_recall();
 
   // CleanEvict of A ahead of the answer, then a new request for A
   host_cmd(HCMD_EVICT, a);
-  while (host_line(a).evicting || host_wb_out.size() > 0) @(posedge clk);
+  while (host_cmd_q.size() > 0 || host_line(a).evicting || host_wb_out.size() > 0) @(posedge clk);
   t0 = cycle;
   host_cmd(HCMD_RS, a);
   wait_cycles(1000);
@@ -589,7 +589,8 @@ task automatic t_host_reset();
 
     // The request is offered from the first cycle and must go in the first ready cycle
     while (ho_req_ready !== 1'b1) begin
-      if (host_req_out.size() == 0) sb_fail("host request taken before the ready rose");
+      if (host_req_out.size() == 0 && host_cmd_q.size() == 0)
+        sb_fail("host request taken before the ready rose");
       @(posedge clk);
       if (cycle - reset_cycle > walk + 24) sb_fail("host request channel not ready after the walk");
     end
@@ -634,25 +635,31 @@ task automatic t_host_random(int per_port);
   for (int s = 0; s < 3; s++) host_pool.push_back(hline(dir_set_of(line_addr(40, s) >> 7), k));
   host_op_pct = 20;
   host_active = 1;
-  for (int n = 0; n < per_port; n++) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if ($urandom % 4 == 0) begin
-        bit [40:0] l = host_pool[$urandom % host_pool.size()];
-        if ($urandom % 2) void'(gpu_read(p, l, $urandom % 2, $urandom % 2, rand_part()));
-        else void'(gpu_write(p, l, $urandom % 2, {rand_mask32(), rand_mask32()}, rand_part()));
-      end else begin
-        rand_client(p, 40, nlines, 40, rand_part());
-        last_req.scope = $urandom % 3 == 0;
+
+  // Second half with slow recall answers
+  for (int phase = 0; phase < 2; phase++) begin
+    host_recall_delay = phase ? 400 : 0;
+    for (int n = 0; n < per_port / 2; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if ($urandom % 4 == 0) begin
+          bit [40:0] l = host_pool[$urandom%host_pool.size()];
+          if ($urandom % 2) void'(gpu_read(p, l, $urandom % 2, $urandom % 2, rand_part()));
+          else void'(gpu_write(p, l, $urandom % 2, {rand_mask32(), rand_mask32()}, rand_part()));
+        end else begin
+          rand_client(p, 40, nlines, 40, rand_part());
+          last_req.scope = $urandom % 3 == 0;
+        end
+      end
+      if (n % 10 == 0) begin
+        int port = $urandom % 2;
+        dsy_req r = axi_burst(port, $urandom % 2, 8'($urandom % 4), line_addr(40, $urandom % 64),
+                              $urandom % 8, rand_part());
+        r.user[3] = $urandom % 2;
+        if (r.kind == KIND_AXI_WR) axi_wr_q[port].push_back(r);
+        else axi_rd_q[port].push_back(r);
       end
     end
-    if (n % 10 == 0) begin
-      dsy_req r = axi_burst($urandom % 2, $urandom % 2, 8'($urandom % 4), line_addr(40, $urandom % 64),
-                            $urandom % 8, rand_part());
-      r.user[3] = $urandom % 2;
-      if (r.kind == KIND_AXI_WR) axi_wr_q[r.src == src_ce ? AXI_CE : AXI_HIO].push_back(r);
-      else axi_rd_q[r.src == src_ce ? AXI_CE : AXI_HIO].push_back(r);
-    end
-    if (n == per_port / 2) host_recall_delay = 400;
+    drain();
   end
   drain();
   host_recall_delay = 0;
