@@ -624,7 +624,8 @@ endtask
 // Host agent on lines shared with GPU traffic of both scopes
 task automatic t_host_random(int per_port);
   int nlines = 96;
-  for (int i = 0; i < NUM_PORTS; i++) cp_rsp_ready_pct[i] = 60 + $urandom % 41;
+  if (!$test$plusargs("rsp_ready_pct="))
+    for (int i = 0; i < NUM_PORTS; i++) cp_rsp_ready_pct[i] = 60 + $urandom % 41;
   mem_b_delay_max = 40;
   wait_ready();
 
