@@ -70,12 +70,15 @@ First review
        directory entry.
      - High
      - Directory writes and directory victim choices are forwarded to younger
-       operations of the same set.
+       operations of the same set. The victim is chosen at commit from the
+       forwarded set.
      - Top-level ``dr5_dir_set_pair``: two host requests to one directory
        set in flight together, with the set empty, with one way free and
        full, then a GPU write to each held line must recall it. Also
-       ``host_directory_set_race``, the pipeline model's case. The pipeline
-       model of the host protocol includes the bypass.
+       ``host_directory_set_race``, the pipeline model's case. Unit tests
+       ``hod/dir_forward`` and ``hod/dir_one_set`` against a model of the
+       directory, and the pipeline model in ``make model`` with forwarding
+       off.
    * - DR-6
      - A partition idles while another at weight 1 gains 2^16 per grant.
        After 2^17 grants the signed compare wraps and the returning partition
@@ -149,7 +152,9 @@ First review
      - Medium
      - The entry is dropped, the requested line is recalled to invalid first,
        and the error is logged as uncorrectable with an interrupt.
-     - Not built yet: the directory. The test waits in the known-issues list.
+     - Unit test ``hod/dir_parity`` (soft errors in the directory RAM are
+       flagged in the set view). The top-level injection test waits in the
+       known-issues list.
 
 Second reading
 --------------
@@ -191,10 +196,12 @@ Second reading
      - High
      - The host acknowledges every grant with GrantAck on the write-back
        channel, and the slice sends no recall for a line until the latest
-       grant of that line is acknowledged.
+       grant of that line is acknowledged. The directory entry records the
+       unacknowledged grant, and the GrantAck wakes the waiters.
      - Top-level ``host_recall_before_grant_ack``, the message model's case,
        with the grant held in its channel. In every test the host agent fails
-       a recall offered before the GrantAck of the line's latest grant.
+       a recall offered before the GrantAck of the line's latest grant. The
+       message model in ``make model`` with the rule off.
    * - R2-4
      - A clean reports done while an earlier eviction of a line in its range
        still waits for memory, so software that then resets the slice loses
