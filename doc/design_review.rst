@@ -152,9 +152,11 @@ First review
      - Medium
      - The entry is dropped, the requested line is recalled to invalid first,
        and the error is logged as uncorrectable with an interrupt.
-     - Unit test ``hod/dir_parity`` (soft errors in the directory RAM are
-       flagged in the set view). The top-level injection test waits in the
-       known-issues list.
+     - Top-level ``dr13_dir_parity``: one bit of a host-held line's entry
+       flipped in the directory RAM, then a GPU write or a sys-scope read of
+       the line must recall it to invalid, with one uncorrectable DIR error
+       logged at the line's address and the interrupt raised. Unit test
+       ``hod/dir_parity``.
 
 Second reading
 --------------

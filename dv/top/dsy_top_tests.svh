@@ -1192,6 +1192,7 @@ task automatic run_test(string name);
     "r2_5_recall_pool": t_r2_5_recall_pool();
     "host_reset": t_host_reset();
     "host_random": t_host_random(120);
+    "dr13_dir_parity": t_dr13_dir_parity();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -668,3 +668,94 @@ task automatic t_host_random(int per_port);
   flush_and_compare(0, nlines < SETS ? nlines : SETS, 500);
   host_stats();
 endtask
+
+// Directory RAM access for error injection; generate blocks need constant indices
+function automatic bit [35:0] dir_entry(int way, int set);
+  case (way)
+    0: return u_dut.u_hod.u_dir.g_way[0].u_ram.mem[set];
+    1: return u_dut.u_hod.u_dir.g_way[1].u_ram.mem[set];
+    2: return u_dut.u_hod.u_dir.g_way[2].u_ram.mem[set];
+    3: return u_dut.u_hod.u_dir.g_way[3].u_ram.mem[set];
+    4: return u_dut.u_hod.u_dir.g_way[4].u_ram.mem[set];
+    5: return u_dut.u_hod.u_dir.g_way[5].u_ram.mem[set];
+    6: return u_dut.u_hod.u_dir.g_way[6].u_ram.mem[set];
+    default: return u_dut.u_hod.u_dir.g_way[7].u_ram.mem[set];
+  endcase
+endfunction
+
+function automatic void dir_flip(int way, int set, int bit_index);
+  case (way)
+    0: u_dut.u_hod.u_dir.g_way[0].u_ram.mem[set][bit_index] ^= 1'b1;
+    1: u_dut.u_hod.u_dir.g_way[1].u_ram.mem[set][bit_index] ^= 1'b1;
+    2: u_dut.u_hod.u_dir.g_way[2].u_ram.mem[set][bit_index] ^= 1'b1;
+    3: u_dut.u_hod.u_dir.g_way[3].u_ram.mem[set][bit_index] ^= 1'b1;
+    4: u_dut.u_hod.u_dir.g_way[4].u_ram.mem[set][bit_index] ^= 1'b1;
+    5: u_dut.u_hod.u_dir.g_way[5].u_ram.mem[set][bit_index] ^= 1'b1;
+    6: u_dut.u_hod.u_dir.g_way[6].u_ram.mem[set][bit_index] ^= 1'b1;
+    default: u_dut.u_hod.u_dir.g_way[7].u_ram.mem[set][bit_index] ^= 1'b1;
+  endcase
+endfunction
+
+// DR-13: a parity error in the entry of a held line, met by a GPU write or a sys-scope read
+task automatic t_dr13_dir_parity();
+  localparam bit [11:0] REG_ERR_ADDR_LO = 12'h040;
+  localparam bit [11:0] REG_ERR_ADDR_HI = 12'h044;
+  int flip_bits[4] = '{35, 3, 30, 32};
+  wait_ready();
+  reg_write(REG_ERR_CTRL, 32'h1);
+  for (int round = 0; round < 8; round++) begin
+    bit [40:0] a = hline(1400 + round, 0);
+    int set = dir_set_of(a);
+    int way = -1;
+    bit shared;
+    bit [31:0] uncorr0, uncorr, info, addr_lo, addr_hi, irq_status;
+    longint t0;
+    dsy_req r;
+    host_cmd(round % 2 ? HCMD_RS : HCMD_RU, a);
+    if (round % 2 == 0) host_cmd(HCMD_STORE, a);
+    host_quiesce();
+    for (int w = 0; w < DIR_WAYS; w++) begin
+      bit [35:0] e = dir_entry(w, set);
+      if (e[31:30] != 0 && e[29:0] == a[40:11]) way = w;
+    end
+    if (way < 0) host_fail(a, "no directory entry holds the line the host was granted");
+    reg_read(REG_ERR_UNCORR, uncorr0);
+    dir_flip(way, set, flip_bits[round%4]);
+    $display("DR-13 round %0d: flipped bit %0d of directory set %0d way %0d (line %h, host %s)",
+             round, flip_bits[round%4], set, way, a, host_line(a).state.name());
+
+    // A write always recalls, a sys-scope read only because the entry is lost
+    t0 = cycle;
+    if (round % 4 == 2 && host_line(a).state == HS_E) r = gpu_read(round % NUM_PORTS, a, 1'b0, 1'b1, 3'(0));
+    else r = gpu_write(round % NUM_PORTS, a, round[0], {rand_mask32(), rand_mask32()}, 3'(0));
+    drain();
+    host_quiesce();
+    if (host_recalls_since(a, t0, shared) != 1 || shared || host_line(a).state != HS_I)
+      host_fail(a, "the line of the bad directory entry was not recalled to invalid");
+
+    // Error log and interrupt
+    reg_read(REG_ERR_UNCORR, uncorr);
+    reg_read(REG_ERR_INFO, info);
+    reg_read(REG_ERR_ADDR_LO, addr_lo);
+    reg_read(REG_ERR_ADDR_HI, addr_hi);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    $display("  error log: uncorrectable %0d, info %h, address %h, irq status %h, irq %b", uncorr,
+             info, {addr_hi[15:0], addr_lo}, irq_status, irq);
+    if (uncorr != uncorr0 + 1) sb_fail("directory parity error not counted once as uncorrectable");
+    if (!info[31] || !info[16] || info[10:8] != 3'd3)
+      sb_fail("last error is not an uncorrectable directory error");
+    if ({addr_hi[15:0], addr_lo} >> 7 != 48'(a))
+      sb_fail("logged address is not the line of the operation");
+    if (!irq_status[0] || irq !== 1'b1) sb_fail("no uncorrectable-error interrupt");
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    reg_write(REG_ERR_CTRL, 32'h1);
+    @(posedge clk);
+    if (irq !== 1'b0) sb_fail("interrupt still raised after its status was cleared");
+
+    // The line works normally afterwards
+    host_cmd(HCMD_RU, a);
+    host_quiesce();
+  end
+  host_final_check();
+  host_stats();
+endtask
