@@ -275,7 +275,8 @@ module dsy_host_agent (
       // Write-back channel, two beats for a line of data
       wb_free = !wb_valid;
       if (wb_valid && wb_ready) begin
-        host_msg_t m = host_wb_out[0];
+        host_msg_t m;
+        m = host_wb_out[0];
         host_last_progress = cycle;
 
         // The slice may start on a message at its first beat
@@ -293,7 +294,8 @@ module dsy_host_agent (
           wb_data <= m.data[1023:512];
           wb_last <= 1'b1;
         end else begin
-          dsy_host_line h = host_line(m.line);
+          dsy_host_line h;
+          h = host_line(m.line);
           void'(host_wb_out.pop_front());
           wb_valid <= 1'b0;
           wb_free = 1;
