@@ -17,7 +17,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Streaming misses reach 0.873 of the memory R bandwidth against the 0.90 target (`make test`, top/target_stream): every partition streams at its reset MSHR quota of 16 entries; the cause of the remaining gap is not yet found.
 
 ## Tests waiting for unbuilt parts
-- Host ownership top-level tests on the directory RTL: `top/host_smoke@51`, `top/host_recall_before_grant_ack@52`, `top/host_directory_set_race@53`, `top/host_request_under_recall@54` and `top/host_recall_cross_evict@55` pass. `top/host_dir_evict@56` fails: the tag pipeline's assertion that every unit request comes from a commit (a_req_commit) fires at the first directory eviction.
+- Host ownership top-level tests on the directory RTL: host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall and host_recall_cross_evict pass. `top/host_dir_evict@56` fails: the tag pipeline's assertion that every unit request comes from a commit (a_req_commit) fires at the first directory eviction.
 - `top/r2_5_recall_pool@60`: the recall-wait pool is not built yet, so sys-scope reads parked on a slow host hold their partition's queue quota.
 - Host tests not yet run against the directory RTL: `top/host_sys_read@57`, `top/host_write_shared@58`, `top/dr5_dir_set_pair@59`, `top/host_reset@61`, `top/host_random@62`, `top/host_random@63`, `top/dr13_dir_parity@65`, and `top_small/host_random@64`, which also waits for the test runner to take a build name in the test list.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
