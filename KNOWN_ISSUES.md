@@ -17,9 +17,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Streaming misses reach 0.873 of the memory R bandwidth against the 0.90 target (`make test`, top/target_stream): every partition streams at its reset MSHR quota of 16 entries; the cause of the remaining gap is not yet found.
 
 ## Tests waiting for unbuilt parts
-- Host ownership top-level tests on the directory RTL: host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall and host_recall_cross_evict pass. `top/host_dir_evict@56` fails: the tag pipeline's assertion that every unit request comes from a commit (a_req_commit) fires at the first directory eviction.
+- Host ownership top-level tests on the directory RTL: host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall, host_recall_cross_evict, host_sys_read and host_write_shared pass. `top/host_dir_evict@56` fails: the tag pipeline's assertion that every unit request comes from a commit (a_req_commit) fires at the first directory eviction.
 - `top/r2_5_recall_pool@60`: the recall-wait pool is not built yet, so sys-scope reads parked on a slow host hold their partition's queue quota.
-- Host tests not yet run against the directory RTL: `top/host_sys_read@57`, `top/host_write_shared@58`, `top/dr5_dir_set_pair@59`, `top/host_reset@61`, `top/host_random@62`, `top/host_random@63`, `top/dr13_dir_parity@65`, and `top_small/host_random@64`, which also waits for the test runner to take a build name in the test list.
+- Host tests not yet run against the directory RTL: `top/dr5_dir_set_pair@59`, `top/host_reset@61`, `top/host_random@62`, `top/host_random@63`, `top/dr13_dir_parity@65`, and `top_small/host_random@64`, which also waits for the test runner to take a build name in the test list.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with a partition hammering one line with writes instead of atomics (top/dr10_bank_isolation: 0.72 cycles of added hit latency against 4).
 
