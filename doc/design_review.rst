@@ -78,11 +78,13 @@ First review
      - Directory writes and directory victim choices are forwarded to younger
        operations of the same set. The victim is chosen at commit from the
        forwarded set.
-     - Unit tests ``hod/dir_forward`` and ``hod/dir_one_set``: back-to-back
-       lookups and writes to one or two sets against a model of the
-       directory. The pipeline model in ``make model`` with forwarding off.
-       The top-level test of two requests to one set waits in the
-       known-issues list.
+     - Top-level ``dr5_dir_set_pair``: two host requests to one directory
+       set in flight together, with the set empty, with one way free and
+       full, then a GPU write to each held line must recall it. Also
+       ``host_directory_set_race``, the pipeline model's case. Unit tests
+       ``hod/dir_forward`` and ``hod/dir_one_set`` against a model of the
+       directory, and the pipeline model in ``make model`` with forwarding
+       off.
    * - DR-6
      - A partition idles while another at weight 1 gains 2^16 per grant.
        After 2^17 grants the signed compare wraps and the returning partition
@@ -163,17 +165,23 @@ First review
      - The memory controller and the host agent are in the slice's reset
        domain. The specification says so.
      - Top-level ``reset_mid_traffic`` with the models reset together, then an
-       access in the first cycle after the walk.
+       access in the first cycle after the walk. Top-level ``host_reset`` does
+       the same with the host agent holding lines, requests and recall
+       answers: a host request goes in at the first ready cycle, and no line
+       held before the reset is recalled after it.
    * - DR-13
      - A directory parity error is treated as invalid, so a write to a line
        the host holds exclusive skips the recall.
      - Medium
      - The entry is dropped, the requested line is recalled to invalid first,
        and the error is logged as uncorrectable with an interrupt.
-     - Unit tests ``hod/dir_parity`` (soft errors in the directory RAM are
-       flagged in the set view) and ``tag_host/parity`` (the entry is dropped,
-       the line recalled and the error raised). The top-level injection test
-       waits in the known-issues list.
+     - Top-level ``dr13_dir_parity``: one bit of a host-held line's entry
+       flipped in the directory RAM, then a GPU write or a sys-scope read of
+       the line must recall it to invalid, with one uncorrectable DIR error
+       logged at the line's address and the interrupt raised. Unit tests
+       ``hod/dir_parity`` (soft errors in the directory RAM are flagged in the
+       set view) and ``tag_host/parity`` (the entry is dropped, the line
+       recalled and the error raised).
 
 Second reading
 --------------
@@ -217,10 +225,12 @@ Second reading
        channel, and the slice sends no recall for a line until the latest
        grant of that line is acknowledged. The directory entry records the
        unacknowledged grant, and the GrantAck wakes the waiters.
-     - The message model in ``make model`` with the rule off. Unit test
+     - Top-level ``host_recall_before_grant_ack``, the message model's case,
+       with the grant held in its channel. In every test the host agent fails
+       a recall offered before the GrantAck of the line's latest grant. The
+       message model in ``make model`` with the rule off. Unit test
        ``tag_host/random`` (a chunk that needs a recall of a line with an
-       unacknowledged grant waits and sends none). The top-level test waits
-       in the known-issues list.
+       unacknowledged grant waits and sends none).
    * - R2-4
      - A clean reports done while an earlier eviction of a line in its range
        still waits for memory, so software that then resets the slice loses
@@ -245,8 +255,10 @@ Second reading
        can start. The earlier plan of retrying such an entry in idle issue
        slots was dropped for this.
      - Ordering-queue checker (pool count and membership) and unit testbench
-       (occupancy plus pool against the model). The top-level test with a
-       slow host waits in the known-issues list.
+       (occupancy plus pool against the model).
+     - Top-level ``r2_5_recall_pool``: 16 sys-scope reads of one partition
+       parked on recalls that the host answers after 5,000 cycles, while
+       gpu-scope hits of that partition keep their unloaded latency.
    * - R2-6
      - A dirty word with an uncorrectable error is evicted, the memory port
        carries only data and strobes, and a later fill re-encodes the bad

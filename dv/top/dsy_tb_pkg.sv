@@ -521,6 +521,7 @@ package dsy_tb_pkg;
       mnt_wb_copy[rec.line].push_back(c);
     end
   endfunction
+  `include "dsy_host_ref.svh"
 
   // Commit stream
   function automatic void sb_commit(cs_rec_t rec);
@@ -561,6 +562,7 @@ package dsy_tb_pkg;
       st_repair++;
       return;
     end
+    if (host_commit(rec)) return;
     if (rec.opc == OPC_MAINT) begin
       mnt_record(rec);
       return;
@@ -603,6 +605,7 @@ package dsy_tb_pkg;
     c.done = 1;
     c.outcome = rec.outcome;
     c.commit_cycle = rec.cyc;
+    host_check_gpu(c, rec.outcome);
     if (c.atomic) begin
       if (rec.outcome != CS_ATOMIC)
         sb_fail($sformatf("well-formed atomic committed as outcome %0d: %s", rec.outcome,
@@ -903,6 +906,7 @@ package dsy_tb_pkg;
     mnt_rewritten.delete();
     foreach (part_enabled[i]) part_enabled[i] = 1'b1;
     img_from_memory();
+    host_ref_reset();
   endfunction
 
   // Outstanding work, printed when a watchdog fires

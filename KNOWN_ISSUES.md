@@ -18,7 +18,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Targets missed
 
 ## Tests waiting for unbuilt parts
-- Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`), and the top-level tests of DR-5, DR-13, R2-3 and R2-5: they need the host agent model of the top-level testbench, which is not in this tree yet. Until then the host agent is covered by its unit testbenches only: dv/unit/hod (directory lookup with forwarding, parity flags, and the four channels) and dv/unit/tag_host (the commit-stage directory decision against a reference of the specification's rules). The integration of that decision into the commit stage (fetch before grant, grant read through the victim path, completions as full-half writes) is not run by any test in this tree.
+- Host ownership top-level tests on the directory RTL: host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall, host_recall_cross_evict, host_sys_read and host_write_shared pass. `top/host_dir_evict@56` fails: the tag pipeline's assertion that every unit request comes from a commit (a_req_commit) fires at the first directory eviction.
+- `top/r2_5_recall_pool@60`: the recall-wait pool is not built yet, so sys-scope reads parked on a slow host hold their partition's queue quota.
+- Host tests not yet run against the directory RTL: `top/dr5_dir_set_pair@59`, `top/host_reset@61`, `top/host_random@62`, `top/host_random@63`, `top/dr13_dir_parity@65`, and `top_small/host_random@64`, which also waits for the test runner to take a build name in the test list.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with atomics by top/target_isolation.
 
