@@ -687,8 +687,9 @@ serialization order's value of the word at this point. The three atomic
 fields are zero in every other record, and ``cs_cmp`` is zero unless the
 operation is CAS. An atomic that must first fetch its half is recorded as a
 send-back waiting for the MSHR (``cs_sb_valid``), and commits as ATOMIC when
-it runs. An
-ERROR changes no state. HOST and MAINT records change no data.
+it runs. A host request that must first bring its line in is recorded in the
+same way and commits as HOST when it is granted. An ERROR changes no state.
+HOST and MAINT records change no data.
 
 Figures
 -------
