@@ -250,8 +250,15 @@ needed and fetches the operand's half as a read miss does (the same ``ma_*``,
 ``WAIT_MSHR`` on that MSHR, with ``cmt_done`` low, and runs when it is issued
 again after ``ev_ms_free``. A missing line whose write-back has not had its B
 parks on ``WAIT_WB`` first. Its response credit returns with the send-back,
-as for any operation sent back. The directory's recall decision will go
-ahead of all of these once host-held lines exist.
+as for any operation sent back. The directory's recall decision goes ahead
+of all of these, and an atomic counts as a write there.
+
+A host request whose line is missing or not fully valid takes the same path.
+It fetches every half that is not valid with one new MSHR and no waiting
+read, goes back ``WAIT_MSHR`` on that MSHR with ``cmt_done`` low, and leaves
+a send-back record in the commit stream. Neither kind of fetch counts as a
+miss in the statistics. The grant is read on the retry, once the whole line
+is valid.
 
 Data array
 ----------
