@@ -13,7 +13,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `make synth` at 1 MiB was run once, before 1R1W wrappers of 2,048 to 4,096 bits were moved from flops to register-file macros. That change takes twelve flop arrays of about 22,000 cells each (the client ports' response metadata and the MSHR file's keep masks) out of the netlist and has not been synthesized yet.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - `make test` does not fit the ten-minute CI aim on two cores. Single-core run times measured on a loaded machine: top/fair_share 196 s, top/fair_idle_return 264 s, top/fair_reweight 91 s, the maintenance tests 14 to 39 s each, and the mixed build's fair_share about as long as the default's; each top-level build takes 15 to 35 minutes there, most of it compiling the testbench module, and the mixed build adds a third.
-- Host requests made the source count NUM_PORTS+3. The ports, write-back buffer, fair scheduler, data array, ordering queue, tag pipeline and register unit benches and all 30 top-level tests pass since. The MSHR bench failed on its checker's port widths (still NUM_PORTS+2) and the ingress bench did not build (a ten-source pattern); both testbench faults are corrected but the two benches have not been rerun.
 
 ## Targets missed
 
