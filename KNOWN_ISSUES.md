@@ -17,9 +17,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Targets missed
 
 ## Tests waiting for unbuilt parts
-- Host ownership top-level tests on the directory RTL: host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall, host_recall_cross_evict, host_sys_read and host_write_shared pass. `top/host_dir_evict@56` fails: the tag pipeline's assertion that every unit request comes from a commit (a_req_commit) fires at the first directory eviction.
-- `top/r2_5_recall_pool@60`: the recall-wait pool is not built yet, so sys-scope reads parked on a slow host hold their partition's queue quota.
-- Host tests not yet run against the directory RTL: `top/dr5_dir_set_pair@59`, `top/host_reset@61`, `top/host_random@62`, `top/host_random@63`, `top/dr13_dir_parity@65`, and `top_small/host_random@64`, which also waits for the test runner to take a build name in the test list.
 - R2-4 (maintenance done only after earlier write-backs reach memory): needs the maintenance engine.
 - Fair-share target (4:2:1:1 partitions within 2% over 100,000 cycles): not measured at the top level yet; the unit benches of the ingress and memory scheduler measure their shares. The isolation target is measured with atomics by top/target_isolation.
 
@@ -28,9 +25,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The register specification does not say whether memory read and write errors are correctable or uncorrectable events. The slice counts them as uncorrectable, and top/err_memory expects that.
 - Two correctable errors that one read finds in one cycle are counted once, as the register specification allows (one event per source and cycle), so top/err_two_events accepts a count of one there and checks that both words are repaired.
 
-## Host tests run from a scratch copy
-- The host tests of the top-level testbench under development elsewhere (with a two-line fix to its agent) were run once against the directory RTL before the recall-wait pool: host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall, host_recall_cross_evict, host_sys_read, host_write_shared, dr5_dir_set_pair and host_random passed. host_dir_evict stopped on the tag pipeline checker, which did not allow the victim reads of a host request that parks on its fetch; the checker is corrected and the test not rerun. r2_5_recall_pool failed ("a parked read finished before the host answered") and is not yet analysed.
-
+## Top-level tests on the merged tree
+- The top-level testbench has not yet been run since the directory, the host agent and the host tests joined atomics and maintenance; the unit benches pass. Before that merge, on the directory RTL alone, host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall, host_recall_cross_evict, host_sys_read, host_write_shared, dr5_dir_set_pair and host_random passed. `top/host_dir_evict@56` stopped on the tag pipeline checker, which did not then allow the victim reads of a host request parked on its fetch (now allowed, as for an atomic). `top/r2_5_recall_pool@60` failed with "a parked read finished before the host answered", not yet analysed.
 ## Design weaknesses found and not yet fixed
 - Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated) is the tightest. The MSHR file's free-entry search and lookup no longer wait for the commit decision of the same cycle and its pickers search in parallel, but no synthesized path confirms the MSHR file at 3.0 ns yet.
 - An entry parked on a locked way (WAIT_WAY) wakes on every MSHR free in its set, also the free of an MSHR that held another partition's way, so n parked entries of one set can spend up to n tag slots per free.
