@@ -27,6 +27,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Top-level tests on the merged tree
 - The top-level testbench has not yet been run since the directory, the host agent and the host tests joined atomics and maintenance; the unit benches pass. Before that merge, on the directory RTL alone, host_smoke, host_recall_before_grant_ack, host_directory_set_race, host_request_under_recall, host_recall_cross_evict, host_sys_read, host_write_shared, dr5_dir_set_pair and host_random passed. `top/host_dir_evict@56` stopped on the tag pipeline checker, which did not then allow the victim reads of a host request parked on its fetch (now allowed, as for an atomic). `top/r2_5_recall_pool@60` failed with "a parked read finished before the host answered", not yet analysed.
+
 ## Design weaknesses found and not yet fixed
 - Timing at 333 MHz is estimated per unit (gate levels, Yosys and ABC) but not closed: the ordering queue's grant cycle (about 2.5 ns estimated) is the tightest. The MSHR file's free-entry search and lookup no longer wait for the commit decision of the same cycle and its pickers search in parallel, but no synthesized path confirms the MSHR file at 3.0 ns yet.
 - An entry parked on a locked way (WAIT_WAY) wakes on every MSHR free in its set, also the free of an MSHR that held another partition's way, so n parked entries of one set can spend up to n tag slots per free.
