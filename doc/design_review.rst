@@ -76,9 +76,15 @@ First review
        directory entry.
      - High
      - Directory writes and directory victim choices are forwarded to younger
-       operations of the same set.
-     - Not built yet: the directory. The pipeline model of the host protocol
-       includes the bypass; the directed test waits in the known-issues list.
+       operations of the same set. The victim is chosen at commit from the
+       forwarded set.
+     - Top-level ``dr5_dir_set_pair``: two host requests to one directory
+       set in flight together, with the set empty, with one way free and
+       full, then a GPU write to each held line must recall it. Also
+       ``host_directory_set_race``, the pipeline model's case. Unit tests
+       ``hod/dir_forward`` and ``hod/dir_one_set`` against a model of the
+       directory, and the pipeline model in ``make model`` with forwarding
+       off.
    * - DR-6
      - A partition idles while another at weight 1 gains 2^16 per grant.
        After 2^17 grants the signed compare wraps and the returning partition
@@ -159,14 +165,23 @@ First review
      - The memory controller and the host agent are in the slice's reset
        domain. The specification says so.
      - Top-level ``reset_mid_traffic`` with the models reset together, then an
-       access in the first cycle after the walk.
+       access in the first cycle after the walk. Top-level ``host_reset`` does
+       the same with the host agent holding lines, requests and recall
+       answers: a host request goes in at the first ready cycle, and no line
+       held before the reset is recalled after it.
    * - DR-13
      - A directory parity error is treated as invalid, so a write to a line
        the host holds exclusive skips the recall.
      - Medium
      - The entry is dropped, the requested line is recalled to invalid first,
        and the error is logged as uncorrectable with an interrupt.
-     - Not built yet: the directory. The test waits in the known-issues list.
+     - Top-level ``dr13_dir_parity``: one bit of a host-held line's entry
+       flipped in the directory RAM, then a GPU write or a sys-scope read of
+       the line must recall it to invalid, with one uncorrectable DIR error
+       logged at the line's address and the interrupt raised. Unit tests
+       ``hod/dir_parity`` (soft errors in the directory RAM are flagged in the
+       set view) and ``tag_host/parity`` (the entry is dropped, the line
+       recalled and the error raised).
 
 Second reading
 --------------
@@ -208,9 +223,14 @@ Second reading
      - High
      - The host acknowledges every grant with GrantAck on the write-back
        channel, and the slice sends no recall for a line until the latest
-       grant of that line is acknowledged.
-     - Not built yet: the rule is in the host-channel protocol and checked by
-       the message model; the directed test waits in the known-issues list.
+       grant of that line is acknowledged. The directory entry records the
+       unacknowledged grant, and the GrantAck wakes the waiters.
+     - Top-level ``host_recall_before_grant_ack``, the message model's case,
+       with the grant held in its channel. In every test the host agent fails
+       a recall offered before the GrantAck of the line's latest grant. The
+       message model in ``make model`` with the rule off. Unit test
+       ``tag_host/random`` (a chunk that needs a recall of a line with an
+       unacknowledged grant waits and sends none).
    * - R2-4
      - A clean reports done while an earlier eviction of a line in its range
        still waits for memory, so software that then resets the slice loses
@@ -228,12 +248,17 @@ Second reading
        ordering-queue quota, so gpu-scope traffic to lines the host never held
        cannot be admitted.
      - High
-     - Not built yet: recalls. The rule is in the interface specification
-       (section Recall waits and queue quotas): entries that wait for a recall
-       move to a separate pool of 16 entries with a per-partition share, and
-       an operation that finds the pool full is retried only in idle issue
-       slots.
-     - Known-issues list until the directory exists.
+     - Entries that wait for a recall move to a separate pool of 16 entries
+       with a share of a quarter of the partition's queue quota (interface
+       specification, section Recall waits and queue quotas). An entry that
+       finds the pool full parks in its quota as before, so no retry storm
+       can start. The earlier plan of retrying such an entry in idle issue
+       slots was dropped for this.
+     - Ordering-queue checker (pool count and membership) and unit testbench
+       (occupancy plus pool against the model).
+     - Top-level ``r2_5_recall_pool``: 16 sys-scope reads of one partition
+       parked on recalls that the host answers after 5,000 cycles, while
+       gpu-scope hits of that partition keep their unloaded latency.
    * - R2-6
      - A dirty word with an uncorrectable error is evicted, the memory port
        carries only data and strobes, and a later fill re-encodes the bad

@@ -63,6 +63,9 @@ Offset                  Name         Access  Reset        Description
 0x074                   MNT_PROGRESS RO      0            Lines or sets finished
 0x078                   MNT_WB       RO      0            Lines written back
 0x07C                   MNT_DROP     RO      0            Lines invalidated
+0x080                   DIR_GRANTS   RO      0            Host grants
+0x084                   DIR_RECALLS  RO      0            Recalls sent
+0x088                   DIR_EVICTS   RO      0            Directory evictions
 0x100 + 0x10 * p        PART_CTRL    RW      see below    Partition p enable
 0x104 + 0x10 * p        PART_WAYS    RW      see below    Partition p way mask
 0x108 + 0x10 * p        PART_QUOTA   RW      see below    Partition p quotas
@@ -304,3 +307,12 @@ window, clear the counters, wait, and read them:
 
 The counters are read one at a time, so counters read later have run a few
 cycles longer. Over a long window the difference is negligible.
+
+Directory counters
+------------------
+
+The three directory counters count grants (GrantShared and GrantExclusive),
+recalls (RecallToShared and RecallToInvalid, directory evictions included) and
+directory evictions, each when the commit stage decides it. They stop at
+0xFFFFFFFF and are zeroed together with the partition statistics by
+``STAT_CTRL``.

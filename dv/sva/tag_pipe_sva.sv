@@ -43,6 +43,9 @@ module dsy_tag_pipe_sva #(
     input logic [63:0] dop_mask,
     input logic dop_vic_valid,
     input logic [3:0] dop_vic_sectors,
+    input logic dop_vic_grant,
+    input logic ma_rd_valid,
+    input logic tp_commit_s4,
     input logic [7:0] da_bank_ready,
     input logic cs_valid,
     input logic cs_sb_valid,
@@ -117,23 +120,25 @@ module dsy_tag_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) cmt_done |-> cmt_valid && cmt_reason == 0)
   else $error("committed operation carries a wait reason");
 
-  // Unit requests only from a committing operation, or from an atomic that fetches its
-  // half and goes back to wait for that MSHR
-  wire at_fetch = cmt_valid && !cmt_done && cmt_reason == 3'd1 && cs_opc == 4'd2;
+  // Unit requests only from a committing operation, or from an atomic or a host request
+  // that fetches its line and goes back to wait for that MSHR
+  wire park = cmt_valid && !cmt_done && cmt_reason == 3'd1 &&
+      (cs_opc == 4'd2 || cs_opc == 4'd3 || cs_opc == 4'd4);
 
   a_req_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ma_valid || wa_valid || dop_valid) |-> cmt_done || at_fetch)
+      (ma_valid || wa_valid || dop_valid) |-> tp_commit_s4 && (cmt_done || park))
   else $error("unit request without a commit");
 
   a_rsp_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) (cm_rsp_valid || ev_hseq_valid) |-> cmt_done)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cm_rsp_valid || ev_hseq_valid || ma_rd_valid) |-> cmt_done)
   else $error("response or sequence step without a commit");
 
   a_fetch_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      at_fetch && (wa_valid || dop_valid) |-> ma_valid && dop_kind == 2'd0)
-  else $error("atomic fetch with an access or without an MSHR request");
+      park && (ma_valid || wa_valid || dop_valid) |-> ma_valid && !ma_rd_valid && dop_kind == 2'd0)
+  else $error("parked fetch with an access or without an MSHR request");
 
   a_ma_new_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,7 +151,8 @@ module dsy_tag_pipe_sva #(
   else $error("write-back entry allocated without a free entry under quota");
 
   a_vic_with_wa :
-  assert property (@(posedge clk) disable iff (!rst_n) dop_vic_valid == wa_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dop_vic_valid == (wa_valid || (dop_vic_grant && dop_vic_sectors == 4'hf && cmt_done)))
   else $error("victim reads and write-back allocation disagree");
 
   a_vic_with_dop :
@@ -168,7 +174,7 @@ module dsy_tag_pipe_sva #(
   // At most one tag write per cycle and only one allocation per commit
   a_one_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tp_tag_we_s4 |-> (cmt_done || at_fetch) && !tp_walk_busy_q)
+      tp_tag_we_s4 |-> tp_commit_s4 && (cmt_done || park) && !tp_walk_busy_q)
   else $error("tag write without a commit");
 
   a_victim_legal :
@@ -246,6 +252,9 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .dop_mask(dop_mask),
     .dop_vic_valid(dop_vic_valid),
     .dop_vic_sectors(dop_vic_sectors),
+    .dop_vic_grant(dop_vic_idx[VIC_ID_W-1]),
+    .ma_rd_valid(ma_rd_valid),
+    .tp_commit_s4(tp_commit_s4),
     .da_bank_ready(da_bank_ready),
     .cs_valid(cs_valid),
     .cs_sb_valid(cs_sb_valid),

@@ -1129,6 +1129,7 @@ endtask
 
 `include "tests_atomic_err.svh"
 `include "tests_maint_fair.svh"
+`include "tests_host.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
@@ -1160,3 +1161,16 @@ endtask
 `DSY_TEST("dr10_bank_isolation", t_dr10_bank_isolation())
 `DSY_TEST("r2_evict_exact", t_r2_evict_exact())
 `DSY_TEST("dr1_narrow", t_dr1_narrow())
+`DSY_TEST("host_smoke", t_host_smoke())
+`DSY_TEST("host_recall_before_grant_ack", t_host_recall_before_grant_ack())
+`DSY_TEST("host_directory_set_race", t_host_directory_set_race())
+`DSY_TEST("host_request_under_recall", t_host_request_under_recall())
+`DSY_TEST("host_recall_cross_evict", t_host_recall_cross_evict())
+`DSY_TEST("host_dir_evict", t_host_dir_evict())
+`DSY_TEST("host_sys_read", t_host_sys_read())
+`DSY_TEST("host_write_shared", t_host_write_shared())
+`DSY_TEST("dr5_dir_set_pair", t_dr5_dir_set_pair())
+`DSY_TEST("r2_5_recall_pool", t_r2_5_recall_pool())
+`DSY_TEST("host_reset", t_host_reset())
+`DSY_TEST("host_random", t_host_random(120))
+`DSY_TEST("dr13_dir_parity", t_dr13_dir_parity())

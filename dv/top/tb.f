@@ -5,6 +5,7 @@ ${DSY_ROOT}/dv/sva/axi_port_sva.sv
 ${DSY_ROOT}/dv/sva/client_port_sva.sv
 ${DSY_ROOT}/dv/sva/data_array_sva.sv
 ${DSY_ROOT}/dv/sva/hnq_sva.sv
+${DSY_ROOT}/dv/sva/hod_sva.sv
 ${DSY_ROOT}/dv/sva/ingress_sva.sv
 ${DSY_ROOT}/dv/sva/maint_pipe_sva.sv
 ${DSY_ROOT}/dv/sva/maint_sva.sv
@@ -20,4 +21,5 @@ ${DSY_ROOT}/dv/top/dsy_miss_stats.sv
 ${DSY_ROOT}/dv/top/dsy_client_bfm.sv
 ${DSY_ROOT}/dv/top/dsy_axi_master.sv
 ${DSY_ROOT}/dv/top/dsy_mem_model.sv
+${DSY_ROOT}/dv/top/dsy_host_agent.sv
 ${DSY_ROOT}/dv/top/tb_top.sv

@@ -169,8 +169,9 @@ localparam CS_REPAIR = 3'd5;
 localparam CS_HOST = 3'd6;
 localparam CS_MAINT = 3'd7;
 
-// Source codes of maintenance steps and of MSHR repair operations
+// Source codes of maintenance steps, host write-backs and MSHR repairs
 localparam SRC_MAINT = 4'd13;
+localparam SRC_HCPL = 4'd14;
 localparam SRC_REPAIR = 4'd15;
 
 // Maintenance step fields: flags and way mask in OP_MASK, range bounds in OP_DATA
@@ -191,4 +192,10 @@ localparam MNT_SCOPE_W = 2;
 localparam MNT_SCOPE_RANGE = 2'd0;
 localparam MNT_SCOPE_PART = 2'd1;
 localparam MNT_SCOPE_ALL = 2'd2;
+
+// Directory entry states
+localparam DST_W = 2;
+localparam DST_NONE = 2'd0;
+localparam DST_SHARED = 2'd1;
+localparam DST_EXCL = 2'd2;
 /* verilator lint_on UNUSEDPARAM */
