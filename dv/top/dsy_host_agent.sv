@@ -178,6 +178,7 @@ module dsy_host_agent (
     end
     h.recalls++;
     st_host_recall++;
+    host_dir_recalls++;
     host_rcl_log_cycle.push_back(cycle);
     host_rcl_log_line.push_back(line);
     host_rcl_log_shared.push_back(to_shared);

@@ -109,6 +109,10 @@ longint host_last_progress;
 // Statistics and event logs for the directed tests
 int st_host_req, st_host_grant, st_host_recall, st_host_evict, st_host_data, st_host_compl;
 int st_host_sys_checked, st_host_wr_checked;
+
+// What the directory counters must read, counted since the last reset
+int host_dir_grants;
+int host_dir_recalls;
 longint host_rcl_log_cycle[$];
 bit [40:0] host_rcl_log_line[$];
 bit host_rcl_log_shared[$];
@@ -228,6 +232,7 @@ function automatic bit host_commit(cs_rec_t rec);
     s.cyc = rec.cyc;
     host_grant_exp[line].push_back(s);
     st_host_req++;
+    host_dir_grants++;
     return 1;
   end
 
@@ -296,4 +301,6 @@ function automatic void host_ref_reset();
   foreach (host_txn_busy[i]) host_txn_busy[i] = 0;
   host_pending_count = 0;
   host_evicting_count = 0;
+  host_dir_grants = 0;
+  host_dir_recalls = 0;
 endfunction

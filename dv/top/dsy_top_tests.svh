@@ -1174,3 +1174,4 @@ endtask
 `DSY_TEST("host_reset", t_host_reset())
 `DSY_TEST("host_random", t_host_random(120))
 `DSY_TEST("dr13_dir_parity", t_dr13_dir_parity())
+`DSY_TEST("host_grant_stall", t_host_grant_stall())

@@ -112,6 +112,30 @@ task automatic wait_recall_offered(bit [40:0] line, longint limit = 20000);
   end
 endtask
 
+localparam bit [11:0] REG_DIR_GRANTS = 12'h080;
+localparam bit [11:0] REG_DIR_RECALLS = 12'h084;
+localparam bit [11:0] REG_DIR_EVICTS = 12'h088;
+
+// Directory evictions a directed test expects since reset, or -1 when it cannot tell
+int host_dir_evicts_exp = -1;
+
+// Directory counters against the grants and recalls the agent saw
+task automatic host_counters_check();
+  bit [31:0] grants, recalls, evicts;
+  reg_read(REG_DIR_GRANTS, grants);
+  reg_read(REG_DIR_RECALLS, recalls);
+  reg_read(REG_DIR_EVICTS, evicts);
+  $display("directory counters: %0d grants, %0d recalls, %0d evictions; agent saw %0d grants, %0d recalls",
+           grants, recalls, evicts, host_dir_grants, host_dir_recalls);
+  if (grants != 32'(host_dir_grants))
+    sb_fail($sformatf("DIR_GRANTS %0d, the commit stream granted %0d", grants, host_dir_grants));
+  if (recalls != 32'(host_dir_recalls))
+    sb_fail($sformatf("DIR_RECALLS %0d, the host took %0d recalls", recalls, host_dir_recalls));
+  if (evicts > recalls) sb_fail("more directory evictions than recalls");
+  if (host_dir_evicts_exp >= 0 && evicts != 32'(host_dir_evicts_exp))
+    sb_fail($sformatf("DIR_EVICTS %0d, expected %0d", evicts, host_dir_evicts_exp));
+endtask
+
 // Every copy the host still holds must be known to the slice: a sys-scope read
 // and a GPU write of each held line must recall it before they commit.
 task automatic host_final_check();
@@ -119,7 +143,10 @@ task automatic host_final_check();
   bit active = host_active;
   host_active = 0;
   host_quiesce();
-  if (host_held_lines() == 0 && !active) return;
+  if (host_held_lines() == 0 && !active) begin
+    if (host_dir_grants + host_dir_recalls > 0) host_counters_check();
+    return;
+  end
   drain();
   foreach (host_lines[l]) if (host_lines[l].state != HS_I) held.push_back(l);
   foreach (held[i]) begin
@@ -135,6 +162,7 @@ task automatic host_final_check();
   if (host_held_lines() != 0) sb_fail("host holds lines after every held line was written");
   $display("host final check: %0d held lines, each recalled before a GPU write; %0d sys-scope and %0d write commits checked against the host",
            held.size(), st_host_sys_checked, st_host_wr_checked);
+  host_counters_check();
 endtask
 
 // A counterexample case file is the script of its test; the test runs its steps in order
@@ -167,6 +195,7 @@ task automatic t_host_smoke();
   bit shared;
   longint t0;
   wait_ready();
+  host_dir_evicts_exp = 0;
 
   // GPU data first, so the grants carry written bytes
   void'(gpu_write(0, a, 1'b0, {rand_mask32(), rand_mask32()}, 3'(1)));
@@ -223,6 +252,7 @@ task automatic t_host_recall_before_grant_ack();
   longint t0;
   host_case_file("host_recall_before_grant_ack", 8);
   wait_ready();
+  host_dir_evicts_exp = 0;
   void'(gpu_write(0, a, 1'b0, '1, 3'(0)));
   drain();
 
@@ -256,6 +286,9 @@ task automatic dir_pair(int dset, int preload, int round);
   bit shared;
   for (int k = 0; k < preload; k++) host_cmd(HCMD_RS, hline(dset, k));
   host_quiesce();
+
+  // Each request that finds the set full evicts one entry
+  host_dir_evicts_exp += (preload + 2 > DIR_WAYS) ? preload + 2 - DIR_WAYS : 0;
   t0 = cycle;
   host_req_gap_max = 0;
   host_cmd(($urandom % 2) ? HCMD_RU : HCMD_RS, a);
@@ -281,6 +314,7 @@ endtask
 
 task automatic t_dr5_dir_set_pair();
   wait_ready();
+  host_dir_evicts_exp = 0;
   for (int round = 0; round < 3; round++) begin
     dir_pair(100 + round, 0, round);
     dir_pair(200 + round, DIR_WAYS - 1, round);
@@ -299,6 +333,7 @@ task automatic t_host_directory_set_race();
   longint t0;
   host_case_file("host_directory_set_race", 6);
   wait_ready();
+  host_dir_evicts_exp = 1;
   for (int k = 0; k < DIR_WAYS - 1; k++) host_cmd(HCMD_RS, hline(dset, k));
   host_quiesce();
   host_req_gap_max = 0;
@@ -327,6 +362,7 @@ task automatic t_host_request_under_recall();
   longint t0;
   host_case_file("host_request_under_recall", 7);
   wait_ready();
+  host_dir_evicts_exp = 1;
   for (int k = 0; k < DIR_WAYS; k++) host_cmd(HCMD_RS, hline(dset, k));
   host_quiesce();
 
@@ -356,6 +392,7 @@ endtask
 // A recall crossing a DirtyEvict in both orders
 task automatic t_host_recall_cross_evict();
   wait_ready();
+  host_dir_evicts_exp = 0;
   for (int round = 0; round < 8; round++) begin
     bit [40:0] a = hline(600 + round, 0);
     dsy_req wr, rd;
@@ -397,6 +434,7 @@ task automatic t_host_dir_evict();
     host_cmd(HCMD_STORE, hline(dset, k));
   end
   host_quiesce();
+  host_dir_evicts_exp = 2 * DIR_WAYS;
   for (int n = 0; n < 2 * DIR_WAYS; n++) begin
     bit [40:0] line = hline(dset, DIR_WAYS + n);
     int recalls0 = st_host_recall;
@@ -428,6 +466,7 @@ endtask
 // sys-scope and gpu-scope reads of an exclusive line, also from the AXI ports
 task automatic t_host_sys_read();
   wait_ready();
+  host_dir_evicts_exp = 0;
   for (int round = 0; round < 6; round++) begin
     bit [40:0] a = hline(800 + round, 0);
     bit shared;
@@ -469,6 +508,7 @@ endtask
 // A write and an atomic to a shared line
 task automatic t_host_write_shared();
   wait_ready();
+  host_dir_evicts_exp = 0;
   for (int round = 0; round < 6; round++) begin
     bit [40:0] a = hline(900 + round, 0);
     bit shared;
@@ -543,6 +583,106 @@ task automatic t_r2_5_recall_pool();
                       worst, base_worst));
   drain();
   host_recall_delay = 0;
+  host_final_check();
+  host_stats();
+endtask
+
+// A host that stops taking grants stops only its own requests
+task automatic t_host_grant_stall();
+  bit [40:0] shared_line = hline(1500, 0);
+  bit [40:0] held_line = hline(1501, 0);
+  bit [40:0] stalled[$];
+  dsy_req others[$];
+  dsy_req wr, rd;
+  longint base_worst = 0;
+  longint worst = 0;
+  int owed;
+  wait_ready();
+  host_dir_evicts_exp = 0;
+
+  // Host copies and GPU lines to hit
+  host_cmd(HCMD_RS, shared_line);
+  host_cmd(HCMD_RU, held_line);
+  host_cmd(HCMD_STORE, held_line);
+  for (int i = 0; i < 8; i++) begin
+    void'(gpu_write(i % NUM_PORTS, hline(1600 + i, 0), 1'b0, '1, 3'(0)));
+    void'(gpu_write(i % NUM_PORTS, hline(1600 + i, 0), 1'b1, '1, 3'(0)));
+  end
+  host_quiesce();
+  drain();
+  for (int i = 0; i < 8; i++) begin
+    dsy_req r = gpu_read(0, hline(1600 + i, 0), 1'b0, 1'b0, 3'(0));
+    longint lat;
+    wait_closed(r);
+    lat = r.t_first_rsp - r.t_accept + 1;
+    if (lat > base_worst) base_worst = lat;
+  end
+
+  // Requests pile up behind the held grant channel
+  host_hold_grants = 1;
+  for (int i = 0; i < 12; i++) begin
+    stalled.push_back(hline(1700 + i, 0));
+    host_cmd((i % 2) ? HCMD_RU : HCMD_RS, stalled[i]);
+  end
+  while (!ho_gnt_valid) @(posedge clk);
+  wait_cycles(500);
+  owed = 0;
+  foreach (host_grant_exp[l]) owed += host_grant_exp[l].size();
+  $display("grant channel held: %0d grants decided and not delivered, %0d requests waiting", owed,
+           host_pending_count - owed);
+  if (owed > 4) sb_fail($sformatf("%0d grants decided with 4 grant buffers", owed));
+
+  // Hits of partition 0, one at a time
+  for (int i = 0; i < 16; i++) begin
+    dsy_req r = gpu_read(0, hline(1600 + i % 8, 0), i[0], i[1], 3'(0));
+    longint lat;
+    wait_closed(r, 2000);
+    lat = r.t_first_rsp - r.t_accept + 1;
+    if (lat > worst) worst = lat;
+  end
+  $display("hit latency with the grant channel held: worst %0d, unloaded worst %0d", worst, base_worst);
+  if (worst > base_worst)
+    sb_fail($sformatf("hits slowed by a held grant channel: worst %0d against %0d unloaded", worst,
+                      base_worst));
+
+  // Misses, writes and atomics of every partition to lines the host does not hold
+  for (int i = 0; i < 32; i++) begin
+    int port = i % NUM_PORTS;
+    bit [2:0] part = 3'(i % NUM_PARTS);
+    case (i % 3)
+      0: others.push_back(gpu_read(port, hline(1800 + i, 0), i[3], i[2], part));
+      1: others.push_back(gpu_write(port, hline(1800 + i, 0), i[3], {rand_mask32(), rand_mask32()}, part));
+      default: others.push_back(gpu_atomic(port, hline(1800 + i, 0), part));
+    endcase
+  end
+
+  // Recalls and evicts go on without the grant channel
+  wr = gpu_write(1 % NUM_PORTS, shared_line, 1'b0, {rand_mask32(), rand_mask32()}, 3'(0));
+  rd = gpu_read(2 % NUM_PORTS, held_line, 1'b1, 1'b1, 3'(0));
+  foreach (others[i]) wait_closed(others[i], 5000);
+  wait_closed(wr, 5000);
+  wait_closed(rd, 5000);
+  if (host_line(shared_line).state != HS_I || host_line(held_line).state != HS_S)
+    sb_fail("recalls did not complete while the grant channel was held");
+  host_cmd(HCMD_EVICT, held_line);
+  begin
+    longint t0 = cycle;
+    while (host_cmd_q.size() > 0 || host_wb_out.size() > 0 || host_compl_q.size() > 0) begin
+      @(posedge clk);
+      if (cycle - t0 > 5000) host_fail(held_line, "evict did not commit while the grant channel was held");
+    end
+  end
+  foreach (stalled[i])
+  if (host_line(stalled[i]).state != HS_I) host_fail(stalled[i], "granted through a held channel");
+
+  // Release the channel and let every request finish
+  host_hold_grants = 0;
+  host_quiesce();
+  foreach (stalled[i]) begin
+    host_state_e want = (i % 2) ? HS_E : HS_S;
+    if (host_line(stalled[i]).state != want) host_fail(stalled[i], "request not granted after the stall");
+  end
+  drain();
   host_final_check();
   host_stats();
 endtask
