@@ -309,7 +309,7 @@ module dsy_host_agent (
           host_ack_log_op.push_back(m.op);
         end
       end
-      if (wb_free && host_wb_out.size() > 0 && cycle >= wb_gap_until &&
+      if (wb_free && !host_hold_wb && host_wb_out.size() > 0 && cycle >= wb_gap_until &&
           cycle >= host_wb_out[0].not_before) begin
         wb_valid <= 1'b1;
         wb_op <= host_wb_out[0].op;

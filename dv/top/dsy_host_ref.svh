@@ -91,6 +91,7 @@ int host_gnt_ready_pct = 80;
 int host_recall_delay;  // slow mode: cycles before a recall is answered
 bit host_hold_recalls;  // recall channel held not ready
 bit host_hold_grants;  // grant channel held not ready
+bit host_hold_wb;  // no new write-back channel message offered
 longint host_stall_limit = 40000;
 
 // Agent and reference state

@@ -1175,3 +1175,4 @@ endtask
 `DSY_TEST("host_random", t_host_random(120))
 `DSY_TEST("dr13_dir_parity", t_dr13_dir_parity())
 `DSY_TEST("host_grant_stall", t_host_grant_stall())
+`DSY_TEST("host_request_before_grant_ack", t_host_request_before_grant_ack())

@@ -277,6 +277,48 @@ task automatic t_host_recall_before_grant_ack();
   host_stats();
 endtask
 
+// An upgrade that overtakes the GrantAck of the line's previous grant
+task automatic t_host_request_before_grant_ack();
+  bit [40:0] a = hline(20, 0);
+  dsy_req wr;
+  bit shared;
+  longint t0;
+  host_case_file("host_request_before_grant_ack", 11);
+  wait_ready();
+  host_dir_evicts_exp = 0;
+  void'(gpu_write(0, a, 1'b1, '1, 3'(0)));
+  drain();
+
+  // GrantAck of the GrantShared held back, ReadUnique sent past it
+  host_hold_wb = 1;
+  host_cmd(HCMD_RS, a);
+  host_wait(a, HS_S);
+  host_hold_grants = 1;
+  host_cmd(HCMD_RU, a);
+  wait_cycles(300);
+  host_hold_wb = 0;
+  t0 = cycle;
+  while (host_line(a).ack_queued || !host_grant_owed(a)) begin
+    @(posedge clk);
+    if (cycle - t0 > 5000) host_fail(a, "ReadUnique not granted after the GrantAck");
+  end
+
+  // A write while the exclusive grant is held in the slice
+  t0 = cycle;
+  wr = gpu_write(1, a, 1'b0, {rand_mask32(), rand_mask32()}, 3'(0));
+  wait_cycles(1500);
+  if (wr.closed) sb_fail("GPU write finished while the host had a request of the line open");
+  if (host_recalls_since(a, t0, shared) != 0) sb_fail("recall taken while a grant of the line was held");
+  host_hold_grants = 0;
+  wait_closed(wr);
+  host_quiesce();
+  if (host_recalls_since(a, t0, shared) != 1 || shared || host_line(a).state != HS_I)
+    sb_fail("the write did not recall the line to invalid once the upgrade was acknowledged");
+  drain();
+  host_final_check();
+  host_stats();
+endtask
+
 // Host requests to one directory set in flight together (DR-5)
 task automatic dir_pair(int dset, int preload, int round);
   bit [40:0] a = hline(dset, 20 + 2 * round);
