@@ -169,8 +169,10 @@ An entry sent back with ``WAIT_RECALL`` that is not woken in the same cycle
 moves into the recall-wait pool when the pool has room (16 entries, and a
 quarter of the partition's ``cfg_hnq_quota``, at least one). ``hnq_occ`` does
 not count pool entries, so the ingress admits the partition's other chunks in
-their place. An entry leaves the pool when it is woken and is counted in
-``hnq_occ`` again from then on.
+their place. An entry stays in the pool until it leaves the queue, also after
+it is woken. Moving it back into ``hnq_occ`` on its wake-up would raise the
+occupancy without an admission, and the ingress counts its credit on the rule
+that only an admission raises it (the ingress checker asserts this).
 
 The host-write sequence is kept at commit. A host write commits only when
 its sequence number equals the next one expected, and each such commit pulses

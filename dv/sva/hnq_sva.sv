@@ -158,7 +158,7 @@ module dsy_hnq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) occ_sum + hnq_pool_cnt_q == DEPTH - hnq_free)
   else $error("hnq: partition occupancies and the recall-wait pool do not add up");
 
-  // The recall-wait pool holds parked recall waiters only, at most 16
+  // The recall-wait pool holds queued entries only, at most 16
   logic [7:0] pool_seen;
   logic pool_stray;
   always_comb begin
@@ -167,7 +167,7 @@ module dsy_hnq_sva #(
     for (int k = 0; k < DEPTH; k++) begin
       if (hnq_pool_q[k]) begin
         pool_seen++;
-        if (!hnq_vld_q[k] || hnq_st_q[k] != 2'd2 || hnq_reason_q[k] != 3'd2) pool_stray = 1'b1;
+        if (!hnq_vld_q[k]) pool_stray = 1'b1;
       end
     end
   end

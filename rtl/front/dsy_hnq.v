@@ -478,7 +478,6 @@ module dsy_hnq (
   wire [DEPTH:0] upd_retry;
   wire [DEPTH:0] upd_pool;
   wire [DEPTH-1:0] pos_pool_enter;
-  wire [DEPTH-1:0] pos_pool_leave;
   wire hnq_pool_room;
 
   generate
@@ -532,11 +531,11 @@ module dsy_hnq (
       assign upd_blk[gk] = (hnq_blk_q[gk] & ~hnq_xt_free_oh) | blk_set;
       assign upd_retry[gk] = hnq_retry_q[gk] || pos_sback[gk];
 
-      // A recall waiter leaves its partition's quota for the pool until it is woken
+      // A recall waiter leaves its partition's quota for the pool, and stays there until it
+      // leaves the queue so that the quota count only grows by admission
       assign pos_pool_enter[gk] = pos_sback[gk] && (hnq_cm_reason_q == WAIT_RECALL) &&
-          !sback_ready && hnq_pool_room;
-      assign pos_pool_leave[gk] = hnq_pool_q[gk] && (hnq_st_q[gk] == ST_PARK) && park_event;
-      assign upd_pool[gk] = (hnq_pool_q[gk] && !pos_pool_leave[gk]) || pos_pool_enter[gk];
+          !sback_ready && !hnq_pool_q[gk] && hnq_pool_room;
+      assign upd_pool[gk] = hnq_pool_q[gk] || pos_pool_enter[gk];
     end
   endgenerate
 
@@ -657,21 +656,8 @@ module dsy_hnq (
   assign hnq_pool_room = (hnq_pool_cnt_q < POOL_ENTRIES[POOL_CNT_W-1:0]) &&
       ({{(QUOTA_W - POOL_CNT_W) {1'b0}}, hnq_pool_part_q[hnq_sback_part]} < hnq_sback_share);
 
-  reg [HNQ_CNT_W-1:0] hnq_pool_leave_cnt [0:MAX_PARTS-1];
-  reg [HNQ_CNT_W-1:0] hnq_pool_leave_all;
-  always @(*) begin : pool_leave_count
-    integer i;
-    integer q;
-    hnq_pool_leave_all = {HNQ_CNT_W{1'b0}};
-    for (q = 0; q < MAX_PARTS; q = q + 1) begin
-      hnq_pool_leave_cnt[q] = {HNQ_CNT_W{1'b0}};
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        hnq_pool_leave_cnt[q] = hnq_pool_leave_cnt[q] +
-            {{(HNQ_CNT_W - 1) {1'b0}}, pos_pool_leave[i] && pos_part_oh[q][i]};
-      end
-      hnq_pool_leave_all = hnq_pool_leave_all + hnq_pool_leave_cnt[q];
-    end
-  end
+  // A pooled entry leaves the pool when it is freed
+  wire hnq_free_pool = |(pos_free & hnq_pool_q);
 
   reg [HNQ_CNT_W-1:0] hnq_occ_q[0:MAX_PARTS-1];
   reg [HNQ_CNT_W-1:0] hnq_free_q;
@@ -697,7 +683,7 @@ module dsy_hnq (
       end
     end else begin
       hnq_pool_cnt_q <= hnq_pool_cnt_q + {{(POOL_CNT_W - 1) {1'b0}}, hnq_pool_enter_any} -
-          hnq_pool_leave_all[POOL_CNT_W-1:0];
+          {{(POOL_CNT_W - 1) {1'b0}}, hnq_free_pool};
       hnq_count_q <= hnq_new_pos + {{POS_W{1'b0}}, adm_valid};
       hnq_id_used_q <= (hnq_id_used_q & ~hnq_cm_id_oh) | hnq_adm_id_oh;
       hnq_free_q <= hnq_free_q + {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any} -
@@ -705,12 +691,12 @@ module dsy_hnq (
       for (i = 0; i < MAX_PARTS; i = i + 1) begin
         hnq_occ_q[i] <= hnq_occ_q[i] +
             {{(HNQ_CNT_W - 1) {1'b0}}, adm_valid && (adm_part == i[PART_W-1:0])} -
-            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any && (hnq_free_part == i[PART_W-1:0])} -
-            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_pool_enter_any && (hnq_sback_part == i[PART_W-1:0])} +
-            hnq_pool_leave_cnt[i];
+            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any && !hnq_free_pool &&
+             (hnq_free_part == i[PART_W-1:0])} -
+            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_pool_enter_any && (hnq_sback_part == i[PART_W-1:0])};
         hnq_pool_part_q[i] <= hnq_pool_part_q[i] +
             {{(POOL_CNT_W - 1) {1'b0}}, hnq_pool_enter_any && (hnq_sback_part == i[PART_W-1:0])} -
-            hnq_pool_leave_cnt[i][POOL_CNT_W-1:0];
+            {{(POOL_CNT_W - 1) {1'b0}}, hnq_free_pool && (hnq_free_part == i[PART_W-1:0])};
       end
     end
   end
