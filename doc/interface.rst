@@ -453,7 +453,9 @@ a victim entry that has no recall outstanding and no unacknowledged grant,
 round robin from a pointer shared by all sets, recalls it to invalid (a
 directory eviction), and the request waits for that recall. If no entry can be
 picked, the request waits for the next recall or GrantAck of the set. A request
-also waits while its own line has a recall outstanding. A cache eviction
+also waits while its own line has a recall outstanding, or while the latest
+grant of its own line is unacknowledged (a ReadUnique sent as soon as a
+GrantShared arrives can overtake that grant's GrantAck). A cache eviction
 leaves the directory alone.
 
 A directory entry with a parity error is dropped the first time a chunk or
@@ -463,6 +465,13 @@ tracked it, and the error is logged as uncorrectable from source DIR with an
 interrupt. When that line has its own good entry in the set, the bad entry is
 only dropped and logged.
 
+The recall of a parity error cannot wait for the GrantAck of the lost entry,
+because the entry that recorded the grant is gone. When a grant of that line
+is still on its way to the host, the recall can overtake it. The host then
+answers RecallAck, and keeps the line when the grant arrives, with no entry in
+the directory. Software must treat the lines of a directory set with an
+uncorrectable DIR error as no longer coherent with the host.
+
 Recall waits and queue quotas
 -----------------------------
 
@@ -471,8 +480,9 @@ partition out of the queue. The queue sets aside a pool of 16 entries for
 recall waiters, the ordering-queue quotas are meant to be set against the
 other 112 entries, and each partition may hold at most a quarter of its queue
 quota (rounded down, at least 1) in the pool. An entry that is sent back to
-wait for a recall moves from its partition's quota to the pool, and returns to
-the quota when it is woken. So while a partition's requests wait on a slow
+wait for a recall moves from its partition's quota to the pool, and stays in
+the pool until it leaves the queue, also when it is woken and then waits for
+something else. So while a partition's requests wait on a slow
 host, its chunks to other lines are still admitted up to its full quota. When
 the pool or the partition's share of it is full, the entry stays in the quota
 and waits as the others do. Younger chunks of a waiting line stay in the
