@@ -528,7 +528,7 @@ task automatic t_r2_5_recall_pool();
 
   // gpu-scope hits of the same partition, one at a time
   for (int i = 0; i < 16; i++) begin
-    dsy_req r = gpu_read(0, hline(1100 + i % 8, 0), 1'b1, 1'b0, 3'(part));
+    dsy_req r = gpu_read(0, hline(1100 + i % 8, 0), 1'b0, 1'b0, 3'(part));
     longint lat;
     wait_closed(r);
     lat = r.t_first_rsp - r.t_accept + 1;
