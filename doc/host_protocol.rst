@@ -42,7 +42,12 @@ Rules
    been acknowledged. Without this rule a recall can overtake its grant on the
    other channel. The host then answers "not held", keeps the line when the
    grant arrives, and the directory no longer knows about an exclusive copy
-   (the model finds this in a few steps with the rule switched off).
+   (the model finds this in a few steps with the rule switched off). A host
+   request for a line whose latest grant is unacknowledged waits for that
+   GrantAck too. The host may send the request as soon as the grant arrives,
+   so it can overtake the GrantAck, and serving it would leave two grants
+   behind one pending mark. The older GrantAck would then clear the mark, and
+   a recall could overtake the newer grant.
 3. The host answers every recall at once, whatever it has pending. It answers
    RecallAckData when it holds the line dirty, and RecallAck otherwise, also
    when it does not hold the line at all. A RecallToShared leaves a clean

@@ -207,6 +207,11 @@ module dsy_tag_host (
         rcl_to_shared = dh_to_shared;
         wr_entry = make_entry(dh_tag, dh_state, 1'b0, 1'b1, dh_to_shared);
       end
+    end else if (is_hreq & dh_hit & dh_gpend) begin
+      // The request channel can overtake the GrantAck of the previous grant. Serving it now
+      // would leave two grants unacknowledged behind one pending bit, so it waits for the ack.
+      wait_host   = 1'b1;
+      wait_reason = WAIT_RECALL;
     end else if (is_hreq & ~dh_hit & ~dh_free) begin
       // Directory eviction, or wait for the set to change
       wait_host = 1'b1;

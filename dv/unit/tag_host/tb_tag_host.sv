@@ -243,6 +243,11 @@ module tb_tag_host;
         exp_entry = pack(n);
         seen_recall++;
       end
+    end else if (is_hreq && own >= 0 && e.gpend) begin
+      // A request that overtook the GrantAck of the line's last grant
+      exp_wait = 1;
+      exp_reason = WAIT_RECALL;
+      seen_gack_wait++;
     end else if (is_hreq && own < 0 && !(exists_free())) begin
       int vic;
       exp_wait = 1;
