@@ -3,13 +3,13 @@
 One line each, with the reason. A test named here as `bench/test@seed` is run by `make test` and reported apart when it fails.
 
 ## Features not built yet
-- Host-ownership directory (dsy_hod): not in this release. The host channels are held idle (requests and write-backs never ready, no recall or grant), no line is treated as held by the host, and the directory lookup port of the tag pipeline answers "not held". The host protocol is model-checked (`make model`) and its rules are in the host ownership protocol specification.
-- Coverage target: not built yet, because it joins once every unit runs at the top level and the directory does not yet.
+- Coverage target: not built yet, because it joins once the whole top-level suite has passed on the tree with the host-ownership directory, which it has not yet.
 
-## Tests waiting for unbuilt parts
-- Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
-- Review findings DR-5 and DR-13 and second-reading cases R2-3 and R2-5 need the directory. Their rules are in the specification and their tests wait.
-- Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it until the directory exists.
+## Host ownership
+- The fourteen host tests of the default build (host_smoke to dr13_dir_parity in the test list) pass with the ordering queue's pool change, but have not been rerun since the rule that a host request waits for the GrantAck of its line's previous grant. No top-level test yet makes a request overtake a GrantAck, and host_random on the small build has not been run on the directory.
+- A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
+- Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
+- The directory decision and its forwarding to the two younger stages (commit-stage decision, then the forwarded entry's tag compare in the mask-read stage) have not been synthesized or timed at 333 MHz.
 
 ## Checks not yet in CI
 - Mutants (`make mutants`) run outside CI, because not every row is killed yet. Of the 30 rows, 18 are killed by the test their row names, M04 is proved equivalent by eqy, M08 and M14 are waived with the reasons in `dv/mutants/waivers.tsv`, and M11 (MSHR file), M17 (MSHR file), M18 (ordering queue), M21 (memory scheduler), M23 (fair scheduler), M24 (write-back buffer) and M27 (AXI write port) survive with no test or proof yet. M02 and M31 have not been run on the current tree, and the test that killed M05 was not recorded.
