@@ -404,7 +404,9 @@ task automatic t_host_request_under_recall();
   longint t0;
   host_case_file("host_request_under_recall", 7);
   wait_ready();
-  host_dir_evicts_exp = 1;
+
+  // B evicts A, and A coming back finds the set full again
+  host_dir_evicts_exp = 2;
   for (int k = 0; k < DIR_WAYS; k++) host_cmd(HCMD_RS, hline(dset, k));
   host_quiesce();
 
