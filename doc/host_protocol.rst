@@ -69,7 +69,8 @@ Rules
    an entry with a recall outstanding or with an unacknowledged grant (rule 2
    would hold its recall back). The wait names a line that is not the
    request's own, so the ordering queue wakes recall waiters by directory set:
-   every recall answer and grant acknowledgement wakes the waiters of its set,
+   the last record of every write-back channel message (a recall answer, a
+   GrantAck or an evict, which may free an entry) wakes the waiters of its set,
    and a waiter woken for another line simply looks again.
 8. Directory writes at commit and directory victim choices are forwarded to
    younger operations of the same set. Without forwarding two requests to one

@@ -452,11 +452,11 @@ line's set. A free entry is taken first. When the set is full, the slice picks
 a victim entry that has no recall outstanding and no unacknowledged grant,
 round robin from a pointer shared by all sets, recalls it to invalid (a
 directory eviction), and the request waits for that recall. If no entry can be
-picked, the request waits for the next recall or GrantAck of the set. A request
-also waits while its own line has a recall outstanding, or while the latest
-grant of its own line is unacknowledged (a ReadUnique sent as soon as a
-GrantShared arrives can overtake that grant's GrantAck). A cache eviction
-leaves the directory alone.
+picked, the request waits for the next write-back channel message of the set
+(a recall answer, a GrantAck or an evict). A request also waits while its own
+line has a recall outstanding, or while the latest grant of its own line is
+unacknowledged (a ReadUnique sent as soon as a GrantShared arrives can overtake
+that grant's GrantAck). A cache eviction leaves the directory alone.
 
 A directory entry with a parity error is dropped the first time a chunk or
 host request of its set meets it. The line that operation names is then recalled
