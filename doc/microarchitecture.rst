@@ -453,7 +453,9 @@ Bits      Field  Meaning
 35        PAR    even parity over bits 34:0
 ========  =====  ===============================================
 
-An all-zero entry is free. For error injection, the simulation model of way
+An all-zero entry is free. GPEND holds back both a recall of the line and a
+new host request for it, so it always belongs to the only unacknowledged
+grant. For error injection, the simulation model of way
 ``w`` is ``u_hod.u_dir.g_way[w].u_ram.mem[set]`` under the slice instance,
 with the layout above. Flipping any one bit makes the entry a parity error.
 
