@@ -1,26 +1,30 @@
 // Proof harness of the ingress arbiter with abstract ports and ordering-queue occupancy
-module dsy_ingress_fv (
+module dsy_ingress_fv #(
+    parameter int NUM_PORTS = 1
+) (
     input logic clk,
     input logic rst_n,
     input logic [7:0] quota_in[2],
     input logic [7:0] weight_in[2],
-    input logic [2:0] want_load,
-    input logic [2:0] want_part,
-    input logic [2:0] want_write,
-    input logic [2:0] two_beat,
-    input logic [2:0] second_beat,
-    input logic [1:0] commit
+    input logic [NUM_PORTS+2:0] want_load,
+    input logic [NUM_PORTS+2:0] want_part,
+    input logic [NUM_PORTS+2:0] want_write,
+    input logic [NUM_PORTS+2:0] two_beat,
+    input logic [NUM_PORTS+2:0] second_beat,
+    input logic [1:0] commit,
+    input logic [1:0] to_pool,
+    input logic [1:0] from_pool
 );
 
   localparam int CAPACITY_KIB = 1024;
   localparam int NUM_WAYS = 16;
-  localparam int NUM_PORTS = 1;
   localparam int NUM_MSHRS = 128;
   localparam int NUM_PARTS = 2;
 
 `include "dsy_params.vh"
 `include "dsy_defs.vh"
 
+  // One bit per source: the ports, the copy engine, host I/O and host requests
   localparam int NS = NUM_SRCS;
   localparam int CAP = 3;
   localparam int COMMIT_WAIT = 3;
@@ -130,18 +134,31 @@ module dsy_ingress_fv (
   end
 
   // Ordering queue: admissions count from the next cycle, commits are free but come
-  // within COMMIT_WAIT cycles while a partition has entries
+  // within COMMIT_WAIT cycles while a partition has entries. An entry may also move to the
+  // recall-wait pool, up to the partition's share, and come back into the occupancy when
+  // it is woken. The liveness check leaves the pool out.
   logic [HNQ_CNT_W-1:0] occ[2];
+  logic [HNQ_CNT_W-1:0] pool[2];
+  logic [HNQ_CNT_W-1:0] share[2];
+  logic [1:0] returned;
   logic [3:0] idle_cnt[2];
   for (genvar gp = 0; gp < 2; gp++) begin : g_queue
+    wire [QUOTA_W-1:0] quota = cfg_hnq_quota[gp*QUOTA_W+:QUOTA_W];
     wire add = adm_valid && adm_op[OP_PART_LO+:PART_W] == gp;
     wire sub = commit[gp] && occ[gp] != 0;
+    wire enter = !LIVENESS && to_pool[gp] && !sub && occ[gp] != 0 && pool[gp] < share[gp];
+    wire leave = !LIVENESS && from_pool[gp] && pool[gp] != 0;
+    assign share[gp] = (quota < 8) ? HNQ_CNT_W'(1) : HNQ_CNT_W'(quota >> 2);
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         occ[gp] <= '0;
+        pool[gp] <= '0;
+        returned[gp] <= 1'b0;
         idle_cnt[gp] <= '0;
       end else begin
-        occ[gp] <= occ[gp] + HNQ_CNT_W'(add) - HNQ_CNT_W'(sub);
+        occ[gp] <= occ[gp] + HNQ_CNT_W'(add) - HNQ_CNT_W'(sub) - HNQ_CNT_W'(enter) + HNQ_CNT_W'(leave);
+        pool[gp] <= pool[gp] + HNQ_CNT_W'(enter) - HNQ_CNT_W'(leave);
+        returned[gp] <= leave;
         idle_cnt[gp] <= (occ[gp] == 0 || sub) ? '0 : idle_cnt[gp] + 1'b1;
       end
     end
@@ -151,22 +168,44 @@ module dsy_ingress_fv (
     hnq_occ = '0;
     hnq_occ[0+:HNQ_CNT_W] = occ[0];
     hnq_occ[HNQ_CNT_W+:HNQ_CNT_W] = occ[1];
-    hnq_free = HNQ_CNT_W'(CAP) - occ[0] - occ[1];
+    hnq_free = HNQ_CNT_W'(CAP) - occ[0] - occ[1] - pool[0] - pool[1];
+  end
+
+  // Quota: a partition holds at most its quota in occupancy, in flight and in the port
+  // registers. A woken recall waiter can take it past the quota, by at most the pool
+  // share, and then nothing more is loaded until the partition is under its quota again.
+  logic [NS-1:0] valid_q;
+  int count[2];
+  logic [1:0] over;
+  logic [1:0] over_q;
+  always_ff @(posedge clk) valid_q <= chk_valid;
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      count[p] = int'(occ[p]) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == p);
+      for (int s = 0; s < NS; s++) count[p] += int'(hold[s] && !chk_admit[s] && part_q[s] == p);
+      over[p] = returned[p] || (over_q[p] && count[p] > int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]));
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) over_q <= '0;
+    else over_q <= over;
   end
 
   // Safety: capacity, quota, one admission, admitted chunk was complete
-  logic [NS-1:0] valid_q;
-  always_ff @(posedge clk) valid_q <= chk_valid;
   always_comb begin
     if (rst_n && !init) begin
-      assert (occ[0] + occ[1] <= CAP);
+      assert (occ[0] + occ[1] + pool[0] + pool[1] <= CAP);
       assert ((chk_admit & (chk_admit - 1'b1)) == '0);
       assert ((chk_admit & ~valid_q) == '0);
       assert (adm_valid == (chk_admit != '0));
       for (int p = 0; p < 2; p++) begin
-        automatic int count = int'(occ[p]) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == p);
-        for (int s = 0; s < NS; s++) count += int'(hold[s] && !chk_admit[s] && part_q[s] == p);
-        assert (count <= cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]);
+        if (!over[p]) assert (count[p] <= int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]));
+        assert (count[p] <= int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]) + int'(share[p]));
+
+        // Induction aids: the pool keeps to its share, and the partition's entries in the
+        // pool and everywhere else stay within the quota plus the share
+        assert (pool[p] <= share[p]);
+        assert (count[p] + int'(pool[p]) <= int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]) + int'(share[p]));
       end
     end
   end

@@ -1,4 +1,5 @@
-# Queue quota, capacity, single and work-conserving admission; unbounded proof by k-induction
+# Queue quota with the recall-wait pool, capacity, single and work-conserving admission;
+# unbounded proof by k-induction
 [options]
 mode prove
 depth 6
