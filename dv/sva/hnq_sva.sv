@@ -9,11 +9,16 @@ module dsy_hnq_sva #(
     parameter int OP_LINE_LO = 641,
     parameter int HNQ_W = 7,
     parameter int CNT_W = 8,
-    parameter int CLS_W = 2
+    parameter int CLS_W = 2,
+    parameter int PART_W = 3,
+    parameter int QUOTA_W = 8
 ) (
     input logic clk,
     input logic rst_n,
     input logic adm_valid,
+    input logic [OP_W-1:0] adm_op,
+    input logic [HNQ_W-1:0] hnq_new_id,
+    input logic [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota,
     input logic [MAX_PARTS*CNT_W-1:0] hnq_occ,
     input logic [CNT_W-1:0] hnq_free,
     input logic [NUM_SRCS-1:0] iss_rsv,
@@ -37,6 +42,8 @@ module dsy_hnq_sva #(
     input logic [$clog2(DEPTH):0] hnq_count_q,
     input logic [4:0] hnq_pool_cnt_q,
     input logic [DEPTH-1:0] hnq_pool_q,
+    input logic [4:0] hnq_pool_part_q[MAX_PARTS],
+    input logic [PART_W-1:0] hnq_part_q[DEPTH],
     input logic [1:0] hnq_st_q[DEPTH],
     input logic [2:0] hnq_reason_q[DEPTH],
     input logic [DEPTH-1:0] pos_ready,
@@ -182,6 +189,79 @@ module dsy_hnq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (pos_ready & pos_issued) == '0)
   else $error("hnq: entry ready and in flight at once");
 
+  // Same-line order: a queue issue is the oldest entry of its line not yet done
+  logic [DEPTH-1:0] sh_live;
+  int unsigned sh_seq[DEPTH];
+  logic [LINE_W-1:0] sh_line[DEPTH];
+  int unsigned sh_adm_count;
+  logic sh_overtake;
+  wire [LINE_W-1:0] adm_line = adm_op[OP_LINE_LO+:LINE_W];
+
+  always_comb begin
+    sh_overtake = 1'b0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (sh_live[k] && k != int'(iss_idx) && sh_line[k] == iss_line && sh_seq[k] < sh_seq[iss_idx])
+        sh_overtake = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_live <= '0;
+      sh_adm_count <= 0;
+    end else begin
+      if (cmt_valid && cmt_cls == CLS_QUEUE && cmt_done) sh_live[cmt_idx] <= 1'b0;
+      if (adm_valid) begin
+        sh_live[hnq_new_id] <= 1'b1;
+        sh_seq[hnq_new_id] <= sh_adm_count;
+        sh_line[hnq_new_id] <= adm_line;
+        sh_adm_count <= sh_adm_count + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iss_valid && iss_cls == CLS_QUEUE |-> !sh_overtake)
+  else $error("hnq: issue overtakes an older entry of its line");
+
+  // Nothing lost: the free count follows admissions and done commits, which take effect
+  // one cycle after the commit
+  int unsigned sh_done_count;
+  int unsigned sh_done_count_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_done_count <= 0;
+      sh_done_count_q <= 0;
+    end else begin
+      if (cmt_valid && cmt_cls == CLS_QUEUE && cmt_done) sh_done_count <= sh_done_count + 1;
+      sh_done_count_q <= sh_done_count;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(hnq_free) == DEPTH - int'(sh_adm_count - sh_done_count_q))
+  else $error("hnq: free count does not follow admissions and done commits");
+
+  // Each partition's entries are in its occupancy or in the recall-wait pool, and a
+  // partition enters the pool only below its share (a quarter of its quota, at least 1)
+  for (genvar gp = 0; gp < MAX_PARTS; gp++) begin : g_part
+    wire [QUOTA_W-1:0] quota = cfg_hnq_quota[gp*QUOTA_W+:QUOTA_W];
+    wire [QUOTA_W-1:0] share = (quota < 8) ? QUOTA_W'(1) : (quota >> 2);
+    wire [QUOTA_W-1:0] pooled = QUOTA_W'(hnq_pool_part_q[gp]);
+    int held;
+    always_comb begin
+      held = 0;
+      for (int k = 0; k < DEPTH; k++) held += int'(hnq_vld_q[k] && hnq_part_q[k] == gp);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(hnq_occ[gp*CNT_W+:CNT_W]) + int'(pooled) == held)
+    else $error("hnq: occupancy and pool of partition %0d do not match its entries", gp);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pooled > $past(pooled) |-> $past(pooled < share))
+    else $error("hnq: partition %0d entered the recall-wait pool past its share", gp);
+  end
+
   // Work conserving: ready entries never wait more than a few cycles for some issue
   logic [3:0] idle_ready;
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,11 +283,16 @@ bind dsy_hnq dsy_hnq_sva #(
     .OP_LINE_LO(OP_LINE_LO),
     .HNQ_W(HNQ_W),
     .CNT_W(HNQ_CNT_W),
-    .CLS_W(CLS_W)
+    .CLS_W(CLS_W),
+    .PART_W(PART_W),
+    .QUOTA_W(QUOTA_W)
 ) u_sva (
     .clk(clk),
     .rst_n(rst_n),
     .adm_valid(adm_valid),
+    .adm_op(adm_op),
+    .hnq_new_id(hnq_new_id),
+    .cfg_hnq_quota(cfg_hnq_quota),
     .hnq_occ(hnq_occ),
     .hnq_free(hnq_free),
     .iss_rsv(iss_rsv),
@@ -231,6 +316,8 @@ bind dsy_hnq dsy_hnq_sva #(
     .hnq_count_q(hnq_count_q),
     .hnq_pool_cnt_q(hnq_pool_cnt_q),
     .hnq_pool_q(hnq_pool_q),
+    .hnq_pool_part_q(hnq_pool_part_q),
+    .hnq_part_q(hnq_part_q),
     .hnq_st_q(hnq_st_q),
     .hnq_reason_q(hnq_reason_q),
     .pos_ready(pos_ready),

@@ -14,12 +14,13 @@ module dsy_hnq_fv #(
     input logic mnt_want,
     input logic [1:0] mnt_line,
     input logic [2:0] mnt_interval,
-    input logic [11:0] credit_lo,
+    input logic [13:0] credit_lo,
     input logic cmt_done,
     input logic [2:0] cmt_reason,
     input logic [1:0] cmt_mshr_lo,
     input logic ev_ms_free_valid,
     input logic [1:0] ev_ms_free_lo,
+    input logic [1:0] ev_ms_free_line,
     input logic ev_wb_done_valid,
     input logic [1:0] ev_wb_done_line,
     input logic ev_rcl_done_valid,
@@ -31,7 +32,7 @@ module dsy_hnq_fv #(
 );
 
   localparam int DEPTH = 8;
-  localparam int NUM_SRCS = 6;
+  localparam int NUM_SRCS = 7;
   localparam int SRC_HIO = 5;
   localparam int OP_W = 719;
   localparam int OP_DATA_LO = 0;
@@ -56,6 +57,17 @@ module dsy_hnq_fv #(
   always_ff @(posedge clk) mnt_interval_q <= mnt_interval;
   always_comb if (!init) assume (mnt_interval == mnt_interval_q);
 
+  // Queue quotas 8 and 4 give recall-wait pool shares of 2 and 1
+  logic [7:0] quota_in[2];
+  assign quota_in[0] = 8'd8;
+  assign quota_in[1] = 8'd4;
+
+  // Harness line l is line {l[1], 10'd0, l[0]}, so lines 0 and 2 (and 1 and 3) share a
+  // cache set and a directory set, and a set event can wake a waiter of another line
+  function automatic logic [40:0] full_line(input logic [1:0] l);
+    return {29'd0, l[1], 10'd0, l[0]};
+  endfunction
+
 `ifdef HNQ_FV_PROGRESS
   // Progress is stated for ports with room for responses
   always_comb assume (credit_lo == '1);
@@ -63,7 +75,7 @@ module dsy_hnq_fv #(
 
   // Narrow stimulus: credits 0 to 3 cover both issue thresholds, and four MSHRs and
   // eight sequence numbers are more than 8 entries can tell apart
-  logic [47:0] credit;
+  logic [55:0] credit;
   logic [ 4:0] cmt_mshr;
   logic [ 4:0] ev_ms_free_idx;
   logic [ 7:0] ev_hseq_next;
@@ -107,6 +119,7 @@ module dsy_hnq_fv #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_ing_weight({48'd0, WEIGHT}),
+      .cfg_hnq_quota({48'd0, quota_in[1], quota_in[0]}),
       .cfg_mnt_interval({13'd0, mnt_interval}),
       .adm_valid(adm_valid),
       .adm_op(adm_op),
@@ -133,10 +146,11 @@ module dsy_hnq_fv #(
       .cmt_mshr(cmt_mshr),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(7'(full_line(ev_ms_free_line))),
       .ev_wb_done_valid(ev_wb_done_valid),
-      .ev_wb_done_line({39'd0, ev_wb_done_line}),
+      .ev_wb_done_line(full_line(ev_wb_done_line)),
       .ev_rcl_done_valid(ev_rcl_done_valid),
-      .ev_rcl_done_line({39'd0, ev_rcl_done_line}),
+      .ev_rcl_done_line(full_line(ev_rcl_done_line)),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .ms_part_avail(ms_part_avail),
@@ -150,6 +164,9 @@ module dsy_hnq_fv #(
   logic [7:0] adm_total;
   logic [7:0] done_total;
   logic [7:0] done_total_q;
+  logic [7:0] adm_part_cnt[2];
+  logic [7:0] done_part_cnt[2];
+  logic [7:0] done_part_cnt_q[2];
 
   // Admission as the ingress would: only into a free entry, sequence numbers in order,
   // and the line's admission count in the data field
@@ -158,7 +175,7 @@ module dsy_hnq_fv #(
     adm_op = '0;
     adm_op[OP_DATA_LO+:4] = adm_cnt[adm_line];
     adm_op[OP_DATA_LO+4+:2] = adm_line;
-    adm_op[OP_LINE_LO+:2] = adm_line;
+    adm_op[OP_LINE_LO+:LINE_W] = full_line(adm_line);
     adm_op[OP_PART_LO] = adm_part;
     adm_op[OP_SRC_LO+:3] = adm_hwr ? 3'(SRC_HIO) : adm_src;
     adm_op[OP_HWR] = adm_hwr;
@@ -188,10 +205,10 @@ module dsy_hnq_fv #(
   end
   always_comb begin
     aux_op = '0;
-    aux_op[OP_LINE_LO+:2] = aux_line_q;
+    aux_op[OP_LINE_LO+:LINE_W] = full_line(aux_line_q);
     aux_op[OP_DATA_LO+:8] = 8'hff;
     mnt_op = '0;
-    mnt_op[OP_LINE_LO+:2] = mnt_line_q;
+    mnt_op[OP_LINE_LO+:LINE_W] = full_line(mnt_line_q);
     mnt_op[OP_DATA_LO+:8] = 8'hff;
   end
 
@@ -201,8 +218,9 @@ module dsy_hnq_fv #(
   logic [6:0] p_idx[PIPE];
   logic [1:0] p_line[PIPE];
   logic [3:0] p_tag[PIPE];
+  logic p_part[PIPE];
 
-  wire [1:0] iss_line = iss_op[OP_LINE_LO+:2];
+  wire [1:0] iss_line = {iss_op[OP_LINE_LO+11], iss_op[OP_LINE_LO]};
   wire [3:0] iss_tag = iss_op[OP_DATA_LO+:4];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,12 +232,14 @@ module dsy_hnq_fv #(
       p_idx[0]  <= iss_idx;
       p_line[0] <= iss_line;
       p_tag[0]  <= iss_tag;
+      p_part[0] <= iss_op[OP_PART_LO];
       for (int k = 1; k < PIPE; k++) begin
         p_vld[k]  <= p_vld[k-1];
         p_cls[k]  <= p_cls[k-1];
         p_idx[k]  <= p_idx[k-1];
         p_line[k] <= p_line[k-1];
         p_tag[k]  <= p_tag[k-1];
+        p_part[k] <= p_part[k-1];
       end
     end
   end
@@ -239,17 +259,25 @@ module dsy_hnq_fv #(
       adm_total <= '0;
       done_total <= '0;
       done_total_q <= '0;
+      for (int p = 0; p < 2; p++) begin
+        adm_part_cnt[p] <= '0;
+        done_part_cnt[p] <= '0;
+        done_part_cnt_q[p] <= '0;
+      end
     end else begin
       if (adm_valid) begin
         adm_cnt[adm_line] <= adm_cnt[adm_line] + 1'b1;
         adm_total <= adm_total + 1'b1;
+        adm_part_cnt[adm_part] <= adm_part_cnt[adm_part] + 1'b1;
         if (adm_hwr) hseq_cnt <= hseq_cnt + 1'b1;
       end
       if (cmt_queue_done) begin
         done_cnt[p_line[PIPE-1]] <= done_cnt[p_line[PIPE-1]] + 1'b1;
         done_total <= done_total + 1'b1;
+        done_part_cnt[p_part[PIPE-1]] <= done_part_cnt[p_part[PIPE-1]] + 1'b1;
       end
       done_total_q <= done_total;
+      done_part_cnt_q <= done_part_cnt;
     end
   end
 
@@ -286,6 +314,15 @@ module dsy_hnq_fv #(
 
       // Nothing lost: the free count follows admissions and done commits
       assert (hnq_free == 8'(DEPTH) - (adm_total - done_total_q));
+
+      // Quota accounting: a partition's entries are in its occupancy or in the
+      // recall-wait pool, and the pool holds at most its share of each partition
+      for (int p = 0; p < 2; p++) begin
+        assert (hnq_occ[p*8+:8] + 8'(u_dut.hnq_pool_part_q[p]) ==
+                adm_part_cnt[p] - done_part_cnt_q[p]);
+        assert (8'(u_dut.hnq_pool_part_q[p]) <= ((quota_in[p] < 8) ? 8'd1 : (quota_in[p] >> 2)));
+      end
+      assert (u_dut.hnq_pool_cnt_q <= 5'd16);
     end
   end
 `endif

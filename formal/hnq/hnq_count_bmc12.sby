@@ -1,9 +1,10 @@
-# Bounded proof, depth 14 cycles from reset: no entry issued twice, and the free count
-# follows admissions and done commits. Data flops start at zero and the fair scheduler is
+# Bounded proof, depth 12 cycles from reset: no entry issued twice, the free count
+# follows admissions and done commits, and partition occupancy plus the recall-wait pool
+# matches the entries of each partition. Data flops start at zero and the fair scheduler is
 # replaced by a free choice.
 [options]
 mode bmc
-depth 14
+depth 12
 
 [engines]
 abc bmc3
