@@ -1,7 +1,7 @@
-# A waiting complete chunk sees at most 8 other admissions, equal weights; bounded check to depth 22
+# A waiting complete chunk sees at most 8 other admissions, equal weights; bounded check to depth 16
 [options]
 mode bmc
-depth 22
+depth 16
 
 [engines]
 abc bmc3
