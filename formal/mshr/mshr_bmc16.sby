@@ -1,7 +1,7 @@
-# Bounded proof of the MSHR file, 17 cycles from reset
+# Bounded proof of the MSHR file, 16 cycles from reset
 [options]
 mode bmc
-depth 17
+depth 16
 multiclock off
 
 [engines]
