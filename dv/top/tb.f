@@ -12,6 +12,7 @@ ${DSY_ROOT}/dv/sva/maint_sva.sv
 ${DSY_ROOT}/dv/sva/mem_sched_sva.sv
 ${DSY_ROOT}/dv/sva/mshr_sva.sv
 ${DSY_ROOT}/dv/sva/regs_sva.sv
+${DSY_ROOT}/dv/sva/tag_host_sva.sv
 ${DSY_ROOT}/dv/sva/tag_pipe_sva.sv
 ${DSY_ROOT}/dv/sva/wbb_sva.sv
 ${DSY_ROOT}/dv/sva/wfq_sva.sv

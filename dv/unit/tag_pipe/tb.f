@@ -6,5 +6,6 @@ ${DSY_ROOT}/rtl/pipe/dsy_tag_victim.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_host.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_commit.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_pipe.v
+${DSY_ROOT}/dv/sva/tag_host_sva.sv
 ${DSY_ROOT}/dv/sva/tag_pipe_sva.sv
 ${DSY_ROOT}/dv/unit/tag_pipe/tb_tag_pipe.sv

@@ -1,0 +1,181 @@
+// Checker of the directory decision, bound into every dsy_tag_commit instance
+module dsy_tag_host_sva #(
+    parameter int LINE_W = 41,
+    parameter int OP_W = 719,
+    parameter int OP_AOP_LO = 711,
+    parameter int OP_LINE_LO = 641,
+    parameter int DIR_WAYS = 8,
+    parameter int DIR_WAY_W = 3,
+    parameter int DIR_SET_W = 11,
+    parameter int DE_W = 36
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic tp_valid_s4,
+    input logic tp_is_chunk,
+    input logic tp_is_hreq,
+    input logic tp_is_cpl,
+    input logic [OP_W-1:0] tp_op_s4,
+    input logic [DIR_WAYS*DE_W-1:0] tp_dir_entries_s4,
+    input logic [DIR_WAYS-1:0] tp_dir_match_s4,
+    input logic [DIR_WAYS-1:0] tp_dir_bad_s4,
+    input logic tp_cpl_end,
+    input logic dw_valid,
+    input logic [DIR_WAY_W-1:0] dw_way,
+    input logic [DE_W-1:0] dw_entry,
+    input logic rcl_push,
+    input logic rcl_to_shared,
+    input logic [LINE_W-1:0] rcl_line,
+    input logic gnt_push,
+    input logic gnt_exclusive,
+    input logic [LINE_W-1:0] gnt_line
+);
+
+  localparam int TAG_W = LINE_W - DIR_SET_W;
+  localparam int STATE_LO = TAG_W;
+  localparam int RCL = TAG_W + 3;
+  localparam logic [1:0] ST_NONE = 2'd0;
+  localparam logic [1:0] ST_EXCL = 2'd2;
+  localparam logic [2:0] CPL_CLEAN_EVICT = 3'd0;
+  localparam logic [2:0] CPL_DIRTY_EVICT = 3'd1;
+  localparam logic [2:0] CPL_RECALL_ACK = 3'd2;
+  localparam logic [2:0] CPL_RECALL_ACK_DATA = 3'd3;
+  localparam logic [2:0] CPL_GRANT_ACK = 3'd4;
+
+  wire [LINE_W-1:0] line = tp_op_s4[OP_LINE_LO+:LINE_W];
+  wire [2:0] cpl_op = tp_op_s4[OP_AOP_LO+:3];
+  wire dir_op = tp_valid_s4 && (tp_is_chunk || tp_is_hreq || tp_is_cpl);
+
+  function automatic logic in_use(input logic [DE_W-1:0] entry);
+    return (entry[STATE_LO+:2] != ST_NONE) || entry[RCL];
+  endfunction
+
+  // Two good entries of one line in a set
+  function automatic logic has_twin(input logic [DIR_WAYS*DE_W-1:0] set);
+    logic found = 1'b0;
+    for (int i = 0; i < DIR_WAYS; i++) begin
+      for (int j = i + 1; j < DIR_WAYS; j++) begin
+        if (in_use(set[i*DE_W+:DE_W]) && !(^set[i*DE_W+:DE_W]) && in_use(set[j*DE_W+:DE_W]) &&
+            !(^set[j*DE_W+:DE_W]) && set[i*DE_W+:TAG_W] == set[j*DE_W+:TAG_W])
+          found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  logic [DIR_WAYS*DE_W-1:0] set_after;
+  always_comb begin
+    set_after = tp_dir_entries_s4;
+    if (dw_valid) set_after[dw_way*DE_W+:DE_W] = dw_entry;
+  end
+
+  // A line has at most one good entry, before and after the commit's write
+  assert property (@(posedge clk) disable iff (!rst_n) dir_op |-> !has_twin(tp_dir_entries_s4))
+  else $error("tag_host: two directory entries of one line in the set of %h", line);
+  assert property (@(posedge clk) disable iff (!rst_n) dw_valid |-> !has_twin(set_after))
+  else $error("tag_host: directory write makes two entries of one line in the set of %h", line);
+
+  // Host side as the channels show it: grants not yet acknowledged, recalls outstanding,
+  // and the copies the host may hold
+  int unsigned gack_due[logic [LINE_W-1:0]];
+  bit rcl_out[logic [LINE_W-1:0]];
+  bit rcl_shared[logic [LINE_W-1:0]];
+  bit held[logic [LINE_W-1:0]];
+  bit excl[logic [LINE_W-1:0]];
+
+  wire cpl_gack = tp_cpl_end && cpl_op == CPL_GRANT_ACK;
+  wire cpl_evict = tp_cpl_end && (cpl_op == CPL_CLEAN_EVICT || cpl_op == CPL_DIRTY_EVICT);
+  wire cpl_recall = tp_cpl_end && (cpl_op == CPL_RECALL_ACK || cpl_op == CPL_RECALL_ACK_DATA);
+
+  // Updated in the middle of the cycle, so the checks at the next edge see the commits
+  // of this cycle and those at this edge do not
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      gack_due.delete();
+      rcl_out.delete();
+      rcl_shared.delete();
+      held.delete();
+      excl.delete();
+    end else begin
+      // One operation commits per cycle, so at most one of these applies
+      if (gnt_push) begin
+        gack_due[gnt_line] = (gack_due.exists(gnt_line) ? gack_due[gnt_line] : 0) + 1;
+        held[gnt_line] = 1'b1;
+        excl[gnt_line] = gnt_exclusive;
+      end
+      if (cpl_gack && gack_due.exists(line) && gack_due[line] != 0) gack_due[line]--;
+      if (cpl_evict) begin
+        held[line] = 1'b0;
+        excl[line] = 1'b0;
+      end
+      if (cpl_recall) begin
+        excl[line] = 1'b0;
+        if (!(rcl_shared.exists(line) && rcl_shared[line])) held[line] = 1'b0;
+        rcl_out[line] = 1'b0;
+      end
+      if (rcl_push) begin
+        rcl_out[rcl_line] = 1'b1;
+        rcl_shared[rcl_line] = rcl_to_shared;
+      end
+    end
+  end
+
+  // No recall over an unacknowledged grant of the line, and one recall per line at a time
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcl_push |-> !gack_due.exists(rcl_line) || gack_due[rcl_line] == 0)
+  else $error("tag_host: recall of %h while a grant of it is unacknowledged", rcl_line);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcl_push |-> !rcl_out.exists(rcl_line) || !rcl_out[rcl_line])
+  else $error("tag_host: second recall of %h while one is outstanding", rcl_line);
+
+  // Every host copy of the line in hand has its entry, exclusive where the host may hold
+  // it exclusive. A set with a parity error is left out, because its entry may be lost.
+  logic [DE_W-1:0] own_entry;
+  always_comb begin
+    own_entry = '0;
+    for (int w = 0; w < DIR_WAYS; w++) begin
+      if (tp_dir_match_s4[w]) own_entry = tp_dir_entries_s4[w*DE_W+:DE_W];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_op && tp_dir_bad_s4 == '0 && held.exists(line) && held[line] |-> tp_dir_match_s4 != '0)
+  else $error("tag_host: the host may hold %h but the directory has no entry", line);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dir_op && tp_dir_bad_s4 == '0 && excl.exists(line) && excl[line] |->
+      own_entry[STATE_LO+:2] == ST_EXCL)
+  else $error("tag_host: the host may hold %h exclusive but its entry is not", line);
+
+endmodule
+
+bind dsy_tag_commit dsy_tag_host_sva #(
+    .LINE_W(LINE_W),
+    .OP_W(OP_W),
+    .OP_AOP_LO(OP_AOP_LO),
+    .OP_LINE_LO(OP_LINE_LO),
+    .DIR_WAYS(DIR_WAYS),
+    .DIR_WAY_W(DIR_WAY_W),
+    .DIR_SET_W(DIR_SET_W),
+    .DE_W(DE_W)
+) u_host_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tp_valid_s4(tp_valid_s4),
+    .tp_is_chunk(tp_is_chunk),
+    .tp_is_hreq(tp_is_hreq),
+    .tp_is_cpl(tp_is_cpl),
+    .tp_op_s4(tp_op_s4),
+    .tp_dir_entries_s4(tp_dir_entries_s4),
+    .tp_dir_match_s4(tp_dir_match_s4),
+    .tp_dir_bad_s4(tp_dir_bad_s4),
+    .tp_cpl_end(tp_cpl_end),
+    .dw_valid(dw_valid),
+    .dw_way(dw_way),
+    .dw_entry(dw_entry),
+    .rcl_push(rcl_push),
+    .rcl_to_shared(rcl_to_shared),
+    .rcl_line(rcl_line),
+    .gnt_push(gnt_push),
+    .gnt_exclusive(gnt_exclusive),
+    .gnt_line(gnt_line)
+);
