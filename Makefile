@@ -34,7 +34,7 @@ elab:
 	scripts/elab.sh $(BUILD)/elab
 
 formal:
-	scripts/run_formal.sh $(BUILD)/formal
+	scripts/run_formal.sh $(BUILD)/formal $(JOBS)
 
 model:
 	scripts/run_model.sh $(BUILD)/model

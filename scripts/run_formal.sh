@@ -1,25 +1,75 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof under formal/; an undecided or failed proof fails the run.
+# Run every SymbiYosys proof under formal/, several at a time
 set -u
 out=${1:-build/formal}
+jobs=${2:-$(nproc)}
 root=${DSY_ROOT:?}
-mkdir -p "$out"
+limit=${FORMAL_TIMEOUT:-600}
 export TMPDIR=/tmp
-status=0
-found=0
-for sby in "$root"/formal/*/*.sby; do
-  [ -f "$sby" ] || continue
-  found=1
-  name=$(basename "$(dirname "$sby")")_$(basename "$sby" .sby)
-  dir=$(dirname "$sby")
-  if (cd "$dir" && timeout 1800 sby -f -d "$out/$name" "$(basename "$sby")" > "$out/$name.log" 2>&1) &&
-      grep -q 'DONE (PASS' "$out/$name.log"; then
-    echo "formal $name: PASS $(grep -m 1 -o 'DONE (PASS[^)]*)' "$out/$name.log")"
-  else
-    echo "formal $name: FAILED or undecided (see $out/$name.log)"
-    grep -m 3 -E 'Assert|FAIL|ERROR|UNKNOWN' "$out/$name.log" | sed 's/^/    /'
-    status=1
-  fi
+
+for tool in sby yosys yosys-abc yices-smt2; do
+  command -v "$tool" > /dev/null || { echo "formal: missing tool $tool"; exit 1; }
 done
-[ $found -eq 1 ] || { echo "no proofs found"; exit 1; }
-exit $status
+
+rm -rf "$out"
+mkdir -p "$out"
+mapfile -t proofs < <(cd "$root" && ls formal/*/*.sby 2> /dev/null | sort)
+[ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs found"; exit 1; }
+[ "$jobs" -ge 1 ] || jobs=1
+
+# One proof: its verdict goes to NAME.result, which a missing or unparsed log leaves empty
+run_one() {
+  local sby=$1 out=$2 root=$3 limit=$4
+  local name dir log start verdict
+  name=$(basename "$(dirname "$sby")")_$(basename "$sby" .sby)
+  dir=$root/$(dirname "$sby")
+  log=$out/$name.log
+  start=$(date +%s)
+  (cd "$dir" && timeout "$limit" sby -f -d "$out/$name" "$(basename "$sby")") > "$log" 2>&1
+  local rc=$?
+  verdict=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | sed 's/DONE (//')
+  [ $rc -eq 124 ] && verdict=TIMEOUT
+  echo "${verdict:-NONE} $(( $(date +%s) - start ))" > "$out/$name.result"
+}
+export -f run_one
+
+printf '%s\n' "${proofs[@]}" |
+  xargs -P "$jobs" -I{} bash -c 'run_one "$1" "$2" "$3" "$4"' _ {} "$out" "$root" "$limit"
+
+# Report in file order, with the kind of proof each file asks for
+pass=0
+fail=0
+undecided=0
+for sby in "${proofs[@]}"; do
+  name=$(basename "$(dirname "$sby")")_$(basename "$sby" .sby)
+  mode=$(awk '$1 == "mode" {print $2}' "$root/$sby")
+  depth=$(awk '$1 == "depth" {print $2}' "$root/$sby")
+  case $mode in
+    bmc) kind="bounded, depth $depth" ;;
+    prove) kind="unbounded" ;;
+    *) kind="mode ${mode:-unknown}" ;;
+  esac
+  read -r verdict secs < "$out/$name.result" 2> /dev/null || { verdict=NONE; secs=0; }
+  case $verdict in
+    PASS)
+      result=proved
+      pass=$((pass + 1))
+      ;;
+    FAIL)
+      result="FAILED, counterexample in $out/$name"
+      fail=$((fail + 1))
+      ;;
+    TIMEOUT)
+      result="UNDECIDED, time-out after $limit s"
+      undecided=$((undecided + 1))
+      ;;
+    *)
+      result="UNDECIDED, sby ended with ${verdict} (see $out/$name.log)"
+      undecided=$((undecided + 1))
+      ;;
+  esac
+  printf 'formal %-28s %-20s %-8s %4s s\n' "$name" "$kind" "$result" "$secs"
+done
+
+echo "formal: ${#proofs[@]} proofs, $pass proved, $fail failed, $undecided undecided ($jobs at a time)"
+[ $((fail + undecided)) -eq 0 ]

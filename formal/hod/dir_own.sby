@@ -1,0 +1,23 @@
+# Unbounded proof of the directory decision on one set: one good entry per line, every host
+# copy tracked, and no recall over an unacknowledged grant or an outstanding recall
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I. dsy_tag_host.v dsy_hod_dir_fv.sv --top dsy_hod_dir_fv
+prep -flatten -top dsy_hod_dir_fv
+memory_map
+async2sync
+opt -full
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+../../rtl/pipe/dsy_tag_host.v
+../../rtl/include/dsy_defs.vh
+../../rtl/include/dsy_params.vh
+dsy_hod_dir_fv.sv

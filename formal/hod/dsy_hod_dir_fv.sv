@@ -1,0 +1,254 @@
+// Proof harness of the directory decision on one directory set of 8 entries and 16 lines
+module dsy_hod_dir_fv (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] op_kind,
+    input logic [3:0] op_tag,
+    input logic op_write,
+    input logic op_sys,
+    input logic op_unique,
+    input logic [2:0] op_cpl,
+    input logic op_half,
+    input logic op_commit,
+    input logic [2:0] rr_ptr,
+    input logic rcl_room,
+    input logic flip,
+    input logic [2:0] flip_way,
+    input logic [3:0] flip_bit
+);
+
+  localparam int CAPACITY_KIB = 128;
+  localparam int NUM_WAYS = 8;
+  localparam int NUM_PORTS = 4;
+  localparam int NUM_MSHRS = 32;
+
+`include "dsy_params.vh"
+`include "dsy_defs.vh"
+
+  localparam int LINES = 16;
+  localparam logic [1:0] KIND_IDLE = 2'd0;
+  localparam logic [1:0] KIND_CHUNK = 2'd1;
+  localparam logic [1:0] KIND_HREQ = 2'd2;
+  localparam logic [1:0] KIND_CPL = 2'd3;
+
+  // Reset once at the start
+  logic init = 1'b1;
+  always_ff @(posedge clk) init <= 1'b0;
+  always_comb if (init) assume (!rst_n);
+  always_comb if (!init) assume (rst_n);
+
+  // The set as the commit stage sees it. Forwarding in the RAM shadow makes every write
+  // visible to the next operation, so the harness applies writes at once. Tags above the
+  // 16 harness lines are zero, so an entry is stored as its low tag bits, the state and
+  // flag bits and the parity bit (10 bits), and every write is checked to fit.
+  localparam int SE_W = 10;
+  logic [SE_W-1:0] dir_q[DIR_WAYS];
+  logic [DE_W-1:0] entry[DIR_WAYS];
+  logic [DIR_WAYS*DE_W-1:0] dir_entries;
+  logic [DIR_WAYS-1:0] dir_match;
+  logic [DIR_WAYS-1:0] dir_use;
+  logic [DIR_WAYS-1:0] dir_rcl;
+  logic [DIR_WAYS-1:0] dir_gpend;
+  logic [DIR_WAYS-1:0] dir_bad;
+  wire [LINE_W-1:0] line = {26'd0, op_tag, 11'd0};
+
+  always_comb begin
+    for (int w = 0; w < DIR_WAYS; w++) begin
+      entry[w] = {dir_q[w][SE_W-1:4], 26'd0, dir_q[w][3:0]};
+      dir_entries[w*DE_W+:DE_W] = entry[w];
+      dir_bad[w] = ^entry[w];
+      dir_use[w] = (entry[w][DE_STATE_LO+:DST_W] != DST_NONE) | entry[w][DE_RCL];
+      dir_match[w] = dir_use[w] & !dir_bad[w] & (entry[w][DIR_TAG_W-1:0] == {26'd0, op_tag});
+      dir_rcl[w] = entry[w][DE_RCL];
+      dir_gpend[w] = entry[w][DE_GPEND];
+    end
+  end
+
+  // Decision
+  logic wait_host;
+  logic [WAIT_W-1:0] wait_reason;
+  logic wait_write;
+  logic wait_recall;
+  logic wait_error;
+  logic commit_write;
+  logic [DIR_WAY_W-1:0] wr_way;
+  logic [DE_W-1:0] wr_entry;
+  logic rcl_to_shared;
+  logic [LINE_W-1:0] rcl_line;
+  logic rcl_dir_evict;
+  logic [DIR_WAY_W-1:0] err_way;
+  logic gnt_exclusive;
+  logic cpl_last;
+  logic cpl_evict;
+
+  wire is_chunk = op_kind == KIND_CHUNK;
+  wire is_hreq = op_kind == KIND_HREQ;
+  wire is_cpl = op_kind == KIND_CPL;
+  wire [OPC_W-1:0] opc = is_chunk ? (op_write ? OPC_WRITE : OPC_READ) :
+      is_hreq ? (op_unique ? OPC_HOST_RU : OPC_HOST_RS) : OPC_COMPL;
+
+  dsy_tag_host #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_dut (
+      .is_chunk(is_chunk),
+      .is_hreq(is_hreq),
+      .is_cpl(is_cpl),
+      .opc(opc),
+      .scope(op_sys),
+      .line(line),
+      .half(op_half),
+      .cpl_op(op_cpl),
+      .dir_entries(dir_entries),
+      .dir_match(dir_match),
+      .dir_use(dir_use),
+      .dir_rcl(dir_rcl),
+      .dir_gpend(dir_gpend),
+      .dir_bad(dir_bad),
+      .dir_rr_ptr(rr_ptr),
+      .rcl_room(rcl_room),
+      .wait_host(wait_host),
+      .wait_reason(wait_reason),
+      .wait_write(wait_write),
+      .wait_recall(wait_recall),
+      .wait_error(wait_error),
+      .commit_write(commit_write),
+      .wr_way(wr_way),
+      .wr_entry(wr_entry),
+      .rcl_to_shared(rcl_to_shared),
+      .rcl_line(rcl_line),
+      .rcl_dir_evict(rcl_dir_evict),
+      .err_way(err_way),
+      .gnt_exclusive(gnt_exclusive),
+      .cpl_last(cpl_last),
+      .cpl_evict(cpl_evict)
+  );
+
+  // What the commit stage does with the decision. An operation that does not wait for the
+  // host may still be sent back for another reason, which op_commit leaves free.
+  wire host_fx = (op_kind != KIND_IDLE) && wait_host;
+  wire commits = (op_kind != KIND_IDLE) && !wait_host && op_commit;
+  wire grant = commits && is_hreq;
+  wire cpl_end = commits && is_cpl && cpl_last;
+  wire dw_valid = (host_fx && wait_write) || (commits && commit_write && (is_hreq || is_cpl));
+  wire rcl_push = host_fx && wait_recall;
+  wire [3:0] rcl_tag = rcl_line[DIR_SET_W+:4];
+
+  // Host side of the protocol: grants not yet acknowledged, recalls outstanding, copies
+  logic [1:0] gack_due[LINES];
+  logic [LINES-1:0] rcl_out;
+  logic [LINES-1:0] rcl_shared;
+  logic [LINES-1:0] held;
+  logic [LINES-1:0] excl;
+  logic flipped;
+
+  wire cpl_gack = op_cpl == HWB_GRANT_ACK;
+  wire cpl_recall = (op_cpl == HWB_RECALL_ACK) || (op_cpl == HWB_RECALL_ACK_DATA);
+  wire cpl_evict_msg = (op_cpl == HWB_CLEAN_EVICT) || (op_cpl == HWB_DIRTY_EVICT);
+
+  // The host acknowledges only grants it got, answers only recalls it got, evicts only
+  // what it holds, and has acknowledged its grants of a line before it evicts that line
+  always_comb begin
+    if (rst_n && is_cpl) begin
+      assume (op_cpl <= HWB_GRANT_ACK);
+      if (cpl_gack) assume (gack_due[op_tag] != 0);
+      if (cpl_recall) assume (rcl_out[op_tag]);
+      if (cpl_evict_msg) assume (held[op_tag] && gack_due[op_tag] == 0);
+    end
+    if (rst_n && is_hreq) assume (gack_due[op_tag] != 2'd3);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int w = 0; w < DIR_WAYS; w++) dir_q[w] <= '0;
+      for (int l = 0; l < LINES; l++) gack_due[l] <= '0;
+      rcl_out <= '0;
+      rcl_shared <= '0;
+      held <= '0;
+      excl <= '0;
+      flipped <= 1'b0;
+    end else begin
+      if (dw_valid) dir_q[wr_way] <= {wr_entry[DE_W-1:DIR_TAG_W], wr_entry[3:0]};
+`ifdef DIR_FV_PARITY
+      // One stored bit flips once in the run, and parity shows it. Two flips could pass
+      // parity, which the directory does not claim to catch.
+      if (flip && !flipped && !(dw_valid && wr_way == flip_way) && flip_bit < SE_W) begin
+        dir_q[flip_way][flip_bit] <= !dir_q[flip_way][flip_bit];
+        flipped <= 1'b1;
+      end
+`endif
+
+      if (grant) begin
+        gack_due[op_tag] <= gack_due[op_tag] + 1'b1;
+        held[op_tag] <= 1'b1;
+        if (op_unique) excl[op_tag] <= 1'b1;
+      end
+      if (cpl_end && cpl_gack) gack_due[op_tag] <= gack_due[op_tag] - 1'b1;
+      if (cpl_end && cpl_evict_msg) begin
+        held[op_tag] <= 1'b0;
+        excl[op_tag] <= 1'b0;
+      end
+      if (cpl_end && cpl_recall) begin
+        rcl_out[op_tag] <= 1'b0;
+        excl[op_tag] <= 1'b0;
+        if (!rcl_shared[op_tag]) held[op_tag] <= 1'b0;
+      end
+      if (rcl_push) begin
+        rcl_out[rcl_tag] <= 1'b1;
+        rcl_shared[rcl_tag] <= rcl_to_shared;
+      end
+    end
+  end
+
+  // Properties
+  logic dup_line;
+  logic [LINES-1:0] tracked;
+  logic [LINES-1:0] tracked_excl;
+  always_comb begin
+    dup_line = 1'b0;
+    tracked = '0;
+    tracked_excl = '0;
+    for (int i = 0; i < DIR_WAYS; i++) begin
+      if (dir_use[i] && !dir_bad[i]) begin
+        tracked[dir_q[i][3:0]] = 1'b1;
+        if (entry[i][DE_STATE_LO+:DST_W] == DST_EXCL) tracked_excl[dir_q[i][3:0]] = 1'b1;
+      end
+      for (int j = i + 1; j < DIR_WAYS; j++) begin
+        if (dir_use[i] && !dir_bad[i] && dir_use[j] && !dir_bad[j] &&
+            dir_q[i][3:0] == dir_q[j][3:0])
+          dup_line = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !init) begin
+      // Every directory write names one of the harness lines
+      if (dw_valid) assert (wr_entry[DIR_TAG_W-1:4] == 0);
+
+      // A line has at most one good entry, so it is never exclusive in two entries or
+      // exclusive in one and shared in another
+      assert (!dup_line);
+
+`ifndef DIR_FV_PARITY
+      // Induction aid: without a flip every entry has good parity
+      for (int w = 0; w < DIR_WAYS; w++) assert (!dir_bad[w]);
+
+      // Every host copy has its entry, exclusive where the host may hold it exclusive
+      assert ((held & ~tracked) == '0);
+      assert ((excl & ~tracked_excl) == '0);
+`endif
+
+      // No recall while a grant of the line is unacknowledged, or while its last recall
+      // is outstanding
+      if (rcl_push) begin
+        assert (gack_due[rcl_tag] == 0);
+        assert (!rcl_out[rcl_tag]);
+        assert (rcl_line[DIR_SET_W-1:0] == 0 && rcl_line[LINE_W-1:DIR_SET_W+4] == 0);
+      end
+    end
+  end
+
+endmodule
