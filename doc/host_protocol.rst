@@ -93,31 +93,55 @@ slice, with two GPU operations and one host write per run. It checks that the
 directory records every host copy, that an exclusive host copy is exclusive in
 the directory, that a shared copy and every sys-scope read return the latest
 data, that no dirty data is lost, that a message a state does not expect is an
-error, and that from every state every run can still finish (liveness).
+error, and that from every state every run can still finish (liveness). A host
+request is served only when its line has no unacknowledged grant and no
+outstanding recall, so the grant-pending bit always belongs to the line's only
+unacknowledged grant.
 
 ``model/host_pipe.m`` models the tag pipeline cycle by cycle: four stages from
 the RAM read to commit, an ordering queue of three entries with per-line order
 and parking, a completion buffer issued first, the directory read in the RAM
 stage and written at commit, and the forwarding of directory writes and of
-recall events. It checks the directory against the host's copies, one
-operation per line between issue and commit, and that every run can finish.
+recall events. Recall waiters are woken as the queue wakes them, by directory
+set: the last record of every completion (an evict or a recall answer) wakes
+every waiter of the set, and a waiter whose recall is still outstanding parks
+again. It checks the directory against the host's copies, one operation per
+line between issue and commit, and that every run can finish.
+
+The messages model also covers a directory parity error when its constant
+``PARITY_ERRORS`` is 1 (``make model`` runs it as ``host_msgs_parity``). The
+error may hit the directory entry at any time. The first GPU operation or host
+request of the set that meets the bad entry drops it, with the grant and recall
+bits it held, and recalls its own line to invalid before it goes on. The line
+whose entry was lost is left out of the ownership checks until a recall of it
+sent after the error has been answered, because the error is uncorrectable.
+This run fails at present. When the lost entry had a grant in flight, the
+error recall can reach the host before that grant, the host answers that it
+holds nothing, and the grant then leaves a copy that no entry tracks. The
+specification does not yet say whether that is accepted as part of the
+uncorrectable error.
 
 Both models leave out the data array, the MSHRs and the write-back buffer,
-message payloads other than a small data value, more than one host agent, and
-directory parity errors. A parity error is handled by dropping the entry and
-recalling the requested line (interface specification, section Directory and
-recalls), which is an ordinary recall to invalid of a line the directory may
-not hold, a case the messages model already covers because the host answers a
-recall for a line it does not hold with RecallAck. Each finishes in seconds. ``make model`` also runs
-each model with one of its rules switched off and expects the counterexample,
-so the rules above stay justified.
+message payloads other than a small data value, and more than one host agent.
+They also leave out the recall-wait pool of the ordering queue. The pool only
+moves a waiting entry from its partition's queue quota to a separate count,
+and neither model has partitions or quotas. It changes no issue order and no
+wake-up, and nothing waits on the pool's room, because an entry that finds the
+pool full simply waits in its quota. The pipeline model has no parity errors,
+because dropping an entry is an ordinary directory write that the forwarding
+already covers. The messages model finishes in about 10 seconds and the
+pipeline model in about 10 seconds (about 80,000 and 115,000 states).
+``make model`` also runs each model with one of its rules switched off and
+expects the counterexample, so the rules above stay justified.
 
 Counterexamples as tests
 ------------------------
 
 Each counterexample is kept as a directed test case in ``dv/tests/cases``:
-``host_recall_before_grant_ack.txt``, ``host_directory_set_race.txt`` and
-``host_request_under_recall.txt``. The forwarding case is also run at unit
-level (``hod/dir_forward`` and ``hod/dir_one_set``). The top-level tests that
-replay the cases drive the host agent model of the top-level testbench and are
-listed in the known-issues file until they run.
+``host_recall_before_grant_ack.txt``, ``host_directory_set_race.txt``,
+``host_request_under_recall.txt`` and, from the parity run,
+``host_parity_recall_over_grant.txt``. The proof of the directory decision
+(``formal/hod``) adds ``host_request_before_grant_ack.txt``. The forwarding
+case is also run at unit level (``hod/dir_forward`` and ``hod/dir_one_set``).
+The top-level tests that replay the cases drive the host agent model of the
+top-level testbench and are listed in the known-issues file until they run.

@@ -8,6 +8,7 @@ const
   HOST_WRITES: 1;
   CHAN_DEPTH: 4;
   WAIT_GRANT_ACK: true;
+  PARITY_ERRORS: 0;
 
 type
   line_t: 0..NUM_LINES-1;
@@ -66,6 +67,14 @@ var
   latest: array [line_t] of val_t;
   gpu_budget: 0..GPU_OPS;
   host_write_budget: 0..HOST_WRITES;
+  -- A directory parity error leaves the entry unusable until an operation of the set meets
+  -- it. The slice then forgets the entry with its grant and recall bits. A line is lost
+  -- from the moment its entry goes bad until a recall of it, sent after the error, is
+  -- answered, and the ownership checks leave a lost line out.
+  dir_bad: boolean;
+  lost: array [line_t] of boolean;
+  error_recall: array [line_t] of boolean;
+  parity_budget: 0..PARITY_ERRORS;
 
 -- Channels are in-order queues; empty slots are left undefined
 procedure send(var c: chan_t; k: msg_kind_t; l: line_t; d: val_t; has_data: boolean);
@@ -112,12 +121,30 @@ begin
   endif;
 end;
 
+-- The first operation of the set that meets a bad entry drops it and recalls its own line
+procedure drop_bad_entry(l: line_t);
+var gone: line_t;
+begin
+  gone := dir_line;
+  dir_bad := false;
+  dir_valid := false;
+  undefine dir_line;
+  undefine dir_state;
+  slice[gone].grant_pending := false;
+  slice[gone].recall := RCL_NONE;
+  error_recall[l] := true;
+  start_recall(l, false);
+end;
+
 -- A parked host request is served once its line is idle and the directory has room
 procedure try_host_request(l: line_t);
 var other: line_t;
 begin
-  if slice[l].host_req != REQ_NONE & line_idle(l) & slice[l].gpu = GPU_NONE then
-    if dir_holds(l) | !dir_valid then
+  -- A bad entry hides its grant and recall bits, so the line looks idle
+  if slice[l].host_req != REQ_NONE & (dir_bad | line_idle(l)) & slice[l].gpu = GPU_NONE then
+    if dir_bad then
+      drop_bad_entry(l);
+    elsif dir_holds(l) | !dir_valid then
       dir_valid := true;
       dir_line := l;
       if slice[l].host_req = REQ_RS then
@@ -142,12 +169,14 @@ end;
 -- A parked GPU operation finishes, or recalls, once its line is idle
 procedure try_gpu(l: line_t);
 begin
-  if slice[l].gpu != GPU_NONE & line_idle(l) then
-    if slice[l].gpu = GPU_SYS_READ then
+  if slice[l].gpu != GPU_NONE & (dir_bad | line_idle(l)) then
+    if dir_bad then
+      drop_bad_entry(l);
+    elsif slice[l].gpu = GPU_SYS_READ then
       if dir_holds(l) & dir_state = D_E then
         start_recall(l, true);
       else
-        assert slice[l].value = latest[l] "sys-scope read returned stale data";
+        assert slice[l].value = latest[l] | lost[l] "sys-scope read returned stale data";
         slice[l].gpu := GPU_NONE;
         undefine slice[l].gpu_value;
       endif;
@@ -203,6 +232,21 @@ begin
   undefine dir_state;
   gpu_budget := GPU_OPS;
   host_write_budget := HOST_WRITES;
+  dir_bad := false;
+  for l: line_t do
+    lost[l] := false;
+    error_recall[l] := false;
+  endfor;
+  parity_budget := PARITY_ERRORS;
+end;
+
+rule "directory parity error"
+  dir_valid & !dir_bad & parity_budget > 0
+==>
+begin
+  parity_budget := parity_budget - 1;
+  dir_bad := true;
+  lost[dir_line] := true;
 end;
 
 -- Host cache
@@ -334,18 +378,24 @@ begin
     if m.kind = DIRTY_EVICT then
       slice[l].value := m.data;
     endif;
-    if dir_holds(l) then
+    if dir_holds(l) & !dir_bad then
       dir_valid := false;
       undefine dir_line;
       undefine dir_state;
     endif;
     send(gnt_chan, EVICT_ACK, l, 0, false);
   case RECALL_ACK, RECALL_ACK_DATA:
-    assert slice[l].recall != RCL_NONE "recall acknowledgement without a recall";
+    -- After a parity error the slice may have forgotten the recall this answers
+    assert slice[l].recall != RCL_NONE | parity_budget < PARITY_ERRORS
+      "recall acknowledgement without a recall";
     if m.kind = RECALL_ACK_DATA then
       slice[l].value := m.data;
     endif;
-    if dir_holds(l) then
+    if error_recall[l] & slice[l].recall != RCL_NONE then
+      error_recall[l] := false;
+      lost[l] := false;
+    endif;
+    if dir_holds(l) & !dir_bad then
       if slice[l].recall = RCL_TO_S then
         dir_state := D_S;
       else
@@ -356,7 +406,8 @@ begin
     endif;
     slice[l].recall := RCL_NONE;
   case GRANT_ACK:
-    assert slice[l].grant_pending "grant acknowledgement without a grant";
+    assert slice[l].grant_pending | parity_budget < PARITY_ERRORS
+      "grant acknowledgement without a grant";
     slice[l].grant_pending := false;
   else
     error "unexpected message on the write-back channel";
@@ -400,24 +451,24 @@ rule "quiescent"
 ==>
 begin
   for l: line_t do
-    assert host[l].dirty | slice[l].value = latest[l] "dirty data lost";
+    assert host[l].dirty | slice[l].value = latest[l] | lost[l] "dirty data lost";
   endfor;
 end;
 
 -- Ownership
 invariant "the directory records every host copy"
   forall l: line_t do
-    host[l].state != H_I -> dir_holds(l)
+    (host[l].state != H_I & !lost[l]) -> dir_holds(l)
   endforall;
 
 invariant "an exclusive host copy is exclusive in the directory"
   forall l: line_t do
-    host[l].state = H_E -> (dir_holds(l) & dir_state = D_E)
+    (host[l].state = H_E & !lost[l]) -> (dir_holds(l) & dir_state = D_E)
   endforall;
 
 invariant "a shared host copy holds the latest data"
   forall l: line_t do
-    host[l].state = H_S -> host[l].value = latest[l]
+    (host[l].state = H_S & !lost[l]) -> host[l].value = latest[l]
   endforall;
 
 -- Progress: from every state, every request and recall can still finish

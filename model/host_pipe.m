@@ -119,11 +119,13 @@ begin
   endif;
 end;
 
-procedure recall_done(l: line_t);
+-- The last record of every completion wakes all recall waiters of its directory set,
+-- whatever line they wait for. Both lines share the one set, so that is every waiter,
+-- and a waiter whose recall is still outstanding parks again when it retries.
+procedure set_event();
 begin
-  recalling[l] := false;
   for q: qidx_t do
-    if queue[q].valid & queue[q].wait = W_RECALL & queue[q].wait_line = l then
+    if queue[q].valid & queue[q].wait = W_RECALL then
       queue[q].wait := W_NONE;
       undefine queue[q].wait_line;
     endif;
@@ -134,6 +136,12 @@ begin
       pipe[s].op.recall_seen := true;
     endif;
   endfor;
+end;
+
+procedure recall_done(l: line_t);
+begin
+  recalling[l] := false;
+  set_event();
 end;
 
 procedure send_back(op: op_t; w: wait_t; l: line_t);
@@ -200,6 +208,8 @@ begin
     endif;
     if op.kind = K_RECALL_ACK then
       recall_done(op.line);
+    else
+      set_event();
     endif;
   endswitch;
 end;

@@ -21,13 +21,16 @@ check() {
   elif [ "$expect" = fail ] && grep -q 'error trace' "$out/$name.log"; then
     echo "model $name: counterexample found as expected ($(grep -m 1 -E 'failed|deadlock' "$out/$name.log" | sed 's/^\s*//'))"
   else
-    echo "model $name: FAILED (exit $rc, see $out/$name.log)"; return 1
+    echo "model $name: FAILED (exit $rc, $(grep -m 1 -E 'failed|deadlock|error' "$out/$name.log" | sed 's/^\s*//'), see $out/$name.log)"
+    return 1
   fi
 }
 
 status=0
 check host_msgs "$root/model/host_msgs.m" pass || status=1
 check host_pipe "$root/model/host_pipe.m" pass || status=1
+sed 's/PARITY_ERRORS: 0;/PARITY_ERRORS: 1;/' "$root/model/host_msgs.m" > "$out/host_msgs_parity.m"
+check host_msgs_parity "$out/host_msgs_parity.m" pass || status=1
 sed 's/WAIT_GRANT_ACK: true;/WAIT_GRANT_ACK: false;/' "$root/model/host_msgs.m" > "$out/host_msgs_no_grant_ack.m"
 check host_msgs_no_grant_ack "$out/host_msgs_no_grant_ack.m" fail || status=1
 sed 's/FORWARD: true;/FORWARD: false;/' "$root/model/host_pipe.m" > "$out/host_pipe_no_forward.m"
