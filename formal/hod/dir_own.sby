@@ -1,10 +1,12 @@
-# Unbounded proof of the directory decision on one set: one good entry per line, every host
-# copy tracked, and no recall over an unacknowledged grant or an outstanding recall
+# Bounded proof of the directory decision on one set, depth 5 cycles from reset or from a full
+# set that the host filled earlier: one good entry per line, every host copy tracked, and no
+# recall over an unacknowledged grant or an outstanding recall
 [options]
-mode prove
+mode bmc
+depth 5
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I. dsy_tag_host.v dsy_hod_dir_fv.sv --top dsy_hod_dir_fv

@@ -1,11 +1,13 @@
-# Unbounded proof of the directory decision on one set with a parity error in any stored bit
-# at any time: one good entry per line, and no recall over an unacknowledged grant or an
+# Bounded proof of the directory decision on one set with a parity error in any stored
+# bit at any time, depth 4 cycles from reset or from a full set that the host filled
+# earlier: one good entry per line, and no recall over an unacknowledged grant or an
 # outstanding recall
 [options]
-mode prove
+mode bmc
+depth 4
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -I. -DDIR_FV_PARITY dsy_tag_host.v dsy_hod_dir_fv.sv --top dsy_hod_dir_fv

@@ -14,7 +14,9 @@ module dsy_hod_dir_fv (
     input logic rcl_room,
     input logic flip,
     input logic [2:0] flip_way,
-    input logic [3:0] flip_bit
+    input logic [3:0] flip_bit,
+    input logic pre_full,
+    input logic [7:0] pre_excl
 );
 
   localparam int CAPACITY_KIB = 128;
@@ -36,6 +38,28 @@ module dsy_hod_dir_fv (
   always_ff @(posedge clk) init <= 1'b0;
   always_comb if (init) assume (!rst_n);
   always_comb if (!init) assume (rst_n);
+
+  // The run starts from the empty set or from a full one that the host filled earlier:
+  // line w in way w, shared or exclusive, every grant acknowledged and no recall
+  // outstanding, so a directory eviction is one request away
+  logic pre_full_q;
+  logic [7:0] pre_excl_q;
+  always_ff @(posedge clk) begin
+    pre_full_q <= pre_full;
+    pre_excl_q <= pre_excl;
+  end
+  always_comb begin
+    if (!init) begin
+      assume (pre_full == pre_full_q);
+      assume (pre_excl == pre_excl_q);
+    end
+  end
+
+  function automatic logic [9:0] preload(input int w);
+    logic [8:0] body;
+    body = {3'b000, pre_excl[w] ? DST_EXCL : DST_SHARED, 4'(w)};
+    return pre_full ? {^body, body} : 10'd0;
+  endfunction
 
   // The set as the commit stage sees it. Forwarding in the RAM shadow makes every write
   // visible to the next operation, so the harness applies writes at once. Tags above the
@@ -162,12 +186,16 @@ module dsy_hod_dir_fv (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int w = 0; w < DIR_WAYS; w++) dir_q[w] <= '0;
+      for (int w = 0; w < DIR_WAYS; w++) dir_q[w] <= preload(w);
       for (int l = 0; l < LINES; l++) gack_due[l] <= '0;
       rcl_out <= '0;
       rcl_shared <= '0;
       held <= '0;
       excl <= '0;
+      for (int w = 0; w < DIR_WAYS; w++) begin
+        held[w] <= pre_full;
+        excl[w] <= pre_full && pre_excl[w];
+      end
       flipped <= 1'b0;
     end else begin
       if (dw_valid) dir_q[wr_way] <= {wr_entry[DE_W-1:DIR_TAG_W], wr_entry[3:0]};
@@ -206,14 +234,23 @@ module dsy_hod_dir_fv (
   logic dup_line;
   logic [LINES-1:0] tracked;
   logic [LINES-1:0] tracked_excl;
+  logic [LINES-1:0] tracked_gpend;
+  logic [LINES-1:0] tracked_rcl;
+  logic [LINES-1:0] tracked_rcl_shared;
   always_comb begin
     dup_line = 1'b0;
     tracked = '0;
     tracked_excl = '0;
+    tracked_gpend = '0;
+    tracked_rcl = '0;
+    tracked_rcl_shared = '0;
     for (int i = 0; i < DIR_WAYS; i++) begin
       if (dir_use[i] && !dir_bad[i]) begin
-        tracked[dir_q[i][3:0]] = 1'b1;
+        if (entry[i][DE_STATE_LO+:DST_W] != DST_NONE) tracked[dir_q[i][3:0]] = 1'b1;
         if (entry[i][DE_STATE_LO+:DST_W] == DST_EXCL) tracked_excl[dir_q[i][3:0]] = 1'b1;
+        if (entry[i][DE_GPEND]) tracked_gpend[dir_q[i][3:0]] = 1'b1;
+        if (entry[i][DE_RCL]) tracked_rcl[dir_q[i][3:0]] = 1'b1;
+        if (entry[i][DE_RCL_SHARED]) tracked_rcl_shared[dir_q[i][3:0]] = 1'b1;
       end
       for (int j = i + 1; j < DIR_WAYS; j++) begin
         if (dir_use[i] && !dir_bad[i] && dir_use[j] && !dir_bad[j] &&
@@ -233,10 +270,19 @@ module dsy_hod_dir_fv (
       assert (!dup_line);
 
 `ifndef DIR_FV_PARITY
-      // Induction aid: without a flip every entry has good parity
+      // Without a flip every entry has good parity, a line has at most one unacknowledged
+      // grant, and an entry's grant and recall bits match the grants and recalls on the
+      // channels
       for (int w = 0; w < DIR_WAYS; w++) assert (!dir_bad[w]);
+      for (int l = 0; l < LINES; l++) begin
+        assert (gack_due[l] <= 2'd1);
+        assert ((gack_due[l] != 0) == tracked_gpend[l]);
+        assert (rcl_out[l] == tracked_rcl[l]);
+        if (rcl_out[l]) assert (rcl_shared[l] == tracked_rcl_shared[l] && gack_due[l] == 0);
+      end
 
-      // Every host copy has its entry, exclusive where the host may hold it exclusive
+      // Every host copy has its entry, shared or exclusive, and exclusive where the host
+      // may hold it exclusive
       assert ((held & ~tracked) == '0);
       assert ((excl & ~tracked_excl) == '0);
 `endif
