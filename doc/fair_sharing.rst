@@ -206,10 +206,17 @@ The grant shape, the spread bound and the wait bound of 511 are also proved
 with SymbiYosys at two partitions, by k-induction, so from any reachable
 state and for any weights, costs and take. The proof at three partitions was
 tried and did not finish within 20 minutes, so it is not part of the suite.
-The ingress proofs, at one client port (three sources) and two partitions
-with an abstract ordering queue of three entries, show by k-induction that the
-queue quota and capacity are never exceeded, that at most one chunk is admitted
-per cycle and only a complete one, and that a complete chunk whose partition
-and queue have room is always admitted in the next cycle. A bounded check to
-depth 22 shows that, with equal weights, a waiting chunk sees at most eight
-other chunks admitted before its own.
+The ingress proofs run at one client port (four sources with the copy engine,
+host I/O and host requests) and two partitions, with an abstract ordering queue
+of three entries that may also move an entry to the recall-wait pool and back.
+They show by k-induction that the queue capacity is never exceeded, that at
+most one chunk is admitted per cycle and only a complete one, and that a
+complete chunk whose partition and queue have room is always admitted in the
+next cycle. A partition holds at most its queue quota in occupancy, in flight
+and in the port registers, except after one of its recall waiters has come
+back from the pool. It may then be over its quota by at most its pool share,
+and it gets no new chunk until it is under the quota again. A bounded check to
+depth 16 (``make formal``) shows that, with equal weights, a waiting chunk
+sees at most eight other chunks admitted before its own. The previous release
+ran this check to depth 22 with three sources, which now takes far longer than
+the time CI allows.

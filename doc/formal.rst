@@ -1,0 +1,135 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys, at small sizes, what random simulation is least
+likely to hit: same-line order and nothing lost or duplicated in the ordering
+queue, one MSHR per line and quotas in the MSHR file, quotas and bounded waits
+at the arbiters, and exclusive ownership in the directory decision. Each proof
+has a harness under ``formal/<unit>`` that instantiates the unit, drives its
+inputs with free choices restricted only by what the rest of the slice
+guarantees, and states the properties as assertions over registered history.
+Every such property is also written as a concurrent assertion in the unit's
+bound checker in ``dv/sva``, so it runs in every simulation of the unit, at the
+full size.
+
+``make formal`` runs every ``.sby`` file under ``formal/``, as many at a time
+as there are cores, and prints one line per proof and a tally. It fails when
+any proof fails, ends without a verdict or runs past its time limit (600 s
+each, ``FORMAL_TIMEOUT``). A bounded proof (mode ``bmc``) shows that no
+violation exists within the stated number of cycles from reset. An unbounded
+proof (mode ``prove``, by k-induction or PDR) covers every reachable state.
+
+Proofs
+------
+
+=========================  ================================  ===========  ==========================================================
+Proof                      Unit and size                     Kind         Properties
+=========================  ================================  ===========  ==========================================================
+``hnq/hnq_order_bmc9``     ordering queue, 8 entries,        depth 9      one operation per line between issue and commit; a queue
+                           2 partitions, 4 lines on 2 sets,               issue is the oldest entry of its line not yet done
+                           two-cycle pipeline
+``hnq/hnq_count_bmc12``    as above, four-cycle pipeline,    depth 12     no entry issued twice; free count follows admissions and
+                           queue quotas 8 and 4                           done commits; each partition's entries are in its
+                                                                          occupancy or in the recall-wait pool, within its pool share
+``hnq/hnq_progress_bmc13`` as the order proof, every port    depth 13     while any entry is ready, an issue follows within six cycles
+                           with response space
+``mshr/mshr_bmc16``        MSHR file, 4 entries,             depth 16     one MSHR per line; allocation, fill and free name the right
+                           2 partitions, 4 lines                          entries; every waiting read answered once and never lost
+                                                                          with its entry; MSHR quota never exceeded
+``ingress/ingress_quota``  ingress arbiter, 4 sources,       unbounded    queue capacity; at most one admission per cycle, only of a
+                           2 partitions, abstract queue of                complete chunk; work conserving; queue quota, and quota
+                           3 entries with the pool                        plus pool share after a woken recall waiter returns
+``ingress/ingress_wait``   as above, equal weights and       depth 16     a waiting complete chunk sees at most 8 other admissions
+``_bmc16``                 quotas
+``wfq/wfq_n2``             fair scheduler, 2 requesters      unbounded    one grant, only to a requester, and one whenever any
+                                                                          requests; lookup and charge registers match the reciprocal
+                                                                          table; virtual times within 2^17; a waiting requester sees
+                                                                          at most 511 used grants to another
+``hod/dir_own``            directory decision, one set of    depth 5      a line has at most one good entry; every host copy has its
+                           8 entries, 16 lines, from reset                entry, exclusive where the host may hold it exclusive; at
+                           or from a full set                             most one unacknowledged grant per line, and the entry's
+                                                                          grant and recall bits match the channels; no recall while
+                                                                          a grant of the line is unacknowledged or while its recall
+                                                                          is outstanding
+``hod/dir_parity``         as above, one bit of one entry    depth 4      as above, without the host-copy and entry-bit checks,
+                           flips at any time                              which a lost entry cannot keep
+=========================  ================================  ===========  ==========================================================
+
+The ordering-queue harness replaces the fair scheduler by a free choice, so
+its properties hold for any grant order, and starts data flops at zero. The
+directory harness holds the set in registers and applies each write at once,
+as the forwarding of the RAM shadow makes it visible to the next operation,
+and it models the host side by the protocol rules: the host acknowledges only
+grants it got, answers only recalls it got, and evicts only what it holds,
+after acknowledging its grants of that line. Any operation that does not wait
+for the host may still be sent back for another reason, which the harness
+leaves free.
+
+The directory harness starts either from reset or from a full set of eight
+lines that the host filled earlier, shared or exclusive with every grant
+acknowledged, so that a directory eviction is one request away. Tags above the
+harness lines are zero, so it stores an entry in ten bits and checks that every
+write fits.
+
+The depths are chosen so that ``make formal`` stays within about five minutes
+on two cores. The MSHR proof ran to depth 17 on this RTL once, outside CI, in
+about eleven minutes on a loaded machine. The directory proofs were also tried
+unbounded, by PDR and by k-induction with the entry-bit checks as induction
+aids, and neither finished within ten minutes. The three-partition proof of
+the fair scheduler did not finish within 20 minutes and is not in the suite.
+
+Checker twins
+-------------
+
+=========================  =====================================================
+Proof                      Bound checker
+=========================  =====================================================
+ordering queue             ``dv/sva/hnq_sva.sv``
+MSHR file                  ``dv/sva/mshr_sva.sv``
+ingress arbiter            ``dv/sva/ingress_sva.sv``
+fair scheduler             ``dv/sva/wfq_sva.sv``
+directory decision         ``dv/sva/tag_host_sva.sv`` (bound into the commit
+                           stage)
+=========================  =====================================================
+
+A checker states the same rule for the full-size unit in its real
+surroundings, so a few differ in form. The wait bound of the ingress holds
+only with equal weights and is not checked in simulation, where weights
+differ. The directory checker sees one set per cycle, so it checks the host
+copies of the line at commit against the set it reads, and it leaves out a set
+with a parity error.
+
+Results
+-------
+
+The table gives one run of ``make formal`` with two proofs at a time and an
+empty ``HOME``, on a shared machine under heavy load (load average about 25 on
+8 cores). The whole run took 178 s.
+
+=========================  ===========  ==========================================  =======
+Proof                      Kind         Result                                      Time
+=========================  ===========  ==========================================  =======
+``hnq_count_bmc12``        depth 12     proved                                      43 s
+``hnq_order_bmc9``         depth 9      proved                                      51 s
+``hnq_progress_bmc13``     depth 13     proved                                      18 s
+``dir_own``                depth 5      fails at step 3: a second grant of a line   29 s
+                                        before the first is acknowledged
+``dir_parity``             depth 4      fails at step 3: the error path recalls a   24 s
+                                        line whose grant is in flight
+``ingress_quota``          unbounded    proved                                      12 s
+``ingress_wait_bmc16``     depth 16     proved                                      27 s
+``mshr_bmc16``             depth 16     proved                                      84 s
+``wfq_n2``                 unbounded    proved                                      36 s
+=========================  ===========  ==========================================  =======
+
+The directory failure is a design fault. A host request that hits an entry
+whose grant is still unacknowledged is granted at once, so the GrantAck of the
+older grant clears the grant-pending bit while the newer grant is in flight,
+and a later recall can overtake the newer grant (test case
+``host_request_before_grant_ack.txt``). On a copy of the decision where such a
+request waits for the GrantAck, ``dir_own`` found no failure to depth 5, and
+``dir_parity`` still fails at step 3: a parity error on an entry whose grant is
+in flight makes the error path recall the line over that grant. The messages
+model with a parity error finds the same (host ownership protocol
+specification, section Models), and the specification does not yet say
+whether that is accepted as part of the uncorrectable error.

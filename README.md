@@ -43,7 +43,7 @@ the small build, and a line of `dv/top/tests.list` names its build
 | dv/ | top-level testbench (`dv/top`), unit testbenches (`dv/unit`), bound assertion checkers (`dv/sva`), mutant table (`dv/mutants`), test inputs (`dv/tests/cases`) |
 | formal/ | SymbiYosys proofs |
 | model/ | rumur models of the host ownership protocol |
-| doc/ | interface specification, microarchitecture, registers, fair sharing, host protocol, design review |
+| doc/ | interface specification, microarchitecture, registers, fair sharing, host protocol, formal proofs, design review |
 | sw/ | C register header |
 | syn/ | OpenROAD flow configuration and constraints |
 | scripts/ | the short scripts the Makefile calls |
@@ -51,16 +51,17 @@ the small build, and a line of `dv/top/tests.list` names its build
 ## Test command
 
 ```
-make lint elab test
+make lint elab test formal
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both shipped builds, `make elab`
 elaborates both in Yosys and fails on any latch, combinational loop, undriven or
 multiply driven net, and `make test` builds every testbench and runs every
 listed test with assertions on, from random initial state, on fixed seeds. It
-ends with a line `N passed, N failed`. `make formal` runs the proofs and `make
-model` the protocol models, both outside CI for now. `.ci/run` runs the same
-three targets. `make mutants` applies each row of the mutant table
+ends with a line `N passed, N failed`. `make formal` runs the SymbiYosys proofs
+(`doc/formal.rst`), one per core, prints a line per proof and a tally, and fails
+on any failed or undecided proof. `make model` runs the protocol models outside
+CI. `.ci/run` runs lint, elab, test and formal. `make mutants` applies each row of the mutant table
 (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the tree and runs
 the test or the eqy equivalence proof that the row names. It runs outside CI
 until every row is killed, proved or waived.
@@ -149,13 +150,13 @@ timing is not met.
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
-| Host protocol models | no error | no error, and each rule's counterexample found with the rule off | `make model` |
+| Host protocol models | no error | no error without parity errors, and each rule's counterexample found with the rule off; with one directory parity error the messages model finds a recall over a grant in flight (see the known-issues file) | `make model` |
 | Synthesis at 1 MiB, cells and area, on an earlier tree without the atomic ALU and the maintenance engine | none | 1,261,184 cells, 680,956 um2 (macros: 128 fakeram7_2048x39, 218 fakeregfile_128x64, 36 fakeregfile_64x64, 228 fakeregfile_32x46) | `make synth` |
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | -4875 ps, 1809 failing endpoints (missed; see the known-issues file) | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +686 ps, ordering queue +1078 ps, memory port +1516 ps | `make synth` |
 | Synthesis at 128 KiB, cells | none | not run | `make synth SYNTH_KIB=128` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 18 killed and 1 proved equivalent (M04), 2 waived (M08, M14), 7 survived (M11, M17, M18, M21, M23, M24, M27), 2 not yet run (M02, M31) | `make mutants` |
-| Proofs at small sizes | pass | not rerun on this release; last results in the known-issues file | `make formal` |
+| Proofs at small sizes | pass | 7 of 9 proved; both directory proofs fail on a design fault (see the known-issues file) | `make formal` |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
 life from allocation to free, memory latency, fill and answer times, stalls and
