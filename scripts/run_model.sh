@@ -21,7 +21,7 @@ check() {
   elif [ "$expect" = fail ] && grep -q 'error trace' "$out/$name.log"; then
     echo "model $name: counterexample found as expected ($(grep -m 1 -E 'failed|deadlock' "$out/$name.log" | sed 's/^\s*//'))"
   else
-    echo "model $name: FAILED (exit $rc, $(grep -m 1 -E 'failed|deadlock|error' "$out/$name.log" | sed 's/^\s*//'), see $out/$name.log)"
+    echo "model $name: FAILED (exit $rc, $(grep -m 1 -E 'failed|deadlock' "$out/$name.log" | sed 's/^\s*//'), see $out/$name.log)"
     return 1
   fi
 }
