@@ -323,6 +323,10 @@ module dsy_hnq_fv #(
         assert (8'(u_dut.hnq_pool_part_q[p]) <= ((quota_in[p] < 8) ? 8'd1 : (quota_in[p] >> 2)));
       end
       assert (u_dut.hnq_pool_cnt_q <= 5'd16);
+
+      // Reached within the depth: an entry in the pool, and one woken from it
+      cover (u_dut.hnq_pool_cnt_q != 0);
+      cover (u_dut.pos_pool_leave != 0);
     end
   end
 `endif
