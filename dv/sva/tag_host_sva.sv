@@ -87,8 +87,22 @@ module dsy_tag_host_sva #(
   wire cpl_evict = tp_cpl_end && (cpl_op == CPL_CLEAN_EVICT || cpl_op == CPL_DIRTY_EVICT);
   wire cpl_recall = tp_cpl_end && (cpl_op == CPL_RECALL_ACK || cpl_op == CPL_RECALL_ACK_DATA);
 
-  // Updated in the middle of the cycle, so the checks at the next edge see the commits
-  // of this cycle and those at this edge do not
+  logic [DE_W-1:0] own_entry;
+  always_comb begin
+    own_entry = '0;
+    for (int w = 0; w < DIR_WAYS; w++) begin
+      if (tp_dir_match_s4[w]) own_entry = tp_dir_entries_s4[w*DE_W+:DE_W];
+    end
+  end
+
+  // The checks against the host side are worked out in the middle of the cycle, before
+  // the commit of this cycle enters the host side, and asserted at the next edge. The
+  // host side cannot be updated at the edge, because it is kept in associative arrays.
+  logic gack_fail;
+  logic twice_fail;
+  logic held_fail;
+  logic excl_fail;
+
   always @(negedge clk) begin
     if (!rst_n) begin
       gack_due.delete();
@@ -96,7 +110,20 @@ module dsy_tag_host_sva #(
       rcl_shared.delete();
       held.delete();
       excl.delete();
+      gack_fail = 1'b0;
+      twice_fail = 1'b0;
+      held_fail = 1'b0;
+      excl_fail = 1'b0;
     end else begin
+      // A set with a parity error is left out of the copy checks, because its entry may
+      // be lost
+      gack_fail = rcl_push && gack_due.exists(rcl_line) && gack_due[rcl_line] != 0;
+      twice_fail = rcl_push && rcl_out.exists(rcl_line) && rcl_out[rcl_line];
+      held_fail = dir_op && tp_dir_bad_s4 == '0 && held.exists(line) && held[line] &&
+          tp_dir_match_s4 == '0;
+      excl_fail = dir_op && tp_dir_bad_s4 == '0 && excl.exists(line) && excl[line] &&
+          own_entry[STATE_LO+:2] != ST_EXCL;
+
       // One operation commits per cycle, so at most one of these applies
       if (gnt_push) begin
         gack_due[gnt_line] = (gack_due.exists(gnt_line) ? gack_due[gnt_line] : 0) + 1;
@@ -121,29 +148,16 @@ module dsy_tag_host_sva #(
   end
 
   // No recall over an unacknowledged grant of the line, and one recall per line at a time
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rcl_push |-> !gack_due.exists(rcl_line) || gack_due[rcl_line] == 0)
+  assert property (@(posedge clk) disable iff (!rst_n) !gack_fail)
   else $error("tag_host: recall of %h while a grant of it is unacknowledged", rcl_line);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rcl_push |-> !rcl_out.exists(rcl_line) || !rcl_out[rcl_line])
+  assert property (@(posedge clk) disable iff (!rst_n) !twice_fail)
   else $error("tag_host: second recall of %h while one is outstanding", rcl_line);
 
   // Every host copy of the line in hand has its entry, exclusive where the host may hold
-  // it exclusive. A set with a parity error is left out, because its entry may be lost.
-  logic [DE_W-1:0] own_entry;
-  always_comb begin
-    own_entry = '0;
-    for (int w = 0; w < DIR_WAYS; w++) begin
-      if (tp_dir_match_s4[w]) own_entry = tp_dir_entries_s4[w*DE_W+:DE_W];
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dir_op && tp_dir_bad_s4 == '0 && held.exists(line) && held[line] |-> tp_dir_match_s4 != '0)
+  // it exclusive
+  assert property (@(posedge clk) disable iff (!rst_n) !held_fail)
   else $error("tag_host: the host may hold %h but the directory has no entry", line);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dir_op && tp_dir_bad_s4 == '0 && excl.exists(line) && excl[line] |->
-      own_entry[STATE_LO+:2] == ST_EXCL)
+  assert property (@(posedge clk) disable iff (!rst_n) !excl_fail)
   else $error("tag_host: the host may hold %h exclusive but its entry is not", line);
 
 endmodule
