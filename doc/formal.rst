@@ -8,50 +8,53 @@ at the arbiters, and exclusive ownership in the directory decision. Each proof
 has a harness under ``formal/<unit>`` that instantiates the unit, drives its
 inputs with free choices restricted only by what the rest of the slice
 guarantees, and states the properties as assertions over registered history.
-Every such property is also written as a concurrent assertion in the unit's
-bound checker in ``dv/sva``, so it runs in every simulation of the unit, at the
-full size.
+Every such property but one (the ingress wait bound, below) is also written as
+a concurrent assertion in the unit's bound checker in ``dv/sva``, so it runs in
+every simulation of the unit, at the full size.
 
 ``make formal`` runs every ``.sby`` file under ``formal/``, as many at a time
 as there are cores, and prints one line per proof and a tally. It fails when
 any proof fails, ends without a verdict or runs past its time limit (600 s
 each, ``FORMAL_TIMEOUT``). A bounded proof (mode ``bmc``) shows that no
-violation exists within the stated number of cycles from reset. An unbounded
+violation exists within the stated number of cycles from its start state. An unbounded
 proof (mode ``prove``, by k-induction or PDR) covers every reachable state.
 
 Proofs
 ------
 
+Each proof is the ``.sby`` file of its name under ``formal/hnq``,
+``formal/mshr``, ``formal/ingress``, ``formal/wfq`` or ``formal/hod``.
+
 =========================  ================================  ===========  ==========================================================
 Proof                      Unit and size                     Kind         Properties
 =========================  ================================  ===========  ==========================================================
-``hnq/hnq_order_bmc9``     ordering queue, 8 entries,        depth 9      one operation per line between issue and commit; a queue
+``hnq_order_bmc9``         ordering queue, 8 entries,        depth 9      one operation per line between issue and commit; a queue
                            2 partitions, 4 lines on 2 sets,               issue is the oldest entry of its line not yet done
                            two-cycle pipeline
-``hnq/hnq_count_bmc12``    as above, four-cycle pipeline,    depth 12     no entry issued twice; free count follows admissions and
+``hnq_count_bmc12``        as above, four-cycle pipeline,    depth 12     no entry issued twice; free count follows admissions and
                            queue quotas 8 and 4                           done commits; each partition's entries are in its
                                                                           occupancy or in the recall-wait pool, within its pool share
-``hnq/hnq_progress_bmc13`` as the order proof, every port    depth 13     while any entry is ready, an issue follows within six cycles
+``hnq_progress_bmc13``     as the order proof, every port    depth 13     while any entry is ready, an issue follows within six cycles
                            with response space
-``mshr/mshr_bmc16``        MSHR file, 4 entries,             depth 16     one MSHR per line; allocation, fill and free name the right
+``mshr_bmc16``             MSHR file, 4 entries,             depth 16     one MSHR per line; allocation, fill and free name the right
                            2 partitions, 4 lines                          entries; every waiting read answered once and never lost
                                                                           with its entry; MSHR quota never exceeded
-``ingress/ingress_quota``  ingress arbiter, 4 sources,       unbounded    queue capacity; at most one admission per cycle, only of a
+``ingress_quota``          ingress arbiter, 4 sources,       unbounded    queue capacity; at most one admission per cycle, only of a
                            2 partitions, abstract queue of                complete chunk; work conserving; queue quota, and quota
                            3 entries with the pool                        plus pool share after a woken recall waiter returns
-``ingress/ingress_wait``   as above, equal weights and       depth 16     a waiting complete chunk sees at most 8 other admissions
-``_bmc16``                 quotas
-``wfq/wfq_n2``             fair scheduler, 2 requesters      unbounded    one grant, only to a requester, and one whenever any
+``ingress_wait_bmc16``     as above, equal weights and       depth 16     a waiting complete chunk sees at most 8 other admissions
+                           quotas
+``wfq_n2``                 fair scheduler, 2 requesters      unbounded    one grant, only to a requester, and one whenever any
                                                                           requests; lookup and charge registers match the reciprocal
                                                                           table; virtual times within 2^17; a waiting requester sees
                                                                           at most 511 used grants to another
-``hod/dir_own``            directory decision, one set of    depth 5      a line has at most one good entry; every host copy has its
+``dir_own``                directory decision, one set of    depth 5      a line has at most one good entry; every host copy has its
                            8 entries, 16 lines, from reset                entry, exclusive where the host may hold it exclusive; at
                            or from a full set                             most one unacknowledged grant per line, and the entry's
                                                                           grant and recall bits match the channels; no recall while
                                                                           a grant of the line is unacknowledged or while its recall
                                                                           is outstanding
-``hod/dir_parity``         as above, one bit of one entry    depth 4      as above, without the host-copy and entry-bit checks,
+``dir_parity``             as above, one bit of one entry    depth 4      as above, without the host-copy and entry-bit checks,
                            flips at any time                              which a lost entry cannot keep
 =========================  ================================  ===========  ==========================================================
 
@@ -59,8 +62,9 @@ The ordering-queue harness replaces the fair scheduler by a free choice, so
 its properties hold for any grant order, and starts data flops at zero. Its
 count proof also carries two cover statements, an entry in the recall-wait pool
 and one woken from it. They are not part of ``make formal``, and a run of the
-same task in cover mode (smtbmc, yices) reached both at step 8. The
-directory harness holds the set in registers and applies each write at once,
+same task in cover mode (smtbmc, yices) reached both at step 8.
+
+The directory harness holds the set in registers and applies each write at once,
 as the forwarding of the RAM shadow makes it visible to the next operation,
 and it models the host side by the protocol rules: the host acknowledges only
 grants it got, answers only recalls it got, and evicts only what it holds,
@@ -135,4 +139,6 @@ request waits for the GrantAck, ``dir_own`` found no failure to depth 5, and
 in flight makes the error path recall the line over that grant. The messages
 model with a parity error finds the same (host ownership protocol
 specification, section Models), and the specification does not yet say
-whether that is accepted as part of the uncorrectable error.
+whether that is accepted as part of the uncorrectable error. Once the fault is
+fixed, ``dir_own`` runs all five steps, which took about 130 s here, so the
+whole run will take about four minutes on two cores.
