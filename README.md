@@ -59,8 +59,8 @@ elaborates both in Yosys and fails on any latch, combinational loop, undriven or
 multiply driven net, and `make test` builds every testbench and runs every
 listed test with assertions on, from random initial state, on fixed seeds. It
 ends with a line `N passed, N failed`. `make formal` runs the SymbiYosys proofs
-(`doc/formal.rst`), one per core, prints a line per proof and a tally, and fails
-on any failed or undecided proof. `make model` runs the protocol models outside
+described in the formal proofs document, one per core, prints a line per proof
+and a tally, and fails on any failed or undecided proof. `make model` runs the protocol models outside
 CI. `.ci/run` runs lint, elab, test and formal. `make mutants` applies each row of the mutant table
 (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the tree and runs
 the test or the eqy equivalence proof that the row names. It runs outside CI
