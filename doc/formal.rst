@@ -62,7 +62,9 @@ The ordering-queue harness replaces the fair scheduler by a free choice, so
 its properties hold for any grant order, and starts data flops at zero. Its
 count proof also carries two cover statements, an entry in the recall-wait pool
 and one woken from it. They are not part of ``make formal``, and a run of the
-same task in cover mode (smtbmc, yices) reached both at step 8.
+same task in cover mode (smtbmc, yices) reached both at step 8, and on a copy
+of the queue that does not count a woken waiter back into its partition's
+occupancy, the count proof fails at step 9.
 
 The directory harness holds the set in registers and applies each write at once,
 as the forwarding of the RAM shadow makes it visible to the next operation,
