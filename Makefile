@@ -50,7 +50,7 @@ pnr:
 
 # One unit alone, through synthesis and floorplan timing: make synth_unit UNIT=atomic_alu
 UNIT ?= atomic_alu
-UNIT_WORK := $(TMPDIR)/dsy_flow/$(UNIT)
+UNIT_WORK := $(or $(DSY_FLOW_DIR),$(TMPDIR)/dsy_flow)/$(UNIT)
 UNIT_REPORTS := $(UNIT_WORK)/reports/asap7/dsy_$(UNIT)/base
 
 synth_unit:

@@ -66,6 +66,16 @@ PLRU data, lookups), compare and way select, mask read and victim choice,
 and commit. The commit stage drives its outputs from its stage register in the
 commit cycle.
 
+The victim choice is the longest chain of the mask-read stage, so that stage is
+built to end soon after it. The victim and the line's fields are picked with
+one-hot way selects, the compare of the stage's set with the commit stage's
+set is registered a stage early, and the banks an operation needs are only
+picked at commit, from the registered way. The mask RAM is one RAM per way,
+read at the set alone with a read enable per way, so the late way choice
+never drives an address. Each way's RAMs take their read and write sets from
+their own copies of the stage registers, because a single register cannot
+drive the address pins of every macro in time.
+
 Ports to ingress
 ----------------
 
@@ -572,11 +582,12 @@ specification).
 Mask RAM
 ~~~~~~~~
 
-The byte-valid masks of partial sectors are in one 1R1W RAM of 128-bit rows:
+The byte-valid masks of partial sectors are in one 1R1W RAM of 128-bit rows
+per way, indexed by set:
 
 .. code-block:: text
 
-   u_tag_pipe.u_mask_ram.mem[{SET, WAY}]
+   u_tag_pipe.g_way[WAY].u_mask_ram.mem[SET]
 
 Bit ``32*s + b`` is byte ``b`` of sector ``s``. The mask RAM has no parity,
 so a changed mask is not an error but changes which bytes the line holds. It

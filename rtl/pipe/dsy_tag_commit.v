@@ -34,8 +34,8 @@ module dsy_tag_commit (
     depend_s3,
     mnt_more_s3,
     plru_s3,
-    bank_op_s3,
-    bank_vic_s3,
+    sectors_s3,
+    bank_lsb_s3,
     err_s3,
     err_uncorr_s3,
     err_way_s3,
@@ -47,7 +47,6 @@ module dsy_tag_commit (
     dir_rcl_s3,
     dir_gpend_s3,
     dir_bad_s3,
-    bank_all_s3,
     dir_rr_ptr,
     rcl_room,
     gnt_free_slot,
@@ -225,8 +224,8 @@ module dsy_tag_commit (
   input depend_s3;
   input mnt_more_s3;
   input [PLRU_W-1:0] plru_s3;
-  input [NUM_BANKS-1:0] bank_op_s3;
-  input [NUM_BANKS-1:0] bank_vic_s3;
+  input [3:0] sectors_s3;
+  input bank_lsb_s3;
   input err_s3;
   input err_uncorr_s3;
   input [WAY_W-1:0] err_way_s3;
@@ -240,7 +239,6 @@ module dsy_tag_commit (
   input [DIR_WAYS-1:0] dir_rcl_s3;
   input [DIR_WAYS-1:0] dir_gpend_s3;
   input [DIR_WAYS-1:0] dir_bad_s3;
-  input [NUM_BANKS-1:0] bank_all_s3;
 
   // Host agent status of this cycle
   input [DIR_WAY_W-1:0] dir_rr_ptr;
@@ -419,8 +417,8 @@ module dsy_tag_commit (
   reg tp_mnt_more_s4;
   reg tp_quiet_s4;
   reg [PLRU_W-1:0] tp_plru_s4;
-  reg [NUM_BANKS-1:0] tp_bank_op_s4;
-  reg [NUM_BANKS-1:0] tp_bank_vic_s4;
+  reg [3:0] tp_sectors_s4;
+  reg tp_bank_lsb_s4;
   reg tp_err_s4;
   reg tp_err_uncorr_s4;
   reg [WAY_W-1:0] tp_err_way_s4;
@@ -432,7 +430,6 @@ module dsy_tag_commit (
   reg [DIR_WAYS-1:0] tp_dir_rcl_s4;
   reg [DIR_WAYS-1:0] tp_dir_gpend_s4;
   reg [DIR_WAYS-1:0] tp_dir_bad_s4;
-  reg [NUM_BANKS-1:0] tp_bank_all_s4;
 
   wire [SET_W-1:0] tp_set_s3 = op_s3[OP_LINE_LO+:SET_W];
   wire tp_fire;
@@ -496,8 +493,8 @@ module dsy_tag_commit (
     tp_mnt_more_s4 <= mnt_more_s3;
     tp_quiet_s4 <= tp_quiet_s3;
     tp_plru_s4 <= (tp_fire & tp_touch & (tp_set_s3 == set_s4)) ? plru_new_s4 : plru_s3;
-    tp_bank_op_s4 <= bank_op_s3;
-    tp_bank_vic_s4 <= bank_vic_s3;
+    tp_sectors_s4 <= sectors_s3;
+    tp_bank_lsb_s4 <= bank_lsb_s3;
     tp_err_s4 <= err_s3;
     tp_err_uncorr_s4 <= err_uncorr_s3;
     tp_err_way_s4 <= err_way_s3;
@@ -508,7 +505,6 @@ module dsy_tag_commit (
     tp_dir_rcl_s4 <= dir_rcl_s3;
     tp_dir_gpend_s4 <= dir_gpend_s3;
     tp_dir_bad_s4 <= dir_bad_s3;
-    tp_bank_all_s4 <= bank_all_s3;
   end
 
   // Operation fields
@@ -769,10 +765,17 @@ module dsy_tag_commit (
   // Maintenance write-backs count against the quota of the partition that owns the line
   wire [PART_W-1:0] tp_wb_part = tp_is_mnt ? tp_owner : tp_part;
   wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_wb_part];
-  wire [NUM_BANKS-1:0] tp_banks = ((tp_act_hit | tp_act_write | tp_act_atomic) ? tp_bank_op_s4 :
+  // Banks are picked here from the registered way parity, because the way is only known
+  // late in the mask-read stage
+  wire [NUM_BANKS-1:0] tp_bank_all = {4{tp_bank_lsb_s4, ~tp_bank_lsb_s4}};
+  wire [NUM_BANKS-1:0] tp_bank_op = tp_bank_all & {{2{tp_sectors_s4[3]}}, {2{tp_sectors_s4[2]}},
+      {2{tp_sectors_s4[1]}}, {2{tp_sectors_s4[0]}}};
+  wire [NUM_BANKS-1:0] tp_bank_vic = tp_bank_all & {{2{tp_vic_dirty_s4[3]}},
+      {2{tp_vic_dirty_s4[2]}}, {2{tp_vic_dirty_s4[1]}}, {2{tp_vic_dirty_s4[0]}}};
+  wire [NUM_BANKS-1:0] tp_banks = ((tp_act_hit | tp_act_write | tp_act_atomic) ? tp_bank_op :
       {NUM_BANKS{1'b0}}) |
-      (tp_need_wb ? tp_bank_vic_s4 : {NUM_BANKS{1'b0}}) |
-      (tp_act_grant ? tp_bank_all_s4 : {NUM_BANKS{1'b0}});
+      (tp_need_wb ? tp_bank_vic : {NUM_BANKS{1'b0}}) |
+      (tp_act_grant ? tp_bank_all : {NUM_BANKS{1'b0}});
   wire tp_banks_ok = ~|(tp_banks & ~da_bank_ready);
   wire tp_early_sb = tp_hseq_bad | tp_dep_fail_s4;
   wire tp_host_sb = ~tp_early_sb & dh_wait_host;

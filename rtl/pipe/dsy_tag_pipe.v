@@ -154,7 +154,6 @@ module dsy_tag_pipe (
   localparam SEC_ILLEGAL = 2'd3;
 
   localparam MASK_ADDR_W = SET_W + WAY_W;
-  localparam MASK_DEPTH = NUM_SETS * NUM_WAYS;
 
   // Clock and reset
   input clk;
@@ -359,7 +358,7 @@ module dsy_tag_pipe (
   reg tp_walk_busy_q;
   reg tp_init_done_q;
   reg [MASK_ADDR_W-1:0] tp_walk_idx_q;
-  wire [SET_W-1:0] tp_walk_set = tp_walk_idx_q[MASK_ADDR_W-1:WAY_W];
+  wire [MASK_ADDR_W-1:0] tp_walk_next = tp_walk_idx_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,7 +366,7 @@ module dsy_tag_pipe (
       tp_init_done_q <= 1'b0;
       tp_walk_idx_q  <= {MASK_ADDR_W{1'b0}};
     end else if (tp_walk_busy_q) begin
-      tp_walk_idx_q <= tp_walk_idx_q + 1'b1;
+      tp_walk_idx_q <= tp_walk_next;
       if (&tp_walk_idx_q) begin
         tp_walk_busy_q <= 1'b0;
         tp_init_done_q <= 1'b1;
@@ -376,6 +375,11 @@ module dsy_tag_pipe (
   end
 
   assign init_done = tp_init_done_q;
+
+  // RAM addresses that come from the stage registers, set in the stages below
+  wire [SET_W-1:0] tp_wr_set_next;
+  wire [SET_W-1:0] tp_rd_set_next;
+  wire [NUM_WAYS-1:0] tp_mask_re_s3;
 
   // Issue stage
   wire [SET_W-1:0] tp_set_s0 = iss_op[OP_LINE_LO+:SET_W];
@@ -425,30 +429,74 @@ module dsy_tag_pipe (
     tp_plru_fwd_data_s1 <= tp_plru_new_s4;
   end
 
-  // Tag, PLRU and mask RAMs
+  // Tag, mask and PLRU RAMs. The mask RAM is split by way, so a late way choice only
+  // picks a read enable and the read address is the set alone.
   wire [NUM_WAYS*TE_W-1:0] tp_tag_rdata;
   wire [PLRU_W-1:0] tp_plru_rdata;
-  wire [128-1:0] tp_mask_rdata;
-  wire [MASK_ADDR_W-1:0] tp_mask_raddr_s3;
-  wire tp_valid_s3_w;
+  wire [NUM_WAYS*128-1:0] tp_mask_rdata_ways;
+  wire [WAY_W-1:0] tp_walk_way = tp_walk_idx_q[WAY_W-1:0];
 
   genvar gw;
   generate
     for (gw = 0; gw < NUM_WAYS; gw = gw + 1) begin : g_way
+      reg [SET_W-1:0] tp_wr_set_q;
+      reg [SET_W-1:0] tp_rd_set_q;
+
+      // Each way's RAMs get their own copy of the write and read sets, because one
+      // register or gate cannot drive the address pins of every macro in the set.
+      // The keep attribute stops synthesis from merging the copies back into one.
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tp_wr_set_q <= {SET_W{1'b0}};
+        end else begin
+          tp_wr_set_q <= tp_wr_set_next;
+        end
+      end
+
+      (* keep *)
+      always @(posedge clk) begin
+        tp_rd_set_q <= tp_rd_set_next;
+      end
+
       dsy_ram_1r1w #(
           .DEPTH(NUM_SETS),
           .WIDTH(TE_W)
       ) u_tag_ram (
           .clk(clk),
           .we(tp_walk_busy_q | (tp_tag_we_s4 & (tp_way_s4 == gw))),
-          .waddr(tp_walk_busy_q ? tp_walk_set : tp_set_s4),
+          .waddr(tp_wr_set_q),
           .wdata(tp_walk_busy_q ? {TE_W{1'b0}} : tp_tag_wdata_s4),
           .re(iss_valid),
           .raddr(tp_set_s0),
           .rdata(tp_tag_rdata[gw*TE_W+:TE_W])
       );
+
+      dsy_ram_1r1w #(
+          .DEPTH(NUM_SETS),
+          .WIDTH(128)
+      ) u_mask_ram (
+          .clk(clk),
+          .we(tp_walk_busy_q ? (tp_walk_way == gw) : (tp_mask_we_s4 & (tp_way_s4 == gw))),
+          .waddr(tp_wr_set_q),
+          .wdata(tp_walk_busy_q ? 128'd0 : tp_mask_wdata_s4),
+          .re(tp_mask_re_s3[gw]),
+          .raddr(tp_rd_set_q),
+          .rdata(tp_mask_rdata_ways[gw*128+:128])
+      );
     end
   endgenerate
+
+  reg [SET_W-1:0] tp_plru_wr_set_q;
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_plru_wr_set_q <= {SET_W{1'b0}};
+    end else begin
+      tp_plru_wr_set_q <= tp_wr_set_next;
+    end
+  end
 
   dsy_ram_1r1w #(
       .DEPTH(NUM_SETS),
@@ -456,24 +504,11 @@ module dsy_tag_pipe (
   ) u_plru_ram (
       .clk(clk),
       .we(tp_walk_busy_q | tp_fwd_plru_s4),
-      .waddr(tp_walk_busy_q ? tp_walk_set : tp_set_s4),
+      .waddr(tp_plru_wr_set_q),
       .wdata(tp_walk_busy_q ? {PLRU_W{1'b0}} : tp_plru_new_s4),
       .re(iss_valid),
       .raddr(tp_set_s0),
       .rdata(tp_plru_rdata)
-  );
-
-  dsy_ram_1r1w #(
-      .DEPTH(MASK_DEPTH),
-      .WIDTH(128)
-  ) u_mask_ram (
-      .clk(clk),
-      .we(tp_walk_busy_q | tp_mask_we_s4),
-      .waddr(tp_walk_busy_q ? tp_walk_idx_q : {tp_set_s4, tp_way_s4}),
-      .wdata(tp_walk_busy_q ? 128'd0 : tp_mask_wdata_s4),
-      .re(tp_valid_s3_w),
-      .raddr(tp_mask_raddr_s3),
-      .rdata(tp_mask_rdata)
   );
 
   // RAM read stage
@@ -628,6 +663,7 @@ module dsy_tag_pipe (
   reg tp_wb_hit_s3;
   reg tp_wb_done_s3;
   reg tp_set_free_s3;
+  reg tp_same_set_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -665,7 +701,10 @@ module dsy_tag_pipe (
     tp_wb_hit_s3 <= lk_wb_hit;
     tp_wb_done_s3 <= tp_wb_done_now_s2;
     tp_set_free_s3 <= ev_ms_free_valid & (ev_ms_free_set == tp_set_s2);
+    tp_same_set_s3 <= tp_set_s2 == tp_op_s3[OP_LINE_LO+:SET_W];
   end
+
+  assign tp_rd_set_next = tp_set_s2;
 
   // Mask read and victim choice
   wire [LINE_W-1:0] tp_line_s3 = tp_op_s3[OP_LINE_LO+:LINE_W];
@@ -681,8 +720,9 @@ module dsy_tag_pipe (
       tp_cpl_data_s3;
 
   // The operation in commit is assumed to go ahead. If it replaces our line and
-  // is then sent back, we are sent back too (see the dependency flag below).
-  wire tp_same_s3 = tp_valid_s4 & tp_has_way_s4 & (tp_set_s3 == tp_set_s4);
+  // is then sent back, we are sent back too (see the dependency flag below). The set
+  // compare is done a stage early, because the commit stage holds what s3 held then.
+  wire tp_same_s3 = tp_valid_s4 & tp_has_way_s4 & tp_same_set_s3;
   wire [NUM_WAYS-1:0] tp_excl_eff_s3 = tp_excl_s3 | (tp_same_s3 ? tp_way_onehot_s4 :
       {NUM_WAYS{1'b0}});
   wire tp_evict_tent_s3 = tp_same_s3 & tp_alloc_s4 & tp_hit_s3 & (tp_way_s4 == tp_hit_way_s3);
@@ -698,6 +738,7 @@ module dsy_tag_pipe (
       cfg_way_mask[tp_part_s3*NUM_WAYS+:NUM_WAYS] : {NUM_WAYS{1'b0}};
   wire [NUM_WAYS-1:0] tp_eligible_s3 = tp_part_ways_s3 & ~tp_way_lock_s3 & ~tp_excl_eff_s3;
   wire tp_vic_ok_s3;
+  wire [NUM_WAYS-1:0] tp_vic_onehot_s3;
   wire [WAY_W-1:0] tp_vic_way_s3;
 
   dsy_tag_victim #(
@@ -707,6 +748,7 @@ module dsy_tag_pipe (
       .invalid(~tp_way_valid_s3),
       .plru(tp_plru_eff_s3),
       .victim_valid(tp_vic_ok_s3),
+      .victim_onehot(tp_vic_onehot_s3),
       .victim_way(tp_vic_way_s3)
   );
 
@@ -734,28 +776,65 @@ module dsy_tag_pipe (
     end
   end
 
+  // Ways as one-hot selects, so the field muxes below are one AND-OR level deep. A set
+  // step with no way to act on selects way 0 as before.
+  wire [NUM_WAYS-1:0] tp_hit_sel_s3 = {{(NUM_WAYS - 1) {1'b0}}, 1'b1} << tp_hit_way_s3;
+  wire [NUM_WAYS-1:0] tp_mnt_sel_s3 = {
+    tp_mnt_pick_s3[NUM_WAYS-1:1], tp_mnt_pick_s3[0] | ~tp_mnt_act_s3
+  };
+
   // A maintenance step acts on its own line, so its victim fields name that line
-  wire [WAY_W-1:0] tp_sel_way_s3 = tp_mnt_set_s3 ? tp_mnt_way_s3 : tp_hit_way_s3;
+  wire [NUM_WAYS-1:0] tp_sel_onehot_s3 = tp_mnt_set_s3 ? tp_mnt_sel_s3 : tp_hit_sel_s3;
+  wire [NUM_WAYS-1:0] tp_way_sel_s3 = tp_mnt_set_s3 ? tp_mnt_sel_s3 :
+      (tp_present_s3 ? tp_hit_sel_s3 : tp_vic_onehot_s3);
   wire tp_tgt_present_s3 = tp_mnt_set_s3 ? tp_mnt_act_s3 : tp_present_s3;
   wire [WAY_W-1:0] tp_way_s3 = tp_mnt_set_s3 ? tp_mnt_way_s3 :
       (tp_present_s3 ? tp_hit_way_s3 : tp_vic_way_s3);
-  wire [7:0] tp_line_states_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+TE_STATE_LO+:8];
-  wire [3:0] tp_line_dirty_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+TE_DIRTY_LO+:4];
-  wire [PART_W-1:0] tp_line_part_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+TAG_W+:PART_W];
-  wire [TAG_W-1:0] tp_line_tag_s3 = tp_ways_s3[tp_sel_way_s3*TE_W+:TAG_W];
-  wire [TAG_W-1:0] tp_vic_tag_s3 = tp_mnt_s3 ? tp_line_tag_s3 :
-      tp_ways_s3[tp_vic_way_s3*TE_W+:TAG_W];
-  wire [7:0] tp_vic_states_s3 = tp_mnt_s3 ? tp_line_states_s3 :
-      tp_ways_s3[tp_vic_way_s3*TE_W+TE_STATE_LO+:8];
-  wire [3:0] tp_vic_dirty_raw_s3 = tp_mnt_s3 ? tp_line_dirty_s3 :
-      tp_ways_s3[tp_vic_way_s3*TE_W+TE_DIRTY_LO+:4];
 
-  assign tp_valid_s3_w = tp_valid_s3;
-  assign tp_mask_raddr_s3 = {tp_set_s3, tp_way_s3};
+  // Fields of the selected line and of the victim
+  reg [7:0] tp_line_states_s3;
+  reg [3:0] tp_line_dirty_s3;
+  reg [PART_W-1:0] tp_line_part_s3;
+  reg [TAG_W-1:0] tp_line_tag_s3;
+  reg [TAG_W-1:0] tp_pick_tag_s3;
+  reg [7:0] tp_pick_states_s3;
+  reg [3:0] tp_pick_dirty_s3;
+  reg tp_pick_valid_s3;
+
+  always @(*) begin
+    tp_line_states_s3 = 8'd0;
+    tp_line_dirty_s3 = 4'd0;
+    tp_line_part_s3 = {PART_W{1'b0}};
+    tp_line_tag_s3 = {TAG_W{1'b0}};
+    tp_pick_tag_s3 = {TAG_W{1'b0}};
+    tp_pick_states_s3 = 8'd0;
+    tp_pick_dirty_s3 = 4'd0;
+    tp_pick_valid_s3 = 1'b0;
+    for (wi = 0; wi < NUM_WAYS; wi = wi + 1) begin
+      if (tp_sel_onehot_s3[wi]) begin
+        tp_line_states_s3 = tp_line_states_s3 | tp_ways_s3[wi*TE_W+TE_STATE_LO+:8];
+        tp_line_dirty_s3 = tp_line_dirty_s3 | tp_ways_s3[wi*TE_W+TE_DIRTY_LO+:4];
+        tp_line_part_s3 = tp_line_part_s3 | tp_ways_s3[wi*TE_W+TAG_W+:PART_W];
+        tp_line_tag_s3 = tp_line_tag_s3 | tp_ways_s3[wi*TE_W+:TAG_W];
+      end
+      if (tp_vic_onehot_s3[wi]) begin
+        tp_pick_tag_s3 = tp_pick_tag_s3 | tp_ways_s3[wi*TE_W+:TAG_W];
+        tp_pick_states_s3 = tp_pick_states_s3 | tp_ways_s3[wi*TE_W+TE_STATE_LO+:8];
+        tp_pick_dirty_s3 = tp_pick_dirty_s3 | tp_ways_s3[wi*TE_W+TE_DIRTY_LO+:4];
+        tp_pick_valid_s3 = tp_pick_valid_s3 | tp_way_valid_s3[wi];
+      end
+    end
+  end
+
+  wire [TAG_W-1:0] tp_vic_tag_s3 = tp_mnt_s3 ? tp_line_tag_s3 : tp_pick_tag_s3;
+  wire [7:0] tp_vic_states_s3 = tp_mnt_s3 ? tp_line_states_s3 : tp_pick_states_s3;
+  wire [3:0] tp_vic_dirty_raw_s3 = tp_mnt_s3 ? tp_line_dirty_s3 : tp_pick_dirty_s3;
+
+  assign tp_mask_re_s3 = tp_valid_s3 ? tp_way_sel_s3 : {NUM_WAYS{1'b0}};
 
   // Planned allocation and write-back
   wire tp_alloc_s3 = tp_rw_s3 & ~tp_present_s3 & tp_vic_ok_s3 & ~tp_ms_hit_s3 & ~tp_wb_eff_s3;
-  wire tp_vic_valid_s3 = tp_mnt_s3 ? tp_tgt_present_s3 : tp_way_valid_s3[tp_vic_way_s3];
+  wire tp_vic_valid_s3 = tp_mnt_s3 ? tp_tgt_present_s3 : tp_pick_valid_s3;
   wire [3:0] tp_vic_dirty_s3 = tp_vic_valid_s3 ? tp_vic_dirty_raw_s3 : 4'd0;
   wire tp_vic_wb_s3 = (tp_alloc_s3 | tp_mnt_s3) & (|tp_vic_dirty_s3);
 
@@ -763,20 +842,6 @@ module dsy_tag_pipe (
   wire [3:0] tp_sectors_s3 = tp_half_s3 ? {|tp_mask_s3[63:32], |tp_mask_s3[31:0], 2'b00} :
       {2'b00, |tp_mask_s3[63:32], |tp_mask_s3[31:0]};
   wire tp_bank_lsb_s3 = tp_way_s3[0] ^ tp_set_s3[0];
-  reg [NUM_BANKS-1:0] tp_bank_op_s3;
-  reg [NUM_BANKS-1:0] tp_bank_vic_s3;
-  reg [NUM_BANKS-1:0] tp_bank_all_s3;
-
-  always @(*) begin
-    tp_bank_op_s3  = {NUM_BANKS{1'b0}};
-    tp_bank_vic_s3 = {NUM_BANKS{1'b0}};
-    tp_bank_all_s3 = {NUM_BANKS{1'b0}};
-    for (si = 0; si < 4; si = si + 1) begin
-      tp_bank_op_s3[2*si+tp_bank_lsb_s3]  = tp_sectors_s3[si];
-      tp_bank_vic_s3[2*si+tp_bank_lsb_s3] = tp_vic_dirty_s3[si];
-      tp_bank_all_s3[2*si+tp_bank_lsb_s3] = 1'b1;
-    end
-  end
 
   // Lowest way with a tag parity error, ignoring ways that older operations rewrote
   wire [NUM_WAYS-1:0] tp_err_ways_s3 = (tp_err_main_s3 | tp_err_dirty_s3) & ~tp_excl_eff_s3;
@@ -801,6 +866,28 @@ module dsy_tag_pipe (
   wire tp_late_fill_s3 = tp_ms_hit_s3 & ev_ms_fill_valid & (ev_ms_fill_idx == tp_ms_idx_s3);
   wire tp_late_fill_half_s3 = ev_ms_fill_half;
   wire tp_wb_done_eff_s3 = tp_wb_done_s3 | (ev_wb_done_valid & (ev_wb_done_line == tp_line_s3));
+
+  // RAM write sets for the commit stage, or the reset walk's next set
+  wire tp_walk_more = tp_walk_busy_q & ~(&tp_walk_idx_q);
+
+  assign tp_wr_set_next = tp_walk_more ? tp_walk_next[MASK_ADDR_W-1:WAY_W] : tp_set_s3;
+
+  // Mask read data of the way read in the last cycle
+  reg [NUM_WAYS-1:0] tp_mask_sel_s4;
+  reg [128-1:0] tp_mask_rdata;
+
+  always @(posedge clk) begin
+    tp_mask_sel_s4 <= tp_way_sel_s3;
+  end
+
+  always @(*) begin
+    tp_mask_rdata = 128'd0;
+    for (wi = 0; wi < NUM_WAYS; wi = wi + 1) begin
+      if (tp_mask_sel_s4[wi]) begin
+        tp_mask_rdata = tp_mask_rdata | tp_mask_rdata_ways[wi*128+:128];
+      end
+    end
+  end
 
   // Every own way held by an MSHR, and whether an MSHR of the set was freed after the lookup
   wire tp_way_locked_s3 = (|tp_part_ways_s3) & ~|(tp_part_ways_s3 & ~tp_way_lock_s3);
@@ -844,8 +931,8 @@ module dsy_tag_pipe (
       .depend_s3(tp_evict_tent_s3 & ~tp_mnt_set_s3),
       .mnt_more_s3(tp_mnt_more_s3),
       .plru_s3(tp_plru_s3),
-      .bank_op_s3(tp_bank_op_s3),
-      .bank_vic_s3(tp_bank_vic_s3),
+      .sectors_s3(tp_sectors_s3),
+      .bank_lsb_s3(tp_bank_lsb_s3),
       .err_s3(|tp_err_ways_s3),
       .err_uncorr_s3(tp_err_uncorr_s3),
       .err_way_s3(tp_err_way_s3),
@@ -857,7 +944,6 @@ module dsy_tag_pipe (
       .dir_rcl_s3(dir_rcl),
       .dir_gpend_s3(dir_gpend),
       .dir_bad_s3(dir_bad),
-      .bank_all_s3(tp_bank_all_s3),
       .dir_rr_ptr(dir_rr_ptr),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
