@@ -1,7 +1,8 @@
 // Host-ownership directory RAM with its lookup shadow of the tag pipeline. The set is read
 // in the RAM stage, and every directory write of the commit stage is applied to the copies
 // held for the two younger stages, so the commit stage always decides on the set as its
-// older operations left it. The reset walk clears one set of every way per cycle.
+// older operations left it. Writes reach the RAM one cycle after commit, from registers.
+// The reset walk clears one set of every way per cycle.
 module dsy_hod_dir (
     clk,
     rst_n,
@@ -52,37 +53,63 @@ module dsy_hod_dir (
 
   genvar gw;
 
-  // Reset walk
+  // Reset walk. Its writes reach the RAM a cycle later, like every other write, so
+  // the walk is done one cycle after its last set.
   reg dir_walk_busy_q;
+  reg dir_walk_done_q;
   reg [DIR_SET_W-1:0] dir_walk_set_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dir_walk_busy_q <= 1'b1;
+      dir_walk_done_q <= 1'b0;
       dir_walk_set_q  <= {DIR_SET_W{1'b0}};
-    end else if (dir_walk_busy_q) begin
-      dir_walk_set_q <= dir_walk_set_q + 1'b1;
-      if (&dir_walk_set_q) begin
-        dir_walk_busy_q <= 1'b0;
+    end else begin
+      dir_walk_done_q <= ~dir_walk_busy_q;
+      if (dir_walk_busy_q) begin
+        dir_walk_set_q <= dir_walk_set_q + 1'b1;
+        if (&dir_walk_set_q) begin
+          dir_walk_busy_q <= 1'b0;
+        end
       end
     end
   end
 
-  assign walk_done = ~dir_walk_busy_q;
+  assign walk_done = dir_walk_done_q;
 
-  // Directory RAM, one per way
+  // Directory RAM, one per way. The commit stage decides the write late in its cycle
+  // and every data bit goes to all the macros of the directory, so each way registers
+  // its own copy of the write and puts it into the RAM in the next cycle. The keep
+  // attribute stops synthesis from merging the copies.
   wire [DIR_WAYS*DE_W-1:0] dir_rdata;
 
   generate
     for (gw = 0; gw < DIR_WAYS; gw = gw + 1) begin : g_way
+      reg ram_we_q;
+      reg [DIR_SET_W-1:0] ram_set_q;
+      reg [DE_W-1:0] ram_entry_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ram_we_q <= 1'b0;
+          ram_set_q <= {DIR_SET_W{1'b0}};
+          ram_entry_q <= {DE_W{1'b0}};
+        end else begin
+          ram_we_q <= dir_walk_busy_q | (wr_valid & (wr_way == gw));
+          ram_set_q <= dir_walk_busy_q ? dir_walk_set_q : wr_set;
+          ram_entry_q <= dir_walk_busy_q ? {DE_W{1'b0}} : wr_entry;
+        end
+      end
+
       dsy_ram_1r1w #(
           .DEPTH(DIR_SETS),
           .WIDTH(DE_W)
       ) u_ram (
           .clk(clk),
-          .we(dir_walk_busy_q | (wr_valid & (wr_way == gw))),
-          .waddr(dir_walk_busy_q ? dir_walk_set_q : wr_set),
-          .wdata(dir_walk_busy_q ? {DE_W{1'b0}} : wr_entry),
+          .we(ram_we_q),
+          .waddr(ram_set_q),
+          .wdata(ram_entry_q),
           .re(lk_valid),
           .raddr(lk_line[DIR_SET_W-1:0]),
           .rdata(dir_rdata[gw*DE_W+:DE_W])
@@ -90,17 +117,24 @@ module dsy_hod_dir (
     end
   endgenerate
 
-  // The write of the read cycle is not in the RAM output yet
+  // The last two writes are not in the RAM output yet: the one of the read cycle
+  // (lw) and the one before it (pw), which was still in the write registers
   reg dir_lw_valid_q;
   reg [DIR_SET_W-1:0] dir_lw_set_q;
   reg [DIR_WAY_W-1:0] dir_lw_way_q;
   reg [DE_W-1:0] dir_lw_entry_q;
+  reg dir_pw_valid_q;
+  reg [DIR_SET_W-1:0] dir_pw_set_q;
+  reg [DIR_WAY_W-1:0] dir_pw_way_q;
+  reg [DE_W-1:0] dir_pw_entry_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dir_lw_valid_q <= 1'b0;
+      dir_pw_valid_q <= 1'b0;
     end else begin
       dir_lw_valid_q <= wr_valid;
+      dir_pw_valid_q <= dir_lw_valid_q;
     end
   end
 
@@ -108,6 +142,9 @@ module dsy_hod_dir (
     dir_lw_set_q   <= wr_set;
     dir_lw_way_q   <= wr_way;
     dir_lw_entry_q <= wr_entry;
+    dir_pw_set_q   <= dir_lw_set_q;
+    dir_pw_way_q   <= dir_lw_way_q;
+    dir_pw_entry_q <= dir_lw_entry_q;
   end
 
   // Compare stage copy
@@ -119,13 +156,15 @@ module dsy_hod_dir (
 
   wire [DIR_SET_W-1:0] dir_set_s2 = dir_line_s2[DIR_SET_W-1:0];
   wire dir_lw_hit_s2 = dir_lw_valid_q & (dir_lw_set_q == dir_set_s2);
+  wire dir_pw_hit_s2 = dir_pw_valid_q & (dir_pw_set_q == dir_set_s2);
   wire dir_wr_hit_s2 = wr_valid & (wr_set == dir_set_s2);
   wire [DIR_WAYS*DE_W-1:0] dir_view_s2;
 
   generate
     for (gw = 0; gw < DIR_WAYS; gw = gw + 1) begin : g_view_s2
       assign dir_view_s2[gw*DE_W+:DE_W] = (dir_wr_hit_s2 & (wr_way == gw)) ? wr_entry :
-          (dir_lw_hit_s2 & (dir_lw_way_q == gw)) ? dir_lw_entry_q : dir_rdata[gw*DE_W+:DE_W];
+          (dir_lw_hit_s2 & (dir_lw_way_q == gw)) ? dir_lw_entry_q :
+          (dir_pw_hit_s2 & (dir_pw_way_q == gw)) ? dir_pw_entry_q : dir_rdata[gw*DE_W+:DE_W];
     end
   endgenerate
 

@@ -407,6 +407,7 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_twr_s1;
   reg tp_plru_fwd_s1;
   reg [PLRU_W-1:0] tp_plru_fwd_data_s1;
+  reg [LINE_W-1:0] tp_dir_line_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -427,6 +428,13 @@ module dsy_tag_pipe (
     tp_twr_s1 <= (tp_fwd_twr_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_plru_fwd_s1 <= tp_fwd_plru_s4 & tp_same_s0;
     tp_plru_fwd_data_s1 <= tp_plru_new_s4;
+  end
+
+  // The directory reads the set on every one of its macros in the next stage, so it gets
+  // its own copy of the line, which synthesis must not merge with the stage register
+  (* keep *)
+  always @(posedge clk) begin
+    tp_dir_line_s1 <= iss_op[OP_LINE_LO+:LINE_W];
   end
 
   // Tag, mask and PLRU RAMs. The mask RAM is split by way, so a late way choice only
@@ -520,7 +528,7 @@ module dsy_tag_pipe (
   assign lk_valid = tp_valid_s1;
   assign lk_line = tp_line_s1;
   assign dir_lk_valid = tp_valid_s1;
-  assign dir_lk_line = tp_line_s1;
+  assign dir_lk_line = tp_dir_line_s1;
 
   reg tp_valid_s2;
   reg [CLS_W-1:0] tp_cls_s2;
