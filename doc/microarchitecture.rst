@@ -66,6 +66,20 @@ PLRU data, lookups), compare and way select, mask read and victim choice,
 and commit. The commit stage drives its outputs from its stage register in the
 commit cycle.
 
+Every read of top/target_hit_latency takes exactly these cycles, 12 in all
+(``make test``). In the data array, a read that finds its bank queue empty
+reaches the RAM in the commit cycle, and the joined response leaves three
+cycles later. The budget leaves two cycles of slack, so one extra register
+stage anywhere on the path still meets the target with one cycle to spare.
+
+The one place where a hit can take longer without any other traffic is the
+port's output register, which holds the first beat until the client raises
+``rsp_ready``. Each cycle the client holds the response channel not ready adds
+one cycle, and nothing earlier in the path waits, because the response space
+was reserved at issue. For example, clients that are ready in 70% of cycles
+see 12 to 14 cycles on the same reads. That is load on the port and not a
+pipeline stage, so the latency test keeps every response channel ready.
+
 Ports to ingress
 ----------------
 

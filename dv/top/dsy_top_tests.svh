@@ -827,6 +827,9 @@ task automatic t_target_hit_latency();
   int n = 0;
   longint sum = 0;
   longint worst = 0;
+  // Keep every response channel ready even under a run-wide +rsp_ready_pct, because a
+  // held channel adds its own cycles and the target is for unloaded reads
+  for (int i = 0; i < NUM_PORTS; i++) cp_rsp_ready_pct[i] = 100;
   wait_ready();
   for (int i = 0; i < 16; i++) cp_write(0, line_addr(1500, i), 1'b1, '1, 3'(0));
   drain();

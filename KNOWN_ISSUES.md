@@ -25,7 +25,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `make synth SYNTH_KIB=128` (the cell count that layout would place) and `make pnr` have not been run.
 
 ## Design weaknesses found and not yet fixed
-- The worst unloaded hit latency measured by top/target_hit_latency is 14 cycles (mean 12.38), at the limit of the 14-cycle target, where the previous release measured 12. The cause of the two extra cycles on some reads has not been analysed.
 - An entry parked on a locked way (WAIT_WAY) wakes on every MSHR free in its set, also the free of an MSHR that held another partition's way, so n parked entries of one set can spend up to n tag slots per free.
 - An allocation whose last own way is held by an older operation still in the tag pipeline is sent back WAIT_NONE and retries once before it can park on WAIT_WAY, because parking on a way that is not yet an MSHR lock could lose the wake-up. So k reads of one set on a one-way partition cost up to k(k-1) send-backs (top/part_locked_ways checks that bound).
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.

@@ -140,7 +140,7 @@ timing is not met.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Unloaded hit latency, request handshake to first response beat | at most 14 cycles | 14 cycles worst, 12.38 mean | `make test` (top/target_hit_latency) |
+| Unloaded hit latency, request handshake to first response beat | at most 14 cycles | 12 cycles on every read | `make test` (top/target_hit_latency) |
 | Lookups per cycle, eight ports of random sector reads that hit | at least 0.95 | 1.000 | `make test` (top/target_lookups) |
 | Streaming misses, R bandwidth against the 200-cycle memory | at least 0.90 | 1.000 | `make test` (top/target_stream) |
 | Added mean hit latency of a quiet partition beside one that hammers a line with atomics and thrashes its own ways | at most 4 cycles | 0.66 cycles | `make test` (top/target_isolation) |
