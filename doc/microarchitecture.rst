@@ -72,12 +72,12 @@ reaches the RAM in the commit cycle, and the joined response leaves three
 cycles later. The budget leaves two cycles of slack, so one extra register
 stage anywhere on the path still meets the target with one cycle to spare.
 
-The one place where a hit can take longer without any other traffic is the
-port's output register, which holds the first beat until the client raises
-``rsp_ready``. Each cycle the client holds the response channel not ready adds
-one cycle, and nothing earlier in the path waits, because the response space
-was reserved at issue. For example, clients that are ready in 70% of cycles
-see 12 to 14 cycles on the same reads. That is load on the port and not a
+With no other traffic, a hit can still take longer at the port's output
+register, which holds the first beat until the client raises ``rsp_ready``.
+Each cycle the client holds the response channel not ready adds one cycle, and
+nothing earlier in the path waits, because the response space was reserved at
+issue. For example, a client that is not ready in the cycle the beat is
+offered and in the next one sees 14 cycles. That is load on the port and not a
 pipeline stage, so the latency test keeps every response channel ready.
 
 Ports to ingress
