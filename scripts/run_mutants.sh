@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Run the mutants of the units that are due, each on its own copy, against the test or proof in its row.
 set -u
-out=${1:-build/mutants}
+out=$(realpath -m "${1:-build/mutants}")
 jobs=${2:-2}
 root=${DSY_ROOT:?}
 table=$root/dv/mutants/mutants.tsv
@@ -89,6 +89,7 @@ export out
 # Waived rows are not run; the tally lists them with their reason
 grep '^M' "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
   if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then continue; fi
+  if [ -n "${MUTANTS:-}" ] && ! echo " $MUTANTS " | grep -q " $id "; then continue; fi
   if grep -qx "$unit" "$due"; then echo "$id $unit $test"; fi
 done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
 
