@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Run the mutants of the units that are due, each on its own copy, against the test or proof in its row.
+# Usage: run_mutants.sh <out dir> <rows at a time>; MUTANTS="M02 M05" runs only those rows.
 set -u
 out=$(realpath -m "${1:-build/mutants}")
 jobs=${2:-2}
@@ -35,7 +36,7 @@ run_row() {
     local proof=${test#eqy:}
     ln -sfn "$DSY_ROOT" "$copy/gold"
     ln -sfn . "$copy/gate"
-    if (cd "$copy" && timeout 1200 eqy -f -d eqy "$DSY_ROOT/$proof" > "$out/$id.eqy.log" 2>&1) &&
+    if (cd "$copy" && timeout 1200 eqy -j 2 -f -d eqy "$DSY_ROOT/$proof" > "$out/$id.eqy.log" 2>&1) &&
         grep -q 'DONE (PASS, rc=0)' "$out/$id.eqy.log"; then
       echo "EQUIVALENT $id $unit by $proof"
     else
@@ -86,22 +87,38 @@ run_row() {
 export -f run_one run_row
 export out
 
-# Waived rows are not run; the tally lists them with their reason
+# Waived rows are not run, and a row of a unit that is not due is listed but not run
+start=$(date +%s)
+: > "$out/skipped.txt"
 grep '^M' "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
-  if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then continue; fi
   if [ -n "${MUTANTS:-}" ] && ! echo " $MUTANTS " | grep -q " $id "; then continue; fi
-  if grep -qx "$unit" "$due"; then echo "$id $unit $test"; fi
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
+  if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
+    echo "WAIVED $id $unit: $(grep "^$id"$'\t' "$waivers" | cut -f2)" >> "$out/skipped.txt"
+  elif ! grep -qx "$unit" "$due"; then
+    echo "NOTDUE $id $unit" >> "$out/skipped.txt"
+  else
+    echo "$id $unit $test"
+  fi
+done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ > "$out/results.txt"
 
-killed=$(grep -c -E '^(KILLED|EQUIVALENT)' "$out/results.txt")
-failed=$(grep -c -v -E '^(KILLED|EQUIVALENT)' "$out/results.txt")
-waived=0
-if [ -f "$waivers" ]; then
-  while IFS=$'\t' read -r id reason; do
-    case $id in M*) ;; *) continue ;; esac
-    echo "WAIVED $id: $reason"
-    waived=$((waived + 1))
-  done < "$waivers"
-fi
-echo "mutants: $killed killed or proved equivalent, $waived waived, $failed not killed"
-[ "$failed" -eq 0 ] && [ "$killed" -gt 0 ]
+# One line a row, in table order
+sort -k2,2 "$out/results.txt" "$out/skipped.txt" > "$out/rows.txt"
+cat "$out/rows.txt"
+count() { grep -c "^$1 " "$out/rows.txt"; }
+killed=$(count KILLED)
+proved=$(count EQUIVALENT)
+waived=$(count WAIVED)
+notdue=$(count NOTDUE)
+nobuild=$(count NOBUILD)
+rows=$(wc -l < "$out/rows.txt")
+failed=$((rows - killed - proved - waived - notdue))
+echo "mutants: $rows rows, $killed killed, $proved proved equivalent, $waived waived," \
+  "$nobuild did not build, $((failed - nobuild)) survived or not decided, $notdue not due," \
+  "$(( $(date +%s) - start )) s"
+
+# At most two waivers, and every row of a due unit killed or proved
+ok=1
+[ "$waived" -le 2 ] || { echo "mutants: more than two rows waived"; ok=0; }
+[ "$failed" -eq 0 ] || ok=0
+[ "$rows" -gt 0 ] || ok=0
+[ $ok -eq 1 ]

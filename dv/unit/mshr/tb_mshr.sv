@@ -20,6 +20,7 @@ module tb_mshr #(
   localparam int KIND_WRITE = 1;
   localparam int KIND_EVICT = 2;
   localparam int KIND_REPAIR = 3;
+  localparam int KIND_FETCH = 4;
 
   // Queue-head states of a line
   localparam int HEAD_IDLE = 0;
@@ -210,6 +211,8 @@ module tb_mshr #(
   int window;
   int pct_write;
   int pct_evict;
+  int pct_fetch;
+  bit split_halves;
   int pct_read64;
   int pct_prefetch;
   int pct_partial;
@@ -363,6 +366,8 @@ module tb_mshr #(
   int n_err_event;
   int n_mr_err;
   int n_full;
+  int n_fetch;
+  int n_fetch_full;
   bit running;
 
   // Commit drive of this cycle
@@ -419,6 +424,8 @@ module tb_mshr #(
     window = 48;
     pct_write = 15;
     pct_evict = 8;
+    pct_fetch = 0;
+    split_halves = 0;
     pct_read64 = 30;
     pct_prefetch = 10;
     pct_partial = 30;
@@ -456,6 +463,20 @@ module tb_mshr #(
       end
       "random": begin
         n_ops = 4000;
+      end
+      "fetch_only": begin
+        n_ops = 3000;
+        n_lines = 4;
+        n_sets = 4;
+        window = 64;
+        pct_write = 0;
+        pct_evict = 10;
+        pct_fetch = 15;
+        split_halves = 1;
+        pct_prefetch = 0;
+        pct_read64 = 0;
+        mem_lat_min = 100;
+        mem_lat_max = 200;
       end
       "credit": begin
         n_ops = 3000;
@@ -641,8 +662,16 @@ module tb_mshr #(
           op.kind = KIND_WRITE;
           op.mask = pct(50) ? ({32'h0, 32'hffff_ffff} << (32 * $urandom_range(1))) :
               ({$urandom(), $urandom()} | 64'h1);
+        end else if (k < pct_evict + pct_write + pct_fetch) begin
+          // An atomic's operand word
+          op.kind = KIND_FETCH;
+          op.mask = 64'hff << (8 * $urandom_range(7));
+          if (split_halves) op.h = 1;
+          op.src = $urandom_range(NUM_SRCS - 1);
+          op.rid = $urandom_range(NUM_RIDS - 1);
         end else begin
           op.kind = KIND_READ;
+          if (split_halves) op.h = 0;
           if (pct(pct_read64)) op.mask = '1;
           else op.mask = {32'h0, 32'hffff_ffff} << (32 * $urandom_range(1));
         end
@@ -736,6 +765,28 @@ module tb_mshr #(
       return;
     end
 
+    // An atomic waits for a fill of its half like a write, and with bytes missing
+    // fetches the half with no waiting read and waits for that MSHR
+    if (op.kind == KIND_FETCH) begin
+      if (f.hit && pend_h != 0) begin
+        park_mshr(l, f.idx);
+        return;
+      end
+      if (!need_missing) begin
+        if (readers_of_half(l, h) != 0) fail("atomic runs while reads of its half still wait");
+        if (fill_out[l][h] != 0) fail("atomic runs while the fill of its half is pending");
+        finish_head(l);
+        return;
+      end
+      if (f.hit) begin
+        if (!f.mok[h]) fail("a closed half still misses bytes");
+        merge_fetch(f, hs, hsec);
+        return;
+      end
+      allocate_read(f, 0);
+      return;
+    end
+
     // Reads
     if (f.hit && pend_h != 0) begin
       if (f.full || !f.mok[h]) begin
@@ -764,7 +815,7 @@ module tb_mshr #(
       merge_read(f, hs, hsec);
       return;
     end
-    allocate_read(f);
+    allocate_read(f, 1);
   endtask
 
   task automatic finish_head(int l);
@@ -837,7 +888,39 @@ module tb_mshr #(
     finish_head(f.l);
   endtask
 
-  task automatic allocate_read(flight_t f);
+  // The read fields mean nothing without ma_rd_valid, so they carry another
+  // operation's values, or the other half
+  task automatic no_reader();
+    ma_rd_valid = 0;
+    ma_rd_src   = SRC_W'($urandom_range(NUM_SRCS - 1));
+    ma_rd_rid   = RID_W'($urandom());
+    ma_rd_half  = 1'($urandom());
+  endtask
+
+  task automatic merge_fetch(flight_t f, bit [1:0] fetch, bit [3:0] pend);
+    int e = f.idx;
+    if (!mv[e] || ml[e] != f.l) fail("merge into an entry of another line");
+    ma_valid = 1;
+    ma_new   = 0;
+    ma_idx   = MSHR_W'(e);
+    ma_line  = line_addr[f.l];
+    ma_way   = WAY_W'(mway[e]);
+    ma_part  = PART_W'(f.op.part);
+    ma_pend  = pend;
+    ma_fetch = fetch;
+    ma_keep  = '0;
+    for (int hh = 0; hh < 2; hh++) if (fetch[hh]) start_fetch(e, f.l, hh);
+    no_reader();
+    commit_merge_valid = 1;
+    commit_merge_e = e;
+    n_merge++;
+    n_merge_fetch++;
+    n_fetch++;
+    if (mreaders[e][0] == LIST_SLOTS || mreaders[e][1] == LIST_SLOTS) n_fetch_full++;
+    park_mshr(f.l, e);
+  endtask
+
+  task automatic allocate_read(flight_t f, bit with_read);
     int l = f.l;
     op_t op = f.op;
     int e;
@@ -881,7 +964,7 @@ module tb_mshr #(
     live_cnt++;
     alloc_prev = 1;
     fetch = (op.h == 0) ? 2'b01 : 2'b10;
-    if (pct(pct_prefetch) && arr_valid[l][1-op.h] != '1) fetch = 2'b11;
+    if (with_read && pct(pct_prefetch) && arr_valid[l][1-op.h] != '1) fetch = 2'b11;
     ma_valid = 1;
     ma_new   = 1;
     ma_idx   = MSHR_W'(e);
@@ -892,11 +975,17 @@ module tb_mshr #(
     ma_fetch = fetch;
     ma_keep  = '0;
     for (int hh = 0; hh < 2; hh++) if (fetch[hh]) start_fetch(e, l, hh);
-    add_reader(e, l, op.h, op);
     // Younger operations of the same set see the new way taken
     foreach (flight[i]) if (set_of(flight[i].l) == set_of(l)) flight[i].lock[way] = 1;
     n_alloc++;
-    finish_head(l);
+    if (with_read) begin
+      add_reader(e, l, op.h, op);
+      finish_head(l);
+    end else begin
+      no_reader();
+      n_fetch++;
+      park_mshr(l, e);
+    end
   endtask
 
   // Drive inputs for this cycle
@@ -1305,6 +1394,7 @@ module tb_mshr #(
     mem_inflight_max = 0;
     {ops_made, ops_done, n_alloc, n_merge, n_merge_fetch, n_hit, n_write, n_evict} = '0;
     {n_err_rsp, n_repair, n_rsp, n_stale, n_poison_rsp, n_beats, n_mop_read, n_late_merge, n_beat_stall, n_err_event, n_mr_err, n_full} = '0;
+    {n_fetch, n_fetch_full} = '0;
     do_reset();
     done = 0;
     while (!done) begin
@@ -1347,6 +1437,9 @@ module tb_mshr #(
       "merge":
       if (n_merge < 100 || n_merge_fetch < 10 || n_late_merge == 0 || n_full == 0)
         fail("too few merges, late merges or full lists");
+      "fetch_only":
+      if (n_fetch < 50 || n_fetch_full < 5)
+        fail($sformatf("%0d atomic fetches, %0d beside a full list", n_fetch, n_fetch_full));
       "credit": if (n_write < 100 || n_mop_read < 20) fail("too few writes or deferred answers");
       "error":
       if (n_repair == 0 || n_err_rsp == 0 || n_err_event == 0)
