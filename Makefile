@@ -4,6 +4,8 @@ export DSY_ROOT := $(CURDIR)
 export TMPDIR ?= /tmp
 BUILD := $(DSY_ROOT)/build
 JOBS ?= $(shell nproc)
+# Mutant rows build two compile threads each
+MUTANT_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 
 RTL_F := rtl/dsy_l2_slice.f
 TOP := dsy_l2_slice
@@ -61,7 +63,7 @@ synth_unit:
 	grep -E 'period_min|worst slack max|tns max' $(BUILD)/synth_$(UNIT)/2_floorplan_final.rpt
 
 mutants:
-	scripts/run_mutants.sh $(BUILD)/mutants $(JOBS)
+	scripts/run_mutants.sh $(BUILD)/mutants $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)
