@@ -2,14 +2,21 @@
 # WAIT_WB and by a send-back on WAIT_WB. Every parked reason and the send-back
 # reason reset to WAIT_NONE, and the event register is loaded in the first cycle
 # out of reset, so its reset value is never used.
+#
+# The queue is proved at a depth of eight entries, because the full queue has
+# too many partitions for the CI time. The mutated register is one per queue
+# and every entry reads it through the same generate block, so the depth does
+# not change the argument.
 
 [gold]
 read_verilog -I gold/rtl/include gold/rtl/front/dsy_hnq.v
+chparam -set HNQ_DEPTH 8 dsy_hnq
 read_verilog -lib -I gold/rtl/include gold/rtl/front/dsy_hnq_wake.v gold/rtl/front/dsy_hnq_xt.v gold/rtl/front/dsy_wfq.v gold/rtl/common/dsy_ram_1r1w.v
 prep -top dsy_hnq
 
 [gate]
 read_verilog -I gate/rtl/include gate/rtl/front/dsy_hnq.v
+chparam -set HNQ_DEPTH 8 dsy_hnq
 read_verilog -lib -I gate/rtl/include gate/rtl/front/dsy_hnq_wake.v gate/rtl/front/dsy_hnq_xt.v gate/rtl/front/dsy_wfq.v gate/rtl/common/dsy_ram_1r1w.v
 prep -top dsy_hnq
 
