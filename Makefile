@@ -16,7 +16,7 @@ BUILDS := default small
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 SLANG := slang --top $(TOP) -f $(RTL_F) --error-limit=50
 
-.PHONY: all lint test elab formal model synth pnr synth_unit mutants clean
+.PHONY: all lint test coverage elab formal model synth pnr synth_unit mutants clean
 
 all: lint test elab
 
@@ -29,6 +29,10 @@ lint:
 
 test:
 	scripts/run_tests.sh $(BUILD)/test $(JOBS)
+
+# Reads the counters of the last make test, and runs the suite first when there is none
+coverage:
+	scripts/coverage.sh $(BUILD)/coverage $(BUILD)/test $(JOBS)
 
 elab:
 	scripts/elab.sh $(BUILD)/elab

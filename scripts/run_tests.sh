@@ -9,6 +9,13 @@ cd "$root"
 
 vflags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2"
 
+# Line, branch and cover-point counters in the same builds, for make coverage
+if [ "${DSY_COVERAGE:-1}" = 1 ]; then
+  vflags="$vflags --coverage-line --coverage-user $root/dv/coverage/coverage.vlt"
+fi
+rm -rf "$out/cov"
+mkdir -p "$out/cov"
+
 # Benches: dv/unit/<unit> and dv/top, each with tb.f and tests.list
 benches=()
 for list in dv/unit/*/tests.list dv/top/tests.list; do
@@ -70,10 +77,11 @@ done
 run_one() {
   local id=$1 exe=$2; shift 2
   local log="$out/log_${id//[\/@]/_}.txt"
+  local cov="$out/cov/${id//[\/@]/_}.dat"
   if [ ! -x "$exe" ]; then
     echo "FAIL $id (not built)"; return
   fi
-  timeout 900 "$exe" "$@" > "$log" 2>&1
+  timeout 900 "$exe" "$@" +verilator+coverage+file+"$cov" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
     echo "PASS $id"

@@ -1,0 +1,191 @@
+Test plan
+=========
+
+The slice is verified at two levels. Unit benches in ``dv/unit`` drive the
+hardest units alone, and the top-level bench in ``dv/top`` drives every port
+of ``dsy_l2_slice`` with bus-functional models and checks every response
+against the transaction-level reference model. The reference model follows
+the commit stream, so a read is checked against the last write before it in
+the serialization order, and every byte written back to memory is checked
+when the bench drains. Assertions in the bound checkers of ``dv/sva`` run in
+every test.
+
+Tests are named here as bench/test. Every test in the tables runs in
+``make test`` on the seeds of its bench's ``tests.list``, and a test marked
+with a build (``top_small`` or ``top_mixed``) also runs on that build.
+
+Coverage
+--------
+
+``make test`` builds every bench with Verilator's line, branch and user
+coverage, and each test writes its own counters. ``make coverage`` merges
+the counters of every test that passed, over all benches and builds, and
+reports each file under ``rtl/`` and the total. A failing test adds nothing.
+Code of the testbench and the checkers is not counted. The target fails
+when any of the following holds:
+
+* fewer than 90% of the RTL lines were executed,
+* fewer than 90% of the RTL branches were taken,
+* a cover point of the table below was never hit, or is missing from the
+  data or from this plan.
+
+Code that is never elaborated in a shipped build has no coverage point and
+does not count either way. Exclusions are listed in
+``dv/coverage/exclusions.txt``, one per line, with the first source line's
+text and the reason. An exclusion is only for code that cannot run in a
+shipped build, never for code that no test reaches. The missed points of the
+last run are in ``build/coverage/missed.txt``, and annotated sources in
+``build/coverage/annotated``.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Hits, misses and fills
+     - top/smoke, top/hits_misses, top/random_client, top/random_mix,
+       mshr/merge, mshr/stream, tag_pipe/pending_half
+     - ``c_wait_mshr``
+   * - Writes allocate without a fill and keep byte-valid masks
+     - top/partial_fill, top/full_sector_write, tag_pipe/partial,
+       data_array/fill_merge
+     - ``c_write_allocate``, ``c_partial_read_fill``
+   * - Same-line order and hazard tracking
+     - hnq/same_line, hnq/random, top/random_mix, top/dr4_event_sweep
+     - ``c_wait_none``
+   * - Host I/O writes visible in arrival order
+     - top/hio_order, hnq/host_order, tag_pipe/hseq
+     - ``c_wait_hseq``, ``c_hio_write_behind_miss``
+   * - Eviction and masked write-back
+     - top/dirty_evict, top/dr1_victim_order, top/dr2_writeback_order,
+       top/r2_evict_exact, wbb/wb_same_line, wbb/wb_random
+     - ``c_wait_wb``
+   * - Per-partition quotas of the queue, MSHRs and write-back buffer
+     - top/part_quota_churn, top/part_target_full, ingress/queue_full,
+       mshr/quota, wbb/wb_quota
+     - ``c_wait_mshr_res``, ``c_wait_wbb_res``, ``c_hnq_full``,
+       ``c_hnq_quota_full``
+   * - Way masks and locked ways
+     - top/part_locked_ways, top/config_under_traffic, tag_pipe/way_wait
+     - ``c_wait_way``
+   * - Weighted fair arbitration
+     - top/fair_share, top/fair_reweight, top/fair_idle_return, wfq/*,
+       ingress/shares, wbb/mem_share
+     - none, the shares are measured by the tests
+   * - Atomics
+     - top/atomic_int_hammer, top/atomic_fp, top/atomic_directed,
+       top/atomic_ecc, atomic_alu/vectors, data_array/atomic_random
+     - ``c_atomic_fetch``, ``c_atomic_fill_in_flight``
+   * - Maintenance by range, partition and whole cache
+     - top/mnt_clean_all, top/mnt_scopes, top/mnt_range_misses,
+       top/mnt_back_to_back, maint/*
+     - ``c_range_inval_over_miss``
+   * - Way-mask shrink
+     - top/mnt_shrink_ways, top/mnt_dr1_freed_ways, maint/shrink
+     - ``c_shrink_dirty_line``
+   * - Host ownership, grants and recalls
+     - top/host_smoke, top/host_sys_read, top/host_write_shared,
+       top/host_random, hod/*, tag_host/*
+     - ``c_wait_recall``, ``c_recall_to_shared``, ``c_host_requests_full``
+   * - Directory eviction and recall queue
+     - top/host_dir_evict, top/dr5_dir_set_pair,
+       top/host_directory_set_race
+     - ``c_dir_evict``, ``c_recall_queue_full``
+   * - Recall-wait pool
+     - top/r2_5_recall_pool
+     - ``c_pool_full``, ``c_pool_share_full``
+   * - SECDED, tag and directory parity, poison
+     - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
+       top/dr13_dir_parity, top/err_poison_flip, data_array/ecc_random
+     - none, every injected error is checked by the test
+   * - Memory errors and AXI errors
+     - top/mem_errors, top/err_memory, top/axi_errors, top/malformed
+     - none
+   * - Reset under traffic and the first access after reset
+     - top/reset_mid_traffic, top/host_reset, top/mnt_reset_walk,
+       ports/mixed_reset, hnq/reset_mid
+     - none
+   * - Configuration registers
+     - top/apb_regs, regs/*
+     - none
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case
+     - Tests
+     - Cover point
+   * - A partial-sector write followed by a read of the missing bytes
+     - top/partial_fill, top/random_mix
+     - ``c_partial_read_fill``
+   * - An atomic to a line whose fill is in flight
+     - top/atomic_directed, top/atomic_int_hammer
+     - ``c_atomic_fill_in_flight``
+   * - A range invalidate over outstanding misses
+     - top/mnt_range_misses, maint/range_over_misses
+     - ``c_range_inval_over_miss``
+   * - Shrinking a way mask over dirty lines
+     - top/mnt_shrink_ways
+     - ``c_shrink_dirty_line``
+   * - A host-port write ordered behind a miss to another line
+     - top/hio_order
+     - ``c_hio_write_behind_miss``
+   * - A recall crossing a DirtyEvict
+     - top/host_recall_cross_evict
+     - ``c_recall_cross_dirty_evict``
+   * - The recall-wait pool full
+     - top/r2_5_recall_pool
+     - ``c_pool_full``
+   * - A directory eviction
+     - top/host_dir_evict
+     - ``c_dir_evict``
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/sva/cover_sva.sv``,
+bound into the commit stage of the tag pipeline (``dsy_tag_commit``), the
+ordering queue and the host request path. A send-back is a commit-stage
+answer without ``cmt_done``.
+
+================================  ==============================================================
+Cover point                       Hit when
+================================  ==============================================================
+``c_wait_none``                   an operation is sent back with WAIT_NONE
+``c_wait_mshr``                   an operation is sent back with WAIT_MSHR
+``c_wait_recall``                 an operation is sent back with WAIT_RECALL
+``c_wait_wb``                     an operation is sent back with WAIT_WB
+``c_wait_hseq``                   an operation is sent back with WAIT_HSEQ
+``c_wait_mshr_res``               an operation is sent back with WAIT_MSHR_RES
+``c_wait_wbb_res``                an operation is sent back with WAIT_WBB_RES
+``c_wait_way``                    an operation is sent back with WAIT_WAY
+``c_write_allocate``              a write commits on an absent line and allocates it
+``c_partial_read_fill``           a read of a present line needs bytes of a partial sector
+                                  and starts or joins a fetch
+``c_atomic_fill_in_flight``       an atomic waits for a pending fill of its sector
+``c_atomic_fetch``                an atomic with missing bytes fetches its half
+``c_hio_write_behind_miss``       a host I/O write waits for its sequence number while an
+                                  older host write to another line waits on a miss
+``c_range_inval_over_miss``       an invalidating line step waits for the MSHR of its line
+``c_shrink_dirty_line``           a way-mask walk step writes back dirty sectors
+``c_recall_cross_dirty_evict``    a DirtyEvict commits while its line has a recall
+                                  outstanding
+``c_recall_to_shared``            a RecallToShared is queued
+``c_dir_evict``                   a directory eviction recall is queued
+``c_recall_queue_full``           an operation that needs a recall finds the recall queue full
+``c_hnq_full``                    all 128 ordering-queue entries are in use
+``c_hnq_quota_full``              a partition holds its whole ordering-queue quota
+``c_pool_full``                   all 16 recall-wait pool entries are in use
+``c_pool_share_full``             a recall waiter stays in its quota because its partition's
+                                  share of the pool is used up
+``c_host_requests_full``          8 host requests are between the request port and commit
+================================  ==============================================================
