@@ -16,9 +16,9 @@ fi
 rm -rf "$out/cov"
 mkdir -p "$out/cov"
 
-# Benches: dv/unit/<unit> and dv/top, each with tb.f and tests.list
+# Benches: dv/top first, because its builds and tests are the longest, then dv/unit/<unit>
 benches=()
-for list in dv/unit/*/tests.list dv/top/tests.list; do
+for list in dv/top/tests.list dv/unit/*/tests.list; do
   [ -f "$list" ] && benches+=("$(dirname "$list")")
 done
 if [ ${#benches[@]} -eq 0 ]; then

@@ -1130,6 +1130,7 @@ endtask
 `include "tests_atomic_err.svh"
 `include "tests_maint_fair.svh"
 `include "tests_host.svh"
+`include "tests_cover.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())

@@ -51,16 +51,19 @@ the small build, and a line of `dv/top/tests.list` names its build
 ## Test command
 
 ```
-make lint elab test
+make lint elab test coverage
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both shipped builds, `make elab`
 elaborates both in Yosys and fails on any latch, combinational loop, undriven or
 multiply driven net, and `make test` builds every testbench and runs every
 listed test with assertions on, from random initial state, on fixed seeds. It
-ends with a line `N passed, N failed`. `make formal` runs the proofs and `make
+ends with a line `N passed, N failed`. The same builds count lines, branches
+and cover points, and `make coverage` merges the counts of every passing test
+and fails under 90% of the RTL's lines or branches or on a cover point that was
+never hit (test plan, section Coverage). `make formal` runs the proofs and `make
 model` the protocol models, both outside CI for now. `.ci/run` runs the same
-three targets. `make mutants` applies each row of the mutant table
+four targets. `make mutants` applies each row of the mutant table
 (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the tree and runs
 the test or the eqy equivalence proof that the row names. It runs outside CI
 until every row is killed, proved or waived.
