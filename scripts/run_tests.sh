@@ -9,9 +9,16 @@ cd "$root"
 
 vflags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O2"
 
-# Benches: dv/unit/<unit> and dv/top, each with tb.f and tests.list
+# Line, branch and cover-point counters in the same builds, for make coverage
+if [ "${DSY_COVERAGE:-1}" = 1 ]; then
+  vflags="$vflags --coverage-line --coverage-user $root/dv/coverage/coverage.vlt"
+fi
+rm -rf "$out/cov"
+mkdir -p "$out/cov"
+
+# Benches: dv/top first, because its builds and tests are the longest, then dv/unit/<unit>
 benches=()
-for list in dv/unit/*/tests.list dv/top/tests.list; do
+for list in dv/top/tests.list dv/unit/*/tests.list; do
   [ -f "$list" ] && benches+=("$(dirname "$list")")
 done
 if [ ${#benches[@]} -eq 0 ]; then
@@ -70,10 +77,11 @@ done
 run_one() {
   local id=$1 exe=$2; shift 2
   local log="$out/log_${id//[\/@]/_}.txt"
+  local cov="$out/cov/${id//[\/@]/_}.dat"
   if [ ! -x "$exe" ]; then
     echo "FAIL $id (not built)"; return
   fi
-  timeout 900 "$exe" "$@" > "$log" 2>&1
+  timeout 900 "$exe" "$@" +verilator+coverage+file+"$cov" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q '^PASS' "$log"; then
     echo "PASS $id"

@@ -51,17 +51,20 @@ the small build, and a line of `dv/top/tests.list` names its build
 ## Test command
 
 ```
-make lint elab test formal
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both shipped builds, `make elab`
 elaborates both in Yosys and fails on any latch, combinational loop, undriven or
 multiply driven net, and `make test` builds every testbench and runs every
 listed test with assertions on, from random initial state, on fixed seeds. It
-ends with a line `N passed, N failed`. `make formal` runs the SymbiYosys proofs
-described in the formal proofs document, one per core, prints a line per proof
-and a tally, and fails on any failed or undecided proof. `make model` runs the protocol models outside
-CI. `.ci/run` runs lint, elab, test and formal. `make mutants` applies each row of the mutant table
+ends with a line `N passed, N failed`. The same builds count lines, branches
+and cover points, and `make coverage` merges the counts of every passing test
+and fails under 90% of the RTL's lines or branches or on a cover point that was
+never hit (test plan, section Coverage). `make formal` runs the SymbiYosys
+proofs described in the formal proofs document, one per core, prints a line
+per proof and a tally, and fails on any failed or undecided proof. `make model`
+runs the protocol models outside CI. `make mutants` applies each row of the mutant table
 (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the tree and runs
 the test or the eqy equivalence proof that the row names. It runs outside CI
 until every row is killed, proved or waived.
