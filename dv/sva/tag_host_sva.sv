@@ -33,6 +33,7 @@ module dsy_tag_host_sva #(
 
   localparam int TAG_W = LINE_W - DIR_SET_W;
   localparam int STATE_LO = TAG_W;
+  localparam int GPEND = TAG_W + 2;
   localparam int RCL = TAG_W + 3;
   localparam logic [1:0] ST_NONE = 2'd0;
   localparam logic [1:0] ST_EXCL = 2'd2;
@@ -102,6 +103,8 @@ module dsy_tag_host_sva #(
   logic twice_fail;
   logic held_fail;
   logic excl_fail;
+  logic regrant_fail;
+  logic bits_fail;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -114,6 +117,8 @@ module dsy_tag_host_sva #(
       twice_fail = 1'b0;
       held_fail = 1'b0;
       excl_fail = 1'b0;
+      regrant_fail = 1'b0;
+      bits_fail = 1'b0;
     end else begin
       // A set with a parity error is left out of the copy checks, because its entry may
       // be lost
@@ -123,6 +128,10 @@ module dsy_tag_host_sva #(
           tp_dir_match_s4 == '0;
       excl_fail = dir_op && tp_dir_bad_s4 == '0 && excl.exists(line) && excl[line] &&
           own_entry[STATE_LO+:2] != ST_EXCL;
+      regrant_fail = gnt_push && gack_due.exists(gnt_line) && gack_due[gnt_line] != 0;
+      bits_fail = dir_op && tp_dir_bad_s4 == '0 && tp_dir_match_s4 != '0 &&
+          (own_entry[GPEND] != (gack_due.exists(line) && gack_due[line] != 0) ||
+           own_entry[RCL] != (rcl_out.exists(line) && rcl_out[line]));
 
       // One operation commits per cycle, so at most one of these applies
       if (gnt_push) begin
@@ -152,6 +161,13 @@ module dsy_tag_host_sva #(
   else $error("tag_host: recall of %h while a grant of it is unacknowledged", rcl_line);
   assert property (@(posedge clk) disable iff (!rst_n) !twice_fail)
   else $error("tag_host: second recall of %h while one is outstanding", rcl_line);
+
+  // At most one unacknowledged grant per line, and the entry's grant-pending and recall
+  // bits match the grants and recalls on the channels
+  assert property (@(posedge clk) disable iff (!rst_n) !regrant_fail)
+  else $error("tag_host: grant of %h while its previous grant is unacknowledged", gnt_line);
+  assert property (@(posedge clk) disable iff (!rst_n) !bits_fail)
+  else $error("tag_host: grant or recall bit of the entry of %h disagrees with the channels", line);
 
   // Every host copy of the line in hand has its entry, exclusive where the host may hold
   // it exclusive
