@@ -24,7 +24,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16 (with four sources the previous depth takes far longer). The MSHR proof passed at depth 17 on this RTL once, outside CI, in about eleven minutes.
 - The ingress wait bound (eight other admissions with equal weights) has no twin in the ingress checker, because the bound depends on the numbers of sources and partitions and holds only with equal weights.
 - The three-partition proof of the fair scheduler did not finish within 20 minutes and is not in the suite.
-- The new checker properties (queue order, free count and pool accounting, ingress quota with woken waiters, scheduler table and gain, and the directory checker bound into the commit stage) pass in the hnq, ingress, tag_pipe and wfq unit benches and in these top-level tests: smoke@1, random_mix@21 and @22, the host tests at seeds 51 to 59 and 61, and dr13_dir_parity@65. top/r2_5_recall_pool@60 fails on its own latency check, a testbench fault (the loaded phase reads a half that was never written). The rest of the top-level suite has not been run with them.
+- The new checker properties (queue order, free count and pool accounting, ingress quota with woken waiters, scheduler table and gain, and the directory checker bound into the commit stage) pass in the hnq, ingress, tag_pipe and wfq unit benches and in these top-level tests: smoke@1, random_mix@21 and @22, the host tests at seeds 51 to 59 and 61, and dr13_dir_parity@65. top/r2_5_recall_pool@60 fails on its own latency check, a testbench fault (the loaded phase reads a half that was never written). The rest of the top-level suite has not been run with them, and the directory checker's last two rules (no second grant before the GrantAck, entry bits matching the channels) have run only in the tag_pipe unit bench.
 
 ## Synthesis and timing
 - Timing at 333 MHz is not closed (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -4875 ps with 1809 failing endpoints. The worst paths run from the tag pipeline's stage-3 line address (set bit 0) through victim choice to the commit stage's bank selection (-4875 ps) and to `dop_way` (-4305 ps). Most of their delay is in two unbuffered nets of 131 and 135 loads (1.1 ns and 4.1 ns), and the same paths have about 1.6 ns of logic, so a buffered netlist is expected to meet them, but that was not measured and no RTL change was made for them yet. The worst path into every other unit meets (ordering queue +1078 ps, ingress +686 ps, memory scheduler +1461 ps, MSHR file +540 ps, data array +619 ps, write-back buffer +1592 ps, client port +987 ps, AXI ports +568 ps, registers +1505 ps).
