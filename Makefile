@@ -16,7 +16,7 @@ BUILDS := default small
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 SLANG := slang --top $(TOP) -f $(RTL_F) --error-limit=50
 
-.PHONY: all lint test elab formal model synth pnr synth_unit mutants clean
+.PHONY: all lint test elab formal model synth pnr synth_unit time_unit mutants clean
 
 all: lint test elab
 
@@ -59,6 +59,22 @@ synth_unit:
 		WORK_HOME=$(UNIT_WORK) floorplan > $(BUILD)/synth_$(UNIT)/flow.log 2>&1
 	cp $(UNIT_REPORTS)/synth_stat.txt $(UNIT_REPORTS)/2_floorplan_final.rpt $(BUILD)/synth_$(UNIT)/
 	grep -E 'period_min|worst slack max|tns max' $(BUILD)/synth_$(UNIT)/2_floorplan_final.rpt
+
+# One unit through synthesis alone, timed like the slice in make synth: make time_unit UNIT=tag_pipe
+TIME_WORK := $(or $(DSY_FLOW_DIR),$(TMPDIR)/dsy_flow)/time_$(UNIT)
+TIME_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(DSY_ROOT)/syn/$(UNIT)/config.mk \
+	WORK_HOME=$(TIME_WORK)
+
+time_unit:
+	mkdir -p $(TIME_WORK) $(BUILD)/time_$(UNIT)
+	cd $(TIME_WORK) && $(TIME_FLOW) clean_all > $(BUILD)/time_$(UNIT)/flow.log 2>&1
+	cd $(TIME_WORK) && $(TIME_FLOW) synth >> $(BUILD)/time_$(UNIT)/flow.log 2>&1
+	cd $(TIME_WORK) && DSY_STA_TOP=dsy_$(UNIT) DSY_STA_SDC=$(DSY_ROOT)/syn/$(UNIT)/constraint.sdc \
+		DSY_STA_LIBS="$$($(TIME_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+		DSY_STA_NETLIST="$$($(TIME_FLOW) -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')/1_2_yosys.v" \
+		sta -no_splash -exit $(DSY_ROOT)/syn/sta_unit.tcl > $(BUILD)/time_$(UNIT)/timing.rpt 2>&1; \
+		rc=$$?; grep -m1 'worst setup slack' $(BUILD)/time_$(UNIT)/timing.rpt || \
+		{ echo "time_unit: no timing result"; exit 1; }; exit $$rc
 
 mutants:
 	scripts/run_mutants.sh $(BUILD)/mutants $(JOBS)

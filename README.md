@@ -136,6 +136,14 @@ slack, the twenty worst paths grouped by start and end unit and the worst path
 into each fair scheduler. It fails on a missing or unparsed report and when
 timing is not met.
 
+Nothing buffers a net before placement, so a net that reaches many macro pins
+is slow there however little logic is in front of it. The mask RAM's
+addresses, the write addresses of the tag and PLRU RAMs, and the directory's
+addresses and write data therefore come straight from registers, most of them
+with one copy per way. `make time_unit UNIT=tag_pipe` (or
+`hod`) synthesizes one unit with its files in `syn/<unit>/` and times it the
+same way, with every port given the slice's 30% share of the period.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
