@@ -14,6 +14,11 @@ read_verilog -I gate/rtl/include gate/rtl/front/dsy_ingress.v
 read_verilog -lib -I gate/rtl/include gate/rtl/front/dsy_wfq.v
 prep -top dsy_ingress
 
+# Every matched signal goes into one partition, because the two netlists are
+# the same and one solver call is much faster than thousands
+[collect dsy_ingress]
+group *
+
 [strategy induction]
 use sat
 depth 2
