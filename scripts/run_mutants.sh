@@ -16,9 +16,11 @@ export TMPDIR=/tmp
 # The test column holds bench/test@seed, eqy:<file> for a proof of equivalence, or a
 # bench name, which runs every test of that bench until one fails
 run_one() {
-  local id=$1 unit=$2 test=$3
-  local copy=$out/$id
-  run_row "$@" | tee "$out/$id.verdict"
+  local id=$1
+  local start verdict
+  start=$(date +%s)
+  verdict=$(run_row "$@")
+  echo "$verdict ($(( $(date +%s) - start )) s)" | tee "$out/$id.verdict"
 }
 
 run_row() {

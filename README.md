@@ -59,11 +59,12 @@ elaborates both in Yosys and fails on any latch, combinational loop, undriven or
 multiply driven net, and `make test` builds every testbench and runs every
 listed test with assertions on, from random initial state, on fixed seeds. It
 ends with a line `N passed, N failed`. `make formal` runs the proofs and `make
-model` the protocol models, both outside CI for now. `.ci/run` runs the same
-three targets. `make mutants` applies each row of the mutant table
-(`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the tree and runs
-the test or the eqy equivalence proof that the row names. It runs outside CI
-until every row is killed, proved or waived.
+model` the protocol models, both outside CI for now. `make mutants` applies
+each row of the mutant table (`dv/mutants/mutants.tsv`, deliberate test bugs)
+to a copy of the tree and runs the test or the eqy equivalence proof
+(`formal/mutants`) that the row names. It prints one line a row and a tally, and
+fails on a row that survives, does not build or is not decided, and on more
+than two waivers. `.ci/run` runs the three targets and then `make mutants`.
 
 ## Features
 
@@ -154,7 +155,7 @@ timing is not met.
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | -4875 ps, 1809 failing endpoints (missed; see the known-issues file) | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +686 ps, ordering queue +1078 ps, memory port +1516 ps | `make synth` |
 | Synthesis at 128 KiB, cells | none | not run | `make synth SYNTH_KIB=128` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 18 killed and 1 proved equivalent (M04), 2 waived (M08, M14), 7 survived (M11, M17, M18, M21, M23, M24, M27), 2 not yet run (M02, M31) | `make mutants` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 20 killed by the test in their row (M10 not yet rerun on its moved line), 5 proved equivalent (M04, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived, M18 proof not yet completed, M33 not yet run | `make mutants` |
 | Proofs at small sizes | pass | not rerun on this release; last results in the known-issues file | `make formal` |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
