@@ -888,8 +888,8 @@ module tb_mshr #(
     finish_head(f.l);
   endtask
 
-  // The read fields mean nothing without ma_rd_valid, so they carry another
-  // operation's values, or the other half
+  // Read fields are don't-care without ma_rd_valid, so we drive random values,
+  // which often name the other half and its full list
   task automatic no_reader();
     ma_rd_valid = 0;
     ma_rd_src   = SRC_W'($urandom_range(NUM_SRCS - 1));
