@@ -66,8 +66,9 @@ proofs described in the formal proofs document, one per core, prints a line
 per proof and a tally, and fails on any failed or undecided proof. `make model`
 runs the protocol models outside CI. `make mutants` applies each row of the mutant table
 (`dv/mutants/mutants.tsv`, deliberate test bugs) to a copy of the tree and runs
-the test or the eqy equivalence proof that the row names. It runs outside CI
-until every row is killed, proved or waived.
+the test or the eqy equivalence proof that the row names. It prints one line a row and a tally, and
+fails on a row that survives, does not build or is not decided, and on more
+than two waivers.
 
 ## Features
 
@@ -166,7 +167,7 @@ same way, with every port given the slice's 30% share of the period.
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | -4875 ps, 1809 failing endpoints (missed; see the known-issues file) | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +686 ps, ordering queue +1078 ps, memory port +1516 ps | `make synth` |
 | Synthesis at 128 KiB, cells | none | not run | `make synth SYNTH_KIB=128` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 18 killed and 1 proved equivalent (M04), 2 waived (M08, M14), 7 survived (M11, M17, M18, M21, M23, M24, M27), 2 not yet run (M02, M31) | `make mutants` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row (M02, M03, M05, M10, M12, M17, M31 and M33 rerun on this tree, the others in earlier runs), 5 proved equivalent (M04, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived, M18 proof not yet completed | `make mutants` |
 | Proofs at small sizes | pass | 7 of 9 proved; both directory proofs fail on a design fault (see the known-issues file) | `make formal` |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
