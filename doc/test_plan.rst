@@ -68,8 +68,7 @@ Features
    * - Per-partition quotas of the queue, MSHRs and write-back buffer
      - top/part_quota_churn, top/part_target_full, ingress/queue_full,
        mshr/quota, wbb/wb_quota
-     - ``c_wait_mshr_res``, ``c_wait_wbb_res``, ``c_hnq_full``,
-       ``c_hnq_quota_full``
+     - ``c_wait_mshr_res``, ``c_wait_wbb_res``
    * - Way masks and locked ways
      - top/part_locked_ways, top/config_under_traffic, tag_pipe/way_wait
      - ``c_wait_way``
@@ -91,14 +90,16 @@ Features
    * - Host ownership, grants and recalls
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
        top/host_random, hod/*, tag_host/*
-     - ``c_wait_recall``, ``c_recall_to_shared``, ``c_host_requests_full``
-   * - Directory eviction and recall queue
+     - ``c_wait_recall``, ``c_recall_to_shared``
+   * - Directory eviction
      - top/host_dir_evict, top/dr5_dir_set_pair,
        top/host_directory_set_race
-     - ``c_dir_evict``, ``c_recall_queue_full``
-   * - Recall-wait pool
-     - top/r2_5_recall_pool
-     - ``c_pool_full``, ``c_pool_share_full``
+     - ``c_dir_evict``
+   * - Backlogs behind a slow host: the request limit, the recall queue, the
+       recall-wait pool and the whole ordering queue
+     - top/cov_recall_backlog, top/r2_5_recall_pool
+     - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
+       ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/err_poison_flip, data_array/ecc_random
@@ -143,7 +144,7 @@ Corner cases
      - top/host_recall_cross_evict
      - ``c_recall_cross_dirty_evict``
    * - The recall-wait pool full
-     - top/r2_5_recall_pool
+     - top/cov_recall_backlog
      - ``c_pool_full``
    * - A directory eviction
      - top/host_dir_evict

@@ -4,12 +4,15 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Features not built yet
 - Host-ownership directory (dsy_hod): not in this release. The host channels are held idle (requests and write-backs never ready, no recall or grant), no line is treated as held by the host, and the directory lookup port of the tag pipeline answers "not held". The host protocol is model-checked (`make model`) and its rules are in the host ownership protocol specification.
-- Coverage target: not built yet, because it joins once every unit runs at the top level and the directory does not yet.
 
 ## Tests waiting for unbuilt parts
 - Host protocol counterexample cases in dv/tests/cases (`host_recall_before_grant_ack.txt`, `host_directory_set_race.txt`, `host_request_under_recall.txt`): no directed test runs them until the directory exists.
 - Review findings DR-5 and DR-13 and second-reading cases R2-3 and R2-5 need the directory. Their rules are in the specification and their tests wait.
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it until the directory exists.
+
+## Coverage
+- `make coverage` has not yet run on a whole `make test` run, because no full run with the coverage builds finished in time. A partial merge of every unit test and four tests of the 128 KiB build (top_small smoke, partial_fill, dirty_evict and random_mix, all passing) gave 98.9% of the RTL's lines and 97.9% of its branches, with no exclusion, and left 13 of the 24 cover points unhit: `c_atomic_fetch`, `c_atomic_fill_in_flight`, `c_dir_evict`, `c_host_requests_full`, `c_pool_full`, `c_pool_share_full`, `c_range_inval_over_miss`, `c_recall_cross_dirty_evict`, `c_recall_queue_full`, `c_recall_to_shared`, `c_shrink_dirty_line`, `c_wait_recall` and `c_wait_wbb_res`. None of the default-build top-level tests had run with the counters, and most of these points belong to their scenarios (atomics, host ownership, maintenance), so `make coverage` is expected to fail on the cover points that those tests still leave unhit.
+- `top/cov_recall_backlog@70` was run only on the 128 KiB build (seed 70), where the ingress checker fired at cycle 17551: "queue occupancy of partition 0 grew without an admission". That checker rule predates the recall-wait pool, and the specification (Recall waits and queue quotas) returns a woken pool entry to its partition's count without a new admission, so the checker is the likely fault. This was not analysed further, and the test has not run on the default build.
 
 ## Checks not yet in CI
 - Mutants (`make mutants`) run outside CI, because not every row is killed yet. Of the 30 rows, 18 are killed by the test their row names, M04 is proved equivalent by eqy, M08 and M14 are waived with the reasons in `dv/mutants/waivers.tsv`, and M11 (MSHR file), M17 (MSHR file), M18 (ordering queue), M21 (memory scheduler), M23 (fair scheduler), M24 (write-back buffer) and M27 (AXI write port) survive with no test or proof yet. M02 and M31 have not been run on the current tree, and the test that killed M05 was not recorded.
