@@ -12,7 +12,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Coverage
 - `make coverage` has not yet run on a whole `make test` run, because no full run with the coverage builds finished in time. A partial merge of every unit test and four tests of the 128 KiB build (top_small smoke, partial_fill, dirty_evict and random_mix, all passing) gave 98.9% of the RTL's lines and 97.9% of its branches, with no exclusion, and left 13 of the 24 cover points unhit: `c_atomic_fetch`, `c_atomic_fill_in_flight`, `c_dir_evict`, `c_host_requests_full`, `c_pool_full`, `c_pool_share_full`, `c_range_inval_over_miss`, `c_recall_cross_dirty_evict`, `c_recall_queue_full`, `c_recall_to_shared`, `c_shrink_dirty_line`, `c_wait_recall` and `c_wait_wbb_res`. None of the default-build top-level tests had run with the counters, and most of these points belong to their scenarios (atomics, host ownership, maintenance), so `make coverage` is expected to fail on the cover points that those tests still leave unhit.
-- `top/cov_recall_backlog@70` was run only on the 128 KiB build (seed 70), where the ingress checker fired at cycle 17551: "queue occupancy of partition 0 grew without an admission". That checker rule predates the recall-wait pool, and the specification (Recall waits and queue quotas) returns a woken pool entry to its partition's count without a new admission, so the checker is the likely fault. This was not analysed further, and the test has not run on the default build.
+- `top/cov_recall_backlog@70` fails on the 128 KiB build (seed 70, its only run so far): the ingress checker fires at cycle 17551, "queue occupancy of partition 0 grew without an admission". The ordering queue of this tree returns a woken recall-pool entry to its partition's count without an admission, which that checker does not allow. A change that keeps a woken entry in the pool until it leaves the queue, with the specification to match, is pending integration and is expected to fix it; it was not run here.
 
 ## Checks not yet in CI
 - Mutants (`make mutants`) run outside CI, because not every row is killed yet. Of the 30 rows, 18 are killed by the test their row names, M04 is proved equivalent by eqy, M08 and M14 are waived with the reasons in `dv/mutants/waivers.tsv`, and M11 (MSHR file), M17 (MSHR file), M18 (ordering queue), M21 (memory scheduler), M23 (fair scheduler), M24 (write-back buffer) and M27 (AXI write port) survive with no test or proof yet. M02 and M31 have not been run on the current tree, and the test that killed M05 was not recorded.
