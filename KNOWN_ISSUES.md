@@ -11,7 +11,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it until the directory exists.
 
 ## Coverage
-- `make coverage` has not yet run on a whole `make test` run, because no full run with the coverage builds finished in time. A partial merge of every unit test and four tests of the 128 KiB build (top_small smoke, partial_fill, dirty_evict and random_mix, all passing) gave 98.9% of the RTL's lines and 97.9% of its branches, with no exclusion, and left 13 of the 24 cover points unhit: `c_atomic_fetch`, `c_atomic_fill_in_flight`, `c_dir_evict`, `c_host_requests_full`, `c_pool_full`, `c_pool_share_full`, `c_range_inval_over_miss`, `c_recall_cross_dirty_evict`, `c_recall_queue_full`, `c_recall_to_shared`, `c_shrink_dirty_line`, `c_wait_recall` and `c_wait_wbb_res`. None of the default-build top-level tests had run with the counters, and most of these points belong to their scenarios (atomics, host ownership, maintenance), so `make coverage` is expected to fail on the cover points that those tests still leave unhit.
+- `make coverage` has not yet run on a whole `make test` run, because no full run with the coverage builds finished in time. A merge of the passing runs that were made (every unit test, top_small smoke, partial_fill, dirty_evict and random_mix, and top atomic_directed, mnt_range_misses and mnt_shrink_ways) gave 99.1% of the RTL's lines and 98.9% of its branches, with no exclusion, and hit 16 of the 24 cover points. The 8 host cover points (`c_wait_recall`, `c_recall_to_shared`, `c_dir_evict`, `c_recall_cross_dirty_evict`, `c_recall_queue_full`, `c_host_requests_full`, `c_pool_full`, `c_pool_share_full`) stay unhit, because every top-level host test fails on this tree with the ingress checker's "queue occupancy of partition 0 grew without an admission" (see the next line), and a failing test adds no coverage. `make coverage` will fail on them until the host tests pass.
 - `top/cov_recall_backlog@70` fails on the 128 KiB build (seed 70, its only run so far): the ingress checker fires at cycle 17551, "queue occupancy of partition 0 grew without an admission". The ordering queue of this tree returns a woken recall-pool entry to its partition's count without an admission, which that checker does not allow. A change that keeps a woken entry in the pool until it leaves the queue, with the specification to match, is pending integration and is expected to fix it; it was not run here.
 
 ## Checks not yet in CI
