@@ -1,3 +1,3 @@
 `verilator_config
-// Line and branch points on the RTL only; cover properties stay on everywhere
+// Lines and branches are counted in the RTL only, and cover properties everywhere
 coverage_off -file "*/dv/*"
