@@ -4,6 +4,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Features not built yet
 - Coverage target: not built yet, because it joins once the whole top-level suite has passed on the tree with the host-ownership directory, which it has not yet.
+- Host-ownership directory (dsy_hod): not in this release. The host channels are held idle (requests and write-backs never ready, no recall or grant), no line is treated as held by the host, and the directory lookup port of the tag pipeline answers "not held". The host protocol is model-checked (`make model`) and its rules are in the host ownership protocol specification.
 
 ## Host ownership
 - host_random on the small build has not been run on the directory. The fourteen host tests of the default build pass.
@@ -11,6 +12,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
 - The directory decision and its forwarding to the two younger stages (commit-stage decision, then the forwarded entry's tag compare in the mask-read stage) have not been synthesized or timed at 333 MHz.
+
+## Coverage
+- `make coverage` has not yet run on a whole `make test` run, because no full run with the coverage builds finished in time. A merge of the passing runs that were made (every unit test, top_small smoke, partial_fill, dirty_evict and random_mix, and top atomic_directed, mnt_range_misses and mnt_shrink_ways) gave 99.1% of the RTL's lines and 98.9% of its branches, with no exclusion, and hit 16 of the 24 cover points. The 8 host cover points (`c_wait_recall`, `c_recall_to_shared`, `c_dir_evict`, `c_recall_cross_dirty_evict`, `c_recall_queue_full`, `c_host_requests_full`, `c_pool_full`, `c_pool_share_full`) stay unhit, because every top-level host test fails on this tree with the ingress checker's "queue occupancy of partition 0 grew without an admission" (see the next line), and a failing test adds no coverage. `make coverage` will fail on them until the host tests pass.
+- `top/cov_recall_backlog@70` fails on the 128 KiB build (seed 70, its only run so far): the ingress checker fires at cycle 17551, "queue occupancy of partition 0 grew without an admission". The ordering queue of this tree returns a woken recall-pool entry to its partition's count without an admission, which that checker does not allow. A change that keeps a woken entry in the pool until it leaves the queue, with the specification to match, is pending integration and is expected to fix it; it was not run here.
 
 ## Checks not yet in CI
 - Mutants (`make mutants`) run outside CI, because not every row is killed yet. Of the 30 rows, 18 are killed by the test their row names, M04 is proved equivalent by eqy, M08 and M14 are waived with the reasons in `dv/mutants/waivers.tsv`, and M11 (MSHR file), M17 (MSHR file), M18 (ordering queue), M21 (memory scheduler), M23 (fair scheduler), M24 (write-back buffer) and M27 (AXI write port) survive with no test or proof yet. M02 and M31 have not been run on the current tree, and the test that killed M05 was not recorded.
