@@ -13,9 +13,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Checks not yet in CI
 - Mutants (`make mutants`) now run in CI after the tests, four rows at a time on eight cores, with a 20-minute limit. The target fails until every row is killed, proved or waived, and today it fails on M11 (MSHR file). That fault also builds `credit_seen` for source NUM_SRCS from a part-select past the end of `rsp_credit`, and the bit is read only for a deferred answer to a waiting read of that source. No port or internal requester uses that source, so no test can reach it, and an eqy proof would need the invariant that the list RAM of waiting reads never holds it, which has not been written. Both waivers are taken (M08, M14).
-- M18 (ordering queue) is proved with the queue built at a depth of eight. At the full 128 entries eqy makes about 8,600 partitions and did not finish in 30 minutes here. The depth-eight proof has not yet completed a run either.
+- M18 (ordering queue) is proved with the queue built at a depth of eight. At the full 128 entries eqy makes about 8,600 partitions and did not finish in 30 minutes here. The depth-eight proof has not yet completed a run either. Its one run here had proved 928 of its 1,182 partitions, with none failing, after 22 minutes.
 - M07 (tag pipeline) left the mutant table because its line was rewritten for host fetches, and M33 (fair scheduler) was drawn in its place. M10 follows its line, which is now the first of three identical lines, so its row names line 634.
-- A full mutant run has not been timed to the end. Started at a load of about 20 on the eight shared cores, which rose to 40 with other jobs, it finished 7 of the 30 rows in 50 minutes, because a unit bench build took 6 to 25 minutes of wall time instead of about 2.5 minutes of CPU time. On an idle eight-core machine the rows need about 55 CPU-minutes of builds and 15 of eqy, so we expect about ten minutes, but that is an estimate. If a run outgrows the limit, the rows to run less often are the eqy proofs of M18 and M27, the slowest.
+- A full mutant run has not been timed to the end. Started at a load of about 20 on the eight shared cores, which rose to 40 with other jobs, it finished 13 of the 30 rows in 73 minutes, because a unit bench build took 6 to 25 minutes of wall time instead of about 2.5 minutes of CPU time. On an idle eight-core machine the rows need about 55 CPU-minutes of builds and 15 of eqy, so we expect about ten minutes, but that is an estimate. If a run outgrows the limit, the rows to run less often are the eqy proofs of M18 and M27, the slowest.
 - Formal proofs (`make formal`) run outside CI and were not rerun on this release. They last passed on the previous release's RTL: ordering queue (bounded at 9, 13 and 14 cycles), MSHR file (17 cycles), ingress quota (unbounded) and wait bound (22 cycles), and the two-partition fair scheduler (unbounded). The three-partition proof of the fair scheduler did not finish and is not in the suite.
 - `make test` does not fit the ten-minute CI aim. The three top-level builds took about five minutes each here, and the longest tests run for minutes on one core (top/fair_idle_return about 260 s, top/fair_share about 170 s, top/fair_reweight about 90 s).
 

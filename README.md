@@ -155,7 +155,7 @@ timing is not met.
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | -4875 ps, 1809 failing endpoints (missed; see the known-issues file) | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +686 ps, ordering queue +1078 ps, memory port +1516 ps | `make synth` |
 | Synthesis at 128 KiB, cells | none | not run | `make synth SYNTH_KIB=128` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row (M02, M03, M05, M10, M12, M17, M31 and M33 rerun on this tree, the others in earlier runs), 5 proved equivalent (M04, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived, M18 proof not yet completed | `make mutants` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row (M02, M03, M05, M09, M10, M12, M13, M15, M16, M17, M31 and M33 rerun on this tree, the others in earlier runs), 5 proved equivalent (M04, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived, M18 proof not yet completed | `make mutants` |
 | Proofs at small sizes | pass | not rerun on this release; last results in the known-issues file | `make formal` |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
