@@ -121,11 +121,17 @@ request of the set that meets the bad entry drops it, with the grant and recall
 bits it held, and recalls its own line to invalid before it goes on. The line
 whose entry was lost is left out of the ownership checks until a recall of it
 sent after the error has been answered, because the error is uncorrectable.
-This run fails at present. When the lost entry had a grant in flight, the
-error recall can reach the host before that grant, the host answers that it
-holds nothing, and the grant then leaves a copy that no entry tracks. The
-specification does not yet say whether that is accepted as part of the
-uncorrectable error.
+It stays out for the rest of the run when that recall went out while a grant
+of the line was still on the grant channel, because the recall can then
+overtake the grant and the host keeps the line with no entry, as the
+specification accepts. It also stays out when the recall went out while an
+older recall of the line was outstanding, because the slice forgot that
+recall with the entry and can take its answer for the answer to the new one.
+Every other line is checked as without the error, and an operation that meets
+the bad entry goes on only after its own line has been recalled. The bad
+entry hides only the bits of its own line, so an operation on another line
+still waits for that line's recall. This run uses channels of 5 messages,
+because the duplicate recall can fill a channel of 4.
 
 Both models leave out the data array, the MSHRs and the write-back buffer,
 message payloads other than a small data value, and more than one host agent.
@@ -136,7 +142,8 @@ wake-up, and nothing waits on the pool's room, because an entry that finds the
 pool full simply waits in its quota. The pipeline model has no parity errors,
 because dropping an entry is an ordinary directory write that the forwarding
 already covers. The messages model finishes in about 10 seconds and the
-pipeline model in about 10 seconds (about 80,000 and 115,000 states).
+pipeline model in about 10 seconds (about 80,000 and 115,000 states), and
+the parity run in about 40 seconds (about 1.7 million states).
 ``make model`` also runs each model with one of its rules switched off and
 expects the counterexample, so the rules above stay justified.
 

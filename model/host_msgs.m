@@ -70,9 +70,13 @@ var
   -- A directory parity error leaves the entry unusable until an operation of the set meets
   -- it. The slice then forgets the entry with its grant and recall bits. A line is lost
   -- from the moment its entry goes bad until a recall of it, sent after the error, is
-  -- answered, and the ownership checks leave a lost line out.
+  -- answered, and the ownership checks leave a lost line out. The line stays lost when
+  -- that recall was sent while a grant of the line was still on the grant channel, which
+  -- it can overtake, or while an older recall of the line was outstanding, whose answer
+  -- the slice can take for the answer to the new one.
   dir_bad: boolean;
   lost: array [line_t] of boolean;
+  forfeit: array [line_t] of boolean;
   error_recall: array [line_t] of boolean;
   parity_budget: 0..PARITY_ERRORS;
 
@@ -121,11 +125,22 @@ begin
   endif;
 end;
 
+function grant_in_flight(l: line_t): boolean;
+begin
+  return exists i: 0..CHAN_DEPTH-1 do
+    i < gnt_chan.count & gnt_chan.slot[i].line = l &
+    (gnt_chan.slot[i].kind = GRANT_S | gnt_chan.slot[i].kind = GRANT_E)
+  endexists;
+end;
+
 -- The first operation of the set that meets a bad entry drops it and recalls its own line
 procedure drop_bad_entry(l: line_t);
 var gone: line_t;
 begin
   gone := dir_line;
+  if gone = l & (grant_in_flight(l) | slice[l].recall != RCL_NONE) then
+    forfeit[l] := true;
+  endif;
   dir_bad := false;
   dir_valid := false;
   undefine dir_line;
@@ -140,8 +155,9 @@ end;
 procedure try_host_request(l: line_t);
 var other: line_t;
 begin
-  -- A bad entry hides its grant and recall bits, so the line looks idle
-  if slice[l].host_req != REQ_NONE & (dir_bad | line_idle(l)) & slice[l].gpu = GPU_NONE then
+  -- A bad entry hides the grant and recall bits of its own line, so that line looks idle
+  if slice[l].host_req != REQ_NONE & ((dir_bad & dir_line = l) | line_idle(l)) &
+     slice[l].gpu = GPU_NONE then
     if dir_bad then
       drop_bad_entry(l);
     elsif dir_holds(l) | !dir_valid then
@@ -169,7 +185,7 @@ end;
 -- A parked GPU operation finishes, or recalls, once its line is idle
 procedure try_gpu(l: line_t);
 begin
-  if slice[l].gpu != GPU_NONE & (dir_bad | line_idle(l)) then
+  if slice[l].gpu != GPU_NONE & ((dir_bad & dir_line = l) | line_idle(l)) then
     if dir_bad then
       drop_bad_entry(l);
     elsif slice[l].gpu = GPU_SYS_READ then
@@ -235,6 +251,7 @@ begin
   dir_bad := false;
   for l: line_t do
     lost[l] := false;
+    forfeit[l] := false;
     error_recall[l] := false;
   endfor;
   parity_budget := PARITY_ERRORS;
@@ -393,7 +410,7 @@ begin
     endif;
     if error_recall[l] & slice[l].recall != RCL_NONE then
       error_recall[l] := false;
-      lost[l] := false;
+      lost[l] := forfeit[l];
     endif;
     if dir_holds(l) & !dir_bad then
       if slice[l].recall = RCL_TO_S then

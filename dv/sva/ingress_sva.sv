@@ -155,22 +155,14 @@ module dsy_ingress_sva #(
   end
 
   // Queue quota. A partition whose quota was lowered below its count is exempt until the
-  // count is back under the quota. A recall waiter that is woken comes back from the
-  // recall-wait pool into the occupancy without an admission, which can take the count
-  // past the quota by at most the pool share, and then the partition gets no new chunk
-  // until its count is back under the quota.
+  // count is back under the quota.
   for (genvar gp = 0; gp < MAX_PARTS; gp++) begin : g_part
     wire [QUOTA_W-1:0] quota = cfg_hnq_quota[gp*QUOTA_W+:QUOTA_W];
-    wire [QUOTA_W-1:0] share = (quota < 8) ? QUOTA_W'(1) : (quota >> 2);
     wire [HNQ_CNT_W-1:0] occ = hnq_occ[gp*HNQ_CNT_W+:HNQ_CNT_W];
     int count;
-    int occ_limit;
     logic lowered;
-    logic returned;
     logic over;
     logic over_q;
-    logic woken;
-    logic woken_q;
     logic [QUOTA_W-1:0] quota_q;
 
     always_comb begin
@@ -179,35 +171,29 @@ module dsy_ingress_sva #(
         count += int'(hold[s] && !chk_admit[s] && hold_part[s*PART_W+:PART_W] == gp);
       end
       lowered = past_valid && (quota < quota_q);
-      returned = past_valid && int'(occ) > occ_limit;
-      over = lowered || (over_q && count > int'(quota));
-      woken = returned || (woken_q && count > int'(quota));
+      over = lowered || (over_q && count > quota);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         over_q <= 1'b0;
-        woken_q <= 1'b0;
         quota_q <= '0;
       end else begin
         over_q <= over;
-        woken_q <= woken;
         quota_q <= quota;
       end
     end
 
-    // Occupancy grows beyond the admission of the cycle before only by woken waiters
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) !over |-> count <= quota)
+    else $error("ingress: partition %0d holds %0d chunks over quota %0d", gp, count, quota);
+
+    // Queue side: occupancy grows only by the admission of the cycle before
+    int occ_limit;
     always_ff @(posedge clk) begin
       occ_limit <= int'(occ) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == gp);
     end
-
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        !over && !woken |-> count <= int'(quota))
-    else $error("ingress: partition %0d holds %0d chunks over quota %0d", gp, count, quota);
-    assert property (@(posedge clk) disable iff (!rst_n || !armed)
-        !over |-> count <= int'(quota) + int'(share))
-    else $error("ingress: partition %0d holds %0d chunks over quota %0d and its pool share", gp,
-                count, quota);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed) past_valid |-> int'(occ) <= occ_limit)
+    else $error("ingress: queue occupancy of partition %0d grew without an admission", gp);
 
     if (gp >= NUM_PARTS) begin : g_absent
       for (genvar gs = 0; gs < NUM_SRCS; gs++) begin : g_src

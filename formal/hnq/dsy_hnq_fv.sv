@@ -324,9 +324,8 @@ module dsy_hnq_fv #(
       end
       assert (u_dut.hnq_pool_cnt_q <= 5'd16);
 
-      // Reached within the depth: an entry in the pool, and one woken from it
+      // Reached within the depth: an entry in the pool
       cover (u_dut.hnq_pool_cnt_q != 0);
-      cover (u_dut.pos_pool_leave != 0);
     end
   end
 `endif

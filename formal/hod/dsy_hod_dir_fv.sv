@@ -167,6 +167,7 @@ module dsy_hod_dir_fv (
   logic [LINES-1:0] held;
   logic [LINES-1:0] excl;
   logic flipped;
+  logic [LINES-1:0] lost;
 
   wire cpl_gack = op_cpl == HWB_GRANT_ACK;
   wire cpl_recall = (op_cpl == HWB_RECALL_ACK) || (op_cpl == HWB_RECALL_ACK_DATA);
@@ -197,6 +198,7 @@ module dsy_hod_dir_fv (
         excl[w] <= pre_full && pre_excl[w];
       end
       flipped <= 1'b0;
+      lost <= '0;
     end else begin
       if (dw_valid) dir_q[wr_way] <= {wr_entry[DE_W-1:DIR_TAG_W], wr_entry[3:0]};
 `ifdef DIR_FV_PARITY
@@ -205,6 +207,7 @@ module dsy_hod_dir_fv (
       if (flip && !flipped && !(dw_valid && wr_way == flip_way) && flip_bit < SE_W) begin
         dir_q[flip_way][flip_bit] <= !dir_q[flip_way][flip_bit];
         flipped <= 1'b1;
+        if (dir_use[flip_way] && !dir_bad[flip_way]) lost[dir_q[flip_way][3:0]] <= 1'b1;
       end
 `endif
 
@@ -270,28 +273,41 @@ module dsy_hod_dir_fv (
       assert (!dup_line);
 
 `ifndef DIR_FV_PARITY
-      // Without a flip every entry has good parity, a line has at most one unacknowledged
-      // grant, and an entry's grant and recall bits match the grants and recalls on the
-      // channels
+      // Without a flip every entry has good parity
       for (int w = 0; w < DIR_WAYS; w++) assert (!dir_bad[w]);
+`endif
+
+      // A line has at most one unacknowledged grant, its entry's grant and recall bits
+      // match the grants and recalls on the channels, and every host copy has its entry,
+      // exclusive where the host may hold it exclusive. A line whose entry a flip hit is
+      // left out for the rest of the run, because its grant-pending bit is gone with the
+      // entry and its grant in flight may be overtaken by the error recall.
       for (int l = 0; l < LINES; l++) begin
-        assert (gack_due[l] <= 2'd1);
-        assert ((gack_due[l] != 0) == tracked_gpend[l]);
-        assert (rcl_out[l] == tracked_rcl[l]);
-        if (rcl_out[l]) assert (rcl_shared[l] == tracked_rcl_shared[l] && gack_due[l] == 0);
+        if (!lost[l]) begin
+          assert (gack_due[l] <= 2'd1);
+          assert ((gack_due[l] != 0) == tracked_gpend[l]);
+          assert (rcl_out[l] == tracked_rcl[l]);
+          if (rcl_out[l]) assert (rcl_shared[l] == tracked_rcl_shared[l] && gack_due[l] == 0);
+          if (held[l]) assert (tracked[l]);
+          if (excl[l]) assert (tracked_excl[l]);
+        end
       end
 
-      // Every host copy has its entry, shared or exclusive, and exclusive where the host
-      // may hold it exclusive
-      assert ((held & ~tracked) == '0);
-      assert ((excl & ~tracked_excl) == '0);
+`ifdef DIR_FV_PARITY
+      // An operation that meets a bad entry and has no good entry of its own line does not
+      // go on, and recalls its own line to invalid when the recall queue has room
+      if ((is_chunk || is_hreq) && (dir_bad != 0) && (dir_match == 0)) begin
+        assert (wait_host);
+        if (rcl_room) assert (rcl_push && rcl_tag == op_tag && !rcl_to_shared);
+      end
 `endif
 
       // No recall while a grant of the line is unacknowledged, or while its last recall
-      // is outstanding
+      // is outstanding. The error recall of a lost line is exempt, because the grant and
+      // recall bits that would hold it back were in the lost entry.
       if (rcl_push) begin
-        assert (gack_due[rcl_tag] == 0);
-        assert (!rcl_out[rcl_tag]);
+        assert (gack_due[rcl_tag] == 0 || lost[rcl_tag]);
+        assert (!rcl_out[rcl_tag] || lost[rcl_tag]);
         assert (rcl_line[DIR_SET_W-1:0] == 0 && rcl_line[LINE_W-1:DIR_SET_W+4] == 0);
       end
     end

@@ -135,12 +135,11 @@ module dsy_ingress_fv #(
 
   // Ordering queue: admissions count from the next cycle, commits are free but come
   // within COMMIT_WAIT cycles while a partition has entries. An entry may also move to the
-  // recall-wait pool, up to the partition's share, and come back into the occupancy when
-  // it is woken. The liveness check leaves the pool out.
+  // recall-wait pool, up to the partition's share, and stays there until it leaves the
+  // queue. The liveness check leaves the pool out.
   logic [HNQ_CNT_W-1:0] occ[2];
   logic [HNQ_CNT_W-1:0] pool[2];
   logic [HNQ_CNT_W-1:0] share[2];
-  logic [1:0] returned;
   logic [3:0] idle_cnt[2];
   for (genvar gp = 0; gp < 2; gp++) begin : g_queue
     wire [QUOTA_W-1:0] quota = cfg_hnq_quota[gp*QUOTA_W+:QUOTA_W];
@@ -153,12 +152,10 @@ module dsy_ingress_fv #(
       if (!rst_n) begin
         occ[gp] <= '0;
         pool[gp] <= '0;
-        returned[gp] <= 1'b0;
         idle_cnt[gp] <= '0;
       end else begin
-        occ[gp] <= occ[gp] + HNQ_CNT_W'(add) - HNQ_CNT_W'(sub) - HNQ_CNT_W'(enter) + HNQ_CNT_W'(leave);
+        occ[gp] <= occ[gp] + HNQ_CNT_W'(add) - HNQ_CNT_W'(sub) - HNQ_CNT_W'(enter);
         pool[gp] <= pool[gp] + HNQ_CNT_W'(enter) - HNQ_CNT_W'(leave);
-        returned[gp] <= leave;
         idle_cnt[gp] <= (occ[gp] == 0 || sub) ? '0 : idle_cnt[gp] + 1'b1;
       end
     end
@@ -172,23 +169,15 @@ module dsy_ingress_fv #(
   end
 
   // Quota: a partition holds at most its quota in occupancy, in flight and in the port
-  // registers. A woken recall waiter can take it past the quota, by at most the pool
-  // share, and then nothing more is loaded until the partition is under its quota again.
+  // registers
   logic [NS-1:0] valid_q;
   int count[2];
-  logic [1:0] over;
-  logic [1:0] over_q;
   always_ff @(posedge clk) valid_q <= chk_valid;
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       count[p] = int'(occ[p]) + int'(adm_valid && adm_op[OP_PART_LO+:PART_W] == p);
       for (int s = 0; s < NS; s++) count[p] += int'(hold[s] && !chk_admit[s] && part_q[s] == p);
-      over[p] = returned[p] || (over_q[p] && count[p] > int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]));
     end
-  end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) over_q <= '0;
-    else over_q <= over;
   end
 
   // Safety: capacity, quota, one admission, admitted chunk was complete
@@ -199,13 +188,10 @@ module dsy_ingress_fv #(
       assert ((chk_admit & ~valid_q) == '0);
       assert (adm_valid == (chk_admit != '0));
       for (int p = 0; p < 2; p++) begin
-        if (!over[p]) assert (count[p] <= int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]));
-        assert (count[p] <= int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]) + int'(share[p]));
+        assert (count[p] <= int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]));
 
-        // Induction aids: the pool keeps to its share, and the partition's entries in the
-        // pool and everywhere else stay within the quota plus the share
+        // Induction aid
         assert (pool[p] <= share[p]);
-        assert (count[p] + int'(pool[p]) <= int'(cfg_hnq_quota[p*QUOTA_W+:QUOTA_W]) + int'(share[p]));
       end
     end
   end
