@@ -143,7 +143,8 @@ pool full simply waits in its quota. The pipeline model has no parity errors,
 because dropping an entry is an ordinary directory write that the forwarding
 already covers. The messages model finishes in about 10 seconds and the
 pipeline model in about 10 seconds (about 80,000 and 115,000 states), and
-the parity run in about 40 seconds (about 1.7 million states).
+the parity run in about two minutes on a loaded machine (about 1.7 million
+states).
 ``make model`` also runs each model with one of its rules switched off and
 expects the counterexample, so the rules above stay justified.
 

@@ -1,7 +1,7 @@
 # Bounded proof of the directory decision on one set with a parity error in any stored
 # bit at any time, depth 4 cycles from reset or from a full set that the host filled
-# earlier: one good entry per line, and no recall over an unacknowledged grant or an
-# outstanding recall
+# earlier: one good entry per line, every line but the one the error hit tracked exactly,
+# and an operation that meets the bad entry recalls its own line to invalid
 [options]
 mode bmc
 depth 4

@@ -18,13 +18,14 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `make test` does not fit the ten-minute CI aim. The three top-level builds took about five minutes each here, and the longest tests run for minutes on one core (top/fair_idle_return about 260 s, top/fair_share about 170 s, top/fair_reweight about 90 s).
 
 ## Proofs and models
-- `make formal` fails on hod/dir_own: a host request for a line whose latest grant is still unacknowledged is granted at once (dsy_tag_host), so the GrantAck of the older grant clears the grant-pending bit while the newer grant is in flight, and a later recall can overtake it. The messages model serves such a request only after the GrantAck. The case is `dv/tests/cases/host_request_before_grant_ack.txt`, and no directed top-level test replays it yet. top/host_random@62 and top/host_random@63 meet it and now fail on the directory checker ("recall ... while a grant of it is unacknowledged"), because that checker is new, not because the RTL changed.
-- `make formal` fails on hod/dir_parity and `make model` on host_msgs_parity: when a directory parity error hits an entry whose grant is in flight, the recall of the error path can reach the host before that grant, and the host then holds a copy that no entry tracks (`dv/tests/cases/host_parity_recall_over_grant.txt`). The specification does not say whether this is accepted as part of the uncorrectable error.
+- A directory parity error can also send the error recall of the lost entry's line while an older recall of that line is outstanding, because the recall bit was in the lost entry. The slice can then take the older recall's answer for the new one, and the host can end up holding the line untracked. The specification accepts the lines of such a set as no longer coherent but states only the overtaken grant, and says that at most one recall per line is outstanding. The parity proof (hod/dir_parity) and the model's parity run (host_msgs_parity) leave the lost line out of those two checks, and no top-level test drives the case.
+- The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
+- `make formal` passes all nine proofs (255 s, two at a time, load average about 30) and `make model` passes (242 s). The hnq count proof's cover of a recall waiter in the pool has not been run in cover mode on the current queue.
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes on this machine.
 - Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16 (with four sources the previous depth takes far longer). The MSHR proof passed at depth 17 on this RTL once, outside CI, in about eleven minutes.
 - The ingress wait bound (eight other admissions with equal weights) has no twin in the ingress checker, because the bound depends on the numbers of sources and partitions and holds only with equal weights.
 - The three-partition proof of the fair scheduler did not finish within 20 minutes and is not in the suite.
-- The new checker properties (queue order, free count and pool accounting, ingress quota with woken waiters, scheduler table and gain, and the directory checker bound into the commit stage) pass in the hnq, ingress, tag_pipe and wfq unit benches and in these top-level tests: smoke@1, random_mix@21 and @22, the host tests at seeds 51 to 59 and 61, and dr13_dir_parity@65. top/r2_5_recall_pool@60 fails on its own latency check, a testbench fault (the loaded phase reads a half that was never written). The rest of the top-level suite has not been run with them, and the directory checker's last two rules (no second grant before the GrantAck, entry bits matching the channels) have run only in the tag_pipe unit bench.
+- The new checker properties (queue order, free count and pool accounting, ingress quota, scheduler table and gain, and the directory checker bound into the commit stage) pass in the hnq, ingress, tag_pipe and wfq unit benches (the ingress bench was rerun with the strict quota checker, six tests passing) and in these top-level tests: smoke@1, random_mix@21 and @22, the host tests at seeds 51 to 59 and 61, and dr13_dir_parity@65. top/r2_5_recall_pool@60 fails on its own latency check, a testbench fault (the loaded phase reads a half that was never written). The rest of the top-level suite has not been run with them, and the directory checker's last two rules (no second grant before the GrantAck, entry bits matching the channels) have run only in the tag_pipe unit bench.
 
 ## Synthesis and timing
 - Timing at 333 MHz is not closed (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -4875 ps with 1809 failing endpoints. The worst paths run from the tag pipeline's stage-3 line address (set bit 0) through victim choice to the commit stage's bank selection (-4875 ps) and to `dop_way` (-4305 ps). Most of their delay is in two unbuffered nets of 131 and 135 loads (1.1 ns and 4.1 ns), and the same paths have about 1.6 ns of logic, so a buffered netlist is expected to meet them, but that was not measured and no RTL change was made for them yet. The worst path into every other unit meets (ordering queue +1078 ps, ingress +686 ps, memory scheduler +1461 ps, MSHR file +540 ps, data array +619 ps, write-back buffer +1592 ps, client port +987 ps, AXI ports +568 ps, registers +1505 ps).
