@@ -9,20 +9,21 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - host_random on the small build has not been run on the directory. The fourteen host tests of the default build pass.
 - A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
-- The directory decision and its forwarding to the two younger stages (commit-stage decision, then the forwarded entry's tag compare in the mask-read stage) have not been synthesized or timed at 333 MHz.
+- The directory decision and its forwarding to the two younger stages (commit-stage decision, then the forwarded entry's tag compare in the mask-read stage) have not been timed at 333 MHz across the unit boundary (see Synthesis and timing).
 
 ## Checks not yet in CI
 - Mutants (`make mutants`) run outside CI, because not every row is killed yet. Of the 30 rows, 18 are killed by the test their row names, M04 is proved equivalent by eqy, M08 and M14 are waived with the reasons in `dv/mutants/waivers.tsv`, and M11 (MSHR file), M17 (MSHR file), M18 (ordering queue), M21 (memory scheduler), M23 (fair scheduler), M24 (write-back buffer) and M27 (AXI write port) survive with no test or proof yet. M02 and M31 have not been run on the current tree, and the test that killed M05 was not recorded.
-- M01 (tag pipeline) and M06 (data array) left the mutant table because their lines were rewritten, and M31 (data array) and M32 (registers) were drawn in their place.
+- M01 (tag pipeline) and M06 (data array) left the mutant table because their lines were rewritten, and M31 (data array) and M32 (registers) were drawn in their place. M26 and M29 (tag pipeline) left it for the same reason, and M33 and M34 (data array, both killed by data_array/smoke@1) replace them.
 - A full mutant run has not been timed. Each row needs its own build of its unit bench, about three minutes with two compile threads on a loaded machine, so the table takes most of an hour two rows at a time.
 - Formal proofs (`make formal`) run outside CI and were not rerun on this release. They last passed on the previous release's RTL: ordering queue (bounded at 9, 13 and 14 cycles), MSHR file (17 cycles), ingress quota (unbounded) and wait bound (22 cycles), and the two-partition fair scheduler (unbounded). The three-partition proof of the fair scheduler did not finish and is not in the suite.
 - `make test` does not fit the ten-minute CI aim. The three top-level builds took about five minutes each here, and the longest tests run for minutes on one core (top/fair_idle_return about 260 s, top/fair_share about 170 s, top/fair_reweight about 90 s).
 
 ## Synthesis and timing
-- Timing at 333 MHz is not closed (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -4875 ps with 1809 failing endpoints. The worst paths run from the tag pipeline's stage-3 line address (set bit 0) through victim choice to the commit stage's bank selection (-4875 ps) and to `dop_way` (-4305 ps). Most of their delay is in two unbuffered nets of 131 and 135 loads (1.1 ns and 4.1 ns), and the same paths have about 1.6 ns of logic, so a buffered netlist is expected to meet them, but that was not measured and no RTL change was made for them yet. The worst path into every other unit meets (ordering queue +1078 ps, ingress +686 ps, memory scheduler +1461 ps, MSHR file +540 ps, data array +619 ps, write-back buffer +1592 ps, client port +987 ps, AXI ports +568 ps, registers +1505 ps).
-- That synthesis ran on an earlier tree, without the atomic ALU, the maintenance engine, the MSHR file's restructured pickers and the 1R1W wrappers that now map arrays from 2,048 bits to register-file macros. The current RTL has not been synthesized whole. The atomic ALU alone reaches 1.82 ns (`make synth_unit UNIT=atomic_alu`), and the data bank around it has not been timed.
+- Timing at 333 MHz is not known to be closed. The last full-size synthesis that finished (`make synth`, 1 MiB, slow corner, before placement) ran on an earlier tree without the atomic ALU, the maintenance engine and the directory, and missed with a worst setup slack of -4875 ps and 1809 failing endpoints. Its worst paths ran from the tag pipeline's stage-3 line address through the victim choice to the commit stage's bank selection (-4875 ps) and to `dop_way` (-4305 ps), and most of their delay was in unbuffered nets that drove all 128 macros of the mask RAM. The tag pipeline has been restructured for these paths since, the directory's RAM writes for the same kind of net, and `make synth` of the current RTL has not finished, so the slice's worst slack on this tree is not measured.
+- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`. The data bank around the atomic ALU has not been timed alone.
+- The ordering queue's issue operation reaches the read address pins of all 68 tag and PLRU macros through the mux after its payload RAM, with no register copy in front of them, because that read is in the issue cycle. Before placement that net is unbuffered and may miss in `make synth`.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- `make synth SYNTH_KIB=128` (the cell count that layout would place) and `make pnr` have not been run.
+- `make synth SYNTH_KIB=128` (the cell count that layout would place) and `make pnr` have not completed.
 
 ## Design weaknesses found and not yet fixed
 - The worst unloaded hit latency measured by top/target_hit_latency is 14 cycles (mean 12.38), at the limit of the 14-cycle target, where the previous release measured 12. The cause of the two extra cycles on some reads has not been analysed.
