@@ -6,7 +6,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Coverage target: not built yet, because it joins once the whole top-level suite has passed on the tree with the host-ownership directory, which it has not yet.
 
 ## Host ownership
-- Every host test of the default build passes on the directory with its GrantAck rule except host_request_under_recall, whose check of DIR_EVICTS was corrected afterwards to expect the second directory eviction that the victim's own request makes and has not been run since. host_random on the small build passed on the directory before the GrantAck rule and has not been rerun on it.
+- Every host test passes on the directory with its GrantAck rule, on the default build and, for host_random, on the small build. Each was run once on its listed seed.
 - A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
 - The directory decision and its forwarding to the two younger stages (commit-stage decision, then the forwarded entry's tag compare in the mask-read stage) have not been synthesized or timed at 333 MHz.
