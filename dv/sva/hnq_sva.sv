@@ -257,8 +257,21 @@ module dsy_hnq_sva #(
     assert property (@(posedge clk) disable iff (!rst_n)
         int'(hnq_occ[gp*CNT_W+:CNT_W]) + int'(pooled) == held)
     else $error("hnq: occupancy and pool of partition %0d do not match its entries", gp);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        pooled > $past(pooled) |-> $past(pooled < share))
+    // Registered history rather than $past of an expression, so the simulation samples
+    // the count and the share in the same cycle as the proof does
+    logic [QUOTA_W-1:0] pooled_q;
+    logic room_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pooled_q <= '0;
+        room_q <= 1'b1;
+      end else begin
+        pooled_q <= pooled;
+        room_q <= pooled < share;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) pooled > pooled_q |-> room_q)
     else $error("hnq: partition %0d entered the recall-wait pool past its share", gp);
   end
 
