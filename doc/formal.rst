@@ -150,6 +150,6 @@ that line is outstanding, because the recall bit was in the lost entry. The
 specification does not state this case yet, so the proof exempts only the lost
 line from the one-recall check, and the known-issues list carries it.
 
-``make model`` ran in the same session and passed in 242 s, with every model
+``make model`` on the same RTL passed in 242 s, with every model
 free of errors and every model with a rule switched off giving its expected
 counterexample. The parity run took 112 s of that.
