@@ -10,7 +10,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Coverage
 - Verilator's line counts are per statement block, not per source line, so the 99.8% of `make coverage` is of 1,642 blocks. The missed blocks and branches (three blocks of the commit stage, one branch each of the data bank, maintenance engine, write-back buffer and registers) are listed by the target and have no test or exclusion yet.
-- The coverage figures of the release were taken from the suite's run just before the ordering-queue checker's pool-share assertion was rewritten (section Ordering-queue checker), in which hnq/random@4 and hnq/event_offsets@6 failed on that assertion and so added no coverage.
 
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
@@ -34,10 +33,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `make pnr` has not been run.
 
 ## Ordering-queue checker
-- The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form ran in the ordering-queue unit bench (random@4, random@14, event_offsets@6), not in the whole suite.
+- The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` does not fit the half-hour aim. On a clean clone here, with two synthesis runs on the same eight cores, lint, elab and test took about 35 minutes, and coverage and formal about one more. The three top-level builds take most of the time, and the longest tests run for minutes on one core (top/fair_idle_return, top/fair_share, top/fair_reweight).
+- `.ci/run` took 1472 s on a clean clone here (eight cores, no other load), inside the half-hour aim, but most of it is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over half an hour. It has not been timed on two cores.
 
 ## Design weaknesses found and not yet fixed
 - An entry parked on a locked way (WAIT_WAY) wakes on every MSHR free in its set, also the free of an MSHR that held another partition's way, so n parked entries of one set can spend up to n tag slots per free.
