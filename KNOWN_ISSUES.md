@@ -20,10 +20,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
 
 ## Mutants
-- Mutants (`make mutants`) run outside CI, because M11 (MSHR file) survives and the M18 proof has not finished, so the target fails. M11 builds `credit_seen` for source NUM_SRCS from a part-select past the end of `rsp_credit`, and the bit is read only for a deferred answer to a waiting read of that source. No port or internal requester uses that source, so no test can reach it, and an eqy proof would need the invariant that the list of waiting reads never holds it, which has not been written. Both waivers are taken (M08, M14).
-- M18 (ordering queue) is set up for an eqy proof with the queue built at a depth of eight. At the full 128 entries eqy makes about 8,600 partitions and did not finish in 30 minutes. The depth-eight proof has not completed a run. Its one run proved 928 of its 1,182 partitions, with none failing, after 22 minutes.
+- `make mutants` fails on the merged tree because M11 (MSHR file) survives. The whole run took 952 s, three rows at a time on eight cores shared with two synthesis runs. Of the 30 rows, 21 were killed by the test in their row, 6 were proved equivalent (M04, M18, M21, M23, M24, M27), 2 are waived (M08, M14) and M11 survived every test of the MSHR bench. No row failed to build.
+- M11 builds `credit_seen` for source NUM_SRCS from a select past the end of `rsp_credit`, so the bit is undefined. Read as 0 it gives back the original logic, and read as 1 it lets a half whose deferred answer belongs to source NUM_SRCS be reworked before that source has response space. No port or internal requester uses that source, so no test can reach it. An eqy proof by induction is not enough on its own, because the induction starts from any state, also one where the list of waiting reads or `half_dsrc_q` holds source NUM_SRCS. The invariant that every waiting read in the list and every deferred half names a source below NUM_SRCS must be proved first, and that has not been written. One eqy run at full size, with `ma_rd_src` held below NUM_SRCS and the undefined bit set to 1, made 21,152 partitions and had not finished at release.
+- M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
-- The rows' verdicts were taken on the branches where each was last run, not on this merged tree, and a full run of `make mutants` has not been timed to the end. A partial run on a heavily loaded machine finished 13 of the 30 rows in 73 minutes.
 
 ## Synthesis and timing
 - Timing at 333 MHz is not known to be closed. The only full-size synthesis that finished (`make synth`, 1 MiB, slow corner, before placement) ran on an earlier tree without the atomic ALU, the maintenance engine and the directory, and missed with a worst setup slack of -4875 ps and 1809 failing endpoints. Its worst paths ran from the tag pipeline's stage-3 line address through the victim choice to the commit stage's bank selection (-4875 ps) and to `dop_way` (-4305 ps), and most of their delay was in unbuffered nets that drove all 128 macros of the mask RAM. The tag pipeline has been restructured for these paths since, and the directory's RAM writes for the same kind of net. Three later runs of `make synth` (1 MiB and 128 KiB) did not finish: two ran for close to three hours on a machine shared with other builds and were stopped, and one was stopped by the system when memory ran out. A further pair of runs on this tree had not finished at release, so the slice's worst slack and its cell counts at 1 MiB and 128 KiB on this tree are not measured.

@@ -180,7 +180,7 @@ same way, with every port given the slice's 30% share of the period.
 | Synthesis at 128 KiB, cells | none | not finished | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +394.6 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +794.0 ps | `make time_unit UNIT=hod` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 5 proved equivalent (M04, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived, M18 proof not completed; verdicts from runs on the branches before the merge (see the known-issues file) | `make mutants` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 6 proved equivalent (M04, M18, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived (see the known-issues file), 952 s for the whole table | `make mutants` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 99.8% of lines, 99.6% of branches, no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
