@@ -20,7 +20,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
 
 ## Mutants
-- `make mutants` fails on the merged tree because M11 (MSHR file) survives. The whole run took 952 s, three rows at a time on eight cores shared with two synthesis runs. Of the 30 rows, 21 were killed by the test in their row, 6 were proved equivalent (M04, M18, M21, M23, M24, M27), 2 are waived (M08, M14) and M11 survived every test of the MSHR bench. No row failed to build.
+- `make mutants` runs outside CI, because it fails on M11 (MSHR file), which survives. The whole run took 952 s, three rows at a time on eight cores shared with two synthesis runs. Of the 30 rows, 21 were killed by the test in their row, 6 were proved equivalent (M04, M18, M21, M23, M24, M27), 2 are waived (M08, M14) and M11 survived every test of the MSHR bench. No row failed to build.
 - M11 builds `credit_seen` for source NUM_SRCS from a select past the end of `rsp_credit`, so the bit is undefined. Read as 0 it gives back the original logic, and read as 1 it lets a half whose deferred answer belongs to source NUM_SRCS be reworked before that source has response space. No port or internal requester uses that source, so no test can reach it. An eqy proof by induction is not enough on its own, because the induction starts from any state, also one where the list of waiting reads or `half_dsrc_q` holds source NUM_SRCS. The invariant that every waiting read in the list and every deferred half names a source below NUM_SRCS must be proved first, and that has not been written. An eqy run with `ma_rd_src` held below NUM_SRCS and the undefined bit set to 1 made 21,152 partitions at full size and was stopped after 18 minutes, with 4,744 proved and none failed. Built with four MSHRs, the partition of `rework_req` failed at once, from a start state with `half_wait_q` set and `half_dsrc_q` at 11 (NUM_SRCS with eight ports), which is the state the invariant would rule out.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
