@@ -26,10 +26,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
 ## Synthesis and timing
-- Timing at 333 MHz is not known to be closed. The only full-size synthesis that finished (`make synth`, 1 MiB, slow corner, before placement) ran on an earlier tree without the atomic ALU, the maintenance engine and the directory, and missed with a worst setup slack of -4875 ps and 1809 failing endpoints. Its worst paths ran from the tag pipeline's stage-3 line address through the victim choice to the commit stage's bank selection (-4875 ps) and to `dop_way` (-4305 ps), and most of their delay was in unbuffered nets that drove all 128 macros of the mask RAM. The tag pipeline has been restructured for these paths since, and the directory's RAM writes for the same kind of net. Three later runs of `make synth` (1 MiB and 128 KiB) did not finish: two ran for close to three hours on a machine shared with other builds and were stopped, and one was stopped by the system when memory ran out. A further pair of runs on this tree had not finished at release, so the slice's worst slack and its cell counts at 1 MiB and 128 KiB on this tree are not measured.
+- Timing at 333 MHz is not met (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -441.1 ps, total -25339 ps over 65 endpoints. Every failing path starts at the ordering queue's issue RAM (`hnq_iss_ram_q`) and ends in the tag pipeline's stage-1 registers (`tp_excl_s1` at -441.1 ps, `tp_repl_wb_s1` at -394.4 ps), through 12 or 13 cells. This is the second full synthesis. The first, on an earlier tree, missed by -4875 ps in the tag pipeline's victim choice, which the restructured tag pipeline and directory writes fixed. No RTL change has been made for the remaining path yet.
+- `make synth SYNTH_KIB=128` (the cell count that layout would place) has not finished on this tree.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
-- The ordering queue's issue operation reaches the read address pins of all 68 tag and PLRU macros through the mux after its payload RAM, with no register copy in front of them, because that read is in the issue cycle. Before placement that net is unbuffered and may miss in `make synth`.
 - `make pnr` has not been run.
 
 ## Ordering-queue checker

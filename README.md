@@ -174,9 +174,9 @@ same way, with every port given the slice's 30% share of the period.
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Host protocol models, with and without one directory parity error | no error | no error, and each rule's counterexample found with the rule off | `make model` |
-| Synthesis at 1 MiB, cells and area, on an earlier tree without the atomic ALU, the maintenance engine and the directory (the current tree's run has not finished) | none | 1,261,184 cells, 680,956 um2 (macros: 128 fakeram7_2048x39, 218 fakeregfile_128x64, 36 fakeregfile_64x64, 228 fakeregfile_32x46) | `make synth` |
-| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | -4875 ps, 1809 failing endpoints (missed; see the known-issues file) | `make synth` |
-| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +686 ps, ordering queue +1078 ps, memory port +1516 ps | `make synth` |
+| Synthesis at 1 MiB, cells and area | none | 1,172,010 cells, 704,423 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
+| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | -441.1 ps, 65 failing endpoints, all from the ordering queue's issue RAM into the tag pipeline's first stage (missed; see the known-issues file) | `make synth` |
+| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +1133 ps, ordering queue +897 ps, memory port +1597 ps | `make synth` |
 | Synthesis at 128 KiB, cells | none | not finished | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +394.6 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +794.0 ps | `make time_unit UNIT=hod` |
