@@ -11,7 +11,9 @@ module dsy_hnq_sva #(
     parameter int CNT_W = 8,
     parameter int CLS_W = 2,
     parameter int PART_W = 3,
-    parameter int QUOTA_W = 8
+    parameter int QUOTA_W = 8,
+    parameter int SET_COPIES = 17,
+    parameter int SET_W = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,6 +34,7 @@ module dsy_hnq_sva #(
     input logic [CLS_W-1:0] iss_cls,
     input logic [HNQ_W-1:0] iss_idx,
     input logic [OP_W-1:0] iss_op,
+    input logic [SET_COPIES*SET_W-1:0] iss_set,
     input logic cmt_valid,
     input logic [CLS_W-1:0] cmt_cls,
     input logic [HNQ_W-1:0] cmt_idx,
@@ -62,6 +65,12 @@ module dsy_hnq_sva #(
   logic sh_cmt_unknown;
 
   wire [LINE_W-1:0] iss_line = iss_op[OP_LINE_LO+:LINE_W];
+
+  // Read set copies
+  a_iss_set_copies :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iss_valid |-> iss_set == {SET_COPIES{iss_op[OP_LINE_LO+:SET_W]}})
+  else $error("hnq: a read set copy differs from the issued set");
 
   always_comb begin
     sh_line_clash = 1'b0;
@@ -298,7 +307,9 @@ bind dsy_hnq dsy_hnq_sva #(
     .CNT_W(HNQ_CNT_W),
     .CLS_W(CLS_W),
     .PART_W(PART_W),
-    .QUOTA_W(QUOTA_W)
+    .QUOTA_W(QUOTA_W),
+    .SET_COPIES(NUM_WAYS + 1),
+    .SET_W(SET_W)
 ) u_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -319,6 +330,7 @@ bind dsy_hnq dsy_hnq_sva #(
     .iss_cls(iss_cls),
     .iss_idx(iss_idx),
     .iss_op(iss_op),
+    .iss_set(iss_set),
     .cmt_valid(cmt_valid),
     .cmt_cls(cmt_cls),
     .cmt_idx(cmt_idx),

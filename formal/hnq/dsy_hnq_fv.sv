@@ -137,6 +137,7 @@ module dsy_hnq_fv #(
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),
       .iss_op(iss_op),
+      .iss_set(),
       .iss_retry(iss_retry),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),

@@ -25,6 +25,7 @@ module dsy_hnq (
     iss_cls,
     iss_idx,
     iss_op,
+    iss_set,
     iss_retry,
     cmt_valid,
     cmt_cls,
@@ -116,6 +117,7 @@ module dsy_hnq (
   output [CLS_W-1:0] iss_cls;
   output [HNQ_W-1:0] iss_idx;
   output [OP_W-1:0] iss_op;
+  output [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   output iss_retry;
 
   // Commit feedback
@@ -883,6 +885,30 @@ module dsy_hnq (
   assign iss_retry = hnq_iss_retry_q;
   assign iss_rsv = hnq_iss_rsv_q;
   assign iss_op = hnq_iss_ram_q ? hnq_pay_rdata : hnq_iss_op_q;
+
+  // Read set copies
+  // The tag pipeline reads the set on every way's macros in the issue cycle, so the
+  // set leaves in one copy per way and one for the PLRU RAM and the forwarding compare.
+  // Each copy has its own select register, because a single payload mux cannot drive
+  // the address pins of every macro. Keep stops synthesis from merging the registers.
+  genvar gc;
+  generate
+    for (gc = 0; gc <= NUM_WAYS; gc = gc + 1) begin : g_set_copy
+      reg hnq_set_ram_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hnq_set_ram_q <= 1'b0;
+        end else begin
+          hnq_set_ram_q <= hnq_pick_go;
+        end
+      end
+
+      assign iss_set[gc*SET_W+:SET_W] = hnq_set_ram_q ? hnq_pay_rdata[OP_LINE_LO+:SET_W] :
+          hnq_iss_op_q[OP_LINE_LO+:SET_W];
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------
   // Host-write pointer

@@ -12,6 +12,7 @@ module dsy_tag_pipe (
     iss_cls,
     iss_idx,
     iss_op,
+    iss_set,
     iss_retry,
     cmt_valid,
     cmt_cls,
@@ -168,6 +169,7 @@ module dsy_tag_pipe (
   input [CLS_W-1:0] iss_cls;
   input [HNQ_W-1:0] iss_idx;
   input [OP_W-1:0] iss_op;
+  input [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   // Retries need nothing that a new issue does not
   /* verilator lint_off UNUSEDSIGNAL */
   input iss_retry;
@@ -381,8 +383,9 @@ module dsy_tag_pipe (
   wire [SET_W-1:0] tp_rd_set_next;
   wire [NUM_WAYS-1:0] tp_mask_re_s3;
 
-  // Issue stage
-  wire [SET_W-1:0] tp_set_s0 = iss_op[OP_LINE_LO+:SET_W];
+  // Issue stage. The set comes in one copy per way, and the last copy serves the PLRU
+  // RAM and the compare.
+  wire [SET_W-1:0] tp_set_s0 = iss_set[NUM_WAYS*SET_W+:SET_W];
 
   // A younger operation of the same set never picks the way of the operation in commit.
   // A replaced line and a PLRU update count only if the commit happens.
@@ -476,7 +479,7 @@ module dsy_tag_pipe (
           .waddr(tp_wr_set_q),
           .wdata(tp_walk_busy_q ? {TE_W{1'b0}} : tp_tag_wdata_s4),
           .re(iss_valid),
-          .raddr(tp_set_s0),
+          .raddr(iss_set[gw*SET_W+:SET_W]),
           .rdata(tp_tag_rdata[gw*TE_W+:TE_W])
       );
 

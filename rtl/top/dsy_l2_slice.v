@@ -402,6 +402,7 @@ module dsy_l2_slice (
   wire [CLS_W-1:0] iss_cls;
   wire [HNQ_W-1:0] iss_idx;
   wire [OP_W-1:0] iss_op;
+  wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
   wire cmt_valid;
   wire [CLS_W-1:0] cmt_cls;
@@ -900,6 +901,7 @@ module dsy_l2_slice (
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),
       .iss_op(iss_op),
+      .iss_set(iss_set),
       .iss_retry(iss_retry),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
@@ -936,6 +938,7 @@ module dsy_l2_slice (
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),
       .iss_op(iss_op),
+      .iss_set(iss_set),
       .iss_retry(iss_retry),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),

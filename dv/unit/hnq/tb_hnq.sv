@@ -46,6 +46,7 @@ module tb_hnq;
   wire [CLS_W-1:0] iss_cls;
   wire [HNQ_W-1:0] iss_idx;
   wire [OP_W-1:0] iss_op;
+  wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
@@ -93,6 +94,7 @@ module tb_hnq;
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),
       .iss_op(iss_op),
+      .iss_set(iss_set),
       .iss_retry(iss_retry),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),

@@ -47,6 +47,7 @@ module tb_tag_pipe;
   logic [CLS_W-1:0] iss_cls;
   logic [HNQ_W-1:0] iss_idx;
   logic [OP_W-1:0] iss_op;
+  wire [(NUM_WAYS+1)*SET_W-1:0] iss_set = {(NUM_WAYS + 1) {iss_op[OP_LINE_LO+:SET_W]}};
   logic iss_retry;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
@@ -152,6 +153,7 @@ module tb_tag_pipe;
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),
       .iss_op(iss_op),
+      .iss_set(iss_set),
       .iss_retry(iss_retry),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
