@@ -127,7 +127,12 @@ A ready entry reaches ``iss_valid`` two cycles after the queue sees it ready
 or one cycle after admission through the bypass when nothing else is ready.
 ``iss_valid`` issues one operation per cycle: ``iss_cls`` (queue,
 completion or maintenance), ``iss_idx`` (queue entry), ``iss_op``, and
-``iss_retry`` for a re-issue of a parked entry. Completion-class operations
+``iss_retry`` for a re-issue of a parked entry. ``iss_set`` carries the set
+of ``iss_op`` once more for every way and once for the PLRU RAM and the
+forwarding compare, because the tag pipeline reads the set on every way's
+macros in the issue cycle. Each copy comes from its own select register after
+the payload RAM, so no gate drives the address pins of more than one way.
+Completion-class operations
 (``aux_*``, today the MSHR repairs) go first, then maintenance at most once in
 ``cfg_mnt_interval`` cycles, then queue entries.
 
