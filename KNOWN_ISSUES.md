@@ -26,11 +26,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
 ## Synthesis and timing
-- Timing at 333 MHz is not met (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -441.1 ps, total -25339 ps over 65 endpoints. Every failing path starts at the ordering queue's issue RAM (`hnq_iss_ram_q`) and ends in the tag pipeline's stage-1 registers (`tp_excl_s1` at -441.1 ps, `tp_repl_wb_s1` at -394.4 ps), through 12 or 13 cells. This is the second full synthesis. The first, on an earlier tree, missed by -4875 ps in the tag pipeline's victim choice, which the restructured tag pipeline and directory writes fixed. No RTL change has been made for the remaining path yet.
-- `make synth SYNTH_KIB=128` (the cell count that layout would place) has not finished on this tree.
+- Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +234.0 ps). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
+- The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
-- `make pnr` has not been run.
+- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.

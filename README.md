@@ -156,7 +156,9 @@ Nothing buffers a net before placement, so a net that reaches many macro pins
 is slow there however little logic is in front of it. The mask RAM's
 addresses, the write addresses of the tag and PLRU RAMs, and the directory's
 addresses and write data therefore come straight from registers, most of them
-with one copy per way. `make time_unit UNIT=tag_pipe` (or
+with one copy per way. The tag and PLRU RAMs read the set of the operation in
+its issue cycle, straight from the ordering queue's payload RAM, so the queue
+sends the set in one copy per way, each behind its own select register. `make time_unit UNIT=tag_pipe` (or
 `hod`) synthesizes one unit with its files in `syn/<unit>/` and times it the
 same way, with every port given the slice's 30% share of the period.
 
@@ -174,10 +176,10 @@ same way, with every port given the slice's 30% share of the period.
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Host protocol models, with and without one directory parity error | no error | no error, and each rule's counterexample found with the rule off | `make model` |
-| Synthesis at 1 MiB, cells and area | none | 1,172,010 cells, 704,423 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
-| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | -441.1 ps, 65 failing endpoints, all from the ordering queue's issue RAM into the tag pipeline's first stage (missed; see the known-issues file) | `make synth` |
-| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +1133 ps, ordering queue +897 ps, memory port +1597 ps | `make synth` |
-| Synthesis at 128 KiB, cells | none | not finished | `make synth SYNTH_KIB=128` |
+| Synthesis at 1 MiB, cells and area | none | 1,172,161 cells, 704,623 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
+| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +234.0 ps, no failing endpoint; the worst paths run from the host I/O port's `hio_rready` input into its read reorder buffer | `make synth` |
+| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +1133 ps, ordering queue +891 ps, memory port +1575 ps | `make synth` |
+| Synthesis at 128 KiB, cells and area | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +394.6 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +794.0 ps | `make time_unit UNIT=hod` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 6 proved equivalent (M04, M18, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived (see the known-issues file), 952 s for the whole table | `make mutants` |
