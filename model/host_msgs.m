@@ -9,6 +9,7 @@ const
   CHAN_DEPTH: 4;
   WAIT_GRANT_ACK: true;
   PARITY_ERRORS: 0;
+  REBUILD_FROM_RECORD: true;
 
 type
   line_t: 0..NUM_LINES-1;
@@ -67,13 +68,18 @@ var
   latest: array [line_t] of val_t;
   gpu_budget: 0..GPU_OPS;
   host_write_budget: 0..HOST_WRITES;
+  -- The recall channel's own record of outstanding recalls, kept apart from the directory
+  -- entry, so a parity error never loses it
+  outstanding: array [line_t] of recall_t;
   -- A directory parity error leaves the entry unusable until an operation of the set meets
   -- it. The slice then forgets the entry with its grant and recall bits. A line is lost
-  -- from the moment its entry goes bad until a recall of it, sent after the error, is
-  -- answered, and the ownership checks leave a lost line out. The line stays lost when
-  -- that recall was sent while a grant of the line was still on the grant channel, which
-  -- it can overtake, or while an older recall of the line was outstanding, whose answer
-  -- the slice can take for the answer to the new one.
+  -- from the moment its entry goes bad, and the ownership checks leave a lost line out.
+  -- When an operation of the lost line meets the entry while the line's recall is still
+  -- outstanding, the entry is rebuilt from the record and the line is checked again at
+  -- once. Otherwise the line is checked again when the recall of it sent after the error
+  -- has been answered, except when that recall was sent while a grant of the line was
+  -- still on the grant channel, which it can overtake. A lost line that an operation of
+  -- another line forgets stays lost.
   dir_bad: boolean;
   lost: array [line_t] of boolean;
   forfeit: array [line_t] of boolean;
@@ -111,11 +117,18 @@ end;
 -- A line may start a new slice operation only when nothing of it is in progress
 function line_idle(l: line_t): boolean;
 begin
-  return (!WAIT_GRANT_ACK | !slice[l].grant_pending) & slice[l].recall = RCL_NONE;
+  return (!WAIT_GRANT_ACK | !slice[l].grant_pending) & slice[l].recall = RCL_NONE &
+    outstanding[l] = RCL_NONE;
 end;
 
 procedure start_recall(l: line_t; to_shared: boolean);
 begin
+  assert outstanding[l] = RCL_NONE "second recall of a line while one is outstanding";
+  if to_shared then
+    outstanding[l] := RCL_TO_S;
+  else
+    outstanding[l] := RCL_TO_I;
+  endif;
   if to_shared then
     slice[l].recall := RCL_TO_S;
     send(rcl_chan, RECALL_TO_S, l, 0, false);
@@ -133,22 +146,34 @@ begin
   endexists;
 end;
 
--- The first operation of the set that meets a bad entry drops it and recalls its own line
+-- The first operation of the set that meets a bad entry drops it. When the operation's
+-- line has a recall outstanding, the entry was that line's: it is rebuilt as exclusive
+-- with the recorded recall, and the operation waits for that recall. Otherwise the
+-- operation recalls its own line to invalid.
 procedure drop_bad_entry(l: line_t);
 var gone: line_t;
 begin
   gone := dir_line;
-  if gone = l & (grant_in_flight(l) | slice[l].recall != RCL_NONE) then
-    forfeit[l] := true;
-  endif;
   dir_bad := false;
-  dir_valid := false;
-  undefine dir_line;
-  undefine dir_state;
-  slice[gone].grant_pending := false;
-  slice[gone].recall := RCL_NONE;
-  error_recall[l] := true;
-  start_recall(l, false);
+  if REBUILD_FROM_RECORD & outstanding[l] != RCL_NONE then
+    assert gone = l "a line with a recall outstanding had no entry";
+    assert !grant_in_flight(l) "grant in flight under an outstanding recall";
+    dir_state := D_E;
+    slice[l].grant_pending := false;
+    slice[l].recall := outstanding[l];
+    lost[l] := false;
+  else
+    if gone = l & grant_in_flight(l) then
+      forfeit[l] := true;
+    endif;
+    dir_valid := false;
+    undefine dir_line;
+    undefine dir_state;
+    slice[gone].grant_pending := false;
+    slice[gone].recall := RCL_NONE;
+    error_recall[l] := true;
+    start_recall(l, false);
+  endif;
 end;
 
 -- A parked host request is served once its line is idle and the directory has room
@@ -242,6 +267,7 @@ begin
     undefine slice[l].gpu_value;
     slice[l].host_req := REQ_NONE;
     latest[l] := 0;
+    outstanding[l] := RCL_NONE;
   endfor;
   dir_valid := false;
   undefine dir_line;
@@ -402,13 +428,13 @@ begin
     endif;
     send(gnt_chan, EVICT_ACK, l, 0, false);
   case RECALL_ACK, RECALL_ACK_DATA:
-    -- After a parity error the slice may have forgotten the recall this answers
-    assert slice[l].recall != RCL_NONE | parity_budget < PARITY_ERRORS
-      "recall acknowledgement without a recall";
+    -- The record answers for the recall even when the directory lost its bit
+    assert outstanding[l] != RCL_NONE "recall acknowledgement without a recall";
+    outstanding[l] := RCL_NONE;
     if m.kind = RECALL_ACK_DATA then
       slice[l].value := m.data;
     endif;
-    if error_recall[l] & slice[l].recall != RCL_NONE then
+    if error_recall[l] then
       error_recall[l] := false;
       lost[l] := forfeit[l];
     endif;
@@ -459,6 +485,7 @@ begin
   return req_chan.count = 0 & wb_chan.count = 0 & rcl_chan.count = 0 & gnt_chan.count = 0 &
     forall l: line_t do
       slice[l].gpu = GPU_NONE & slice[l].host_req = REQ_NONE & slice[l].recall = RCL_NONE &
+      outstanding[l] = RCL_NONE &
       !slice[l].grant_pending & host[l].pending = REQ_NONE & !host[l].evicting
     endforall;
 end;
@@ -471,6 +498,29 @@ begin
     assert host[l].dirty | slice[l].value = latest[l] | lost[l] "dirty data lost";
   endfor;
 end;
+
+-- Recalls of a line on their way to the host, or answered and not yet taken by the slice
+function recalls_in_flight(l: line_t): 0..2 * CHAN_DEPTH;
+var n: 0..2 * CHAN_DEPTH;
+begin
+  n := 0;
+  for i: 0..CHAN_DEPTH-1 do
+    if i < rcl_chan.count & rcl_chan.slot[i].line = l then
+      n := n + 1;
+    endif;
+    if i < wb_chan.count & wb_chan.slot[i].line = l &
+       (wb_chan.slot[i].kind = RECALL_ACK | wb_chan.slot[i].kind = RECALL_ACK_DATA) then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+-- Every line, lost or not
+invariant "at most one recall per line is outstanding"
+  forall l: line_t do
+    recalls_in_flight(l) <= 1
+  endforall;
 
 -- Ownership
 invariant "the directory records every host copy"

@@ -46,5 +46,6 @@ ${DSY_ROOT}/rtl/host/dsy_hod_dir.v
 ${DSY_ROOT}/rtl/host/dsy_hod_req.v
 ${DSY_ROOT}/rtl/host/dsy_hod_gnt.v
 ${DSY_ROOT}/rtl/host/dsy_hod_wb.v
+${DSY_ROOT}/rtl/host/dsy_hod_rcl.v
 ${DSY_ROOT}/rtl/host/dsy_hod.v
 ${DSY_ROOT}/rtl/top/dsy_l2_slice.v

@@ -31,6 +31,9 @@ check host_msgs "$root/model/host_msgs.m" pass || status=1
 check host_pipe "$root/model/host_pipe.m" pass || status=1
 sed 's/PARITY_ERRORS: 0;/PARITY_ERRORS: 1;/; s/CHAN_DEPTH: 4;/CHAN_DEPTH: 5;/' "$root/model/host_msgs.m" > "$out/host_msgs_parity.m"
 check host_msgs_parity "$out/host_msgs_parity.m" pass || status=1
+sed 's/PARITY_ERRORS: 0;/PARITY_ERRORS: 1;/; s/CHAN_DEPTH: 4;/CHAN_DEPTH: 5;/; s/REBUILD_FROM_RECORD: true;/REBUILD_FROM_RECORD: false;/' \
+  "$root/model/host_msgs.m" > "$out/host_msgs_parity_no_rebuild.m"
+check host_msgs_parity_no_rebuild "$out/host_msgs_parity_no_rebuild.m" fail || status=1
 sed 's/WAIT_GRANT_ACK: true;/WAIT_GRANT_ACK: false;/' "$root/model/host_msgs.m" > "$out/host_msgs_no_grant_ack.m"
 check host_msgs_no_grant_ack "$out/host_msgs_no_grant_ack.m" fail || status=1
 sed 's/FORWARD: true;/FORWARD: false;/' "$root/model/host_pipe.m" > "$out/host_pipe_no_forward.m"

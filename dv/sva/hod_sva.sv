@@ -6,6 +6,7 @@ module dsy_hod_sva #(
     parameter int DATA_W = 512,
     parameter int GNT_SLOTS = 4,
     parameter int RCL_DEPTH = 8,
+    parameter int RCL_SLOTS = 16,
     parameter int HREQ_MAX = 8,
     parameter int CREDIT_W = 8
 ) (
@@ -39,7 +40,12 @@ module dsy_hod_sva #(
     input logic eack_push,
     input logic [GNT_SLOTS-1:0] gnt_busy,
     input logic [$clog2(HREQ_MAX+1)-1:0] hreq_count,
-    input logic [$clog2(RCL_DEPTH+1)-1:0] rcl_count
+    input logic [$clog2(RCL_DEPTH+1)-1:0] rcl_count,
+    input logic [LINE_W-1:0] rcl_line,
+    input logic rcl_done_valid,
+    input logic [LINE_W-1:0] rcl_done_line,
+    input logic [RCL_SLOTS-1:0] rcl_busy,
+    input logic [LINE_W-1:0] rcl_slot_line[RCL_SLOTS]
 );
 
   // Nothing is accepted or offered before the reset walk is over
@@ -92,6 +98,23 @@ module dsy_hod_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) hreq_count <= HREQ_MAX)
   else $error("hod: more host requests in the queue than allowed");
 
+  // Record of outstanding recalls
+  logic [RCL_SLOTS-1:0] push_twin;
+  logic [RCL_SLOTS-1:0] done_hit;
+  always_comb begin
+    for (int i = 0; i < RCL_SLOTS; i++) begin
+      push_twin[i] = rcl_busy[i] && rcl_slot_line[i] == rcl_line;
+      done_hit[i] = rcl_busy[i] && rcl_slot_line[i] == rcl_done_line;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rcl_push |-> push_twin == '0)
+  else $error("hod: second recall of %h while one is outstanding", rcl_line);
+  assert property (@(posedge clk) disable iff (!rst_n) rcl_done_valid |-> $onehot0(done_hit))
+  else $error("hod: answer of %h matches two outstanding recalls", rcl_done_line);
+  assert property (@(posedge clk) disable iff (!rst_n) rcl_count <= $countones(rcl_busy))
+  else $error("hod: queued recall without its record");
+
 endmodule
 
 bind dsy_hod dsy_hod_sva #(
@@ -101,6 +124,7 @@ bind dsy_hod dsy_hod_sva #(
     .DATA_W(MEM_DATA_W),
     .GNT_SLOTS(GNT_SLOTS),
     .RCL_DEPTH(RCL_DEPTH),
+    .RCL_SLOTS(RCL_SLOTS),
     .HREQ_MAX(HREQ_MAX),
     .CREDIT_W(RSP_CREDIT_W)
 ) u_sva (
@@ -134,5 +158,10 @@ bind dsy_hod dsy_hod_sva #(
     .eack_push(eack_push),
     .gnt_busy(u_gnt.gnt_busy_q),
     .hreq_count(u_req.hrq_count_q),
-    .rcl_count(rcl_count)
+    .rcl_count(u_rcl.rcl_count),
+    .rcl_line(rcl_line),
+    .rcl_done_valid(rcl_done_valid),
+    .rcl_done_line(rcl_done_line),
+    .rcl_busy(u_rcl.rcl_busy_q),
+    .rcl_slot_line(u_rcl.rcl_line_q)
 );

@@ -83,6 +83,7 @@ module dsy_tag_host_sva #(
   bit rcl_shared[logic [LINE_W-1:0]];
   bit held[logic [LINE_W-1:0]];
   bit excl[logic [LINE_W-1:0]];
+  bit forgiven[logic [LINE_W-1:0]];
 
   wire cpl_gack = tp_cpl_end && cpl_op == CPL_GRANT_ACK;
   wire cpl_evict = tp_cpl_end && (cpl_op == CPL_CLEAN_EVICT || cpl_op == CPL_DIRTY_EVICT);
@@ -113,6 +114,7 @@ module dsy_tag_host_sva #(
       rcl_shared.delete();
       held.delete();
       excl.delete();
+      forgiven.delete();
       gack_fail = 1'b0;
       twice_fail = 1'b0;
       held_fail = 1'b0;
@@ -121,17 +123,31 @@ module dsy_tag_host_sva #(
       bits_fail = 1'b0;
     end else begin
       // A set with a parity error is left out of the copy checks, because its entry may
-      // be lost
-      gack_fail = rcl_push && gack_due.exists(rcl_line) && gack_due[rcl_line] != 0;
+      // be lost. A recall pushed there is the error recall, which may overtake a grant of
+      // the lost entry. Only the second-recall check holds for every line at every time.
+      gack_fail = rcl_push && tp_dir_bad_s4 == '0 && gack_due.exists(rcl_line) &&
+          gack_due[rcl_line] != 0;
       twice_fail = rcl_push && rcl_out.exists(rcl_line) && rcl_out[rcl_line];
-      held_fail = dir_op && tp_dir_bad_s4 == '0 && held.exists(line) && held[line] &&
-          tp_dir_match_s4 == '0;
-      excl_fail = dir_op && tp_dir_bad_s4 == '0 && excl.exists(line) && excl[line] &&
-          own_entry[STATE_LO+:2] != ST_EXCL;
-      regrant_fail = gnt_push && gack_due.exists(gnt_line) && gack_due[gnt_line] != 0;
-      bits_fail = dir_op && tp_dir_bad_s4 == '0 && tp_dir_match_s4 != '0 &&
+      held_fail = dir_op && tp_dir_bad_s4 == '0 && !forgiven.exists(line) && held.exists(line) &&
+          held[line] && tp_dir_match_s4 == '0;
+      excl_fail = dir_op && tp_dir_bad_s4 == '0 && !forgiven.exists(line) && excl.exists(line) &&
+          excl[line] && own_entry[STATE_LO+:2] != ST_EXCL;
+      regrant_fail = gnt_push && !forgiven.exists(gnt_line) && gack_due.exists(gnt_line) &&
+          gack_due[gnt_line] != 0;
+      bits_fail = dir_op && tp_dir_bad_s4 == '0 && !forgiven.exists(line) &&
+          tp_dir_match_s4 != '0 &&
           (own_entry[GPEND] != (gack_due.exists(line) && gack_due[line] != 0) ||
            own_entry[RCL] != (rcl_out.exists(line) && rcl_out[line]));
+
+      // When an operation drops a bad entry, the other lines of its set that the host side
+      // knows may have lost their entry, and its own line its grant bit if a grant is
+      // unacknowledged. Those lines stay out of the copy and bit checks from then on.
+      if (dw_valid && (tp_is_chunk || tp_is_hreq) && tp_dir_bad_s4 != '0) begin
+        foreach (held[l]) if (l[DIR_SET_W-1:0] == line[DIR_SET_W-1:0] && l != line) forgiven[l] = 1'b1;
+        foreach (gack_due[l]) if (l[DIR_SET_W-1:0] == line[DIR_SET_W-1:0] && l != line) forgiven[l] = 1'b1;
+        foreach (rcl_out[l]) if (l[DIR_SET_W-1:0] == line[DIR_SET_W-1:0] && l != line) forgiven[l] = 1'b1;
+        if (gack_due.exists(line) && gack_due[line] != 0) forgiven[line] = 1'b1;
+      end
 
       // One operation commits per cycle, so at most one of these applies
       if (gnt_push) begin

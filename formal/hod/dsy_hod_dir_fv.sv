@@ -16,7 +16,9 @@ module dsy_hod_dir_fv (
     input logic [2:0] flip_way,
     input logic [3:0] flip_bit,
     input logic pre_full,
-    input logic [7:0] pre_excl
+    input logic [7:0] pre_excl,
+    input logic [7:0] pre_rcl,
+    input logic [7:0] pre_rcl_shared
 );
 
   localparam int CAPACITY_KIB = 128;
@@ -40,24 +42,32 @@ module dsy_hod_dir_fv (
   always_comb if (!init) assume (rst_n);
 
   // The run starts from the empty set or from a full one that the host filled earlier:
-  // line w in way w, shared or exclusive, every grant acknowledged and no recall
-  // outstanding, so a directory eviction is one request away
+  // line w in way w, shared or exclusive, every grant acknowledged, and a recall of the
+  // line outstanding where pre_rcl says so (to shared only for an exclusive line), so a
+  // directory eviction is one request away and a lost recall one flip away
   logic pre_full_q;
   logic [7:0] pre_excl_q;
+  logic [7:0] pre_rcl_q;
+  logic [7:0] pre_rcl_shared_q;
   always_ff @(posedge clk) begin
     pre_full_q <= pre_full;
     pre_excl_q <= pre_excl;
+    pre_rcl_q <= pre_rcl;
+    pre_rcl_shared_q <= pre_rcl_shared;
   end
   always_comb begin
+    assume ((pre_rcl_shared & ~(pre_rcl & pre_excl)) == 8'd0);
     if (!init) begin
       assume (pre_full == pre_full_q);
       assume (pre_excl == pre_excl_q);
+      assume (pre_rcl == pre_rcl_q);
+      assume (pre_rcl_shared == pre_rcl_shared_q);
     end
   end
 
   function automatic logic [9:0] preload(input int w);
     logic [8:0] body;
-    body = {3'b000, pre_excl[w] ? DST_EXCL : DST_SHARED, 4'(w)};
+    body = {pre_rcl_shared[w], pre_rcl[w], 1'b0, pre_excl[w] ? DST_EXCL : DST_SHARED, 4'(w)};
     return pre_full ? {^body, body} : 10'd0;
   endfunction
 
@@ -87,6 +97,19 @@ module dsy_hod_dir_fv (
       dir_gpend[w] = entry[w][DE_GPEND];
     end
   end
+
+  // Host side of the protocol: grants not yet acknowledged, recalls outstanding, copies.
+  // The recall channel's record is exactly the recalls outstanding, so the decision looks
+  // the line up in rcl_out.
+  logic [1:0] gack_due[LINES];
+  logic [LINES-1:0] rcl_out;
+  logic [LINES-1:0] rcl_shared;
+  logic [LINES-1:0] held;
+  logic [LINES-1:0] excl;
+  logic flipped;
+  logic [LINES-1:0] lost;
+  logic [LINES-1:0] found;
+  logic [LINES-1:0] overtaken;
 
   // Decision
   logic wait_host;
@@ -132,6 +155,8 @@ module dsy_hod_dir_fv (
       .dir_gpend(dir_gpend),
       .dir_bad(dir_bad),
       .dir_rr_ptr(rr_ptr),
+      .line_rcl(rcl_out[op_tag]),
+      .line_rcl_shared(rcl_shared[op_tag]),
       .rcl_room(rcl_room),
       .wait_host(wait_host),
       .wait_reason(wait_reason),
@@ -160,14 +185,8 @@ module dsy_hod_dir_fv (
   wire rcl_push = host_fx && wait_recall;
   wire [3:0] rcl_tag = rcl_line[DIR_SET_W+:4];
 
-  // Host side of the protocol: grants not yet acknowledged, recalls outstanding, copies
-  logic [1:0] gack_due[LINES];
-  logic [LINES-1:0] rcl_out;
-  logic [LINES-1:0] rcl_shared;
-  logic [LINES-1:0] held;
-  logic [LINES-1:0] excl;
-  logic flipped;
-  logic [LINES-1:0] lost;
+  // The operation that meets the bad entry, on its own line
+  wire meets_own = host_fx && wait_error && (is_chunk || is_hreq) && dir_match == 0;
 
   wire cpl_gack = op_cpl == HWB_GRANT_ACK;
   wire cpl_recall = (op_cpl == HWB_RECALL_ACK) || (op_cpl == HWB_RECALL_ACK_DATA);
@@ -196,9 +215,13 @@ module dsy_hod_dir_fv (
       for (int w = 0; w < DIR_WAYS; w++) begin
         held[w] <= pre_full;
         excl[w] <= pre_full && pre_excl[w];
+        rcl_out[w] <= pre_full && pre_rcl[w];
+        rcl_shared[w] <= pre_full && pre_rcl_shared[w];
       end
       flipped <= 1'b0;
       lost <= '0;
+      found <= '0;
+      overtaken <= '0;
     end else begin
       if (dw_valid) dir_q[wr_way] <= {wr_entry[DE_W-1:DIR_TAG_W], wr_entry[3:0]};
 `ifdef DIR_FV_PARITY
@@ -208,6 +231,10 @@ module dsy_hod_dir_fv (
         dir_q[flip_way][flip_bit] <= !dir_q[flip_way][flip_bit];
         flipped <= 1'b1;
         if (dir_use[flip_way] && !dir_bad[flip_way]) lost[dir_q[flip_way][3:0]] <= 1'b1;
+      end
+      if (meets_own) begin
+        found[op_tag] <= 1'b1;
+        if (gack_due[op_tag] != 0) overtaken[op_tag] <= 1'b1;
       end
 `endif
 
@@ -240,6 +267,7 @@ module dsy_hod_dir_fv (
   logic [LINES-1:0] tracked_gpend;
   logic [LINES-1:0] tracked_rcl;
   logic [LINES-1:0] tracked_rcl_shared;
+  logic [LINES-1:0] has_entry;
   always_comb begin
     dup_line = 1'b0;
     tracked = '0;
@@ -247,8 +275,10 @@ module dsy_hod_dir_fv (
     tracked_gpend = '0;
     tracked_rcl = '0;
     tracked_rcl_shared = '0;
+    has_entry = '0;
     for (int i = 0; i < DIR_WAYS; i++) begin
       if (dir_use[i] && !dir_bad[i]) begin
+        has_entry[dir_q[i][3:0]] = 1'b1;
         if (entry[i][DE_STATE_LO+:DST_W] != DST_NONE) tracked[dir_q[i][3:0]] = 1'b1;
         if (entry[i][DE_STATE_LO+:DST_W] == DST_EXCL) tracked_excl[dir_q[i][3:0]] = 1'b1;
         if (entry[i][DE_GPEND]) tracked_gpend[dir_q[i][3:0]] = 1'b1;
@@ -280,10 +310,11 @@ module dsy_hod_dir_fv (
       // A line has at most one unacknowledged grant, its entry's grant and recall bits
       // match the grants and recalls on the channels, and every host copy has its entry,
       // exclusive where the host may hold it exclusive. A line whose entry a flip hit is
-      // left out for the rest of the run, because its grant-pending bit is gone with the
-      // entry and its grant in flight may be overtaken by the error recall.
+      // left out until an operation of that line meets the bad entry, and for good when
+      // an operation of another line meets it first (the error forgets the line) or when
+      // the error recall went out over an unacknowledged grant of the line.
       for (int l = 0; l < LINES; l++) begin
-        if (!lost[l]) begin
+        if (!lost[l] || (found[l] && !overtaken[l])) begin
           assert (gack_due[l] <= 2'd1);
           assert ((gack_due[l] != 0) == tracked_gpend[l]);
           assert (rcl_out[l] == tracked_rcl[l]);
@@ -293,21 +324,39 @@ module dsy_hod_dir_fv (
         end
       end
 
+      // Whatever a flip did, a good entry with the recall bit stands for the line's
+      // outstanding recall and its kind, and a line with a recall outstanding that has a
+      // good entry has the bit in it
+      for (int l = 0; l < LINES; l++) begin
+        if (tracked_rcl[l]) assert (rcl_out[l] && rcl_shared[l] == tracked_rcl_shared[l]);
+        if (rcl_out[l] && has_entry[l]) assert (tracked_rcl[l]);
+      end
+
 `ifdef DIR_FV_PARITY
       // An operation that meets a bad entry and has no good entry of its own line does not
-      // go on, and recalls its own line to invalid when the recall queue has room
+      // go on. When its line has a recall outstanding, the entry is rebuilt with that
+      // recall and no grant of the line can be unacknowledged. Otherwise the line is
+      // recalled to invalid when the recall queue has room.
       if ((is_chunk || is_hreq) && (dir_bad != 0) && (dir_match == 0)) begin
         assert (wait_host);
-        if (rcl_room) assert (rcl_push && rcl_tag == op_tag && !rcl_to_shared);
+        if (rcl_out[op_tag]) begin
+          assert (!rcl_push && dw_valid && wait_error && gack_due[op_tag] == 0);
+          assert (wr_entry[DIR_TAG_W-1:0] == {26'd0, op_tag} && wr_entry[DE_RCL] &&
+                  wr_entry[DE_RCL_SHARED] == rcl_shared[op_tag] &&
+                  wr_entry[DE_STATE_LO+:DST_W] == DST_EXCL && !(^wr_entry));
+        end else if (rcl_room) begin
+          assert (rcl_push && rcl_tag == op_tag && !rcl_to_shared);
+        end
       end
 `endif
 
-      // No recall while a grant of the line is unacknowledged, or while its last recall
-      // is outstanding. The error recall of a lost line is exempt, because the grant and
-      // recall bits that would hold it back were in the lost entry.
+      // No recall while a grant of the line is unacknowledged, and never a second recall
+      // of a line while one is outstanding, whatever a flip did. The error recall of a
+      // lost line is exempt from the grant rule only, because the grant bit that would
+      // hold it back was in the lost entry.
       if (rcl_push) begin
         assert (gack_due[rcl_tag] == 0 || lost[rcl_tag]);
-        assert (!rcl_out[rcl_tag] || lost[rcl_tag]);
+        assert (!rcl_out[rcl_tag]);
         assert (rcl_line[DIR_SET_W-1:0] == 0 && rcl_line[LINE_W-1:DIR_SET_W+4] == 0);
       end
     end

@@ -65,6 +65,8 @@ module dsy_hod (
     dir_gpend,
     dir_bad,
     dir_rr_ptr,
+    dir_line_rcl,
+    dir_line_rcl_shared,
     rcl_room,
     gnt_free_slot,
     dw_valid,
@@ -171,6 +173,8 @@ module dsy_hod (
   output [DIR_WAYS-1:0] dir_gpend;
   output [DIR_WAYS-1:0] dir_bad;
   output [DIR_WAY_W-1:0] dir_rr_ptr;
+  output dir_line_rcl;
+  output dir_line_rcl_shared;
   output rcl_room;
   output [GNT_SLOT_W-1:0] gnt_free_slot;
 
@@ -266,34 +270,32 @@ module dsy_hod (
       .cmt_done(cmt_done)
   );
 
-  // Recall channel
-  wire rcl_empty;
-  wire rcl_full;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Room is all the commit stage needs
-  wire [$clog2(RCL_DEPTH+1)-1:0] rcl_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [LINE_W:0] rcl_head;
+  // Recall channel and the record of outstanding recalls
+  wire rcl_done_valid;
+  wire [LINE_W-1:0] rcl_done_line;
 
-  dsy_fifo #(
-      .DEPTH(RCL_DEPTH),
-      .WIDTH(LINE_W + 1)
+  dsy_hod_rcl #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS)
   ) u_rcl (
       .clk(clk),
       .rst_n(rst_n),
       .push(rcl_push),
-      .push_data({rcl_to_shared, rcl_line}),
-      .pop(ho_rcl_valid & ho_rcl_ready),
-      .pop_data(rcl_head),
-      .empty(rcl_empty),
-      .full(rcl_full),
-      .count(rcl_count)
+      .push_to_shared(rcl_to_shared),
+      .push_line(rcl_line),
+      .done_valid(rcl_done_valid),
+      .done_line(rcl_done_line),
+      .lk_line(dir_lk_line),
+      .line_rcl(dir_line_rcl),
+      .line_rcl_shared(dir_line_rcl_shared),
+      .room(rcl_room),
+      .rcl_valid(ho_rcl_valid),
+      .rcl_ready(ho_rcl_ready),
+      .rcl_op(ho_rcl_op),
+      .rcl_addr(ho_rcl_addr)
   );
-
-  assign rcl_room = ~rcl_full;
-  assign ho_rcl_valid = ~rcl_empty;
-  assign ho_rcl_op = ho_rcl_valid & rcl_head[LINE_W];
-  assign ho_rcl_addr = ho_rcl_valid ? {rcl_head[LINE_W-1:0], 7'd0} : {ADDR_W{1'b0}};
 
   // Grant channel
   wire eack_room;
@@ -369,7 +371,9 @@ module dsy_hod (
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail)
+      .wb_part_avail(wb_part_avail),
+      .rcl_done_valid(rcl_done_valid),
+      .rcl_done_line(rcl_done_line)
   );
 
   // Completion class: the source that raised valid first keeps it until taken, because the

@@ -27,7 +27,9 @@ module dsy_hod_wb (
     ev_wb_done_valid,
     ev_wb_done_line,
     ms_part_avail,
-    wb_part_avail
+    wb_part_avail,
+    rcl_done_valid,
+    rcl_done_line
 );
 
   parameter CAPACITY_KIB = 1024;
@@ -81,6 +83,10 @@ module dsy_hod_wb (
   input [MAX_PARTS-1:0] wb_part_avail;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Recall answer committed
+  output rcl_done_valid;
+  output [LINE_W-1:0] rcl_done_line;
+
   // Message buffer
   reg [HWB_OP_W-1:0] hwb_op_q[0:HWB_SLOTS-1];
   reg [LINE_W-1:0] hwb_line_q[0:HWB_SLOTS-1];
@@ -113,6 +119,10 @@ module dsy_hod_wb (
   wire hwb_cmt = cmt_valid & (cmt_cls == CLS_AUX) & (cmt_src == SRC_HCPL);
   wire hwb_step = hwb_cmt & cmt_done;
   wire hwb_pop = hwb_step & hwb_head_last;
+
+  assign rcl_done_valid = hwb_pop &
+      ((hwb_head_op == HWB_RECALL_ACK) | (hwb_head_op == HWB_RECALL_ACK_DATA));
+  assign rcl_done_line = hwb_head_line;
 
   // Events that end a wait, also in the cycle of the send-back
   reg hwb_event;

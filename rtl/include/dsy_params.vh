@@ -69,5 +69,7 @@ localparam GNT_SLOT_W = 2;
 localparam HWB_SLOTS = 4;
 localparam HWB_SLOT_W = 2;
 localparam RCL_DEPTH = 8;
+localparam RCL_SLOTS = 16;
+localparam RCL_SLOT_W = 4;
 localparam HREQ_MAX = 8;
 /* verilator lint_on UNUSEDPARAM */

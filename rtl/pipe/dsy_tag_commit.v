@@ -48,6 +48,8 @@ module dsy_tag_commit (
     dir_gpend_s3,
     dir_bad_s3,
     dir_rr_ptr,
+    dir_line_rcl_s3,
+    dir_line_rcl_shared_s3,
     rcl_room,
     gnt_free_slot,
     dw_valid,
@@ -242,6 +244,8 @@ module dsy_tag_commit (
 
   // Host agent status of this cycle
   input [DIR_WAY_W-1:0] dir_rr_ptr;
+  input dir_line_rcl_s3;
+  input dir_line_rcl_shared_s3;
   input rcl_room;
   input [GNT_SLOT_W-1:0] gnt_free_slot;
 
@@ -430,6 +434,8 @@ module dsy_tag_commit (
   reg [DIR_WAYS-1:0] tp_dir_rcl_s4;
   reg [DIR_WAYS-1:0] tp_dir_gpend_s4;
   reg [DIR_WAYS-1:0] tp_dir_bad_s4;
+  reg tp_dir_line_rcl_s4;
+  reg tp_dir_line_rcl_shared_s4;
 
   wire [SET_W-1:0] tp_set_s3 = op_s3[OP_LINE_LO+:SET_W];
   wire tp_fire;
@@ -505,6 +511,8 @@ module dsy_tag_commit (
     tp_dir_rcl_s4 <= dir_rcl_s3;
     tp_dir_gpend_s4 <= dir_gpend_s3;
     tp_dir_bad_s4 <= dir_bad_s3;
+    tp_dir_line_rcl_s4 <= dir_line_rcl_s3;
+    tp_dir_line_rcl_shared_s4 <= dir_line_rcl_shared_s3;
   end
 
   // Operation fields
@@ -739,6 +747,8 @@ module dsy_tag_commit (
       .dir_gpend(tp_dir_gpend_s4),
       .dir_bad(tp_dir_bad_s4),
       .dir_rr_ptr(dir_rr_ptr),
+      .line_rcl(tp_dir_line_rcl_s4),
+      .line_rcl_shared(tp_dir_line_rcl_shared_s4),
       .rcl_room(rcl_room),
       .wait_host(dh_wait_host),
       .wait_reason(dh_wait_reason),

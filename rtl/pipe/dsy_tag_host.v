@@ -17,6 +17,8 @@ module dsy_tag_host (
     dir_gpend,
     dir_bad,
     dir_rr_ptr,
+    line_rcl,
+    line_rcl_shared,
     rcl_room,
     wait_host,
     wait_reason,
@@ -61,6 +63,10 @@ module dsy_tag_host (
   input [DIR_WAYS-1:0] dir_gpend;
   input [DIR_WAYS-1:0] dir_bad;
   input [DIR_WAY_W-1:0] dir_rr_ptr;
+
+  // The recall channel's record of the line, which a parity error cannot lose
+  input line_rcl;
+  input line_rcl_shared;
   input rcl_room;
 
   // Wait for the host, and what the waiting operation changes
@@ -185,6 +191,13 @@ module dsy_tag_host (
         wait_write = 1'b1;
         wait_error = 1'b1;
         wr_entry   = {DE_W{1'b0}};
+      end else if (line_rcl) begin
+        // The lost entry held this line's recall. Rebuild the entry from the recall record
+        // and wait for that recall, so a second one never goes out for the line.
+        wait_reason = WAIT_RECALL;
+        wait_write = 1'b1;
+        wait_error = 1'b1;
+        wr_entry = make_entry(dh_tag, DST_EXCL, 1'b0, 1'b1, line_rcl_shared);
       end else if (rcl_room) begin
         wait_reason = WAIT_RECALL;
         wait_write = 1'b1;
@@ -192,7 +205,7 @@ module dsy_tag_host (
         wait_error = 1'b1;
         wr_entry = make_entry(dh_tag, DST_EXCL, 1'b0, 1'b1, 1'b0);
       end
-    end else if ((is_chunk | is_hreq) & dh_hit & dh_rcl) begin
+    end else if ((is_chunk | is_hreq) & ((dh_hit & dh_rcl) | line_rcl)) begin
       wait_host   = 1'b1;
       wait_reason = WAIT_RECALL;
     end else if (dh_to_shared | dh_to_invalid) begin

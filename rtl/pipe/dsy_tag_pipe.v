@@ -50,6 +50,8 @@ module dsy_tag_pipe (
     dir_gpend,
     dir_bad,
     dir_rr_ptr,
+    dir_line_rcl,
+    dir_line_rcl_shared,
     rcl_room,
     gnt_free_slot,
     dw_valid,
@@ -222,6 +224,8 @@ module dsy_tag_pipe (
 
   // Host agent status and commit requests
   input [DIR_WAY_W-1:0] dir_rr_ptr;
+  input dir_line_rcl;
+  input dir_line_rcl_shared;
   input rcl_room;
   input [GNT_SLOT_W-1:0] gnt_free_slot;
   output dw_valid;
@@ -956,6 +960,8 @@ module dsy_tag_pipe (
       .dir_gpend_s3(dir_gpend),
       .dir_bad_s3(dir_bad),
       .dir_rr_ptr(dir_rr_ptr),
+      .dir_line_rcl_s3(dir_line_rcl),
+      .dir_line_rcl_shared_s3(dir_line_rcl_shared),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),

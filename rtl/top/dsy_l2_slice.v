@@ -446,6 +446,8 @@ module dsy_l2_slice (
   wire [DIR_WAYS-1:0] dir_gpend;
   wire [DIR_WAYS-1:0] dir_bad;
   wire [DIR_WAY_W-1:0] dir_rr_ptr;
+  wire dir_line_rcl;
+  wire dir_line_rcl_shared;
   wire rcl_room;
   wire [GNT_SLOT_W-1:0] gnt_free_slot;
   wire dw_valid;
@@ -976,6 +978,8 @@ module dsy_l2_slice (
       .dir_gpend(dir_gpend),
       .dir_bad(dir_bad),
       .dir_rr_ptr(dir_rr_ptr),
+      .dir_line_rcl(dir_line_rcl),
+      .dir_line_rcl_shared(dir_line_rcl_shared),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),
@@ -1549,6 +1553,8 @@ module dsy_l2_slice (
       .dir_gpend(dir_gpend),
       .dir_bad(dir_bad),
       .dir_rr_ptr(dir_rr_ptr),
+      .dir_line_rcl(dir_line_rcl),
+      .dir_line_rcl_shared(dir_line_rcl_shared),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),

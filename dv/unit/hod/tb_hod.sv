@@ -79,6 +79,8 @@ module tb_hod;
   wire [DIR_WAYS-1:0] dir_gpend;
   wire [DIR_WAYS-1:0] dir_bad;
   wire [DIR_WAY_W-1:0] dir_rr_ptr;
+  wire dir_line_rcl;
+  wire dir_line_rcl_shared;
   wire rcl_room;
   wire [GNT_SLOT_W-1:0] gnt_free_slot;
   logic dw_valid;
@@ -172,6 +174,8 @@ module tb_hod;
       .dir_gpend(dir_gpend),
       .dir_bad(dir_bad),
       .dir_rr_ptr(dir_rr_ptr),
+      .dir_line_rcl(dir_line_rcl),
+      .dir_line_rcl_shared(dir_line_rcl_shared),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),
@@ -322,6 +326,7 @@ module tb_hod;
   // Recall channel: every pushed recall leaves in order with its kind
 
   logic [LINE_W:0] rcl_expect[$];
+  logic [LINE_W-1:0] used_lines[$];
 
   task automatic run_recalls(int count);
     int sent;
@@ -334,7 +339,10 @@ module tb_hod;
       if (sent < count && rcl_room && $urandom_range(0, 1)) begin
         rcl_push = 1'b1;
         rcl_to_shared = 1'($urandom);
-        rcl_line = pick_line(4, 1000);
+        // Lines are distinct, because none of these recalls is answered
+        do rcl_line = pick_line(4, 1000);
+        while (rcl_line inside {used_lines});
+        used_lines.push_back(rcl_line);
         rcl_dir_evict = 1'($urandom);
         rcl_expect.push_back({rcl_to_shared, rcl_line});
         sent++;
@@ -614,6 +622,192 @@ module tb_hod;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Record of outstanding recalls: a recall counts from its push to the commit of the last
+  // record of its answer. The host takes recalls and answers them after a delay, at times
+  // long enough to fill the record. The pipeline side takes each answer as a completion
+  // and commits it, sometimes only after a send-back. Lookups of a small pool of lines are
+  // checked in the mask-read stage, and the room against both limits.
+
+  typedef struct {
+    bit shared;
+    int push_cycle;
+  } out_rcl_t;
+
+  out_rcl_t rec_model[logic [LINE_W-1:0]];
+
+  typedef struct {
+    logic [LINE_W-1:0] line;
+    int due;
+  } answer_t;
+
+  task automatic run_record(int count);
+    logic [LINE_W:0] queued[$];
+    answer_t answers[$];
+    logic [LINE_W-1:0] lk_line_hist[3];
+    bit lk_hist_valid[3];
+    wb_msg_t sending;
+    int send_beat;
+    bit send_busy;
+    bit pipe_taken;
+    int pipe_wait;
+    logic [LINE_W-1:0] pipe_line;
+    logic [2:0] pipe_op;
+    bit pipe_half;
+    int answered;
+    int pushed;
+    int hold_until;
+    int full_seen;
+    int dont_care;
+    int k;
+    answered = 0;
+    pushed = 0;
+    send_busy = 0;
+    pipe_taken = 0;
+    hold_until = 0;
+    full_seen = 0;
+    dont_care = 0;
+    k = 0;
+    rec_model.delete();
+    for (int i = 0; i < 3; i++) lk_hist_valid[i] = 0;
+    while (answered < count) begin
+      bit exp_room;
+      bit commit_now;
+      @(negedge clk);
+      k++;
+      rcl_push = 1'b0;
+      cmt_valid = 1'b0;
+      aux_ready = 1'b0;
+      exp_room = (queued.size() < RCL_DEPTH) && (rec_model.size() < RCL_SLOTS);
+      if (rcl_room !== exp_room)
+        fail($sformatf("recall room %b with %0d queued and %0d outstanding", rcl_room,
+                       queued.size(), rec_model.size()));
+      if (rec_model.size() == RCL_SLOTS) full_seen++;
+
+      // The host holds its answers back now and then, so the record fills up
+      if (k % 400 == 100) hold_until = k + 120;
+
+      // Pipeline side: commit a taken completion after its latency, then take the next
+      commit_now = 1'b0;
+      if (pipe_taken) begin
+        if (pipe_wait == 0) begin
+          commit_now = 1'b1;
+          pipe_taken = 0;
+          cmt_valid = 1'b1;
+          cmt_cls = CLS_AUX;
+          cmt_src = SRC_HCPL;
+          cmt_mshr = '0;
+          cmt_done = ($urandom_range(0, 3) != 0);
+          cmt_reason = WAIT_NONE;
+          if (cmt_done && (pipe_op == HWB_RECALL_ACK || pipe_half)) begin
+            if (!rec_model.exists(pipe_line)) fail($sformatf("answer of %h with no recall", pipe_line));
+            rec_model.delete(pipe_line);
+            answered++;
+            checks++;
+          end
+        end else begin
+          pipe_wait--;
+        end
+      end else if (aux_valid && $urandom_range(0, 1)) begin
+        aux_ready = 1'b1;
+        pipe_taken = 1;
+        pipe_wait = $urandom_range(0, 3);
+        pipe_line = aux_op[OP_LINE_LO+:LINE_W];
+        pipe_op = aux_op[OP_AOP_LO+:HWB_OP_W];
+        pipe_half = aux_op[OP_HALF];
+      end
+
+      // A new recall, never for a line that has one outstanding and never in the cycle of
+      // a completion's commit, as the commit stage decides one or the other
+      if (!commit_now && pushed < count && exp_room && $urandom_range(0, 2) == 0) begin
+        logic [LINE_W-1:0] l;
+        l = pick_line(2, 24);
+        if (!rec_model.exists(l)) begin
+          rcl_push = 1'b1;
+          rcl_to_shared = 1'($urandom);
+          rcl_line = l;
+          rcl_dir_evict = 1'($urandom);
+          rec_model[l] = '{shared: rcl_to_shared, push_cycle: k};
+          queued.push_back({rcl_to_shared, l});
+          pushed++;
+        end
+      end
+
+      // Host: take recalls, and answer one at a time on the write-back channel
+      ho_rcl_ready = ($urandom_range(0, 2) != 0);
+      if (!send_busy && answers.size() > 0 && answers[0].due <= k && k >= hold_until) begin
+        answer_t a;
+        a = answers.pop_front();
+        sending.op = $urandom_range(0, 1) ? HWB_RECALL_ACK_DATA : HWB_RECALL_ACK;
+        sending.line = a.line;
+        sending.txn = HTXN_W'($urandom);
+        for (int q = 0; q < 32; q++) sending.data[q*32+:32] = $urandom;
+        send_busy = 1;
+        send_beat = 0;
+      end
+      ho_wb_valid = send_busy;
+      if (send_busy) begin
+        ho_wb_op = sending.op;
+        ho_wb_addr = {sending.line, 7'd0};
+        ho_wb_txn = sending.txn;
+        ho_wb_data = sending.data[send_beat*512+:512];
+        ho_wb_last = (sending.op == HWB_RECALL_ACK) || (send_beat == 1);
+      end
+
+      // Lookup in the RAM stage, checked two cycles later in the mask-read stage. A line
+      // pushed after the compare stage is left unchecked, because the directory's own
+      // forwarding shows that recall to the operation.
+      dir_lk_valid = ($urandom_range(0, 4) != 0);
+      dir_lk_line = pick_line(2, 24);
+      lk_line_hist[2] = lk_line_hist[1];
+      lk_hist_valid[2] = lk_hist_valid[1];
+      lk_line_hist[1] = lk_line_hist[0];
+      lk_hist_valid[1] = lk_hist_valid[0];
+      lk_line_hist[0] = dir_lk_line;
+      lk_hist_valid[0] = dir_lk_valid;
+      #1;
+      if (lk_hist_valid[2]) begin
+        logic [LINE_W-1:0] l;
+        l = lk_line_hist[2];
+        if (rec_model.exists(l) && rec_model[l].push_cycle > k - 2) begin
+          dont_care++;
+        end else begin
+          bit exp_hit;
+          exp_hit = rec_model.exists(l);
+          if (dir_line_rcl !== exp_hit || dir_line_rcl_shared !== (exp_hit && rec_model[l].shared))
+            fail($sformatf("record lookup of %h gave %b %b, expected %b", l, dir_line_rcl,
+                           dir_line_rcl_shared, exp_hit));
+          checks++;
+        end
+      end
+
+      @(posedge clk);
+      if (ho_rcl_valid && ho_rcl_ready) begin
+        logic [LINE_W:0] exp;
+        if (queued.size() == 0) fail("recall with none expected");
+        exp = queued.pop_front();
+        if ({ho_rcl_op, ho_rcl_addr[ADDR_W-1:7]} !== exp || ho_rcl_addr[6:0] != 0)
+          fail($sformatf("recall %b %h, expected %h", ho_rcl_op, ho_rcl_addr, exp));
+        answers.push_back('{line: exp[LINE_W-1:0], due: k + $urandom_range(1, 12)});
+      end
+      if (send_busy && ho_wb_ready) begin
+        if (ho_wb_last) send_busy = 0;
+        else send_beat = 1;
+      end
+    end
+    @(negedge clk);
+    rcl_push = 1'b0;
+    cmt_valid = 1'b0;
+    aux_ready = 1'b0;
+    ho_wb_valid = 1'b0;
+    dir_lk_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    if (rec_model.size() != 0 || !rcl_room) fail("record not empty after every answer");
+    if (full_seen == 0) fail("the record never filled");
+    $display("record: %0d recalls answered, %0d cycles with the record full, %0d lookups left unchecked",
+             answered, full_seen, dont_care);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Request channel: fields of the operation, and at most HREQ_MAX requests held
 
   task automatic run_requests(int count);
@@ -758,7 +952,8 @@ module tb_hod;
       "dir_forward": run_dir(20000, 2, 0);
       "dir_one_set": run_dir(20000, 1, 0);
       "dir_parity": run_dir(10000, 2, 20);
-      "recalls": run_recalls(500);
+      "recalls": run_recalls(RCL_SLOTS);
+      "recall_record": run_record(600);
       "grants": run_grants(400);
       "writebacks":
       fork

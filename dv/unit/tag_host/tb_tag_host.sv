@@ -25,6 +25,8 @@ module tb_tag_host;
   logic [DIR_WAYS-1:0] dir_gpend;
   logic [DIR_WAYS-1:0] dir_bad;
   logic [DIR_WAY_W-1:0] dir_rr_ptr;
+  logic line_rcl;
+  logic line_rcl_shared;
   logic rcl_room;
   wire wait_host;
   wire [WAIT_W-1:0] wait_reason;
@@ -63,6 +65,8 @@ module tb_tag_host;
       .dir_gpend(dir_gpend),
       .dir_bad(dir_bad),
       .dir_rr_ptr(dir_rr_ptr),
+      .line_rcl(line_rcl),
+      .line_rcl_shared(line_rcl_shared),
       .rcl_room(rcl_room),
       .wait_host(wait_host),
       .wait_reason(wait_reason),
@@ -88,6 +92,8 @@ module tb_tag_host;
   int seen_gack_wait;
   int seen_parity;
   int seen_grant;
+  int seen_rebuild;
+  int seen_record_wait;
 
   // Decoded entry of the reference
   typedef struct {
@@ -151,6 +157,15 @@ module tb_tag_host;
       dir_match[w] = in_use(e) && !e.bad && e.tag == mytag;
     end
     dir_rr_ptr = DIR_WAY_W'($urandom);
+    // The recall record agrees with a good entry of the line. Without one, the line's
+    // entry may have been lost with its recall still outstanding.
+    if (own >= 0) begin
+      line_rcl = set_model[own].rcl;
+      line_rcl_shared = set_model[own].rcl && set_model[own].rshared;
+    end else begin
+      line_rcl = ($urandom_range(0, 3) == 0);
+      line_rcl_shared = line_rcl && $urandom_range(0, 1);
+    end
     rcl_room = ($urandom_range(0, 4) != 0);
     case ($urandom_range(0, 2))
       0: begin
@@ -212,6 +227,16 @@ module tb_tag_host;
         exp_write = 1;
         exp_err = 1;
         exp_entry = '0;
+      end else if (line_rcl) begin
+        // The line's recall is still outstanding: its entry comes back from the record and
+        // no second recall goes out
+        exp_reason = WAIT_RECALL;
+        exp_write = 1;
+        exp_err = 1;
+        n = '{tag: line[LINE_W-1:DIR_SET_W], state: 2, gpend: 0, rcl: 1, rshared: line_rcl_shared,
+              bad: 0};
+        exp_entry = pack(n);
+        seen_rebuild++;
       end else if (rcl_room) begin
         exp_reason = WAIT_RECALL;
         exp_write = 1;
@@ -221,9 +246,10 @@ module tb_tag_host;
         exp_entry = pack(n);
       end
       seen_parity++;
-    end else if ((is_chunk || is_hreq) && own >= 0 && e.rcl) begin
+    end else if ((is_chunk || is_hreq) && ((own >= 0 && e.rcl) || line_rcl)) begin
       exp_wait = 1;
       exp_reason = WAIT_RECALL;
+      if (own < 0) seen_record_wait++;
     end else if (is_chunk && own >= 0 &&
                  ((opc == OPC_READ && scope == SCOPE_SYS && e.state == 2) ||
                   (opc != OPC_READ && e.state != 0))) begin
@@ -371,10 +397,12 @@ module tb_tag_host;
     n = (test_name == "parity") ? 20000 : 50000;
     repeat (n) one_case(test_name == "parity" ? 10 : 0);
     if (seen_recall == 0 || seen_grant == 0 || seen_gack_wait == 0 ||
-        (test_name == "random" && seen_evict == 0) || (test_name == "parity" && seen_parity == 0))
+        (test_name == "random" && seen_evict == 0) || seen_record_wait == 0 ||
+        (test_name == "parity" && (seen_parity == 0 || seen_rebuild == 0)))
       fail("a case was never reached");
-    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity",
-             test_name, checks, seen_recall, seen_evict, seen_gack_wait, seen_grant, seen_parity);
+    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity, %0d rebuilt, %0d record waits",
+             test_name, checks, seen_recall, seen_evict, seen_gack_wait, seen_grant, seen_parity,
+             seen_rebuild, seen_record_wait);
     $finish;
   end
 

@@ -188,6 +188,8 @@ module tb_tag_pipe;
       .dir_gpend('0),
       .dir_bad('0),
       .dir_rr_ptr('0),
+      .dir_line_rcl(1'b0),
+      .dir_line_rcl_shared(1'b0),
       .rcl_room(1'b1),
       .gnt_free_slot('0),
       .dw_valid(),
