@@ -54,10 +54,12 @@ Proof                      Unit and size                     Kind         Proper
                                                                           grant and recall bits match the channels; no recall while
                                                                           a grant of the line is unacknowledged or while its recall
                                                                           is outstanding
-``dir_parity``             as above, one bit of one entry    depth 4      as above for every line whose entry the flip did not
-                           flips at any time                              hit; an operation that meets the bad entry without a good
-                                                                          entry of its own line waits and recalls that line to
-                                                                          invalid
+``dir_parity``             as above, one bit of one entry    depth 4      never a second recall of any line; the exact checks above
+                           flips at any time                              for every line but a lost one until an operation of that
+                                                                          line meets the bad entry; an operation that meets it
+                                                                          without a good entry of its own line waits, and rebuilds
+                                                                          the entry when its line has a recall outstanding or
+                                                                          recalls the line to invalid otherwise
 =========================  ================================  ===========  ==========================================================
 
 The ordering-queue harness replaces the fair scheduler by a free choice, so
@@ -76,19 +78,29 @@ after acknowledging its grants of that line. Any operation that does not wait
 for the host may still be sent back for another reason, which the harness
 leaves free.
 
+The decision reads the recall record of the operation's line, and the harness
+answers it from its own list of recalls outstanding, which is what a correct
+record holds. The record itself is checked by its bound checker and the
+unit bench ``hod/recall_record``.
+
 With ``DIR_FV_PARITY`` one stored bit of one entry flips once, at any time.
 The harness then marks the line that the entry held as lost and leaves it out
-of the host-copy and entry-bit checks for the rest of the run, and out of the
-two recall checks for its error recall. The lost entry held that line's
-grant-pending and recall bits, so the error recall may overtake a grant in
-flight (which the specification accepts as part of the uncorrectable error)
-or go out while an older recall of the line is outstanding. Every other line
-is checked exactly as in ``dir_own``. The proof does not check that the error
-is logged, because the log is outside the decision.
+of the host-copy and entry-bit checks until an operation of that line meets
+the bad entry, from when it is checked exactly again. It stays out for the
+rest of the run when an operation of another line meets the bad entry first,
+which forgets the lost line, or when the error recall goes out while a grant
+of the line is unacknowledged, which the recall may overtake (the
+specification accepts both as part of the uncorrectable error). The grant
+rule for recalls exempts only that error recall. The rule of one recall per
+line, and the agreement of every good entry's recall bit with the recalls
+outstanding, are checked for every line at every step. Every other line is
+checked exactly as in ``dir_own``. The proof does not check that the error is
+logged, because the log is outside the decision.
 
 The directory harness starts either from reset or from a full set of eight
 lines that the host filled earlier, shared or exclusive with every grant
-acknowledged, so that a directory eviction is one request away. Tags above the
+acknowledged, some of them with a recall outstanding, so that a directory
+eviction is one request away and a lost recall one flip away. Tags above the
 harness lines are zero, so it stores an entry in ten bits and checks that every
 write fits.
 
@@ -117,15 +129,19 @@ A checker states the same rule for the full-size unit in its real
 surroundings, so a few differ in form. The wait bound of the ingress holds
 only with equal weights and is not checked in simulation, where weights
 differ. The directory checker sees one set per cycle, so it checks the host
-copies of the line at commit against the set it reads, and it leaves out a set
-with a parity error.
+copies of the line at commit against the set it reads. It leaves out a set
+with a parity error, and, once an operation has dropped a bad entry, the other
+lines of that set and a line whose grant the error recall may overtake. Its
+check of one recall per line has no exception.
 
 Results
 -------
 
 The table gives one run of ``make formal`` with two proofs at a time, on a
 shared machine under heavy load (load average about 30 on 8 cores). The whole
-run took 255 s.
+run took 255 s. The two directory rows are from a later run of the directory
+proofs alone, two at a time at a load average of about 16, after the recall
+record was added.
 
 =========================  ===========  ==========================================  =======
 Proof                      Kind         Result                                      Time
@@ -133,8 +149,8 @@ Proof                      Kind         Result                                  
 ``hnq_count_bmc12``        depth 12     proved                                      45 s
 ``hnq_order_bmc9``         depth 9      proved                                      63 s
 ``hnq_progress_bmc13``     depth 13     proved                                      34 s
-``dir_own``                depth 5      proved                                      62 s
-``dir_parity``             depth 4      proved                                      97 s
+``dir_own``                depth 5      proved                                      32 s
+``dir_parity``             depth 4      proved                                      49 s
 ``ingress_quota``          unbounded    proved                                      20 s
 ``ingress_wait_bmc16``     depth 16     proved                                      45 s
 ``mshr_bmc16``             depth 16     proved                                      78 s
@@ -144,12 +160,15 @@ Proof                      Kind         Result                                  
 ``dir_own`` failed at step 3 on the earlier decision, which granted a host
 request for a line whose latest grant was still unacknowledged (test case
 ``host_request_before_grant_ack.txt``). The decision now makes such a request
-wait for the GrantAck. ``dir_parity`` found one more effect of a lost entry.
-The error recall of the lost entry's line can go out while an older recall of
-that line is outstanding, because the recall bit was in the lost entry. The
-specification does not state this case yet, so the proof exempts only the lost
-line from the one-recall check, and the known-issues list carries it.
+wait for the GrantAck. ``dir_parity`` found one more effect of a lost entry
+on the earlier decision. The error recall of the lost entry's line could go
+out while an older recall of that line was outstanding, because the recall bit
+was in the lost entry. The decision now rebuilds the entry from the recall
+record instead (host ownership protocol, rule 10), and the proof checks one
+recall per line for every line. A copy of the decision with the rebuild taken
+out fails the proof at once, on its rebuild checks.
 
-``make model`` on the same RTL passed in 242 s, with every model
-free of errors and every model with a rule switched off giving its expected
-counterexample. The parity run took 112 s of that.
+``make model`` on the RTL with the recall record passed in 110 s at a load
+average of about 16, with every model free of errors and every model with a
+rule switched off giving its expected counterexample. The parity run took
+29 s of that (869,854 states).

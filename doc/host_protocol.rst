@@ -60,10 +60,11 @@ Rules
    requests, and the buffer drains without help from the host because the
    write-back buffer drains to memory.
 6. An operation of any kind on a line whose recall is outstanding waits for
-   that recall (the recall table is looked up in the RAM stage). Without this
-   rule a request for the victim of a directory eviction can be granted while
-   the eviction's recall is still on its way, and the recall then takes the
-   fresh copy without the directory knowing (found by the pipeline model).
+   that recall (the directory and the recall record are looked up in the RAM
+   stage). Without this rule a request for the victim of a directory eviction
+   can be granted while the eviction's recall is still on its way, and the
+   recall then takes the fresh copy without the directory knowing (found by
+   the pipeline model).
 7. When a host request finds its directory set full, the slice recalls a victim
    entry to invalid and the request waits for that recall. The victim is never
    an entry with a recall outstanding or with an unacknowledged grant (rule 2
@@ -78,11 +79,25 @@ Rules
    by the pipeline model with forwarding switched off). The victim is chosen
    in the commit cycle itself from the forwarded set, so forwarding the writes
    forwards the choices too.
-9. The directory entry itself records an unacknowledged grant and an
-   outstanding recall, so the recall table of rule 6 is the directory. An evict
-   that arrives while its line's recall is outstanding therefore keeps the
-   entry, marked as holding nothing, until the recall answer removes it. The
-   messages model keeps the same facts in separate variables.
+9. The directory entry records an unacknowledged grant and an outstanding
+   recall. An evict that arrives while its line's recall is outstanding
+   therefore keeps the entry, marked as holding nothing, until the recall
+   answer removes it. The recall channel keeps a second record of every
+   outstanding recall (line and kind) in flops beside the directory, at most
+   16 at a time, and frees it at the commit of the answer. The messages model
+   keeps the same facts in separate variables.
+10. A directory parity error loses the grant and recall bits of one entry, but
+    never the recall record. An operation that meets the bad entry and whose
+    line has a recall outstanding rebuilds the entry from the record, as
+    exclusive with that recall, and waits for it. Without this rule the
+    operation sends a second recall of the line while the first is
+    outstanding. The proof of the directory decision found this on the first
+    directory, after the rules above, and the messages model finds it at once
+    with the rule switched off. The slice could then take the answer to the first recall for the
+    answer to the second, and the host could end up holding the line with no
+    entry. A recall in flight implies that no grant of the line is, because of
+    rules 2 and 6, so the rebuilt entry is exact apart from its state, which is
+    exclusive to be safe.
 
 A GPU operation waits for the host as the architecture states: a sys-scope
 read of an exclusive line recalls it to shared, a write or atomic of any scope
@@ -117,21 +132,25 @@ line between issue and commit, and that every run can finish.
 The messages model also covers a directory parity error when its constant
 ``PARITY_ERRORS`` is 1 (``make model`` runs it as ``host_msgs_parity``). The
 error may hit the directory entry at any time. The first GPU operation or host
-request of the set that meets the bad entry drops it, with the grant and recall
-bits it held, and recalls its own line to invalid before it goes on. The line
-whose entry was lost is left out of the ownership checks until a recall of it
-sent after the error has been answered, because the error is uncorrectable.
-It stays out for the rest of the run when that recall went out while a grant
-of the line was still on the grant channel, because the recall can then
-overtake the grant and the host keeps the line with no entry, as the
-specification accepts. It also stays out when the recall went out while an
-older recall of the line was outstanding, because the slice forgot that
-recall with the entry and can take its answer for the answer to the new one.
-Every other line is checked as without the error, and an operation that meets
-the bad entry goes on only after its own line has been recalled. The bad
-entry hides only the bits of its own line, so an operation on another line
-still waits for that line's recall. This run uses channels of 5 messages,
-because the duplicate recall can fill a channel of 4.
+request of the set that meets the bad entry drops it, with the grant and
+recall bits it held. When the operation's line has a recall outstanding in the
+record, the entry is rebuilt from the record and the operation waits for that
+recall. Otherwise the operation recalls its own line to invalid before it goes
+on. The line whose entry was lost is left out of the ownership checks from the
+error until its entry is rebuilt, or until a recall of it sent after the error
+has been answered. It stays out for the rest of the run when that recall went
+out while a grant of the line was still on the grant channel, because the
+recall can then overtake the grant and the host keeps the line with no entry,
+as the specification accepts, and when an operation of the other line met the
+bad entry first, which forgets the line. Every other line is checked as
+without the error. The rule of one recall per line is checked for every line,
+lost or not, at every step, as an invariant over the recall and write-back
+channels and as an assertion wherever the slice sends a recall. This run uses
+channels of 5 messages, because the error recall on top of the other messages
+can fill a channel of 4 (the write-back channel with a GrantAck and a
+CleanEvict of each line and the answer to the error recall).
+``host_msgs_parity_no_rebuild`` runs it with rule 10 switched off and expects
+the second recall.
 
 Both models leave out the data array, the MSHRs and the write-back buffer,
 message payloads other than a small data value, and more than one host agent.
@@ -139,23 +158,25 @@ They also leave out the recall-wait pool of the ordering queue. The pool only
 moves a waiting entry from its partition's queue quota to a separate count,
 and neither model has partitions or quotas. It changes no issue order and no
 wake-up, and nothing waits on the pool's room, because an entry that finds the
-pool full simply waits in its quota. The pipeline model has no parity errors,
-because dropping an entry is an ordinary directory write that the forwarding
-already covers. The messages model finishes in about 10 seconds and the
-pipeline model in about 10 seconds (about 80,000 and 115,000 states), and
-the parity run in about two minutes on a loaded machine (about 1.7 million
-states).
-``make model`` also runs each model with one of its rules switched off and
-expects the counterexample, so the rules above stay justified.
+pool full simply waits in its quota. The pipeline model has no parity errors
+and no separate recall record, because dropping or rebuilding an entry is an
+ordinary directory write that the forwarding already covers, and without an
+error the record agrees with the recall bits of the directory. The messages
+model finishes in about 10 seconds and the pipeline model in about 10 seconds
+(about 80,000 and 115,000 states), and the parity run in about a minute on a
+loaded machine (about 870,000 states). ``make model`` also runs each model
+with one of its rules switched off and expects the counterexample, so the
+rules above stay justified.
 
 Counterexamples as tests
 ------------------------
 
 Each counterexample is kept as a directed test case in ``dv/tests/cases``:
 ``host_recall_before_grant_ack.txt``, ``host_directory_set_race.txt``,
-``host_request_under_recall.txt`` and, from the parity run,
-``host_parity_recall_over_grant.txt``. The proof of the directory decision
-(``formal/hod``) adds ``host_request_before_grant_ack.txt``. The forwarding
-case is also run at unit level (``hod/dir_forward`` and ``hod/dir_one_set``).
-The top-level tests that replay the cases drive the host agent model of the
-top-level testbench and are listed in the known-issues file until they run.
+``host_request_under_recall.txt`` and, from the parity runs,
+``host_parity_recall_over_grant.txt`` and ``host_parity_second_recall.txt``.
+The proof of the directory decision (``formal/hod``) adds
+``host_request_before_grant_ack.txt``. The forwarding case is also run at unit
+level (``hod/dir_forward`` and ``hod/dir_one_set``). The top-level tests that
+replay the cases drive the host agent model of the top-level testbench and are
+listed in the known-issues file until they run.

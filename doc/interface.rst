@@ -387,9 +387,10 @@ commit.
 * A recall is decided at a send-back record with reason WAIT_RECALL (2) of
   the operation that needs it, and recalls are offered on the recall channel
   in the order of those records. A recall is outstanding until the COMPL
-  record of its RecallAck, or the second record of its RecallAckData. When the
-  slice's queue of 8 recalls not yet taken by the host is full, an operation
-  that needs a new recall is sent back with reason WAIT_NONE (0) and retried.
+  record of its RecallAck, or the second record of its RecallAckData. The
+  slice keeps at most 16 recalls outstanding, of which at most 8 are not yet
+  taken by the host. When either limit is reached, an operation that needs a
+  new recall is sent back with reason WAIT_NONE (0) and retried.
 
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
@@ -444,8 +445,14 @@ No recall is sent for a line until the latest grant of that line has its
 GrantAck. Until then a chunk that needs a recall waits for the GrantAck. After
 a RecallToShared the host holds the line shared. After a RecallToInvalid it
 holds nothing. A recall that crosses an evict of the same line is answered
-with RecallAck, and the evict's data are written first. At most one recall per
-line is outstanding.
+with RecallAck, and the evict's data are written first.
+
+At most one recall per line is outstanding, also after a directory parity
+error. Besides the recall bit of the directory entry, the slice keeps its own
+record of every outstanding recall (line and kind) in flops, which a parity
+error cannot reach. A chunk or host request whose line has a recall
+outstanding in that record waits for it, whether or not the line still has a
+directory entry.
 
 A host request for a line the directory does not hold needs an entry in the
 line's set. A free entry is taken first. When the set is full, the slice picks
@@ -459,18 +466,46 @@ unacknowledged (a ReadUnique sent as soon as a GrantShared arrives can overtake
 that grant's GrantAck). A cache eviction leaves the directory alone.
 
 A directory entry with a parity error is dropped the first time a chunk or
-host request of its set meets it. The line that operation names is then recalled
-to invalid before the operation goes on, because the lost entry may have
-tracked it, and the error is logged as uncorrectable from source DIR with an
-interrupt. When that line has its own good entry in the set, the bad entry is
-only dropped and logged.
+host request of its set meets it, and the error is logged as uncorrectable
+from source DIR, with the line of that operation as its address, and an
+interrupt. The lost entry may have tracked the operation's own line, so what
+happens next depends on that line:
 
-The recall of a parity error cannot wait for the GrantAck of the lost entry,
-because the entry that recorded the grant is gone. When a grant of that line
+=========================================  =====================================================
+The operation's line                       Outcome
+=========================================  =====================================================
+Has its own good entry in the set          The bad entry is only dropped, and the operation is
+                                           retried.
+Has a recall outstanding (the lost entry   The bad entry is rebuilt as an exclusive entry of the
+was its own)                               line that holds the outstanding recall and its kind.
+                                           The operation waits for that recall, and no second
+                                           recall is sent. After the answer the line is shared
+                                           in the directory if the recall was a RecallToShared,
+                                           and has no entry if it was a RecallToInvalid.
+Neither                                    The bad entry is replaced by an exclusive entry of
+                                           the line, the line is recalled to invalid, and the
+                                           operation waits for that recall.
+=========================================  =====================================================
+
+For example, take a line A held exclusive by the host. A GPU write to A sends
+a RecallToInvalid, which the host takes but has not answered yet, and a bit of
+A's entry then flips. A write-back channel message of another line of the same
+set wakes the write, which meets the bad entry. The error is logged, the entry
+is rebuilt with A's recall, and no second recall of A is offered. The write
+commits after the COMPL record of the host's answer, and the host holds
+nothing.
+
+A parity error has two consequences that the slice cannot avoid. First, the
+recall in the last row of the table cannot wait for the GrantAck of the lost
+entry, because the entry that recorded the grant is gone. When a grant of that line
 is still on its way to the host, the recall can overtake it. The host then
 answers RecallAck, and keeps the line when the grant arrives, with no entry in
-the directory. Software must treat the lines of a directory set with an
-uncorrectable DIR error as no longer coherent with the host.
+the directory. Second, when the operation that meets the bad entry names
+another line, the line of the lost entry is forgotten, and the host may keep
+it with no entry. A recall of the forgotten line that was outstanding is still
+in the record, so operations on that line wait for its answer. Software must
+treat the lines of a directory set with an uncorrectable DIR error as no
+longer coherent with the host.
 
 Recall waits and queue quotas
 -----------------------------
@@ -645,7 +680,8 @@ Uncorrectable data error          POISON on client responses, SLVERR on AXI, log
 Tag parity error                  way treated as invalid, logged; uncorrectable if the
                                   line may have been dirty
 Directory parity error            entry dropped, the operation's line recalled to
-                                  invalid, logged as uncorrectable, interrupt
+                                  invalid unless it has its own entry or a recall
+                                  outstanding, logged as uncorrectable, interrupt
 Memory read error                 ERR to the waiting reads, sectors restored, logged
 Memory write error                logged with its address
 Unmapped APB access               PSLVERR

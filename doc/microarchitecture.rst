@@ -452,8 +452,26 @@ use), ``dir_rcl`` (recall outstanding), ``dir_gpend`` (grant not yet
 acknowledged) and ``dir_bad`` (parity error). Every directory write up to and
 including the one of that cycle is already applied, so the commit stage
 decides on the set as its older operations left it, and a directory victim
-chosen at commit is never a way that an older operation has just taken. The
-commit stage registers these with the rest of its stage register.
+chosen at commit is never a way that an older operation has just taken. Beside
+the set, ``dir_line_rcl`` and ``dir_line_rcl_shared`` say whether the line has
+a recall outstanding in the recall record, and of which kind. The commit stage
+registers these with the rest of its stage register.
+
+The recall record (``u_rcl``) holds one slot per outstanding recall, at most
+``RCL_SLOTS`` (16), with its line and kind, in flops. A slot is taken by
+``rcl_push`` and freed when the last record of a RecallAck or RecallAckData
+of its line commits, which ``u_wb`` reports because it knows the message at
+the head of its buffer. The queue of recalls not yet taken by the host
+(``RCL_DEPTH``, 8) sits in front of the recall channel, and ``rcl_room`` is low
+when either is full. The record compares its slots with the line in the
+compare stage and registers the result, and an answer that commits in either
+of the next two cycles takes its slot out again. A recall pushed in those two
+cycles is not seen by the lookup. It does not need to be, because every push
+writes the line's directory entry with the RCL bit, which the directory
+forwards to the operation. The record is what keeps one recall per line after
+a parity error, because the commit stage can see that the line of a lost entry
+still has its recall outstanding and rebuild the entry instead of recalling
+again.
 
 In the commit cycle the commit stage drives at most one directory write
 (``dw_*``, written in that cycle), one recall (``rcl_push``, taken only with

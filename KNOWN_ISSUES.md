@@ -4,7 +4,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Host ownership
 - A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
-- A directory parity error can also send the error recall of the lost entry's line while an older recall of that line is outstanding, because the recall bit was in the lost entry. The slice can then take the older recall's answer for the new one, and the host can end up holding the line untracked. The specification accepts the lines of such a set as no longer coherent but states only the overtaken grant, and says that at most one recall per line is outstanding. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of those two checks, and no top-level test drives the case.
+- A directory parity error forgets the line of the lost entry when the operation that meets it names another line, so the host may keep that line with no entry (interface specification, Directory and recalls). This is specified, and it is why the parity proof and the model's parity run leave such a line out of their exact checks.
+- No top-level test yet drives a directory parity error on an entry whose recall is outstanding (test case host_parity_second_recall.txt), nor the overtaken grant (host_parity_recall_over_grant.txt). The rule is checked by the parity proof, the model's parity run and the unit bench tag_host/parity, and the recall record by hod/recall_record. top/dr13_dir_parity flips entries with no recall outstanding only.
+- The recall record holds 16 recalls. An operation that needs a new recall while 16 are outstanding is sent back WAIT_NONE and retried, spending a tag slot each time, as it does when the queue of 8 recalls not yet taken is full.
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 
@@ -12,7 +14,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Verilator's line counts are per statement block, not per source line, so the 99.8% of `make coverage` is of 1,642 blocks. The missed blocks and branches (three blocks of the commit stage, one branch each of the data bank, maintenance engine, write-back buffer and registers) are listed by the target and have no test or exclusion yet.
 
 ## Proofs and models
-- The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
+- The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
 - Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16. The MSHR proof passed at depth 17 on this RTL once, outside CI, in about eleven minutes.
 - The ingress wait bound (eight other admissions with equal weights) has no twin in the ingress checker, because the bound depends on the numbers of sources and partitions and holds only with equal weights.
