@@ -33,6 +33,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
 - `make pnr` has not been run.
+- The recall record of the host unit has not been through `make synth` or `make time_unit UNIT=hod`. Its lookup result is masked in the mask-read stage by an answer that commits in that cycle, so it adds a path from the commit decision into the commit stage register beside the directory's own forwarding.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
