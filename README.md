@@ -132,7 +132,9 @@ What works in this release, each covered by the tests named in the test lists:
   evicts and recall answers, recalls for sys-scope reads of exclusive lines,
   for writes and atomics to held lines and for directory evictions, a
   recall-wait pool that keeps recall waiters out of their partition's queue
-  quota, and directory parity errors logged as uncorrectable. The protocol is
+  quota, and directory parity errors logged as uncorrectable. A record of the
+  outstanding recalls, kept apart from the directory RAM, holds recalls to one
+  per line even when a parity error loses an entry. The protocol is
   model-checked (`make model`) and the directory decision is proved at one set
   (`make formal`).
 
