@@ -215,7 +215,8 @@ code above 12 make the request malformed.
 An atomic that misses allocates its line and fetches the half it needs, then
 executes when the fill is in the array. An atomic to a line whose fill is in
 flight waits for that fill. An atomic that reads an uncorrectable word writes
-the poison codeword, returns POISON and changes nothing else.
+the poison codeword, returns POISON and changes nothing else. An atomic whose
+own fetch fails is answered with ERR, as described under Memory read errors.
 
 Response channel
 ~~~~~~~~~~~~~~~~
@@ -403,7 +404,8 @@ grants stops only its own requests.
 
 A request whose line is absent or not fully valid in the cache first brings
 it in. The missing halves are fetched, merged under the byte masks, and the
-request is then granted from the array. It is sent back until the fill is in
+request is then granted from the array. A fetch that fails is not repeated,
+and the grant then carries undefined bytes (see Memory read errors). It is sent back until the fill is in
 the array, so its HOST record follows every write serialized before it. A
 request never waits for the host except on its own line's recall or for a
 directory entry, below.
@@ -651,6 +653,48 @@ Memory write error                logged with its address
 Unmapped APB access               PSLVERR
 ================================  =======================================================
 
+Memory read errors
+~~~~~~~~~~~~~~~~~~
+
+A fetch is the memory read of one half line for a miss. When it returns RRESP
+other than OKAY, the slice answers every read that waits in the miss for that
+half with ERR (SLVERR on an AXI port), logs the error from source MEMRD, and
+puts the sectors of the half back in the state they had before the miss. That
+repair is a REPAIR record in the commit stream (below). An operation whose own
+fetch of a half failed never fetches that half again, so a persistent error
+cannot make any operation retry without end. The operations that wait for the
+fetch without being in its list of reads end as follows.
+
+==================================  =================================================
+Operation                           Outcome
+==================================  =================================================
+Atomic that fetched its own half    ERR, one response beat, no state change. Its
+                                    record is ERROR with ``cs_opc`` ATOMIC.
+Atomic whose half was fetched by    Issued again after the repair. It then fetches
+another operation                   its half itself and ends as in the row above if
+                                    that fetch fails too.
+Host request that brought its line  Granted without another fetch. The bytes of the
+in                                  sectors that the repair restored (``cs_mask``
+                                    bits 3:0 of the REPAIR record) are undefined in
+                                    the grant data. The directory records the grant
+                                    as usual.
+Read sent back to wait for the      Issued again after the repair. It misses and
+miss (list full, or its half        fetches the half itself, and gets ERR if that
+already failed)                     fetch fails too.
+Write, partial write, write-back    Issued again after the repair and committed over
+channel data, maintenance step      the restored sectors. None of them fetches.
+==================================  =================================================
+
+An error on one half of a line does not affect an atomic whose own half was
+fetched without error. For example, a read of half 1 misses and fetches it, an
+atomic to half 0 of the same line adds the fetch of half 0, and only the read
+of half 1 fails: the read gets ERR, the repair restores sectors 2 and 3, and
+the atomic then runs on the filled half 0.
+
+The host channels have no error response, so the MEMRD entry of the error log
+(with its uncorrectable interrupt) is the only report of a grant with undefined
+bytes. Software should treat the host's copy of that line as lost.
+
 Commit stream
 -------------
 
@@ -697,8 +741,16 @@ serialization order's value of the word at this point. The three atomic
 fields are zero in every other record, and ``cs_cmp`` is zero unless the
 operation is CAS. An atomic that must first fetch its half is recorded as a
 send-back waiting for the MSHR (``cs_sb_valid``), and commits as ATOMIC when
-it runs. A host request that must first bring its line in is recorded in the
-same way and commits as HOST when it is granted. An ERROR changes no state.
+it runs, or as ERROR when that fetch failed. A host request that must first
+bring its line in is recorded in the same way and commits as HOST when it is
+granted. An ERROR changes no state.
+
+A REPAIR record (``cs_opc`` REPAIR, ``cs_src`` 15) follows a failed fetch and
+changes no data. Its ``cs_line`` is the line of the miss, ``cs_rid`` the
+index of the MSHR, and ``cs_mask`` bits 3:0 the sectors that become invalid
+again, of which bits 7:4 name those that go back to partial and keep the bytes
+they held before the miss. Sectors that were valid before the miss are not
+named.
 HOST and MAINT records change no data.
 
 Figures

@@ -167,6 +167,8 @@ Reason              The entry becomes ready when
 ``WAIT_MSHR_RES``   level wake-up on ``ms_part_avail`` of its partition
 ``WAIT_WBB_RES``    level wake-up on ``wb_part_avail`` of its partition
 ``WAIT_WAY``        ``ev_ms_free_set`` equals the set of the entry's line
+                    and ``ev_ms_free_way`` is in its partition's way
+                    mask, or that partition's way mask changes
 ==================  =====================================================
 
 The commit decision in cycle *t* accounts for every event broadcast up to
@@ -178,9 +180,17 @@ waiter per partition and resource until it has committed or been sent back.
 A wake-up is therefore never lost, and a retry storm cannot start.
 
 An allocation whose partition has every way of the set held by MSHRs parks
-with ``WAIT_WAY`` (code 7). Only the free of an MSHR can release such a way,
-and every free pulses ``ev_ms_free`` with the set of the freed line on
-``ev_ms_free_set``, so the entry retries once per free in its set. The lookup
+with ``WAIT_WAY`` (code 7). Only the free of an MSHR in one of the
+partition's ways can release such a way, or a write that changes the
+partition's way mask. Every free pulses ``ev_ms_free`` with the set and way of
+the freed entry on ``ev_ms_free_set`` and ``ev_ms_free_way``. The queue
+registers, with the event, which partitions have that way in their masks, and
+wakes only their waiters of that set, so a free in a way that belongs to
+another partition costs the waiter no tag slot. The queue also keeps a copy
+of ``cfg_way_mask`` and wakes every way waiter of a partition whose mask
+differs from it, because a new mask can hold a way that no MSHR will free. A
+mask write at or after the commit cycle is seen in this way, and one before it
+was already in the commit decision. The lookup
 shows the locks after the changes of the RAM-stage cycle, and the tag pipeline
 sends the operation back with ``WAIT_NONE`` instead if an MSHR of the set was
 freed in the two cycles after that. With the rule above for the commit cycle
@@ -197,6 +207,18 @@ their place. An entry stays in the pool until it leaves the queue, also after
 it is woken. Moving it back into ``hnq_occ`` on its wake-up would raise the
 occupancy without an admission, and the ingress counts its credit on the rule
 that only an admission raises it (the ingress checker asserts this).
+
+An atomic or host request that fetched its own halves parks ``WAIT_MSHR`` with
+``cmt_fetch`` naming those halves, and the entry keeps them. When the MSHR it
+waits on frees, ``ev_ms_free_err`` names the halves whose memory read failed.
+If one of them is a half the entry fetched, the entry is marked, and every
+later issue of it raises ``iss_fetch_err`` with ``iss_valid``. The tag
+pipeline carries that flag to commit, where a marked atomic commits as ERROR
+and a marked host request is granted from the line as it stands, without
+another fetch (interface specification, Memory read errors). Neither takes its
+planned victim way, touches the PLRU or is forwarded as a replacement. The
+flag leaves the payload RAM's read path alone, because it comes from the issue
+register.
 
 The host-write sequence is kept at commit. A host write commits only when
 its sequence number equals the next one expected, and each such commit pulses
@@ -274,8 +296,9 @@ back ``WAIT_MSHR``, like a write. With missing bytes it allocates the line if
 needed and fetches the operand's half as a read miss does (the same ``ma_*``,
 ``wa_*`` and tag writes, but with no waiting read), and then goes back
 ``WAIT_MSHR`` on that MSHR, with ``cmt_done`` low, and runs when it is issued
-again after ``ev_ms_free``. A missing line whose write-back has not had its B
-parks on ``WAIT_WB`` first. Its response credit returns with the send-back,
+again after ``ev_ms_free``, or commits as ERROR when the fetch of its half
+failed. A missing line whose write-back has not had its B parks on
+``WAIT_WB`` first. Its response credit returns with the send-back,
 as for any operation sent back. The directory's recall decision goes ahead
 of all of these, and an atomic counts as a write there.
 
@@ -420,7 +443,10 @@ port has no credit is answered later by a data-array read. ``ev_ms_fill``
 pulses when a half is closed, that is when its fill is in the array and every
 read waiting on it has been answered, and ``lk_ms_pend`` drops the half's
 sectors in the same cycle. ``lk_ms_merge_ok`` stays high for a fetched half
-until it closes. ``ev_ms_free`` pulses when the entry is free. On a memory read error the waiting reads get error responses and the
+until it closes. ``ev_ms_free`` pulses when the entry is free, with the set
+and way of the entry and the halves whose memory read failed
+(``ev_ms_free_set``, ``ev_ms_free_way``, ``ev_ms_free_err``), all selected by
+the one-hot retire register. On a memory read error the waiting reads get error responses and the
 file issues a repair operation (``SRC_REPAIR``, the entry index in
 ``OP_RID``, the sectors to restore in ``OP_MASK[3:0]`` and those that go back
 to partial in ``OP_MASK[7:4]``), and frees the entry once the repair commits.
@@ -490,7 +516,10 @@ number of free grant buffers (``GNT_SLOTS``, 4) less the reservations of
 issued requests. A request whose line is not fully valid commits the fetch
 (``ma_valid`` with ``ma_rd_valid`` low, both halves that need bytes) and is
 sent back with ``WAIT_MSHR`` naming the new MSHR, so it issues again once the
-fill is in the array. A granting commit reads the whole line through the
+fill is in the array. If the fetch failed, it is granted on that issue without
+another fetch. The grant reads the line through the same path, but only the
+bytes the line holds are checked for ECC, because the rest of the way may
+never have been written. A granting commit reads the whole line through the
 victim-read path: ``dop_vic_idx`` has its top bit set and names the grant
 buffer, the four sectors return on ``vd_*`` with the same top bit, and the
 write-back buffer ignores them.

@@ -18,9 +18,13 @@ module dsy_hnq_fv #(
     input logic cmt_done,
     input logic [2:0] cmt_reason,
     input logic [1:0] cmt_mshr_lo,
+    input logic [1:0] cmt_fetch,
     input logic ev_ms_free_valid,
     input logic [1:0] ev_ms_free_lo,
     input logic [1:0] ev_ms_free_line,
+    input logic [2:0] ev_ms_free_way,
+    input logic [1:0] ev_ms_free_err,
+    input logic [15:0] way_mask,
     input logic ev_wb_done_valid,
     input logic [1:0] ev_wb_done_line,
     input logic ev_rcl_done_valid,
@@ -97,6 +101,7 @@ module dsy_hnq_fv #(
   logic [6:0] iss_idx;
   logic [OP_W-1:0] iss_op;
   logic iss_retry;
+  logic iss_fetch_err;
   logic [63:0] hnq_occ;
   logic adm_valid;
   logic [OP_W-1:0] adm_op;
@@ -121,6 +126,7 @@ module dsy_hnq_fv #(
       .cfg_ing_weight({48'd0, WEIGHT}),
       .cfg_hnq_quota({48'd0, quota_in[1], quota_in[0]}),
       .cfg_mnt_interval({13'd0, mnt_interval}),
+      .cfg_way_mask({48'd0, way_mask}),
       .adm_valid(adm_valid),
       .adm_op(adm_op),
       .hnq_occ(hnq_occ),
@@ -139,15 +145,19 @@ module dsy_hnq_fv #(
       .iss_op(iss_op),
       .iss_set(),
       .iss_retry(iss_retry),
+      .iss_fetch_err(iss_fetch_err),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .cmt_fetch(cmt_fetch),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(7'(full_line(ev_ms_free_line))),
+      .ev_ms_free_way(ev_ms_free_way),
+      .ev_ms_free_err(ev_ms_free_err),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(full_line(ev_wb_done_line)),
       .ev_rcl_done_valid(ev_rcl_done_valid),

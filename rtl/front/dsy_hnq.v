@@ -9,6 +9,7 @@ module dsy_hnq (
     cfg_ing_weight,
     cfg_hnq_quota,
     cfg_mnt_interval,
+    cfg_way_mask,
     adm_valid,
     adm_op,
     hnq_occ,
@@ -27,15 +28,19 @@ module dsy_hnq (
     iss_op,
     iss_set,
     iss_retry,
+    iss_fetch_err,
     cmt_valid,
     cmt_cls,
     cmt_idx,
     cmt_done,
     cmt_reason,
     cmt_mshr,
+    cmt_fetch,
     ev_ms_free_valid,
     ev_ms_free_idx,
     ev_ms_free_set,
+    ev_ms_free_way,
+    ev_ms_free_err,
     ev_wb_done_valid,
     ev_wb_done_line,
     ev_rcl_done_valid,
@@ -93,6 +98,7 @@ module dsy_hnq (
   // Quotas set the recall-wait pool share of a partition
   input [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
   input [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
+  input [MAX_PARTS*NUM_WAYS-1:0] cfg_way_mask;
 
   // Admission
   input adm_valid;
@@ -119,6 +125,7 @@ module dsy_hnq (
   output [OP_W-1:0] iss_op;
   output [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   output iss_retry;
+  output iss_fetch_err;
 
   // Commit feedback
   input cmt_valid;
@@ -127,11 +134,14 @@ module dsy_hnq (
   input cmt_done;
   input [WAIT_W-1:0] cmt_reason;
   input [MSHR_W-1:0] cmt_mshr;
+  input [1:0] cmt_fetch;
 
   // Events
   input ev_ms_free_valid;
   input [MSHR_W-1:0] ev_ms_free_idx;
   input [SET_W-1:0] ev_ms_free_set;
+  input [WAY_W-1:0] ev_ms_free_way;
+  input [1:0] ev_ms_free_err;
   input ev_wb_done_valid;
   input [LINE_W-1:0] ev_wb_done_line;
   input ev_rcl_done_valid;
@@ -187,9 +197,14 @@ module dsy_hnq (
   reg hnq_cm_done_q;
   reg [WAIT_W-1:0] hnq_cm_reason_q;
   reg [MSHR_W-1:0] hnq_cm_mshr_q;
+  reg [1:0] hnq_cm_fetch_q;
   reg hnq_ev_msf_valid_q;
   reg [MSHR_W-1:0] hnq_ev_msf_idx_q;
   reg [SET_W-1:0] hnq_ev_msf_set_q;
+  reg [1:0] hnq_ev_msf_err_q;
+  reg [MAX_PARTS-1:0] hnq_ev_msf_parts_q;
+  reg [MAX_PARTS*NUM_WAYS-1:0] hnq_way_mask_q;
+  reg [MAX_PARTS-1:0] hnq_mask_chg_q;
   reg hnq_ev_wbd_valid_q;
   reg [LINE_W-1:0] hnq_ev_wbd_line_q;
   reg hnq_ev_rcl_valid_q;
@@ -205,9 +220,11 @@ module dsy_hnq (
       hnq_cm_done_q <= 1'b0;
       hnq_cm_reason_q <= WAIT_NONE;
       hnq_cm_mshr_q <= {MSHR_W{1'b0}};
+      hnq_cm_fetch_q <= 2'b00;
       hnq_ev_msf_valid_q <= 1'b0;
       hnq_ev_msf_idx_q <= {MSHR_W{1'b0}};
       hnq_ev_msf_set_q <= {SET_W{1'b0}};
+      hnq_ev_msf_err_q <= 2'b00;
       hnq_ev_wbd_valid_q <= 1'b0;
       hnq_ev_wbd_line_q <= {LINE_W{1'b0}};
       hnq_ev_rcl_valid_q <= 1'b0;
@@ -221,15 +238,44 @@ module dsy_hnq (
       hnq_cm_done_q <= cmt_done;
       hnq_cm_reason_q <= cmt_reason;
       hnq_cm_mshr_q <= cmt_mshr;
+      hnq_cm_fetch_q <= cmt_fetch;
       hnq_ev_msf_valid_q <= ev_ms_free_valid;
       hnq_ev_msf_idx_q <= ev_ms_free_idx;
       hnq_ev_msf_set_q <= ev_ms_free_set;
+      hnq_ev_msf_err_q <= ev_ms_free_err;
       hnq_ev_wbd_valid_q <= ev_wb_done_valid;
       hnq_ev_wbd_line_q <= ev_wb_done_line;
       hnq_ev_rcl_valid_q <= ev_rcl_done_valid;
       hnq_ev_rcl_set_q <= ev_rcl_done_line[DIR_SET_W-1:0];
       hnq_ev_hseq_valid_q <= ev_hseq_valid;
       hnq_ev_hseq_next_q <= ev_hseq_next;
+    end
+  end
+
+  // Way waiters: the partitions whose mask holds the freed way, and the partitions whose
+  // mask changed. A mask change wakes every way waiter of its partition, because the new
+  // mask may hold a way that no MSHR will ever free.
+  reg [MAX_PARTS-1:0] hnq_free_parts;
+  reg [MAX_PARTS-1:0] hnq_mask_chg;
+  always @(*) begin : way_parts
+    integer p;
+    reg [NUM_WAYS-1:0] ways;
+    for (p = 0; p < MAX_PARTS; p = p + 1) begin
+      ways = cfg_way_mask[p*NUM_WAYS+:NUM_WAYS];
+      hnq_free_parts[p] = ways[ev_ms_free_way];
+      hnq_mask_chg[p] = ways != hnq_way_mask_q[p*NUM_WAYS+:NUM_WAYS];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_ev_msf_parts_q <= {MAX_PARTS{1'b0}};
+      hnq_way_mask_q <= {MAX_PARTS * NUM_WAYS{1'b0}};
+      hnq_mask_chg_q <= {MAX_PARTS{1'b0}};
+    end else begin
+      hnq_ev_msf_parts_q <= hnq_free_parts;
+      hnq_way_mask_q <= cfg_way_mask;
+      hnq_mask_chg_q <= hnq_mask_chg;
     end
   end
 
@@ -248,6 +294,9 @@ module dsy_hnq (
   reg [DEPTH-1:0] hnq_tail_q;
   reg [XT_SLOTS-1:0] hnq_blk_q[0:DEPTH-1];
   reg [DEPTH-1:0] hnq_retry_q;
+  // Halves of the entry's own fetch, and whether that fetch failed
+  reg [1:0] hnq_fetch_q[0:DEPTH-1];
+  reg [DEPTH-1:0] hnq_ferr_q;
   reg [DEPTH-1:0] hnq_pool_q;
   reg [ID_W-1:0] hnq_id_q[0:DEPTH-1];
   // The line field is one vector so that synthesis keeps it as flops; as an array
@@ -369,17 +418,20 @@ module dsy_hnq (
   reg [SRC_W-1:0] hnq_pick_src;
   reg hnq_pick_hwr;
   reg hnq_pick_retry;
+  reg hnq_pick_ferr;
   always @(*) begin : pick_gather
     integer i;
     hnq_pick_id = {ID_W{1'b0}};
     hnq_pick_src = {SRC_W{1'b0}};
     hnq_pick_hwr = 1'b0;
     hnq_pick_retry = 1'b0;
+    hnq_pick_ferr = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       hnq_pick_id = hnq_pick_id | ({ID_W{hnq_pick_oh[i]}} & hnq_id_q[i]);
       hnq_pick_src = hnq_pick_src | ({SRC_W{hnq_pick_oh[i]}} & hnq_src_q[i]);
       hnq_pick_hwr = hnq_pick_hwr | (hnq_pick_oh[i] & hnq_hwr_q[i]);
       hnq_pick_retry = hnq_pick_retry | (hnq_pick_oh[i] & hnq_retry_q[i]);
+      hnq_pick_ferr = hnq_pick_ferr | (hnq_pick_oh[i] & hnq_ferr_q[i]);
     end
   end
 
@@ -478,6 +530,8 @@ module dsy_hnq (
   wire [DEPTH:0] upd_tail;
   wire [XT_SLOTS-1:0] upd_blk[0:DEPTH];
   wire [DEPTH:0] upd_retry;
+  wire [1:0] upd_fetch[0:DEPTH];
+  wire [DEPTH:0] upd_ferr;
   wire [DEPTH:0] upd_pool;
   wire [DEPTH-1:0] pos_pool_enter;
   wire hnq_pool_room;
@@ -492,10 +546,17 @@ module dsy_hnq (
       wire seq_hit = hnq_ev_hseq_valid_q && (hnq_ev_hseq_next_q == hnq_hseq_q[gk]);
       wire ms_park = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_mshr_q[gk]);
       wire ms_sback = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_cm_mshr_q);
-      wire set_free = hnq_ev_msf_valid_q && (hnq_ev_msf_set_q == hnq_line_q[gk*LINE_W+:SET_W]);
 
-      reg  park_event;
-      reg  sback_ready;
+      // The free of the entry's own MSHR with an error on a half it fetched
+      wire fetch_failed_park = ms_park && (hnq_st_q[gk] == ST_PARK) &&
+          (hnq_reason_q[gk] == WAIT_MSHR) && (|(hnq_ev_msf_err_q & hnq_fetch_q[gk]));
+      wire fetch_failed_sback = ms_sback && (hnq_cm_reason_q == WAIT_MSHR) &&
+          (|(hnq_ev_msf_err_q & hnq_cm_fetch_q));
+      wire set_free = (hnq_ev_msf_valid_q && hnq_ev_msf_parts_q[hnq_part_q[gk]] &&
+          (hnq_ev_msf_set_q == hnq_line_q[gk*LINE_W+:SET_W])) || hnq_mask_chg_q[hnq_part_q[gk]];
+
+      reg park_event;
+      reg sback_ready;
       always @(*) begin
         case (hnq_reason_q[gk])
           WAIT_MSHR: park_event = ms_park;
@@ -532,6 +593,8 @@ module dsy_hnq (
       assign upd_tail[gk] = hnq_tail_q[gk] && !hnq_link_oh[gk];
       assign upd_blk[gk] = (hnq_blk_q[gk] & ~hnq_xt_free_oh) | blk_set;
       assign upd_retry[gk] = hnq_retry_q[gk] || pos_sback[gk];
+      assign upd_fetch[gk] = pos_sback[gk] ? hnq_cm_fetch_q : hnq_fetch_q[gk];
+      assign upd_ferr[gk] = hnq_ferr_q[gk] || (pos_sback[gk] ? fetch_failed_sback : fetch_failed_park);
 
       // A recall waiter leaves its partition's quota for the pool, and stays there until it
       // leaves the queue so that the quota count only grows by admission
@@ -549,6 +612,8 @@ module dsy_hnq (
   assign upd_tail[DEPTH] = 1'b0;
   assign upd_blk[DEPTH] = {XT_SLOTS{1'b0}};
   assign upd_retry[DEPTH] = 1'b0;
+  assign upd_fetch[DEPTH] = 2'b00;
+  assign upd_ferr[DEPTH] = 1'b0;
   assign upd_pool[DEPTH] = 1'b0;
 
   // Control state
@@ -559,8 +624,10 @@ module dsy_hnq (
       hnq_pred_vld_q <= {DEPTH{1'b0}};
       hnq_tail_q <= {DEPTH{1'b0}};
       hnq_retry_q <= {DEPTH{1'b0}};
+      hnq_ferr_q <= {DEPTH{1'b0}};
       hnq_pool_q <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
+        hnq_fetch_q[i] <= 2'b00;
         hnq_st_q[i] <= ST_READY;
         hnq_reason_q[i] <= WAIT_NONE;
         hnq_blk_q[i] <= {XT_SLOTS{1'b0}};
@@ -575,6 +642,8 @@ module dsy_hnq (
           hnq_tail_q[i] <= 1'b1;
           hnq_blk_q[i] <= hnq_new_blk;
           hnq_retry_q[i] <= 1'b0;
+          hnq_fetch_q[i] <= 2'b00;
+          hnq_ferr_q[i] <= 1'b0;
           hnq_pool_q[i] <= 1'b0;
         end else if (hnq_shift[i]) begin
           hnq_vld_q[i] <= upd_vld[i+1];
@@ -584,6 +653,8 @@ module dsy_hnq (
           hnq_tail_q[i] <= upd_tail[i+1];
           hnq_blk_q[i] <= upd_blk[i+1];
           hnq_retry_q[i] <= upd_retry[i+1];
+          hnq_fetch_q[i] <= upd_fetch[i+1];
+          hnq_ferr_q[i] <= upd_ferr[i+1];
           hnq_pool_q[i] <= upd_pool[i+1];
         end else begin
           hnq_vld_q[i] <= upd_vld[i];
@@ -593,6 +664,8 @@ module dsy_hnq (
           hnq_tail_q[i] <= upd_tail[i];
           hnq_blk_q[i] <= upd_blk[i];
           hnq_retry_q[i] <= upd_retry[i];
+          hnq_fetch_q[i] <= upd_fetch[i];
+          hnq_ferr_q[i] <= upd_ferr[i];
           hnq_pool_q[i] <= upd_pool[i];
         end
       end
@@ -843,6 +916,7 @@ module dsy_hnq (
   reg [CLS_W-1:0] hnq_iss_cls_q;
   reg [HNQ_W-1:0] hnq_iss_idx_q;
   reg hnq_iss_retry_q;
+  reg hnq_iss_ferr_q;
   reg hnq_iss_ram_q;
   reg [OP_W-1:0] hnq_iss_op_q;
 
@@ -855,6 +929,7 @@ module dsy_hnq (
       hnq_iss_cls_q   <= CLS_QUEUE;
       hnq_iss_idx_q   <= {HNQ_W{1'b0}};
       hnq_iss_retry_q <= 1'b0;
+      hnq_iss_ferr_q  <= 1'b0;
       hnq_iss_ram_q   <= 1'b0;
       hnq_iss_rsv_q   <= {NUM_SRCS{1'b0}};
     end else begin
@@ -864,6 +939,7 @@ module dsy_hnq (
           hnq_mnt_go ? {{(HNQ_W - XT_W) {1'b0}}, hnq_mnt_slot} :
           hnq_pick_go ? hnq_pick_id : hnq_new_id;
       hnq_iss_retry_q <= hnq_pick_go && hnq_pick_retry;
+      hnq_iss_ferr_q <= hnq_pick_go && hnq_pick_ferr;
       hnq_iss_ram_q <= hnq_pick_go;
       hnq_iss_rsv_q <= hnq_pick_go ? hnq_pick_rsv : hnq_byp_go ? hnq_byp_rsv : {NUM_SRCS{1'b0}};
     end
@@ -883,6 +959,7 @@ module dsy_hnq (
   assign iss_cls = hnq_iss_cls_q;
   assign iss_idx = hnq_iss_idx_q;
   assign iss_retry = hnq_iss_retry_q;
+  assign iss_fetch_err = hnq_iss_ferr_q;
   assign iss_rsv = hnq_iss_rsv_q;
   assign iss_op = hnq_iss_ram_q ? hnq_pay_rdata : hnq_iss_op_q;
 

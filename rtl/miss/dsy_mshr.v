@@ -40,6 +40,8 @@ module dsy_mshr (
     ev_ms_free_valid,
     ev_ms_free_idx,
     ev_ms_free_set,
+    ev_ms_free_way,
+    ev_ms_free_err,
     rd_valid,
     rd_ready,
     rd_id,
@@ -140,6 +142,8 @@ module dsy_mshr (
   output ev_ms_free_valid;
   output [MSHR_W-1:0] ev_ms_free_idx;
   output [SET_W-1:0] ev_ms_free_set;
+  output [WAY_W-1:0] ev_ms_free_way;
+  output [2-1:0] ev_ms_free_err;
 
   // Memory reads
   output rd_valid;
@@ -603,18 +607,27 @@ module dsy_mshr (
   assign ev_ms_free_valid = ev_free_valid_q;
   assign ev_ms_free_idx   = ev_free_idx_q;
 
-  // Set of the freed entry, for operations waiting on a locked way. The one-hot
-  // retire register selects it, so the output is an AND-OR of flops.
+  // Set and way of the freed entry, for operations waiting on a locked way, and the
+  // halves whose fetch failed, for operations that waited on their own fetch. The
+  // one-hot retire register selects them, so the outputs are AND-ORs of flops.
   reg [SET_W-1:0] free_set;
+  reg [WAY_W-1:0] free_way;
+  reg [2-1:0] free_err;
 
   always @(*) begin
     free_set = {SET_W{1'b0}};
+    free_way = {WAY_W{1'b0}};
+    free_err = 2'b00;
     for (e = 0; e < NUM_MSHRS; e = e + 1) begin
       free_set = free_set | ({SET_W{ent_retire_q[e]}} & ent_line_q[e*LINE_W+:SET_W]);
+      free_way = free_way | ({WAY_W{ent_retire_q[e]}} & ent_way_q[e*WAY_W+:WAY_W]);
+      free_err = free_err | ({2{ent_retire_q[e]}} & half_err_q[2*e+:2]);
     end
   end
 
   assign ev_ms_free_set = free_set;
+  assign ev_ms_free_way = free_way;
+  assign ev_ms_free_err = free_err;
 
   // Partition occupancy
   wire freed = ev_free_valid_q & ~ent_merge[ev_free_idx_q];

@@ -9,6 +9,7 @@ module dsy_tag_commit (
     cls_s3,
     idx_s3,
     op_s3,
+    fetch_err_s3,
     present_s3,
     alloc_s3,
     way_s3,
@@ -92,6 +93,7 @@ module dsy_tag_commit (
     cmt_done,
     cmt_reason,
     cmt_mshr,
+    cmt_fetch,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -199,6 +201,7 @@ module dsy_tag_commit (
   input [CLS_W-1:0] cls_s3;
   input [HNQ_W-1:0] idx_s3;
   input [OP_W-1:0] op_s3;
+  input fetch_err_s3;
   input present_s3;
   input alloc_s3;
   input [WAY_W-1:0] way_s3;
@@ -292,6 +295,7 @@ module dsy_tag_commit (
   output cmt_done;
   output reg [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
+  output [1:0] cmt_fetch;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -391,6 +395,7 @@ module dsy_tag_commit (
   reg [CLS_W-1:0] tp_cls_s4;
   reg [HNQ_W-1:0] tp_idx_s4;
   reg [OP_W-1:0] tp_op_s4;
+  reg tp_fetch_err_s4;
   reg tp_present_s4;
   reg tp_alloc_s4;
   reg [WAY_W-1:0] tp_way_s4;
@@ -468,6 +473,7 @@ module dsy_tag_commit (
     tp_cls_s4 <= cls_s3;
     tp_idx_s4 <= idx_s3;
     tp_op_s4 <= op_s3;
+    tp_fetch_err_s4 <= fetch_err_s3;
     tp_present_s4 <= present_s3;
     tp_alloc_s4 <= alloc_s3;
     tp_way_s4 <= way_s3;
@@ -523,13 +529,20 @@ module dsy_tag_commit (
   wire tp_queue = tp_cls_s4 == CLS_QUEUE;
   wire tp_is_read = tp_queue & (tp_opc == OPC_READ);
   wire tp_is_write = tp_queue & (tp_opc == OPC_WRITE);
-  wire tp_is_atomic = tp_queue & (tp_opc == OPC_ATOMIC);
+
+  // An atomic or host request whose own fetch failed is not fetched again. The atomic
+  // commits as an error, and the host request is granted with the line as it stands.
+  wire tp_at_err = tp_queue & (tp_opc == OPC_ATOMIC) & tp_fetch_err_s4;
+  wire tp_is_atomic = tp_queue & (tp_opc == OPC_ATOMIC) & ~tp_fetch_err_s4;
   wire tp_is_repair = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_REPAIR);
   wire tp_is_mnt = (tp_cls_s4 == CLS_MAINT) & (tp_opc == OPC_MAINT);
   wire tp_is_hreq = tp_queue & ((tp_opc == OPC_HOST_RS) | (tp_opc == OPC_HOST_RU));
   wire tp_is_cpl = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_COMPL);
-  wire tp_is_chunk = tp_queue & ((tp_opc == OPC_READ) | (tp_opc == OPC_WRITE) |
-      (tp_opc == OPC_ATOMIC));
+  wire tp_is_chunk = tp_is_read | tp_is_write | tp_is_atomic;
+  wire tp_hreq_err = tp_is_hreq & tp_fetch_err_s4;
+
+  // Neither kind takes the way planned for it
+  wire tp_alloc = tp_alloc_s4 & ~tp_at_err & ~tp_hreq_err;
   wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_atomic & ~tp_is_repair & ~tp_is_mnt &
       ~tp_is_hreq & ~tp_is_cpl;
   wire tp_mnt_set = tp_op_s4[MNT_SET];
@@ -608,7 +621,14 @@ module dsy_tag_commit (
     tp_act_grant = 1'b0;
     tp_act_hfetch = 1'b0;
 
-    if ((tp_is_read | tp_wlike | tp_is_atomic | tp_is_hreq) & ~tp_present_s4) begin
+    if (tp_hreq_err) begin
+      if (tp_ms_hit) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = WAIT_MSHR;
+      end else begin
+        tp_act_grant = 1'b1;
+      end
+    end else if ((tp_is_read | tp_wlike | tp_is_atomic | tp_is_hreq) & ~tp_present_s4) begin
       // An MSHR on an absent line only follows a tag parity error
       if (tp_ms_hit) begin
         tp_pre_sb = 1'b1;
@@ -758,7 +778,7 @@ module dsy_tag_commit (
   );
 
   // Resources of this cycle
-  wire tp_need_wb = (tp_alloc_s4 | tp_act_mnt) & (|tp_vic_dirty_s4);
+  wire tp_need_wb = (tp_alloc | tp_act_mnt) & (|tp_vic_dirty_s4);
   wire tp_hseq_bad = tp_hwr & (tp_hseq != tp_hseq_exp_q);
   wire tp_ms_ok = ms_free_valid & ms_part_avail[tp_part];
 
@@ -825,6 +845,9 @@ module dsy_tag_commit (
   assign cmt_done = tp_commit;
   assign cmt_mshr  = (tp_fire & tp_park) ? tp_park_mshr :
       ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}});
+
+  // Halves fetched for an operation that now waits for its own MSHR
+  assign cmt_fetch = (tp_fire & tp_park) ? ma_fetch : 2'b00;
 
   // Response credit back for a send-back or a read that now waits in an MSHR
   wire tp_release = tp_valid_s4 & tp_queue & (tp_wait | tp_read_miss);
@@ -907,7 +930,9 @@ module dsy_tag_commit (
       {1'b0, wb_free_idx};
   assign dop_vic_line = tp_act_grant ? tp_line : tp_vic_line;
   assign dop_vic_sectors = tp_act_grant ? 4'b1111 : tp_vic_dirty_s4;
-  assign dop_vic_vmask = tp_act_grant ? {128{1'b1}} : tp_vic_bytes;
+  // Only the bytes the line holds are checked in a grant after a failed fetch, because
+  // the rest of the way may never have been written
+  assign dop_vic_vmask = tp_act_grant ? (tp_hreq_err ? tp_line_bytes : {128{1'b1}}) : tp_vic_bytes;
 
   // Host agent
   wire tp_host_fx = tp_valid_s4 & tp_host_sb;
@@ -987,16 +1012,16 @@ module dsy_tag_commit (
 
   // Forwarding view
   assign tp_touch = (tp_is_read | tp_wlike | tp_is_atomic | tp_is_hreq) &
-      (tp_present_s4 | tp_alloc_s4);
+      (tp_present_s4 | tp_alloc);
   assign valid_s4 = tp_valid_s4;
   assign set_s4 = tp_set;
   assign way_s4 = tp_way_s4;
-  assign has_way_s4 = tp_present_s4 | tp_alloc_s4;
+  assign has_way_s4 = tp_present_s4 | tp_alloc;
   assign twr_s4 = tp_valid_s4 & (tp_present_s4 | tp_alloc_s4) & ~tp_quiet_s4;
 
   // An invalidating step is forwarded like a replacement, so a younger access to the
   // dropped line sees it absent and, if it was dirty, in the write-back buffer
-  assign alloc_s4 = tp_alloc_s4 | (tp_act_mnt & tp_mnt_drop);
+  assign alloc_s4 = tp_alloc | (tp_act_mnt & tp_mnt_drop);
   assign vic_wb_s4 = tp_need_wb;
   assign touch_s4 = tp_touch;
   assign commit_s4 = tp_fire;

@@ -14,6 +14,7 @@ module dsy_tag_pipe (
     iss_op,
     iss_set,
     iss_retry,
+    iss_fetch_err,
     cmt_valid,
     cmt_cls,
     cmt_idx,
@@ -22,6 +23,7 @@ module dsy_tag_pipe (
     cmt_done,
     cmt_reason,
     cmt_mshr,
+    cmt_fetch,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -174,6 +176,7 @@ module dsy_tag_pipe (
   /* verilator lint_off UNUSEDSIGNAL */
   input iss_retry;
   /* verilator lint_on UNUSEDSIGNAL */
+  input iss_fetch_err;
 
   // Commit feedback
   output cmt_valid;
@@ -184,6 +187,7 @@ module dsy_tag_pipe (
   output cmt_done;
   output [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
+  output [1:0] cmt_fetch;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -403,6 +407,7 @@ module dsy_tag_pipe (
   reg tp_valid_s1;
   reg [CLS_W-1:0] tp_cls_s1;
   reg [HNQ_W-1:0] tp_idx_s1;
+  reg tp_fetch_err_s1;
   reg [OP_W-1:0] tp_op_s1;
   reg [NUM_WAYS-1:0] tp_excl_s1;
   reg [NUM_WAYS-1:0] tp_repl_s1;
@@ -423,6 +428,7 @@ module dsy_tag_pipe (
   always @(posedge clk) begin
     tp_cls_s1 <= iss_cls;
     tp_idx_s1 <= iss_idx;
+    tp_fetch_err_s1 <= iss_fetch_err;
     tp_op_s1 <= iss_op;
     tp_excl_s1 <= (tp_fwd_excl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_repl_s1 <= (tp_fwd_repl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
@@ -536,6 +542,7 @@ module dsy_tag_pipe (
   reg tp_valid_s2;
   reg [CLS_W-1:0] tp_cls_s2;
   reg [HNQ_W-1:0] tp_idx_s2;
+  reg tp_fetch_err_s2;
   reg [OP_W-1:0] tp_op_s2;
   reg [NUM_WAYS-1:0] tp_excl_s2;
   reg [NUM_WAYS-1:0] tp_repl_s2;
@@ -555,6 +562,7 @@ module dsy_tag_pipe (
   always @(posedge clk) begin
     tp_cls_s2 <= tp_cls_s1;
     tp_idx_s2 <= tp_idx_s1;
+    tp_fetch_err_s2 <= tp_fetch_err_s1;
     tp_op_s2 <= tp_op_s1;
     tp_excl_s2 <= tp_excl_s1 | ((tp_fwd_excl_s4 & tp_same_s1) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -652,6 +660,7 @@ module dsy_tag_pipe (
   reg tp_valid_s3;
   reg [CLS_W-1:0] tp_cls_s3;
   reg [HNQ_W-1:0] tp_idx_s3;
+  reg tp_fetch_err_s3;
   reg [OP_W-1:0] tp_op_s3;
   reg [NUM_WAYS-1:0] tp_excl_s3;
   reg [NUM_WAYS-1:0] tp_repl_s3;
@@ -687,6 +696,7 @@ module dsy_tag_pipe (
   always @(posedge clk) begin
     tp_cls_s3 <= tp_cls_s2;
     tp_idx_s3 <= tp_idx_s2;
+    tp_fetch_err_s3 <= tp_fetch_err_s2;
     tp_op_s3 <= tp_op_s2;
     tp_excl_s3 <= tp_excl_s2 | ((tp_fwd_excl_s4 & tp_same_s2) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -916,6 +926,7 @@ module dsy_tag_pipe (
       .valid_s3(tp_valid_s3),
       .cls_s3(tp_cls_s3),
       .idx_s3(tp_idx_s3),
+      .fetch_err_s3(tp_fetch_err_s3),
       .op_s3(tp_op_s3),
       .present_s3(tp_tgt_present_s3),
       .alloc_s3(tp_alloc_s3),
@@ -1000,6 +1011,7 @@ module dsy_tag_pipe (
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .cmt_fetch(cmt_fetch),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),

@@ -404,6 +404,7 @@ module dsy_l2_slice (
   wire [OP_W-1:0] iss_op;
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
+  wire iss_fetch_err;
   wire cmt_valid;
   wire [CLS_W-1:0] cmt_cls;
   wire [HNQ_W-1:0] cmt_idx;
@@ -412,6 +413,7 @@ module dsy_l2_slice (
   wire cmt_done;
   wire [WAIT_W-1:0] cmt_reason;
   wire [MSHR_W-1:0] cmt_mshr;
+  wire [1:0] cmt_fetch;
   wire ev_hseq_valid;
   wire [HSEQ_W-1:0] ev_hseq_next;
   wire cm_mnt_more;
@@ -490,6 +492,8 @@ module dsy_l2_slice (
   wire ev_ms_free_valid;
   wire [MSHR_W-1:0] ev_ms_free_idx;
   wire [SET_W-1:0] ev_ms_free_set;
+  wire [WAY_W-1:0] ev_ms_free_way;
+  wire [1:0] ev_ms_free_err;
   wire ev_wb_done_valid;
   wire [LINE_W-1:0] ev_wb_done_line;
 
@@ -885,6 +889,7 @@ module dsy_l2_slice (
       .cfg_ing_weight(cfg_ing_weight),
       .cfg_hnq_quota(cfg_hnq_quota),
       .cfg_mnt_interval(cfg_mnt_interval),
+      .cfg_way_mask(cfg_way_mask),
       .adm_valid(adm_valid),
       .adm_op(adm_op),
       .hnq_occ(hnq_occ),
@@ -903,15 +908,19 @@ module dsy_l2_slice (
       .iss_op(iss_op),
       .iss_set(iss_set),
       .iss_retry(iss_retry),
+      .iss_fetch_err(iss_fetch_err),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .cmt_fetch(cmt_fetch),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(ev_ms_free_set),
+      .ev_ms_free_way(ev_ms_free_way),
+      .ev_ms_free_err(ev_ms_free_err),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ev_rcl_done_valid(ev_rcl_done_valid),
@@ -940,6 +949,7 @@ module dsy_l2_slice (
       .iss_op(iss_op),
       .iss_set(iss_set),
       .iss_retry(iss_retry),
+      .iss_fetch_err(iss_fetch_err),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
@@ -948,6 +958,7 @@ module dsy_l2_slice (
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .cmt_fetch(cmt_fetch),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),
@@ -1168,6 +1179,8 @@ module dsy_l2_slice (
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(ev_ms_free_set),
+      .ev_ms_free_way(ev_ms_free_way),
+      .ev_ms_free_err(ev_ms_free_err),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_id(rd_id),

@@ -30,6 +30,7 @@ module tb_hnq;
   logic [MAX_PARTS*WEIGHT_W-1:0] cfg_ing_weight;
   logic [MNT_INTERVAL_W-1:0] cfg_mnt_interval;
   logic [MAX_PARTS*QUOTA_W-1:0] cfg_hnq_quota;
+  logic [MAX_PARTS*NUM_WAYS-1:0] cfg_way_mask;
   logic adm_valid;
   logic [OP_W-1:0] adm_op;
   wire [MAX_PARTS*HNQ_CNT_W-1:0] hnq_occ;
@@ -48,15 +49,19 @@ module tb_hnq;
   wire [OP_W-1:0] iss_op;
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
+  wire iss_fetch_err;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
   logic [HNQ_W-1:0] cmt_idx;
   logic cmt_done;
   logic [WAIT_W-1:0] cmt_reason;
   logic [MSHR_W-1:0] cmt_mshr;
+  logic [1:0] cmt_fetch;
   logic ev_ms_free_valid;
   logic [MSHR_W-1:0] ev_ms_free_idx;
   logic [SET_W-1:0] ev_ms_free_set;
+  logic [WAY_W-1:0] ev_ms_free_way;
+  logic [1:0] ev_ms_free_err;
   logic ev_wb_done_valid;
   logic [LINE_W-1:0] ev_wb_done_line;
   logic ev_rcl_done_valid;
@@ -78,6 +83,7 @@ module tb_hnq;
       .cfg_ing_weight(cfg_ing_weight),
       .cfg_hnq_quota(cfg_hnq_quota),
       .cfg_mnt_interval(cfg_mnt_interval),
+      .cfg_way_mask(cfg_way_mask),
       .adm_valid(adm_valid),
       .adm_op(adm_op),
       .hnq_occ(hnq_occ),
@@ -96,15 +102,19 @@ module tb_hnq;
       .iss_op(iss_op),
       .iss_set(iss_set),
       .iss_retry(iss_retry),
+      .iss_fetch_err(iss_fetch_err),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .cmt_fetch(cmt_fetch),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(ev_ms_free_set),
+      .ev_ms_free_way(ev_ms_free_way),
+      .ev_ms_free_err(ev_ms_free_err),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ev_rcl_done_valid(ev_rcl_done_valid),
@@ -144,6 +154,11 @@ module tb_hnq;
   longint hold_credit_until;  // client ports report no credit until then, to build a backlog
   longint reset_at;  // cycle of a reset in mid-traffic, or 0
   int weights[MAX_PARTS];
+  int fetch_pct;  // WAIT_MSHR send-backs that name the op's own fetch
+  int err_pct;  // MSHR frees that report failed halves
+  bit random_masks;  // a random way mask per partition instead of all ways
+  int decoy_pct;  // frees in a way waiter's set, mostly of ways its partition lacks
+  int mask_chg_pm;  // way-mask changes per thousand cycles
 
   // ---------------------------------------------------------------------------
   // Model of the queue
@@ -167,6 +182,8 @@ module tb_hnq;
     bit wake_ok;
     longint pred_done_cyc;
     bit woken_res;
+    int fetch;
+    bit ferr;
   endclass
 
   OpRec ops[int];  // by serial, live ops only
@@ -190,6 +207,7 @@ module tb_hnq;
   // Lines and MSHRs busy until their event is driven
   longint mshr_busy_until[int];
   longint free_set[int];
+  int free_way[int];
   longint wb_busy[longint];
   longint rcl_busy[longint];
   longint ev_ms_sched[$];  // {cycle, mshr} packed as cycle*256+mshr
@@ -298,6 +316,11 @@ module tb_hnq;
     hold_credit_until = 0;
     reset_at = 0;
     for (int p = 0; p < MAX_PARTS; p++) weights[p] = 16;
+    fetch_pct = 0;
+    err_pct = 0;
+    random_masks = 0;
+    decoy_pct = 0;
+    mask_chg_pm = 0;
   endtask
 
   task automatic configure();
@@ -465,6 +488,29 @@ module tb_hnq;
         check_oldest = 1;
         hold_credit_until = 300;
       end
+      "fetch_err": begin
+        n_ops = 3000;
+        n_lines = 16;
+        w_done = 40;
+        w_mshr = 40;
+        fetch_pct = 60;
+        err_pct = 40;
+        ev_near_pct = 70;
+        aux_pct = 3;
+      end
+      "way_wake": begin
+        n_ops = 3000;
+        n_lines = 12;
+        w_done = 50;
+        w_mshr = 10;
+        w_way = 30;
+        random_masks = 1;
+        decoy_pct = 30;
+        mask_chg_pm = 3;
+        fetch_pct = 30;
+        err_pct = 20;
+        ev_near_pct = 70;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
   endtask
@@ -487,6 +533,9 @@ module tb_hnq;
     if (r.state == M_PARKED && !r.wake_ok)
       fail($sformatf("op %0d issued while parked on reason %0d", serial, r.reason));
     if (iss_retry !== r.retried) fail($sformatf("op %0d iss_retry %0b", serial, iss_retry));
+    if (iss_fetch_err !== r.ferr)
+      fail($sformatf("op %0d iss_fetch_err %0b, model %0b", serial, iss_fetch_err, r.ferr));
+    if (r.ferr) ferr_issues++;
 
     // Queue index stays with the op and is unique among live ops
     if (r.idx < 0) begin
@@ -640,6 +689,7 @@ module tb_hnq;
 
     // Commit feedback driven in this cycle
     if (cmt_valid) model_commit();
+    for (int p = 0; p < MAX_PARTS; p++) way_mask[p] = cfg_way_mask[p*NUM_WAYS+:NUM_WAYS];
 
     // Events driven in this cycle
     if (ev_ms_free_valid) model_event(WAIT_MSHR, longint'(ev_ms_free_idx));
@@ -647,6 +697,7 @@ module tb_hnq;
     if (ev_wb_done_valid) model_event(WAIT_WB, longint'(ev_wb_done_line));
     if (ev_rcl_done_valid) model_event(WAIT_RECALL, longint'(ev_rcl_done_line));
     if (ev_hseq_valid) model_event(WAIT_HSEQ, longint'(ev_hseq_next));
+    model_mask_change();
     if (res_parked > 0) model_avail();
 
     // Admission
@@ -684,6 +735,8 @@ module tb_hnq;
     r.fresh = 1;
     r.wake_ok = 0;
     r.woken_res = 0;
+    r.fetch = 0;
+    r.ferr = 0;
     r.pred_done_cyc = (line_last_done.exists(r.line)) ? line_last_done[r.line] : -100;
     ops[r.serial] = r;
     line_list[r.line].push_back(r.serial);
@@ -732,6 +785,7 @@ module tb_hnq;
         r.retried = 1;
         r.reason = int'(cmt_reason);
         r.mshr = int'(cmt_mshr);
+        r.fetch = int'(cmt_fetch);
         r.park_cyc = cyc;
         r.wake_ok = (cmt_reason == WAIT_NONE);
         r.woken_res = 0;
@@ -747,18 +801,58 @@ module tb_hnq;
       OpRec r = ops[s];
       if (r.state == M_PARKED && r.reason == kind && !r.wake_ok) begin
         case (kind)
-          WAIT_MSHR: if (r.mshr == key) r.wake_ok = 1;
+          WAIT_MSHR:
+          if (r.mshr == key) begin
+            r.wake_ok = 1;
+            // A failed half that the op fetched itself marks its next issue
+            if ((int'(ev_ms_free_err) & r.fetch) != 0) r.ferr = 1;
+          end
           WAIT_WB: if (r.line == key) r.wake_ok = 1;
           // A recall event wakes every recall waiter of its directory set
           WAIT_RECALL: if (r.line[DIR_SET_W-1:0] == key[DIR_SET_W-1:0]) r.wake_ok = 1;
           WAIT_HSEQ: if ((r.hseq % 256) == key) r.wake_ok = 1;
-          WAIT_WAY: if ((r.line % NUM_SETS) == key) r.wake_ok = 1;
+          // Only a free of a way that the op's partition may allocate in
+          WAIT_WAY:
+          if ((r.line % NUM_SETS) == key && way_mask[r.part][ev_ms_free_way]) r.wake_ok = 1;
           default: ;
         endcase
         if (r.wake_ok && cyc - r.park_cyc < 4) ev_offset_hits[cyc-r.park_cyc]++;
       end
     end
   endtask
+
+  // A way-mask change wakes every way waiter of its partition
+  logic [NUM_WAYS-1:0] way_mask[MAX_PARTS];
+  logic [NUM_WAYS-1:0] way_mask_prev[MAX_PARTS];
+  int ferr_issues;
+  int decoys_sent;
+  int mask_changes;
+  task automatic model_mask_change();
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      way_mask[p] = cfg_way_mask[p*NUM_WAYS+:NUM_WAYS];
+      if (way_mask[p] != way_mask_prev[p]) begin
+        foreach (ops[s]) begin
+          OpRec r = ops[s];
+          if (r.state == M_PARKED && r.reason == WAIT_WAY && r.part == p) r.wake_ok = 1;
+        end
+      end
+      way_mask_prev[p] = way_mask[p];
+    end
+  endtask
+
+  function automatic logic [NUM_WAYS-1:0] random_mask();
+    logic [NUM_WAYS-1:0] m;
+    do m = NUM_WAYS'($urandom) & NUM_WAYS'($urandom); while (m == '0);
+    return m;
+  endfunction
+
+  // A random way of the mask, or any way when it has none
+  function automatic int way_in(logic [NUM_WAYS-1:0] m);
+    int w;
+    if (m == '0) return urand(NUM_WAYS);
+    do w = urand(NUM_WAYS); while (!m[w]);
+    return w;
+  endfunction
 
   int res_parked;
   task automatic model_avail();
@@ -812,7 +906,9 @@ module tb_hnq;
     cmt_cls <= CLS_QUEUE;
     cmt_idx <= '0;
     cmt_mshr <= '0;
+    cmt_fetch <= 2'b00;
     ev_ms_free_valid <= 1'b0;
+    ev_ms_free_err <= 2'b00;
     ev_wb_done_valid <= 1'b0;
     ev_rcl_done_valid <= 1'b0;
     ev_hseq_valid <= 1'b0;
@@ -878,6 +974,7 @@ module tb_hnq;
         end
         cmt_reason <= WAIT_MSHR;
         cmt_mshr   <= m[MSHR_W-1:0];
+        if (chance(fetch_pct)) cmt_fetch <= 2'(1 + urand(3));
         release_credit(r.src);
         return;
       end
@@ -911,6 +1008,7 @@ module tb_hnq;
         if (m >= 0) begin
           mshr_busy_until[m] = 1;
           free_set[m] = r.line % NUM_SETS;
+          free_way[m] = way_in(way_mask[r.part]);
           schedule_ms_free(m, t);
           cmt_reason <= WAIT_WAY;
         end else begin
@@ -977,8 +1075,30 @@ module tb_hnq;
       ev_ms_free_valid <= 1'b1;
       ev_ms_free_idx   <= m[MSHR_W-1:0];
       ev_ms_free_set   <= free_set.exists(m) ? SET_W'(free_set[m]) : SET_W'(urand(NUM_SETS));
+      ev_ms_free_way   <= free_way.exists(m) ? WAY_W'(free_way[m]) : WAY_W'(urand(NUM_WAYS));
+      if (chance(err_pct)) ev_ms_free_err <= 2'(1 + urand(3));
       free_set.delete(m);
+      free_way.delete(m);
       mshr_busy_until.delete(m);
+    end else if (chance(decoy_pct)) begin
+      // A free of an MSHR that no op waits on, in the set of a way waiter, mostly of a
+      // way that the waiter's partition cannot allocate in
+      int picks[$];
+      foreach (ops[s]) if (ops[s].state == M_PARKED && ops[s].reason == WAIT_WAY) picks.push_back(s);
+      if (picks.size() > 0) begin
+        OpRec r = ops[picks[urand(picks.size())]];
+        logic [NUM_WAYS-1:0] m = way_mask[r.part];
+        ev_ms_free_valid <= 1'b1;
+        ev_ms_free_idx   <= MSHR_W'(64 + urand(64));
+        ev_ms_free_set   <= SET_W'(r.line % NUM_SETS);
+        ev_ms_free_way   <= WAY_W'((chance(80) && m != '1) ? way_in(~m) : urand(NUM_WAYS));
+        decoys_sent++;
+      end
+    end
+    if (random_masks && urand(1000) < mask_chg_pm) begin
+      int p = urand(n_parts_used);
+      cfg_way_mask[p*NUM_WAYS+:NUM_WAYS] <= random_mask();
+      mask_changes++;
     end
     best = -1;
     foreach (ev_wb_sched_cyc[k]) begin
@@ -1181,6 +1301,7 @@ module tb_hnq;
     pipe.delete();
     mshr_busy_until.delete();
     free_set.delete();
+    free_way.delete();
     wb_busy.delete();
     rcl_busy.delete();
     ev_ms_sched.delete();
@@ -1221,6 +1342,8 @@ module tb_hnq;
     aux_valid = 1'b0;
     mnt_valid = 1'b0;
     ev_ms_free_valid = 1'b0;
+    ev_ms_free_err = 2'b00;
+    cmt_fetch = 2'b00;
     ev_wb_done_valid = 1'b0;
     ev_rcl_done_valid = 1'b0;
     ev_hseq_valid = 1'b0;
@@ -1306,6 +1429,11 @@ module tb_hnq;
     end
     cfg_mnt_interval = 16'd6;
     for (int p = 0; p < MAX_PARTS; p++) cfg_hnq_quota[p*QUOTA_W+:QUOTA_W] = QUOTA_W'(8 + 4 * p);
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      way_mask[p] = random_masks ? random_mask() : '1;
+      way_mask_prev[p] = way_mask[p];
+      cfg_way_mask[p*NUM_WAYS+:NUM_WAYS] = way_mask[p];
+    end
     for (int s = 0; s < NUM_SRCS; s++) begin
       cap[s] = (s < NUM_PORTS) ? credit_cap : 200;
       reserved[s] = 0;
@@ -1326,8 +1454,12 @@ module tb_hnq;
     cmt_done = 1'b0;
     cmt_reason = WAIT_NONE;
     cmt_mshr = '0;
+    cmt_fetch = 2'b00;
     ev_ms_free_valid = 1'b0;
     ev_ms_free_idx = '0;
+    ev_ms_free_set = '0;
+    ev_ms_free_way = '0;
+    ev_ms_free_err = 2'b00;
     ev_wb_done_valid = 1'b0;
     ev_wb_done_line = '0;
     ev_rcl_done_valid = 1'b0;
@@ -1370,6 +1502,11 @@ module tb_hnq;
     $display("event offsets after send-back: +0 %0d, +1 %0d, +2 %0d, +3 %0d", ev_offset_hits[0],
              ev_offset_hits[1], ev_offset_hits[2], ev_offset_hits[3]);
     $display("woken resource waiters that committed: %0d", dr3_woken_success);
+    $display("issues after a failed own fetch: %0d, decoy frees: %0d, mask changes: %0d",
+             ferr_issues, decoys_sent, mask_changes);
+    if (fetch_pct > 0 && err_pct > 0 && ferr_issues < 20) fail("too few issues after a failed fetch");
+    if (decoy_pct > 0 && decoys_sent < 50) fail("too few decoy frees");
+    if (mask_chg_pm > 0 && mask_changes < 3) fail("too few way-mask changes");
     $display("PASS %s: %0d ops in %0d cycles", test_name, completed, cyc);
     $finish;
   end

@@ -63,6 +63,8 @@ module tb_mshr #(
   wire ev_ms_free_valid;
   wire [MSHR_W-1:0] ev_ms_free_idx;
   wire [SET_W-1:0] ev_ms_free_set;
+  wire [WAY_W-1:0] ev_ms_free_way;
+  wire [1:0] ev_ms_free_err;
   wire rd_valid;
   logic rd_ready;
   wire [MEM_ID_W-1:0] rd_id;
@@ -151,6 +153,8 @@ module tb_mshr #(
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(ev_ms_free_set),
+      .ev_ms_free_way(ev_ms_free_way),
+      .ev_ms_free_err(ev_ms_free_err),
       .rd_valid(rd_valid),
       .rd_ready(rd_ready),
       .rd_id(rd_id),
@@ -364,6 +368,7 @@ module tb_mshr #(
   int n_beats;
   int n_beat_stall;
   int n_err_event;
+  int n_free_err;
   int n_mr_err;
   int n_full;
   int n_fetch;
@@ -1160,6 +1165,10 @@ module tb_mshr #(
       int e = ev_ms_free_idx;
       if (!mv[e]) fail("free event for an idle entry");
       if (ev_ms_free_set !== line_addr[ml[e]][SET_W-1:0]) fail("free event names another set");
+      if (ev_ms_free_way !== WAY_W'(mway[e])) fail("free event names another way");
+      if (ev_ms_free_err !== {merr[e][1], merr[e][0]})
+        fail($sformatf("free event error halves %b, model %b%b", ev_ms_free_err, merr[e][1], merr[e][0]));
+      if (ev_ms_free_err != 2'b00) n_free_err++;
       if (mreaders[e][0] + mreaders[e][1] - new_reader(e, 0) - new_reader(e, 1) != 0)
         fail("entry freed with waiting reads");
       if ((merr[e][0] || merr[e][1]) && !mrep_done[e])
@@ -1442,7 +1451,7 @@ module tb_mshr #(
         fail($sformatf("%0d atomic fetches, %0d beside a full list", n_fetch, n_fetch_full));
       "credit": if (n_write < 100 || n_mop_read < 20) fail("too few writes or deferred answers");
       "error":
-      if (n_repair == 0 || n_err_rsp == 0 || n_err_event == 0)
+      if (n_repair == 0 || n_err_rsp == 0 || n_err_event == 0 || n_free_err == 0)
         fail("no memory read error was seen");
       "poison": if (n_poison_rsp == 0) fail("no poisoned response was seen");
       "stream": begin

@@ -435,6 +435,69 @@ task automatic test_atomic();
   wait_units(2000);
 endtask
 
+// A memory read error on the fetch of an atomic's own half answers the atomic with an
+// error and leaves the line as before. An error on the other half of the line, or on a
+// fetch that a write only waited for, changes nothing for them.
+task automatic test_atomic_err();
+  int a, b, c, d, r, w;
+  logic [LINE_W-1:0] l = mk_line(60, 33);
+  logic [LINE_W-1:0] m = mk_line(61, 33);
+  logic [LINE_W-1:0] n = mk_line(62, 33);
+  logic [LINE_W-1:0] k = mk_line(63, 33);
+  int way;
+
+  // Absent line: fetch, failed read, repair, then the error commit
+  err_line = l;
+  err_half = 0;
+  a = add_op(OPC_ATOMIC, l, 1'b0, 64'hf, 0, 0, 0);
+  wait_idle(3000);
+  expect_outcome(a, CS_ERROR);
+  wait_units(2000);
+  if (n_afetch != 1 || n_ferr_commit != 1) fail("atomic fetched again after its read failed");
+  way = r_find(l);
+  if (way >= 0 && (r_state[33][way][0] != SI || r_state[33][way][1] != SI))
+    fail("failed fetch left its sectors valid");
+
+  // The same atomic without an error fetches and runs
+  err_half = -1;
+  b = add_op(OPC_ATOMIC, l, 1'b0, 64'hf, 0, 1, 0);
+  wait_idle(3000);
+  expect_outcome(b, CS_ATOMIC);
+  wait_units(2000);
+
+  // Error on the half of a read that the atomic did not fetch
+  err_line = m;
+  err_half = 1;
+  r = add_op(OPC_READ, m, 1'b1, FULL_HALF, 0, 2, 0);
+  c = add_op(OPC_ATOMIC, m, 1'b0, 64'hf, 0, 3, 0);
+  wait_idle(3000);
+  expect_outcome(r, CS_MISS);
+  expect_outcome(c, CS_ATOMIC);
+  wait_units(2000);
+
+  // Error on the atomic's own half, added to a read's MSHR
+  err_line = n;
+  err_half = 0;
+  r = add_op(OPC_READ, n, 1'b1, FULL_HALF, 0, 4, 0);
+  d = add_op(OPC_ATOMIC, n, 1'b0, 64'hf00, 0, 5, 0);
+  wait_idle(3000);
+  expect_outcome(r, CS_MISS);
+  expect_outcome(d, CS_ERROR);
+  wait_units(2000);
+
+  // A write that waited for a failed fetch of its sectors writes over the restored ones
+  err_line = k;
+  err_half = 0;
+  r = add_op(OPC_READ, k, 1'b0, FULL_HALF, 0, 6, 0);
+  w = add_op(OPC_WRITE, k, 1'b0, 64'hff, 0, 7, 0);
+  wait_idle(3000);
+  expect_outcome(r, CS_MISS);
+  expect_outcome(w, CS_WRITE);
+  wait_units(2000);
+  err_half = -1;
+  if (n_ferr_commit != 2) fail($sformatf("%0d error commits after failed fetches, expected 2", n_ferr_commit));
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -451,6 +514,7 @@ task automatic run_test(string name);
     "resources": test_resources();
     "random": test_random();
     "atomic": test_atomic();
+    "atomic_err": test_atomic_err();
     "reset": test_reset();
     "way_wait": test_way_wait();
     default: fail({"unknown test ", name});

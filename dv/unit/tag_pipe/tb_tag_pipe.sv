@@ -49,6 +49,7 @@ module tb_tag_pipe;
   logic [OP_W-1:0] iss_op;
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set = {(NUM_WAYS + 1) {iss_op[OP_LINE_LO+:SET_W]}};
   logic iss_retry;
+  logic iss_fetch_err;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
   logic [HNQ_W-1:0] cmt_idx;
@@ -57,6 +58,7 @@ module tb_tag_pipe;
   logic cmt_done;
   logic [WAIT_W-1:0] cmt_reason;
   logic [MSHR_W-1:0] cmt_mshr;
+  logic [1:0] cmt_fetch;
   logic ev_hseq_valid;
   logic [HSEQ_W-1:0] ev_hseq_next;
   logic [NUM_SRCS-1:0] cmt_rel;
@@ -155,6 +157,7 @@ module tb_tag_pipe;
       .iss_op(iss_op),
       .iss_set(iss_set),
       .iss_retry(iss_retry),
+      .iss_fetch_err(iss_fetch_err),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
@@ -163,6 +166,7 @@ module tb_tag_pipe;
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .cmt_fetch(cmt_fetch),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),
@@ -315,6 +319,8 @@ module tb_tag_pipe;
     logic [NUM_WAYS-1:0] lock_ans;
     int mshr_entry;
     int qidx;
+    logic [1:0] fetch;
+    bit ferr;
   } op_t;
 
   op_t ops[int];
@@ -330,6 +336,7 @@ module tb_tag_pipe;
   int n_wait_way;
   int set_free_cyc[int];
   int n_atomic, n_afetch;
+  int n_ferr_commit;
   int n_exact_victim;
 
   function automatic void fail(string msg);
@@ -370,6 +377,8 @@ module tb_tag_pipe;
     o.outcome = -1;
     o.lock_ans = '0;
     o.mshr_entry = -1;
+    o.fetch = 2'b00;
+    o.ferr = 0;
     ops[id] = o;
     order.push_back(id);
     return id;
@@ -449,6 +458,10 @@ module tb_tag_pipe;
   int m_reads[NUM_MSHRS];
   int m_free_at[NUM_MSHRS];
   bit m_error[NUM_MSHRS];
+  logic [1:0] m_err_half[NUM_MSHRS];
+  // Memory errors only on this half of this line, when err_half is 0 or 1
+  logic [LINE_W-1:0] err_line;
+  int err_half = -1;
   logic [3:0] m_partial[NUM_MSHRS];
   logic [3:0] m_was_valid[NUM_MSHRS];
   int m_count[MAX_PARTS];
@@ -608,12 +621,14 @@ module tb_tag_pipe;
     iss_idx = '0;
     iss_op = '0;
     iss_retry = 1'b0;
+    iss_fetch_err = 1'b0;
     if (id >= 0) begin
       iss_cls = ops[id].cls;
       iss_idx = ops[id].qidx[HNQ_W-1:0];
       if (idx_owner[ops[id].qidx] != id) fail("queue index reused while in use");
       iss_op = pack_op(id);
       iss_retry = ops[id].park_cyc != 0;
+      iss_fetch_err = ops[id].ferr;
       ops[id].st = ST_FLIGHT;
     end
 
@@ -778,6 +793,11 @@ module tb_tag_pipe;
       x.kind = E_ERROR;
       return x;
     end
+    // An atomic whose own fetch failed is answered with an error and changes nothing
+    if (ops[id].opc == OPC_ATOMIC && ops[id].ferr) begin
+      x.kind = E_ERROR;
+      return x;
+    end
 
     if (w >= 0) begin
       for (int s = 0; s < 4; s++) begin
@@ -903,6 +923,8 @@ module tb_tag_pipe;
     if (x.new_ms && ma_idx != ms_free_idx) fail("new MSHR index is not the free one");
     if (!x.new_ms && ma_idx != x.mshr[MSHR_W-1:0]) fail("fetch added to another MSHR");
     if (cmt_mshr != ma_idx) fail("atomic parks on another MSHR than its fetch");
+    if (cmt_fetch != (2'b01 << h)) fail($sformatf("atomic fetch names halves %b", cmt_fetch));
+    ops[id].fetch = cmt_fetch;
     for (int s = 0; s < 4; s++) if (hsec[s]) keep[32*s+:32] = r_sec_bytes(set, way, s);
     if (ma_pend != hsec || ma_fetch != (2'b01 << h) || ma_keep != keep || ma_line != ops[id].line ||
         ma_way != way[WAY_W-1:0] || ma_part != ops[id].part)
@@ -977,6 +999,9 @@ module tb_tag_pipe;
       check_atomic_fetch(id, x, rec);
       return;
     end
+
+    if (cmt_fetch != 2'b00) fail("cmt_fetch without a fetch of the operation's own");
+    ops[id].fetch = 2'b00;
 
     if (!cmt_done) begin
       // Send-back: same as the reference, or WAIT_NONE after an event in the last window
@@ -1197,6 +1222,9 @@ module tb_tag_pipe;
       E_ERROR: begin
         if (!cm_rsp_valid || !cm_rsp_err) fail("malformed operation must get an error response");
         if (ma_valid || wa_valid || dop_valid) fail("malformed operation changed state");
+        if (dut.tp_tag_we_s4 || dut.tp_mask_we_s4 || st_hit || st_miss)
+          fail("error commit wrote the tags or counted");
+        if (ops[id].ferr) n_ferr_commit++;
         ops[id].outcome = CS_ERROR;
       end
       E_REPAIR: begin
@@ -1261,6 +1289,7 @@ module tb_tag_pipe;
         m_reads[e] = ma_rd_valid ? 1 : 0;
         m_free_at[e] = -1;
         m_error[e] = 0;
+        m_err_half[e] = 2'b00;
         m_partial[e] = '0;
         m_was_valid[e] = '0;
         for (int s = 0; s < 4; s++) begin
@@ -1293,10 +1322,12 @@ module tb_tag_pipe;
     // Fill: a memory error instead sends a repair through the pipeline
     if (ev_ms_fill_valid) begin
       e = int'(ev_ms_fill_idx);
-      if ($urandom_range(99) < ms_err_pct && m_fetched[e] != 2'b11) begin
+      if ((err_half < 0) ? ($urandom_range(99) < ms_err_pct && m_fetched[e] != 2'b11) :
+          (m_line[e] == err_line && int'(ev_ms_fill_half) == err_half)) begin
         logic [3:0] hs = ev_ms_fill_half ? 4'b1100 : 4'b0011;
         int rid;
         m_error[e] = 1;
+        m_err_half[e][ev_ms_fill_half] = 1'b1;
         // A sector that was valid before the miss stays valid
         rid = add_repair(
             m_line[e],
@@ -1344,8 +1375,11 @@ module tb_tag_pipe;
         case (ops[id].reason)
           WAIT_NONE: ops[id].st = ST_READY;
           WAIT_MSHR:
-          if (ev_ms_free_valid && ev_ms_free_idx == ops[id].wmshr[MSHR_W-1:0])
+          if (ev_ms_free_valid && ev_ms_free_idx == ops[id].wmshr[MSHR_W-1:0]) begin
             ops[id].st = ST_READY;
+            // The ordering queue marks an operation whose own fetch failed
+            if ((m_err_half[ops[id].wmshr] & ops[id].fetch) != 0) ops[id].ferr = 1;
+          end
           WAIT_WB: if (ev_wb_done_valid && ev_wb_done_line == ops[id].line) ops[id].st = ST_READY;
           WAIT_HSEQ: if (ops[id].hseq == hseq_exp) ops[id].st = ST_READY;
           WAIT_MSHR_RES: if (ms_avail(ops[id].part)) ops[id].st = ST_READY;
@@ -1540,6 +1574,8 @@ module tb_tag_pipe;
     iss_idx = '0;
     iss_op = '0;
     iss_retry = 0;
+    iss_fetch_err = 0;
+    err_half = -1;
     ev_ms_fill_valid = 0;
     ev_ms_fill_idx = '0;
     ev_ms_fill_half = 0;
