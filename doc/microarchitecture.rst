@@ -194,9 +194,18 @@ was already in the commit decision. The lookup
 shows the locks after the changes of the RAM-stage cycle, and the tag pipeline
 sends the operation back with ``WAIT_NONE`` instead if an MSHR of the set was
 freed in the two cycles after that. With the rule above for the commit cycle
-itself, no free can fall between the lock seen and the parking. A set whose
-own ways are held partly by operations in flight is retried with
-``WAIT_NONE``, because those ways are released within the pipeline's depth.
+itself, no free can fall between the lock seen and the parking.
+
+An own way can also be held by an older operation of the set that is still
+in flight, which the lookup cannot show as an MSHR lock. The commit stage
+keeps the set and way of the MSHRs taken by its last three commits, the ones
+made after the lookup of the operation now in commit, and counts those ways as
+locked too. For example, two reads of one set on a one-way partition issue
+back to back. The first misses and takes an MSHR in the way, and the second
+finds the way taken by that MSHR when it commits, so it parks on
+``WAIT_WAY`` at once. An own way held in flight by anything else (a write that
+allocates it, or a hit on the line in it) is released at that operation's
+commit, so the allocation is retried with ``WAIT_NONE``.
 A partition with an empty way mask has nowhere to allocate and is sent back
 with ``WAIT_NONE`` on every attempt.
 An entry sent back with ``WAIT_RECALL`` that is not woken in the same cycle

@@ -28,7 +28,8 @@ module dsy_tag_commit (
     wb_hit_s3,
     wb_done_s3,
     late_free_s3,
-    way_locked_s3,
+    own_any_s3,
+    own_open_s3,
     way_freed_s3,
     late_fill_s3,
     late_fill_half_s3,
@@ -220,7 +221,8 @@ module dsy_tag_commit (
   input wb_hit_s3;
   input wb_done_s3;
   input late_free_s3;
-  input way_locked_s3;
+  input own_any_s3;
+  input [NUM_WAYS-1:0] own_open_s3;
   input way_freed_s3;
   input late_fill_s3;
   input late_fill_half_s3;
@@ -414,7 +416,8 @@ module dsy_tag_commit (
   reg tp_wb_hit_s4;
   reg tp_wb_done_s4;
   reg tp_late_free_s4;
-  reg tp_way_locked_s4;
+  reg tp_own_any_s4;
+  reg [NUM_WAYS-1:0] tp_own_open_s4;
   reg tp_way_freed_s4;
   reg tp_late_fill_s4;
   reg tp_late_fill_half_s4;
@@ -492,7 +495,8 @@ module dsy_tag_commit (
     tp_wb_hit_s4 <= wb_hit_s3;
     tp_wb_done_s4 <= wb_done_s3;
     tp_late_free_s4 <= late_free_s3;
-    tp_way_locked_s4 <= way_locked_s3;
+    tp_own_any_s4 <= own_any_s3;
+    tp_own_open_s4 <= own_open_s3;
     tp_way_freed_s4 <= way_freed_s3;
     tp_late_fill_s4 <= late_fill_s3;
     tp_late_fill_half_s4 <= late_fill_half_s3;
@@ -595,6 +599,41 @@ module dsy_tag_commit (
   wire [3:0] tp_hf_sectors = {{2{tp_hf_halves[1]}}, {2{tp_hf_halves[0]}}};
   wire [WAIT_W-1:0] tp_wb_reason = tp_wb_done_s4 ? WAIT_NONE : WAIT_WB;
 
+  // Ways that the last three commits gave to new MSHRs. The lookup of the operation now
+  // in commit was made before them, so it shows these ways as held by operations in
+  // flight, but they are MSHR locks now and their frees will come as events.
+  localparam LOCK_HIST = 3;
+  reg [LOCK_HIST-1:0] tp_lock_valid_q;
+  reg [LOCK_HIST*SET_W-1:0] tp_lock_set_q;
+  reg [LOCK_HIST*WAY_W-1:0] tp_lock_way_q;
+  reg [NUM_WAYS-1:0] tp_new_locks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_lock_valid_q <= {LOCK_HIST{1'b0}};
+    end else begin
+      tp_lock_valid_q <= {tp_lock_valid_q[LOCK_HIST-2:0], ma_valid & ma_new};
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_lock_set_q <= {tp_lock_set_q[(LOCK_HIST-1)*SET_W-1:0], tp_set};
+    tp_lock_way_q <= {tp_lock_way_q[(LOCK_HIST-1)*WAY_W-1:0], ma_way};
+  end
+
+  always @(*) begin : new_locks
+    integer k;
+    tp_new_locks = {NUM_WAYS{1'b0}};
+    for (k = 0; k < LOCK_HIST; k = k + 1) begin
+      if (tp_lock_valid_q[k] && (tp_lock_set_q[k*SET_W+:SET_W] == tp_set)) begin
+        tp_new_locks[tp_lock_way_q[k*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Every own way is held by an MSHR
+  wire tp_way_locked = tp_own_any_s4 & ~|(tp_own_open_s4 & ~tp_new_locks);
+
   // Outcome from the line state
   reg tp_pre_sb;
   reg [WAIT_W-1:0] tp_pre_reason;
@@ -640,7 +679,7 @@ module dsy_tag_commit (
         // Parks when MSHRs hold every own way, unless one of the set was freed since
         // the lookup. Ways held by operations in flight are free within a few cycles.
         tp_pre_sb = 1'b1;
-        tp_pre_reason = (tp_way_locked_s4 & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
+        tp_pre_reason = (tp_way_locked & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
       end else begin
         tp_act_new = tp_is_read | tp_is_atomic;
         tp_act_write = tp_wlike;

@@ -910,8 +910,10 @@ module dsy_tag_pipe (
     end
   end
 
-  // Every own way held by an MSHR, and whether an MSHR of the set was freed after the lookup
-  wire tp_way_locked_s3 = (|tp_part_ways_s3) & ~|(tp_part_ways_s3 & ~tp_way_lock_s3);
+  // Own ways that no MSHR held at the lookup, and whether an MSHR of the set was freed
+  // after the lookup
+  wire [NUM_WAYS-1:0] tp_own_open_s3 = tp_part_ways_s3 & ~tp_way_lock_s3;
+  wire tp_own_any_s3 = |tp_part_ways_s3;
   wire tp_way_freed_s3 = tp_set_free_s3 | (ev_ms_free_valid & (ev_ms_free_set == tp_set_s3));
 
   // Commit
@@ -946,7 +948,8 @@ module dsy_tag_pipe (
       .wb_hit_s3(tp_wb_eff_s3),
       .wb_done_s3(tp_wb_done_eff_s3),
       .late_free_s3(tp_late_free_s3),
-      .way_locked_s3(tp_way_locked_s3),
+      .own_any_s3(tp_own_any_s3),
+      .own_open_s3(tp_own_open_s3),
       .way_freed_s3(tp_way_freed_s3),
       .late_fill_s3(tp_late_fill_s3),
       .late_fill_half_s3(tp_late_fill_half_s3),

@@ -498,6 +498,22 @@ task automatic test_atomic_err();
   if (n_ferr_commit != 2) fail($sformatf("%0d error commits after failed fetches, expected 2", n_ferr_commit));
 endtask
 
+// Reads of one set on a one-way partition, issued back to back: each one after the first
+// sees the way held by the read ahead of it in the pipeline, which has taken an MSHR by
+// the time it commits, so it parks on the way at once instead of retrying first
+task automatic test_way_inflight();
+  int r[6];
+  ms_lat_min = 200;
+  ms_lat_max = 200;
+  way_mask[2] = 16'h0001;
+  for (int i = 0; i < 6; i++) r[i] = add_op(OPC_READ, mk_line(70 + i, 79), 1'b0, 64'hff, 2, i, 0);
+  wait_idle(3000);
+  for (int i = 0; i < 6; i++) expect_outcome(r[i], CS_MISS);
+  if (n_none != 0) fail($sformatf("%0d send-backs with WAIT_NONE", n_none));
+  if (n_wait_way < 5) fail($sformatf("only %0d parked on the way", n_wait_way));
+  wait_units(3000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -515,6 +531,7 @@ task automatic run_test(string name);
     "random": test_random();
     "atomic": test_atomic();
     "atomic_err": test_atomic_err();
+    "way_inflight": test_way_inflight();
     "reset": test_reset();
     "way_wait": test_way_wait();
     default: fail({"unknown test ", name});

@@ -595,6 +595,7 @@ module tb_tag_pipe;
     int id;
     bit done;
     int way;
+    bit ms_new;
   } s4_rec_t;
   s4_rec_t s4_hist[int];
 
@@ -852,7 +853,15 @@ module tb_tag_pipe;
         x.way   = r_victim(set, way_mask[ops[id].part] & ~ops[id].lock_ans & ~excl);
         if (x.way < 0) begin
           logic [NUM_WAYS-1:0] own = way_mask[ops[id].part];
-          x.reason = (own != 0 && (own & ~ops[id].lock_ans) == 0) ? WAIT_WAY : WAIT_NONE;
+          // Ways that older operations of the set gave to new MSHRs after the lookup count
+          // as locked too
+          logic [NUM_WAYS-1:0] fresh = '0;
+          for (int k = 1; k <= 3; k++) begin
+            if (s4_hist.exists(cyc - k) && s4_hist[cyc-k].ms_new && s4_hist[cyc-k].id >= 0 &&
+                int'(ops[s4_hist[cyc-k].id].line[SET_W-1:0]) == set)
+              fresh[s4_hist[cyc-k].way] = 1'b1;
+          end
+          x.reason = (own != 0 && (own & ~ops[id].lock_ans & ~fresh) == 0) ? WAIT_WAY : WAIT_NONE;
         end else begin
           x.kind = alloc_kind(ops[id].opc);
           x.new_ms = (x.kind == E_AFETCH);
@@ -943,6 +952,7 @@ module tb_tag_pipe;
     ops[id].park_cyc = cyc;
     rec.done = 1;
     rec.way = way;
+    rec.ms_new = ma_new;
     s4_hist[cyc] = rec;
   endfunction
 
@@ -973,6 +983,7 @@ module tb_tag_pipe;
     rec.id = id;
     rec.done = cmt_done;
     rec.way = -1;
+    rec.ms_new = 0;
 
     // Commit stream record
     if (cs_chk_valid != cmt_done || cs_chk_sb != !cmt_done) fail("commit stream valid bits differ");
@@ -1120,6 +1131,7 @@ module tb_tag_pipe;
       fail("write-back without an allocation");
     end
     rec.way = way;
+    rec.ms_new = ma_valid && ma_new;
 
     case (x.kind)
       E_HIT: begin

@@ -40,7 +40,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Design weaknesses found and not yet fixed
 - An entry parked on a locked way (WAIT_WAY) wakes only on the free of an MSHR in its set whose way is in its partition's mask, or on a change of that mask. All waiters of one partition and set still wake together, so n of them can spend up to n tag slots per such free, though only one can take the way.
-- An allocation whose last own way is held by an older operation still in the tag pipeline is sent back WAIT_NONE and retries once before it can park on WAIT_WAY, because parking on a way that is not yet an MSHR lock could lose the wake-up. So k reads of one set on a one-way partition cost up to k(k-1) send-backs (top/part_locked_ways checks that bound).
+- An allocation whose last own way is held by an older operation still in the tag pipeline parks on WAIT_WAY at once only when that operation has taken a new MSHR for the way. Behind a write that allocates the way, or a hit on the line in it, it is sent back WAIT_NONE and retries, because parking on a way that is not an MSHR lock could lose the wake-up.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
 - A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. No top-level test injects a memory read error under a host request yet.
 - No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
