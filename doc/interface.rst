@@ -670,17 +670,17 @@ Operation                           Outcome
 ==================================  =================================================
 Atomic that fetched its own half    ERR, one response beat, no state change. Its
                                     record is ERROR with ``cs_opc`` ATOMIC.
-Atomic whose half was fetched by    Issued again after the repair. It then fetches
-another operation                   its half itself and ends as in the row above if
-                                    that fetch fails too.
 Host request that brought its line  Granted without another fetch. The bytes of the
 in                                  sectors that the repair restored (``cs_mask``
                                     bits 3:0 of the REPAIR record) are undefined in
                                     the grant data. The directory records the grant
                                     as usual.
-Read sent back to wait for the      Issued again after the repair. It misses and
-miss (list full, or its half        fetches the half itself, and gets ERR if that
-already failed)                     fetch fails too.
+Atomic or host request that waited  Issued again after the repair. If it still
+for a fetch of another operation    misses, it fetches itself and ends as in the
+                                    rows above when that fetch fails too.
+Read sent back to wait for the      Issued again after the repair. If it still
+miss (list full, or its half        misses, it fetches the half itself and gets ERR
+already failed)                     when that fetch fails too.
 Write, partial write, write-back    Issued again after the repair and committed over
 channel data, maintenance step      the restored sectors. None of them fetches.
 ==================================  =================================================
