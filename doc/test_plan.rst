@@ -70,7 +70,8 @@ Features
        mshr/quota, wbb/wb_quota
      - ``c_wait_mshr_res``, ``c_wait_wbb_res``
    * - Way masks and locked ways
-     - top/part_locked_ways, top/config_under_traffic, tag_pipe/way_wait
+     - top/part_locked_ways, top/config_under_traffic, tag_pipe/way_wait,
+       tag_pipe/way_inflight, hnq/way_wake
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, wfq/*,
@@ -105,7 +106,8 @@ Features
        top/dr13_dir_parity, top/err_poison_flip, data_array/ecc_random
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
-     - top/mem_errors, top/err_memory, top/axi_errors, top/malformed
+     - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
+       tag_pipe/atomic_err, hnq/fetch_err, mshr/error
      - none
    * - Reset under traffic and the first access after reset
      - top/reset_mid_traffic, top/host_reset, top/mnt_reset_walk,
