@@ -292,11 +292,13 @@ requirements again. These findings changed the design or the testbench.
        their partition until the fill returns.
      - Medium
      - A new wait reason, WAIT_WAY, parks an allocation whose own ways in
-       the set are all held by MSHRs until an MSHR of that set is freed. A
-       free that falls between the lookup and the commit sends the operation
-       back ready instead, so the wake-up cannot be lost.
-     - Unit ``tag_pipe/way_wait``; top-level ``part_locked_ways`` at the
-       default and small builds counts the send-backs against the bound.
+       the set are all held by MSHRs until an MSHR of that set in one of
+       those ways is freed, or the partition's way mask changes. A free that
+       falls between the lookup and the commit sends the operation back
+       ready instead, so the wake-up cannot be lost.
+     - Unit ``tag_pipe/way_wait``, ``tag_pipe/way_inflight`` and
+       ``hnq/way_wake``; top-level ``part_locked_ways`` at the default and
+       small builds counts the send-backs against the bound.
    * - L-2
      - A second ECC error on a bank whose scrub is still pending was neither
        logged nor repaired, and a single flipped bit on a poison codeword
