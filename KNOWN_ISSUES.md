@@ -28,6 +28,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Synthesis and timing
 - Timing at 333 MHz is not met (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -441.1 ps, total -25339 ps over 65 endpoints. Every failing path starts at the ordering queue's issue RAM (`hnq_iss_ram_q`) and ends in the tag pipeline's stage-1 registers (`tp_excl_s1` at -441.1 ps, `tp_repl_wb_s1` at -394.4 ps), through 12 or 13 cells. This is the second full synthesis. The first, on an earlier tree, missed by -4875 ps in the tag pipeline's victim choice, which the restructured tag pipeline and directory writes fixed. No RTL change has been made for the remaining path yet.
 - `make synth SYNTH_KIB=128` (the cell count that layout would place) has not finished on this tree.
+- The figures above predate the failed-fetch mark and the way-lock history of the commit stage and the exact way-waiter wake-up of the ordering queue. `make synth` has not been run since these were added.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
 - `make pnr` has not been run.
