@@ -9,6 +9,7 @@ module dsy_tag_commit (
     cls_s3,
     idx_s3,
     op_s3,
+    fetch_err_s3,
     present_s3,
     alloc_s3,
     way_s3,
@@ -27,7 +28,8 @@ module dsy_tag_commit (
     wb_hit_s3,
     wb_done_s3,
     late_free_s3,
-    way_locked_s3,
+    own_any_s3,
+    own_open_s3,
     way_freed_s3,
     late_fill_s3,
     late_fill_half_s3,
@@ -94,6 +96,7 @@ module dsy_tag_commit (
     cmt_done,
     cmt_reason,
     cmt_mshr,
+    cmt_fetch,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -201,6 +204,7 @@ module dsy_tag_commit (
   input [CLS_W-1:0] cls_s3;
   input [HNQ_W-1:0] idx_s3;
   input [OP_W-1:0] op_s3;
+  input fetch_err_s3;
   input present_s3;
   input alloc_s3;
   input [WAY_W-1:0] way_s3;
@@ -219,7 +223,8 @@ module dsy_tag_commit (
   input wb_hit_s3;
   input wb_done_s3;
   input late_free_s3;
-  input way_locked_s3;
+  input own_any_s3;
+  input [NUM_WAYS-1:0] own_open_s3;
   input way_freed_s3;
   input late_fill_s3;
   input late_fill_half_s3;
@@ -296,6 +301,7 @@ module dsy_tag_commit (
   output cmt_done;
   output reg [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
+  output [1:0] cmt_fetch;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -395,6 +401,7 @@ module dsy_tag_commit (
   reg [CLS_W-1:0] tp_cls_s4;
   reg [HNQ_W-1:0] tp_idx_s4;
   reg [OP_W-1:0] tp_op_s4;
+  reg tp_fetch_err_s4;
   reg tp_present_s4;
   reg tp_alloc_s4;
   reg [WAY_W-1:0] tp_way_s4;
@@ -413,7 +420,8 @@ module dsy_tag_commit (
   reg tp_wb_hit_s4;
   reg tp_wb_done_s4;
   reg tp_late_free_s4;
-  reg tp_way_locked_s4;
+  reg tp_own_any_s4;
+  reg [NUM_WAYS-1:0] tp_own_open_s4;
   reg tp_way_freed_s4;
   reg tp_late_fill_s4;
   reg tp_late_fill_half_s4;
@@ -474,6 +482,7 @@ module dsy_tag_commit (
     tp_cls_s4 <= cls_s3;
     tp_idx_s4 <= idx_s3;
     tp_op_s4 <= op_s3;
+    tp_fetch_err_s4 <= fetch_err_s3;
     tp_present_s4 <= present_s3;
     tp_alloc_s4 <= alloc_s3;
     tp_way_s4 <= way_s3;
@@ -492,7 +501,8 @@ module dsy_tag_commit (
     tp_wb_hit_s4 <= wb_hit_s3;
     tp_wb_done_s4 <= wb_done_s3;
     tp_late_free_s4 <= late_free_s3;
-    tp_way_locked_s4 <= way_locked_s3;
+    tp_own_any_s4 <= own_any_s3;
+    tp_own_open_s4 <= own_open_s3;
     tp_way_freed_s4 <= way_freed_s3;
     tp_late_fill_s4 <= late_fill_s3;
     tp_late_fill_half_s4 <= late_fill_half_s3;
@@ -531,13 +541,20 @@ module dsy_tag_commit (
   wire tp_queue = tp_cls_s4 == CLS_QUEUE;
   wire tp_is_read = tp_queue & (tp_opc == OPC_READ);
   wire tp_is_write = tp_queue & (tp_opc == OPC_WRITE);
-  wire tp_is_atomic = tp_queue & (tp_opc == OPC_ATOMIC);
+
+  // An atomic or host request whose own fetch failed is not fetched again. The atomic
+  // commits as an error, and the host request is granted with the line as it stands.
+  wire tp_at_err = tp_queue & (tp_opc == OPC_ATOMIC) & tp_fetch_err_s4;
+  wire tp_is_atomic = tp_queue & (tp_opc == OPC_ATOMIC) & ~tp_fetch_err_s4;
   wire tp_is_repair = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_REPAIR);
   wire tp_is_mnt = (tp_cls_s4 == CLS_MAINT) & (tp_opc == OPC_MAINT);
   wire tp_is_hreq = tp_queue & ((tp_opc == OPC_HOST_RS) | (tp_opc == OPC_HOST_RU));
   wire tp_is_cpl = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_COMPL);
-  wire tp_is_chunk = tp_queue & ((tp_opc == OPC_READ) | (tp_opc == OPC_WRITE) |
-      (tp_opc == OPC_ATOMIC));
+  wire tp_is_chunk = tp_is_read | tp_is_write | tp_is_atomic;
+  wire tp_hreq_err = tp_is_hreq & tp_fetch_err_s4;
+
+  // Neither kind takes the way planned for it
+  wire tp_alloc = tp_alloc_s4 & ~tp_at_err & ~tp_hreq_err;
   wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_atomic & ~tp_is_repair & ~tp_is_mnt &
       ~tp_is_hreq & ~tp_is_cpl;
   wire tp_mnt_set = tp_op_s4[MNT_SET];
@@ -590,6 +607,41 @@ module dsy_tag_commit (
   wire [3:0] tp_hf_sectors = {{2{tp_hf_halves[1]}}, {2{tp_hf_halves[0]}}};
   wire [WAIT_W-1:0] tp_wb_reason = tp_wb_done_s4 ? WAIT_NONE : WAIT_WB;
 
+  // Ways that the last three commits gave to new MSHRs. The lookup of the operation now
+  // in commit was made before them, so it shows these ways as held by operations in
+  // flight, but they are MSHR locks now and their frees will come as events.
+  localparam LOCK_HIST = 3;
+  reg [LOCK_HIST-1:0] tp_lock_valid_q;
+  reg [LOCK_HIST*SET_W-1:0] tp_lock_set_q;
+  reg [LOCK_HIST*WAY_W-1:0] tp_lock_way_q;
+  reg [NUM_WAYS-1:0] tp_new_locks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_lock_valid_q <= {LOCK_HIST{1'b0}};
+    end else begin
+      tp_lock_valid_q <= {tp_lock_valid_q[LOCK_HIST-2:0], ma_valid & ma_new};
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_lock_set_q <= {tp_lock_set_q[(LOCK_HIST-1)*SET_W-1:0], tp_set};
+    tp_lock_way_q <= {tp_lock_way_q[(LOCK_HIST-1)*WAY_W-1:0], ma_way};
+  end
+
+  always @(*) begin : new_locks
+    integer k;
+    tp_new_locks = {NUM_WAYS{1'b0}};
+    for (k = 0; k < LOCK_HIST; k = k + 1) begin
+      if (tp_lock_valid_q[k] && (tp_lock_set_q[k*SET_W+:SET_W] == tp_set)) begin
+        tp_new_locks[tp_lock_way_q[k*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+  end
+
+  // Every own way is held by an MSHR
+  wire tp_way_locked = tp_own_any_s4 & ~|(tp_own_open_s4 & ~tp_new_locks);
+
   // Outcome from the line state
   reg tp_pre_sb;
   reg [WAIT_W-1:0] tp_pre_reason;
@@ -616,7 +668,14 @@ module dsy_tag_commit (
     tp_act_grant = 1'b0;
     tp_act_hfetch = 1'b0;
 
-    if ((tp_is_read | tp_wlike | tp_is_atomic | tp_is_hreq) & ~tp_present_s4) begin
+    if (tp_hreq_err) begin
+      if (tp_ms_hit) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = WAIT_MSHR;
+      end else begin
+        tp_act_grant = 1'b1;
+      end
+    end else if ((tp_is_read | tp_wlike | tp_is_atomic | tp_is_hreq) & ~tp_present_s4) begin
       // An MSHR on an absent line only follows a tag parity error
       if (tp_ms_hit) begin
         tp_pre_sb = 1'b1;
@@ -628,7 +687,7 @@ module dsy_tag_commit (
         // Parks when MSHRs hold every own way, unless one of the set was freed since
         // the lookup. Ways held by operations in flight are free within a few cycles.
         tp_pre_sb = 1'b1;
-        tp_pre_reason = (tp_way_locked_s4 & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
+        tp_pre_reason = (tp_way_locked & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
       end else begin
         tp_act_new = tp_is_read | tp_is_atomic;
         tp_act_write = tp_wlike;
@@ -768,7 +827,7 @@ module dsy_tag_commit (
   );
 
   // Resources of this cycle
-  wire tp_need_wb = (tp_alloc_s4 | tp_act_mnt) & (|tp_vic_dirty_s4);
+  wire tp_need_wb = (tp_alloc | tp_act_mnt) & (|tp_vic_dirty_s4);
   wire tp_hseq_bad = tp_hwr & (tp_hseq != tp_hseq_exp_q);
   wire tp_ms_ok = ms_free_valid & ms_part_avail[tp_part];
 
@@ -835,6 +894,9 @@ module dsy_tag_commit (
   assign cmt_done = tp_commit;
   assign cmt_mshr  = (tp_fire & tp_park) ? tp_park_mshr :
       ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}});
+
+  // Halves fetched for an operation that now waits for its own MSHR
+  assign cmt_fetch = (tp_fire & tp_park) ? ma_fetch : 2'b00;
 
   // Response credit back for a send-back or a read that now waits in an MSHR
   wire tp_release = tp_valid_s4 & tp_queue & (tp_wait | tp_read_miss);
@@ -917,7 +979,9 @@ module dsy_tag_commit (
       {1'b0, wb_free_idx};
   assign dop_vic_line = tp_act_grant ? tp_line : tp_vic_line;
   assign dop_vic_sectors = tp_act_grant ? 4'b1111 : tp_vic_dirty_s4;
-  assign dop_vic_vmask = tp_act_grant ? {128{1'b1}} : tp_vic_bytes;
+  // Only the bytes the line holds are checked in a grant after a failed fetch, because
+  // the rest of the way may never have been written
+  assign dop_vic_vmask = tp_act_grant ? (tp_hreq_err ? tp_line_bytes : {128{1'b1}}) : tp_vic_bytes;
 
   // Host agent
   wire tp_host_fx = tp_valid_s4 & tp_host_sb;
@@ -997,16 +1061,16 @@ module dsy_tag_commit (
 
   // Forwarding view
   assign tp_touch = (tp_is_read | tp_wlike | tp_is_atomic | tp_is_hreq) &
-      (tp_present_s4 | tp_alloc_s4);
+      (tp_present_s4 | tp_alloc);
   assign valid_s4 = tp_valid_s4;
   assign set_s4 = tp_set;
   assign way_s4 = tp_way_s4;
-  assign has_way_s4 = tp_present_s4 | tp_alloc_s4;
+  assign has_way_s4 = tp_present_s4 | tp_alloc;
   assign twr_s4 = tp_valid_s4 & (tp_present_s4 | tp_alloc_s4) & ~tp_quiet_s4;
 
   // An invalidating step is forwarded like a replacement, so a younger access to the
   // dropped line sees it absent and, if it was dirty, in the write-back buffer
-  assign alloc_s4 = tp_alloc_s4 | (tp_act_mnt & tp_mnt_drop);
+  assign alloc_s4 = tp_alloc | (tp_act_mnt & tp_mnt_drop);
   assign vic_wb_s4 = tp_need_wb;
   assign touch_s4 = tp_touch;
   assign commit_s4 = tp_fire;

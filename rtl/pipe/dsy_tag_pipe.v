@@ -14,6 +14,7 @@ module dsy_tag_pipe (
     iss_op,
     iss_set,
     iss_retry,
+    iss_fetch_err,
     cmt_valid,
     cmt_cls,
     cmt_idx,
@@ -22,6 +23,7 @@ module dsy_tag_pipe (
     cmt_done,
     cmt_reason,
     cmt_mshr,
+    cmt_fetch,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -176,6 +178,7 @@ module dsy_tag_pipe (
   /* verilator lint_off UNUSEDSIGNAL */
   input iss_retry;
   /* verilator lint_on UNUSEDSIGNAL */
+  input iss_fetch_err;
 
   // Commit feedback
   output cmt_valid;
@@ -186,6 +189,7 @@ module dsy_tag_pipe (
   output cmt_done;
   output [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
+  output [1:0] cmt_fetch;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -407,6 +411,7 @@ module dsy_tag_pipe (
   reg tp_valid_s1;
   reg [CLS_W-1:0] tp_cls_s1;
   reg [HNQ_W-1:0] tp_idx_s1;
+  reg tp_fetch_err_s1;
   reg [OP_W-1:0] tp_op_s1;
   reg [NUM_WAYS-1:0] tp_excl_s1;
   reg [NUM_WAYS-1:0] tp_repl_s1;
@@ -427,6 +432,7 @@ module dsy_tag_pipe (
   always @(posedge clk) begin
     tp_cls_s1 <= iss_cls;
     tp_idx_s1 <= iss_idx;
+    tp_fetch_err_s1 <= iss_fetch_err;
     tp_op_s1 <= iss_op;
     tp_excl_s1 <= (tp_fwd_excl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_repl_s1 <= (tp_fwd_repl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
@@ -540,6 +546,7 @@ module dsy_tag_pipe (
   reg tp_valid_s2;
   reg [CLS_W-1:0] tp_cls_s2;
   reg [HNQ_W-1:0] tp_idx_s2;
+  reg tp_fetch_err_s2;
   reg [OP_W-1:0] tp_op_s2;
   reg [NUM_WAYS-1:0] tp_excl_s2;
   reg [NUM_WAYS-1:0] tp_repl_s2;
@@ -559,6 +566,7 @@ module dsy_tag_pipe (
   always @(posedge clk) begin
     tp_cls_s2 <= tp_cls_s1;
     tp_idx_s2 <= tp_idx_s1;
+    tp_fetch_err_s2 <= tp_fetch_err_s1;
     tp_op_s2 <= tp_op_s1;
     tp_excl_s2 <= tp_excl_s1 | ((tp_fwd_excl_s4 & tp_same_s1) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -656,6 +664,7 @@ module dsy_tag_pipe (
   reg tp_valid_s3;
   reg [CLS_W-1:0] tp_cls_s3;
   reg [HNQ_W-1:0] tp_idx_s3;
+  reg tp_fetch_err_s3;
   reg [OP_W-1:0] tp_op_s3;
   reg [NUM_WAYS-1:0] tp_excl_s3;
   reg [NUM_WAYS-1:0] tp_repl_s3;
@@ -691,6 +700,7 @@ module dsy_tag_pipe (
   always @(posedge clk) begin
     tp_cls_s3 <= tp_cls_s2;
     tp_idx_s3 <= tp_idx_s2;
+    tp_fetch_err_s3 <= tp_fetch_err_s2;
     tp_op_s3 <= tp_op_s2;
     tp_excl_s3 <= tp_excl_s2 | ((tp_fwd_excl_s4 & tp_same_s2) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -904,8 +914,10 @@ module dsy_tag_pipe (
     end
   end
 
-  // Every own way held by an MSHR, and whether an MSHR of the set was freed after the lookup
-  wire tp_way_locked_s3 = (|tp_part_ways_s3) & ~|(tp_part_ways_s3 & ~tp_way_lock_s3);
+  // Own ways that no MSHR held at the lookup, and whether an MSHR of the set was freed
+  // after the lookup
+  wire [NUM_WAYS-1:0] tp_own_open_s3 = tp_part_ways_s3 & ~tp_way_lock_s3;
+  wire tp_own_any_s3 = |tp_part_ways_s3;
   wire tp_way_freed_s3 = tp_set_free_s3 | (ev_ms_free_valid & (ev_ms_free_set == tp_set_s3));
 
   // Commit
@@ -920,6 +932,7 @@ module dsy_tag_pipe (
       .valid_s3(tp_valid_s3),
       .cls_s3(tp_cls_s3),
       .idx_s3(tp_idx_s3),
+      .fetch_err_s3(tp_fetch_err_s3),
       .op_s3(tp_op_s3),
       .present_s3(tp_tgt_present_s3),
       .alloc_s3(tp_alloc_s3),
@@ -939,7 +952,8 @@ module dsy_tag_pipe (
       .wb_hit_s3(tp_wb_eff_s3),
       .wb_done_s3(tp_wb_done_eff_s3),
       .late_free_s3(tp_late_free_s3),
-      .way_locked_s3(tp_way_locked_s3),
+      .own_any_s3(tp_own_any_s3),
+      .own_open_s3(tp_own_open_s3),
       .way_freed_s3(tp_way_freed_s3),
       .late_fill_s3(tp_late_fill_s3),
       .late_fill_half_s3(tp_late_fill_half_s3),
@@ -1006,6 +1020,7 @@ module dsy_tag_pipe (
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .cmt_fetch(cmt_fetch),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),

@@ -30,6 +30,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Synthesis and timing
 - Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +234.0 ps). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
+- Timing at 333 MHz is not met (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -441.1 ps, total -25339 ps over 65 endpoints. Every failing path starts at the ordering queue's issue RAM (`hnq_iss_ram_q`) and ends in the tag pipeline's stage-1 registers (`tp_excl_s1` at -441.1 ps, `tp_repl_wb_s1` at -394.4 ps), through 12 or 13 cells. This is the second full synthesis. The first, on an earlier tree, missed by -4875 ps in the tag pipeline's victim choice, which the restructured tag pipeline and directory writes fixed. No RTL change has been made for the remaining path yet.
+- `make synth SYNTH_KIB=128` (the cell count that layout would place) has not finished on this tree.
+- The figures above predate the failed-fetch mark and the way-lock history of the commit stage and the exact way-waiter wake-up of the ordering queue. `make synth` has not been run since these were added.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
@@ -43,10 +46,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `.ci/run` took 1472 s on a clean clone here (eight cores, no other load), inside the half-hour aim, but most of it is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over half an hour. It has not been timed on two cores.
 
 ## Design weaknesses found and not yet fixed
-- An entry parked on a locked way (WAIT_WAY) wakes on every MSHR free in its set, also the free of an MSHR that held another partition's way, so n parked entries of one set can spend up to n tag slots per free.
-- An allocation whose last own way is held by an older operation still in the tag pipeline is sent back WAIT_NONE and retries once before it can park on WAIT_WAY, because parking on a way that is not yet an MSHR lock could lose the wake-up. So k reads of one set on a one-way partition cost up to k(k-1) send-backs (top/part_locked_ways checks that bound).
+- An entry parked on a locked way (WAIT_WAY) wakes only on the free of an MSHR in its set whose way is in its partition's mask, or on a change of that mask. All waiters of one partition and set still wake together, so n of them can spend up to n tag slots per such free, though only one can take the way.
+- An allocation whose last own way is held by an older operation still in the tag pipeline parks on WAIT_WAY at once only when that operation has taken a new MSHR for the way. Behind a write that allocates the way, or a hit on the line in it, it is sent back WAIT_NONE and retries, because parking on a way that is not an MSHR lock could lose the wake-up.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
-- An atomic whose fetch ends in a memory read error is never answered with ERR. The MSHR's repair restores the sectors, and the atomic fetches again when it is retried, so a persistent read error keeps it retrying.
+- A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. No top-level test injects a memory read error under a host request yet.
+- The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters and the way locks taken since the lookup have not been through an independent design review, and the design review record does not list them as findings.
+- No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
