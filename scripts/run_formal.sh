@@ -13,7 +13,9 @@ done
 
 rm -rf "$out"
 mkdir -p "$out"
-mapfile -t proofs < <(cd "$root" && ls formal/*/*.sby 2> /dev/null | sort)
+
+# Mutant proofs compare the tree with a mutated copy, so make mutants runs them
+mapfile -t proofs < <(cd "$root" && ls formal/*/*.sby 2> /dev/null | grep -v '^formal/mutants/' | sort)
 [ ${#proofs[@]} -gt 0 ] || { echo "formal: no proofs found"; exit 1; }
 [ "$jobs" -ge 1 ] || jobs=1
 

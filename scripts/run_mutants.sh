@@ -13,8 +13,8 @@ mkdir -p "$out"
 [ -f "$due" ] || { echo "no list of units due"; exit 1; }
 export TMPDIR=/tmp
 
-# The test column holds bench/test@seed, eqy:<file> for a proof of equivalence, or a
-# bench name, which runs every test of that bench until one fails
+# The test column holds bench/test@seed, eqy:<file> or sby:<file> for a proof of
+# equivalence, or a bench name, which runs every test of that bench until one fails
 run_one() {
   local id=$1
   local start verdict
@@ -33,16 +33,20 @@ run_row() {
     *) echo "ERROR $id $unit (apply)"; rm -rf "$copy"; return ;;
   esac
 
-  # Proof of equivalence: the tree is gold, the copy is gate
-  if [ "${test#eqy:}" != "$test" ]; then
-    local proof=${test#eqy:}
+  # Proof of equivalence, by eqy or by a miter in SymbiYosys: the tree is gold, the copy is gate
+  local tool=${test%%:*}
+  if [ "$tool" = eqy ] || [ "$tool" = sby ]; then
+    local proof=${test#*:}
+    local log=$out/$id.$tool.log
     ln -sfn "$DSY_ROOT" "$copy/gold"
     ln -sfn . "$copy/gate"
-    if (cd "$copy" && timeout 1200 eqy -j 2 -f -d eqy "$DSY_ROOT/$proof" > "$out/$id.eqy.log" 2>&1) &&
-        grep -q 'DONE (PASS, rc=0)' "$out/$id.eqy.log"; then
+    local run=(eqy -j 2)
+    [ "$tool" = sby ] && run=(sby)
+    if (cd "$copy" && timeout 1800 "${run[@]}" -f -d "$tool" "$DSY_ROOT/$proof" > "$log" 2>&1) &&
+        grep -q 'DONE (PASS, rc=0)' "$log"; then
       echo "EQUIVALENT $id $unit by $proof"
     else
-      echo "UNPROVED $id $unit ($proof, see $out/$id.eqy.log)"
+      echo "UNPROVED $id $unit ($proof, see $log)"
     fi
     rm -rf "$copy"; return
   fi

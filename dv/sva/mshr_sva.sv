@@ -173,6 +173,8 @@ module dsy_mshr_sva #(
   else $error("mshr: waiting read on a half that is never fetched");
 
   // Every waiting read is kept, answered once and only while it waits
+  assert property (@(posedge clk) disable iff (!rst_n) ma_valid && ma_rd_valid |-> ma_rd_src < NUM_SRCS)
+  else $error("mshr: waiting read from source %0d, which has no response credit", ma_rd_src);
   assert property (@(posedge clk) disable iff (!rst_n) merge && ma_rd_valid |-> !(&ma_occ))
   else $error("mshr: read merged into a full list");
   assert property (@(posedge clk) disable iff (!rst_n)
