@@ -12,7 +12,8 @@ Every such property but one (the ingress wait bound, below) is also written as
 a concurrent assertion in the unit's bound checker in ``dv/sva``, so it runs in
 every simulation of the unit, at the full size.
 
-``make formal`` runs every ``.sby`` file under ``formal/``, as many at a time
+``make formal`` runs every ``.sby`` file under ``formal/`` but the mutant
+proofs in ``formal/mutants`` (see Mutant proofs, below), as many at a time
 as there are cores, and prints one line per proof and a tally. It fails when
 any proof fails, ends without a verdict or runs past its time limit (600 s
 each, ``FORMAL_TIMEOUT``). A bounded proof (mode ``bmc``) shows that no
@@ -153,3 +154,60 @@ line from the one-recall check, and the known-issues list carries it.
 ``make model`` on the same RTL passed in 242 s, with every model
 free of errors and every model with a rule switched off giving its expected
 counterexample. The parity run took 112 s of that.
+
+Mutant proofs
+-------------
+
+A row of the mutant table that no test can catch may be proved equivalent to
+the tree instead. Its test column then names a proof, ``eqy:`` for an eqy
+equivalence check or ``sby:`` for a miter in SymbiYosys. ``make mutants``
+applies the row to a copy of the tree, links the tree as ``gold`` and the copy
+as ``gate``, and runs the proof with a limit of 1800 s. A proof that fails,
+ends without a verdict or runs out of time leaves the row undecided, and the
+target fails. Six rows are proved by eqy (M04, M18, M21, M23, M24 and M27),
+and each ``.eqy`` file says why the changed logic is never observed.
+
+M11 widens the generate condition of ``credit_seen`` in the MSHR file from
+``gs < NUM_SRCS`` to ``gs <= NUM_SRCS``, so the mutated file also builds the
+bit of source NUM_SRCS, from a select past the end of ``rsp_credit``. That bit
+is read only for a deferred half whose source is NUM_SRCS, and no read from
+such a source ever reaches a list of waiting reads. eqy cannot prove this,
+because its induction starts from any state, including one in which a list
+or ``half_dsrc_q`` already holds source NUM_SRCS. So we prove M11 with the
+miter ``formal/mutants/M11.sby``, in the way mcy checks a mutant:
+
+- Both MSHR files are built at 32 entries, with every other parameter at its
+  default (8 client ports, so NUM_SRCS is 11). They get the same inputs, start
+  in the same state and are reset in the first cycle.
+- Every register of both copies is made an output (Yosys ``expose -dff``), and
+  one assertion requires every output and every register of the two copies to
+  agree in every cycle.
+- The undefined bit of the mutated copy is replaced by a free value in every
+  cycle (``setundef -anyseq``), so both readings of it are covered.
+- A checker bound into each copy (``formal/mutants/dsy_mshr_src_fv.sv``)
+  asserts that every occupied slot of the waiting-read lists, the read just
+  taken from a list and every deferred half (``half_wait_q`` set) hold a
+  source below NUM_SRCS. These are the invariants that the induction needs.
+- The only assumption is that a read stored by an allocation or a merge
+  (``ma_valid`` and ``ma_rd_valid``) comes from a source below NUM_SRCS
+  (``ma_rd_src``). ``cmt_src`` is left free, because it also carries the
+  slice's own sources, such as the repair (15), and the MSHR file only compares
+  it. The MSHR checker ``dv/sva/mshr_sva.sv`` asserts the same rule on
+  ``ma_rd_src`` in every simulation.
+
+The proof is a k-induction of depth 2 from reset, solved by bitwuzla, because
+yices had not finished the first step after ten minutes. To show that the
+miter can fail, we ran it as a bounded check with the source assumption and
+the checker's assertions removed. It failed at step 5, after a read of source
+11 was stored in the first cycle out of reset.
+
+=========================  ===========  ==========================================  =======
+Proof                      Kind         Result                                      Time
+=========================  ===========  ==========================================  =======
+``M11`` (32 MSHRs)         unbounded    proved equivalent                           277 s
+=========================  ===========  ==========================================  =======
+
+The time is from ``MUTANTS=M11 make mutants`` on the shared machine (load
+average about 13 on 8 cores). Building the model took 67 s of it. The base case
+then passed in 10 s and the induction step in 210 s, run side by side. In the whole ``make mutants`` run, with two
+rows at a time, the same proof took 423 s.

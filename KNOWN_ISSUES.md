@@ -20,8 +20,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
 
 ## Mutants
-- `make mutants` runs outside CI, because it fails on M11 (MSHR file), which survives. The whole run took 952 s, three rows at a time on eight cores shared with two synthesis runs. Of the 30 rows, 21 were killed by the test in their row, 6 were proved equivalent (M04, M18, M21, M23, M24, M27), 2 are waived (M08, M14) and M11 survived every test of the MSHR bench. No row failed to build.
-- M11 builds `credit_seen` for source NUM_SRCS from a select past the end of `rsp_credit`, so the bit is undefined. Read as 0 it gives back the original logic, and read as 1 it lets a half whose deferred answer belongs to source NUM_SRCS be reworked before that source has response space. No port or internal requester uses that source, so no test can reach it. An eqy proof by induction is not enough on its own, because the induction starts from any state, also one where the list of waiting reads or `half_dsrc_q` holds source NUM_SRCS. The invariant that every waiting read in the list and every deferred half names a source below NUM_SRCS must be proved first, and that has not been written. An eqy run with `ma_rd_src` held below NUM_SRCS and the undefined bit set to 1 made 21,152 partitions at full size and was stopped after 18 minutes, with 4,744 proved and none failed. Built with four MSHRs, the partition of `rework_req` failed at once, from a start state with `half_wait_q` set and `half_dsrc_q` at 11 (NUM_SRCS with eight ports), which is the state the invariant would rule out.
+- `make mutants` runs in `.ci/run` after `make formal`. The whole run took 2730 s with two rows at a time (`MUTANT_JOBS=2`) on eight cores shared with other work (see CI time).
+- M11 (MSHR file) is proved equivalent at 32 MSHRs, the lower end of the range, and a proof at the default 128 has not been tried. The proof assumes that every read the MSHR file stores comes from a source below NUM_SRCS. The MSHR checker asserts that in every simulation, but no proof covers the commit stage that drives those reads. That assertion has run in the eleven MSHR unit tests and in thirteen top-level tests of the default build, all passing, but not yet in a whole `make test`.
+- A row is found by its text only where that text is unique in its file. The text of M02 also appears 36 lines above it in the ordering queue, so when two port lines were added above it the row was renumbered by hand from line 604 to 606.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
@@ -36,7 +37,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` took 1472 s on a clean clone here (eight cores, no other load), inside the half-hour aim, but most of it is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over half an hour. It has not been timed on two cores.
+- Before `make mutants` joined it, `.ci/run` took 1472 s on a clean clone here (eight cores, no other load), inside the half-hour aim, but most of it is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over half an hour. With the mutant run added, CI is well over the half-hour aim on eight cores too. `.ci/run` has not been timed with `make mutants`, nor on two cores.
 
 ## Design weaknesses found and not yet fixed
 - An entry parked on a locked way (WAIT_WAY) wakes on every MSHR free in its set, also the free of an MSHR that held another partition's way, so n parked entries of one set can spend up to n tag slots per free.

@@ -52,7 +52,7 @@ the small build, and a line of `dv/top/tests.list` names its build
 ## Test command
 
 ```
-make lint elab test coverage formal
+make lint elab test coverage formal mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both shipped builds, `make elab`
@@ -64,15 +64,15 @@ and cover points, and `make coverage` merges the counts of every passing test
 and fails under 90% of the RTL's lines or branches or on a cover point that was
 never hit (test plan, section Coverage). `make formal` runs the SymbiYosys
 proofs described in the formal proofs document, one per core, prints a line
-per proof and a tally, and fails on any failed or undecided proof. `.ci/run`
-runs these five targets.
+per proof and a tally, and fails on any failed or undecided proof. `make
+mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test
+bugs). It applies each row to a copy of the tree and runs the test, or the
+eqy or SymbiYosys equivalence proof, that the row names, one row at a time
+for every two cores (`MUTANT_JOBS`). It prints one line a row and a tally,
+and fails on a row that survives, does not build or is not decided, and on
+more than two waivers. `.ci/run` runs these six targets in this order.
 
-`make model` runs the protocol models and `make mutants` the mutant table
-(`dv/mutants/mutants.tsv`, deliberate test bugs), both outside CI. `make
-mutants` applies each row to a copy of the tree and runs the test or the eqy
-equivalence proof that the row names, prints one line a row and a tally, and
-fails on a row that survives, does not build or is not decided, and on more
-than two waivers.
+`make model` runs the protocol models, outside CI.
 
 ## Features
 
@@ -180,7 +180,7 @@ same way, with every port given the slice's 30% share of the period.
 | Synthesis at 128 KiB, cells | none | not finished | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +394.6 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +794.0 ps | `make time_unit UNIT=hod` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 6 proved equivalent (M04, M18, M21, M23, M24, M27), 2 waived (M08, M14), M11 survived (see the known-issues file), 952 s for the whole table | `make mutants` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 2730 s for the whole table with `MUTANT_JOBS=2` on a shared machine | `make mutants` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 99.8% of lines, 99.6% of branches, no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
