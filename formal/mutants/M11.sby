@@ -4,13 +4,14 @@
 # The mutant adds credit_seen[NUM_SRCS], a select past the end of rsp_credit. It is left
 # free in every cycle, so both readings of the undefined bit are covered. The bit is read
 # only by a deferred half whose source is NUM_SRCS, so each copy carries a bound checker
-# that keeps every stored source below NUM_SRCS, and the miter compares every register
-# as well as every output to make the induction hold.
+# asserting that every stored source is below NUM_SRCS, and the miter compares every
+# register as well as every output to make the induction hold.
 
 [options]
 mode prove
 depth 2
 
+# Yices had not finished the first step after ten minutes
 [engines]
 smtbmc bitwuzla
 
@@ -19,6 +20,8 @@ read_slang -I gold/rtl/include gold/rtl/common/dsy_fifo.v gold/rtl/common/dsy_ra
 prep -flatten -top dsy_mshr
 memory_map
 opt -fast
+# Three register inputs come out undefined in each copy (the next values of aux_valid_q,
+# u_fill.job_valid_q and u_fetch.out_valid_q). Left free, they only add behaviour to check.
 setundef -anyseq
 rename dsy_mshr dsy_mshr_gold
 design -stash gold
