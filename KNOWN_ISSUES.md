@@ -11,6 +11,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Coverage
 - Verilator's line counts are per statement block, not per source line, so the 99.8% of `make coverage` is of 1,642 blocks. The missed blocks and branches (three blocks of the commit stage, one branch each of the data bank, maintenance engine, write-back buffer and registers) are listed by the target and have no test or exclusion yet.
 
+- `make coverage` has not been run since the failed-fetch mark, the exact way-waiter wake-up and the way-lock history were added, so the figures above are of the earlier RTL.
+
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
