@@ -91,6 +91,9 @@ Features
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
        top/host_random, hod/*, tag_host/*
      - ``c_wait_recall``, ``c_recall_to_shared``
+   * - Maintenance over lines the host holds
+     - top/host_maint_held, top/host_maint_random
+     - none, the tests check every record of the held lines
    * - Directory eviction
      - top/host_dir_evict, top/dr5_dir_set_pair,
        top/host_directory_set_race
@@ -102,7 +105,8 @@ Features
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
-       top/dr13_dir_parity, top/err_poison_flip, data_array/ecc_random
+       top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
+       data_array/ecc_random
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
      - top/mem_errors, top/err_memory, top/axi_errors, top/malformed

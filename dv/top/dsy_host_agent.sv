@@ -177,6 +177,7 @@ module dsy_host_agent (
       h.dirty = 0;
     end
     h.recalls++;
+    host_rcl_audit_q.push_back(line);
     st_host_recall++;
     host_dir_recalls++;
     host_rcl_log_cycle.push_back(cycle);
@@ -360,10 +361,14 @@ module dsy_host_agent (
 
       // Watchdog on host work
       if (host_busy_lines() == 0) host_last_progress = cycle;
-      else if (cycle - host_last_progress > host_stall_limit)
+      else if (cycle - host_last_progress > host_stall_limit) begin
+        $display("host channels: request valid %b ready %b, write-back valid %b ready %b", req_valid,
+                 req_ready, wb_valid, wb_ready);
+        host_ref_dump();
         host_fail(host_req_out.size() > 0 ? host_req_out[0].line : 41'h0, $sformatf(
                   "host watchdog: no host progress for %0d cycles, %0d requests pending",
                   host_stall_limit, host_pending_count));
+      end
     end
   end
 

@@ -123,6 +123,12 @@ longint host_ack_log_cycle[$];
 bit [40:0] host_ack_log_line[$];
 bit [2:0] host_ack_log_op[$];
 
+// Recalls are decided at WAIT_RECALL send-backs, by directory set. A recall of
+// a directory eviction names another line of the set, so we count per set.
+int host_rcl_decided[int];
+int host_rcl_taken[int];
+bit [40:0] host_rcl_audit_q[$];
+
 function automatic dsy_host_line host_line(bit [40:0] line);
   if (!host_lines.exists(line)) begin
     host_lines[line] = new;
@@ -290,6 +296,48 @@ function automatic int host_held_lines();
   return n;
 endfunction
 
+// Maintenance reads no directory, so a step must never wait for a recall
+function automatic void host_sendback(cs_rec_t rec);
+  int dset = int'(rec.line[10:0]);
+  if (rec.sb_reason != WAIT_RECALL) return;
+  if (rec.src == 4'(SRC_MAINT_TB)) host_fail(rec.line, "a maintenance step was sent back to wait for a recall");
+  if (host_rcl_decided.exists(dset)) host_rcl_decided[dset]++;
+  else host_rcl_decided[dset] = 1;
+endfunction
+
+// Recalls the agent took, checked after the commits of the same cycle
+function automatic void host_recall_audit();
+  while (host_rcl_audit_q.size() > 0) begin
+    bit [40:0] line = host_rcl_audit_q.pop_front();
+    int dset = int'(line[10:0]);
+    if (host_rcl_taken.exists(dset)) host_rcl_taken[dset]++;
+    else host_rcl_taken[dset] = 1;
+    if (!host_rcl_decided.exists(dset) || host_rcl_taken[dset] > host_rcl_decided[dset])
+      host_fail(line, $sformatf(
+                "recall number %0d of directory set %0d, only %0d send-backs waited for a recall there",
+                host_rcl_taken[dset], dset, host_rcl_decided.exists(dset) ? host_rcl_decided[dset] : 0));
+  end
+endfunction
+
+// Host work in flight, printed when the host watchdog fires
+function automatic void host_ref_dump();
+  int n = 0;
+  $display("  host: %0d requests pending, %0d evicts, %0d requests and %0d messages not yet sent, %0d completions open",
+           host_pending_count, host_evicting_count, host_req_out.size(), host_wb_out.size(),
+           host_compl_q.size());
+  foreach (host_lines[l])
+  if (host_lines[l].pending != HREQ_NONE || host_lines[l].evicting || host_lines[l].answers_open > 0)
+    if (n++ < 16) begin
+      bit [47:0] k = pend_key(num_ports + 2, 1'b1, l);
+      $display("  host line %h: %s pending %s since %0d, evicting %0d, answers open %0d, last sent back %0d at %0d",
+               l, host_lines[l].state.name(), host_lines[l].pending.name(), host_lines[l].t_request,
+               host_lines[l].evicting, host_lines[l].answers_open,
+               last_sb_reason.exists(k) ? last_sb_reason[k] : -1,
+               last_sb_cycle.exists(k) ? last_sb_cycle[k] : -1);
+    end
+  sb_dump();
+endfunction
+
 // Reset discards the agent's cache together with the slice's
 function automatic void host_ref_reset();
   host_lines.delete();
@@ -304,4 +352,7 @@ function automatic void host_ref_reset();
   host_evicting_count = 0;
   host_dir_grants = 0;
   host_dir_recalls = 0;
+  host_rcl_decided.delete();
+  host_rcl_taken.delete();
+  host_rcl_audit_q.delete();
 endfunction

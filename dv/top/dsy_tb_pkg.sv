@@ -554,6 +554,7 @@ package dsy_tb_pkg;
         iso_sent_back++;
       last_sb_reason[k] = rec.sb_reason;
       last_sb_cycle[k]  = rec.cyc;
+      host_sendback(rec);
       st_sb++;
       st_sb_reason[rec.sb_reason]++;
       return;
@@ -869,6 +870,7 @@ package dsy_tb_pkg;
   // Drain the event queues in a fixed order: commits first, then responses
   function automatic void sb_process();
     while (cs_q.size() > 0) sb_commit(cs_q.pop_front());
+    host_recall_audit();
     while (cp_rsp_q.size() > 0) begin
       cp_rsp_t b = cp_rsp_q.pop_front();
       if (cp_cur_beats[b.port].size() > 0 &&

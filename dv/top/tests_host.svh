@@ -943,3 +943,122 @@ task automatic t_dr13_dir_parity();
   host_final_check();
   host_stats();
 endtask
+
+// A directory parity error in the entry of a line whose recall is outstanding.
+// The older recall stands: no second recall of the line, the error is logged
+// once, and the operation waits for the older recall's answer. In the third
+// variant a write to another line of the set meets the bad entry first.
+task automatic t_host_parity_recall_open();
+  localparam bit [11:0] REG_ERR_ADDR_LO = 12'h040;
+  localparam bit [11:0] REG_ERR_ADDR_HI = 12'h044;
+  int flip_bits[5] = '{33, 3, 30, 35, 32};
+  wait_ready();
+  host_dir_evicts_exp = 0;
+  reg_write(REG_ERR_CTRL, 32'h1);
+  for (int round = 0; round < 6; round++) begin
+    int variant = round % 3;
+    int dset = 1460 + round;
+    bit [40:0] a = hline(dset, 0);
+    bit [40:0] n = hline(dset, 1);
+    bit [40:0] m = hline(dset, 2);
+    bit [40:0] logged = (variant == 2) ? m : a;
+    int way = -1;
+    int recalls_a, recalls_m;
+    bit shared, shared_a, shared_m;
+    bit [31:0] uncorr0, uncorr, info, addr_lo, addr_hi, irq_status;
+    longint t0;
+    dsy_req first, meet;
+
+    // The host holds a exclusive and n shared
+    host_cmd(HCMD_RU, a);
+    if (round % 2 == 0) host_cmd(HCMD_STORE, a);
+    host_cmd(HCMD_RS, n);
+    host_quiesce();
+    reg_read(REG_ERR_UNCORR, uncorr0);
+
+    // The evict of n waits in the channel ahead of the answer, which the host delays
+    host_hold_wb = 1'b1;
+    host_cmd(HCMD_EVICT, n);
+    while (host_cmd_q.size() > 0) @(posedge clk);
+    host_recall_delay = 3000;
+    t0 = cycle;
+    if (variant == 1) first = gpu_read(round % NUM_PORTS, a, round[1], 1'b1, 3'(0));
+    else first = gpu_write(round % NUM_PORTS, a, round[1], {rand_mask32(), rand_mask32()}, 3'(0));
+    while (host_line(a).answers_open == 0) begin
+      @(posedge clk);
+      if (cycle - t0 > 5000) host_fail(a, "recall not taken");
+    end
+    wait_cycles(100);
+
+    // Flip a bit of a's entry while its only operation is parked
+    for (int w = 0; w < DIR_WAYS; w++) begin
+      bit [35:0] e = dir_entry(w, dset);
+      if ((e[31:30] != 0 || e[33]) && e[29:0] == a[40:11]) way = w;
+    end
+    if (way < 0) host_fail(a, "no directory entry holds the line with the recall");
+    dir_flip(way, dset, flip_bits[round%5]);
+    $display("parity round %0d: flipped bit %0d of directory set %0d way %0d, recall of %h outstanding",
+             round, flip_bits[round%5], dset, way, a);
+
+    // The evict of n wakes the parked operation, or a write to m meets the entry first
+    if (variant == 2) begin
+      meet = gpu_write((round + 1) % NUM_PORTS, m, 1'b0, {rand_mask32(), rand_mask32()}, 3'(0));
+      wait_cycles(200);
+    end
+    host_hold_wb = 1'b0;
+    wait_closed(first, 20000);
+    if (variant == 2) wait_closed(meet, 20000);
+    drain();
+    host_quiesce();
+    host_recall_delay = 0;
+
+    // One recall of a, and one error recall of m in the third variant
+    recalls_a = host_recalls_since(a, t0, shared_a);
+    recalls_m = host_recalls_since(m, t0, shared_m);
+    if (recalls_a != 1)
+      host_fail(a, $sformatf("%0d recalls of the line, expected the outstanding one only", recalls_a));
+    if (shared_a != (variant == 1)) host_fail(a, "the recall changed kind");
+    if (recalls_m != ((variant == 2) ? 1 : 0) || (recalls_m == 1 && shared_m))
+      host_fail(m, $sformatf("%0d recalls of the line that met the bad entry", recalls_m));
+    if (host_line(a).state != ((variant == 1) ? HS_S : HS_I))
+      host_fail(a, "host state after the older recall's answer");
+
+    // Logged once as uncorrectable from DIR, with the meeting operation's line
+    reg_read(REG_ERR_UNCORR, uncorr);
+    reg_read(REG_ERR_INFO, info);
+    reg_read(REG_ERR_ADDR_LO, addr_lo);
+    reg_read(REG_ERR_ADDR_HI, addr_hi);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    $display("  error log: uncorrectable %0d, info %h, address %h, irq status %h", uncorr, info,
+             {addr_hi[15:0], addr_lo}, irq_status);
+    if (uncorr != uncorr0 + 1) sb_fail("directory parity error not counted once as uncorrectable");
+    if (!info[31] || !info[16] || info[10:8] != 3'd3)
+      sb_fail("last error is not an uncorrectable directory error");
+    if ({addr_hi[15:0], addr_lo} >> 7 != 48'(logged))
+      sb_fail("logged address is not the line of the operation that met the entry");
+    if (!irq_status[0] || irq !== 1'b1) sb_fail("no uncorrectable-error interrupt");
+    reg_write(REG_IRQ_STATUS, 32'h1);
+    reg_write(REG_ERR_CTRL, 32'h1);
+
+    // After a RecallToShared the directory holds a shared, so a write recalls it
+    if (variant == 1) begin
+      t0 = cycle;
+      void'(gpu_write(round % NUM_PORTS, a, 1'b0, {rand_mask32(), rand_mask32()}, 3'(0)));
+      drain();
+      host_quiesce();
+      if (host_recalls_since(a, t0, shared) != 1 || shared || host_line(a).state != HS_I)
+        host_fail(a, "a write after the answer did not recall the shared line to invalid");
+    end
+
+    // Every line of the set works normally afterwards
+    host_cmd(HCMD_RU, a);
+    host_cmd(HCMD_RS, m);
+    host_quiesce();
+  end
+  host_final_check();
+  host_stats();
+endtask
+
+`DSY_TEST("host_parity_recall_open", t_host_parity_recall_open())
+
+`include "tests_host_maint.svh"
