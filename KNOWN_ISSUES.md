@@ -7,7 +7,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
 - `top/host_maint_random@72` fails. An invalidating set walk and a host request that must bring its line in can livelock. The request fetches the line, the walk waits for the fill and then drops the line, the request is sent back and fetches again, and the walk repeats the set step because the set again holds a line in scope. Neither the command nor the request finishes. On seed 72 the command is not done within the test's limit of 60,000 cycles, with no host progress for the last 38,000 of them, and on seeds 74 and 75 the host watchdog fires after 40,000 cycles without host progress (line 5dd800 of seed 75 goes round every 228 cycles). The same traffic with `+hm_commands=0` passes. An atomic that misses waits for its fill in the same way and is likely exposed too. On the small build the first command of seed 77 was not done after 400,000 cycles, which was not traced further.
 - By the specification, maintenance acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. top/host_maint_held checks that every command over held lines finishes without a recall, writes back and drops only the slice's copies, leaves the directory tracking the host's copies, and that the host's data reach memory once they are recalled. top/host_maint_random runs every kind and scope under GPU and host traffic.
-- host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 420 s of simulation in all on a loaded machine, 164 s of it in the two that fail.
+- host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
 ## Coverage
 - Verilator's line counts are per statement block, not per source line, so the 99.8% of `make coverage` is of 1,642 blocks. The missed blocks and branches (three blocks of the commit stage, one branch each of the data bank, maintenance engine, write-back buffer and registers) are listed by the target and have no test or exclusion yet.
