@@ -29,6 +29,11 @@ ${DSY_ROOT}/rtl/data/dsy_atomic_stage.v
 ${DSY_ROOT}/rtl/data/dsy_data_modify.v
 ${DSY_ROOT}/rtl/data/dsy_data_word.v
 ${DSY_ROOT}/rtl/data/dsy_data_bank_queue.v
+${DSY_ROOT}/rtl/data/dsy_data_bank_issue.v
+${DSY_ROOT}/rtl/data/dsy_data_bank_read.v
+${DSY_ROOT}/rtl/data/dsy_data_bank_merge.v
+${DSY_ROOT}/rtl/data/dsy_data_bank_scrub.v
+${DSY_ROOT}/rtl/data/dsy_data_bank_event.v
 ${DSY_ROOT}/rtl/data/dsy_data_bank.v
 ${DSY_ROOT}/rtl/data/dsy_data_mop.v
 ${DSY_ROOT}/rtl/data/dsy_data_rsp_join.v

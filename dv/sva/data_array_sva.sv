@@ -131,9 +131,7 @@ module dsy_data_bank_sva #(
     input logic mop_cand_valid,
     input logic [ROW_W-1:0] mop_cand_row,
     input logic scrub_take,
-    input logic scrub_valid_q,
-    input logic scrub_push,
-    input logic [3:0] scrub_slot
+    input logic scrub_valid_q
 );
 
   // Queue and victim buffer
@@ -190,6 +188,16 @@ module dsy_data_bank_sva #(
   else $fatal(1, "bank: commit-stage access to a sector whose MSHR work is still waiting");
   assert property (@(posedge clk) disable iff (!rst_n) scrub_take |-> scrub_valid_q)
   else $fatal(1, "bank: scrub issued from an empty slot");
+
+endmodule
+
+module dsy_data_bank_scrub_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic scrub_push,
+    input logic [3:0] scrub_slot
+);
+
   assert property (@(posedge clk) disable iff (!rst_n) scrub_push |-> scrub_slot < 4)
   else $fatal(1, "bank: scrub queue overflow");
 
@@ -399,7 +407,12 @@ bind dsy_data_bank dsy_data_bank_sva #(
     .mop_cand_valid(mop_cand_valid),
     .mop_cand_row(mop_cand_row),
     .scrub_take(scrub_take),
-    .scrub_valid_q(scrub_valid_q),
+    .scrub_valid_q(scrub_valid_q)
+);
+
+bind dsy_data_bank_scrub dsy_data_bank_scrub_sva u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
     .scrub_push(scrub_push),
     .scrub_slot(4'(scrub_slot))
 );

@@ -108,6 +108,12 @@ localparam DOP_ATOMIC = 2'd3;
 localparam MOP_FILL = 1'b0;
 localparam MOP_READ = 1'b1;
 
+// Where a data bank sends the sector it has read
+localparam BANK_DEST_NONE = 2'd0;
+localparam BANK_DEST_RSP = 2'd1;
+localparam BANK_DEST_VIC = 2'd2;
+localparam BANK_DEST_MOP = 2'd3;
+
 // Error event sources, one event port each at the registers
 localparam NUM_ERR_SRCS = 6;
 localparam ERRSRC_REQ = 0;
