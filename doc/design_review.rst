@@ -143,10 +143,10 @@ First review
        and the repair writes the old value over it. An atomic on an
        uncorrectable word re-encodes the garbage and hides the poison.
      - High
-     - The repair is a scrub read-modify-write appended to the bank queue,
-       which reads again at its turn. A read-modify-write over an
-       uncorrectable word writes the poison codeword, and so does an atomic,
-       which answers with poison.
+     - The repair is a scrub read-modify-write held in the bank's scrub
+       queue, which reads the row again when it issues. A read-modify-write
+       over an uncorrectable word writes the poison codeword, and so does an
+       atomic, which answers with poison.
      - Data-array unit tests with injected single and double bit errors
        (``dr11_corr_write``, ``dr11_uncorr_partial``). For the atomic half,
        ``dr11_atomic``: an atomic on an uncorrectable word answers poison and

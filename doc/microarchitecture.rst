@@ -293,13 +293,25 @@ Data array
 cycle. The bank of a sector is ``{sector, way[0] ^ set[0]}``. Per bank, work
 is done in the order presented, so every row sees commit order. Victim reads
 of a commit (``dop_vic_*``) are placed in the bank queues ahead of the
-operation's own access. A read returns the whole half on ``da_rsp_*`` with one
-poison bit per 64-bit word. ``dop_vmask`` gives the bytes valid before the
-access, which bounds the ECC check and the read-modify-write merge.
+operation's own access. Every read and atomic holds one of eight response
+slots from commit until its response leaves, and every bank is closed while
+all eight are held. A read returns its half on ``da_rsp_*`` with one poison
+bit per 64-bit word. Only the sectors that ``dop_mask`` touches are read, and
+the other sector of the half comes back as zero with its poison bits clear.
 
-``mop_*`` carries MSHR work with a valid and ready handshake: a fill writes
+``dop_vmask`` gives the bytes valid before the access. A read checks every
+word of its sectors that holds a valid byte. A write checks only the words in
+which it leaves a valid byte unwritten. A sector write with such a word is a
+read-modify-write, which merges the new bytes in the correct stage and writes
+the words it changes three cycles after its issue. A sector write without one is a
+plain write, done in its issue cycle. For example, a 4-byte write into a word
+whose other four bytes are valid is a read-modify-write, while the same write
+into a word with no other valid byte is a plain write.
+
+``mop_*`` carries MSHR work with a valid and ready handshake. A fill writes
 the bytes whose ``mop_keep`` bit is clear and returns the merged half on
-``mrs_*``; a read returns the half. A poisoned fill word, or a kept word that
+``mrs_*``, and a read returns the half. Results leave on ``mrs_*`` in arrival
+order, once both sectors of the half are done. A poisoned fill word, or a kept word that
 is uncorrectable, is written as the poison codeword and returned poisoned.
 Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle.
 MSHR work is kept in arrival order in eight slots, and each bank is offered
@@ -318,22 +330,34 @@ stays uncorrectable under any single further error. A weight-two pattern would
 not do that, because a flip of one of its own two bits leaves a weight-one
 syndrome, which decodes as a correctable check-bit error.
 
-Every bank access that finds an ECC error is one event. The array counts the
-events of each cycle on ``err_corr_cnt`` and ``err_uncorr_cnt`` (up to eight)
-and logs one of them on ``err_*``, so none is dropped. A plain read that
+Every bank access that finds an ECC error is one event, except a scrub. The
+array counts the events of each cycle on ``err_corr_cnt`` and
+``err_uncorr_cnt`` (up to eight) and logs one of them on ``err_*``, an
+uncorrectable one first and the lowest bank first within a kind, so none is
+dropped. The logged address is that of the first uncorrectable word of the
+sector, or else of the first corrected one.
+
+A read that writes nothing (a client read, a victim read or an MSHR read) and
 corrects a word queues a scrub of its row, merged with a scrub of the same row
-that is already waiting. Each bank holds four scrubs. A plain read issues only
-while the bank has room for the scrubs of itself and the two reads ahead of it
-in the bank pipeline, and otherwise the waiting scrubs go first, so no scrub is
-ever dropped. A scrub that has waited ``SCRUB_WAIT`` cycles closes the bank to
+that is already waiting. The scrub is a read-modify-write that checks only the
+words that were corrected and rewrites those that still hold an error. Each
+bank holds four scrubs. Such a read, and an atomic, issue only while the bank
+has room for the scrubs of itself and the two reads ahead of it in the bank
+pipeline, and otherwise the waiting scrubs go first, so no scrub is ever
+dropped. Scrubs also take the cycles in which the bank has no queue or MSHR
+work. A scrub that has waited ``SCRUB_WAIT`` (64) cycles closes the bank to
 the commit stage until it has issued.
+
+A scrub logs nothing, because the read that queued it has logged its words.
+A word that has gone uncorrectable between that read and the scrub is
+rewritten as the poison codeword, and the next read of it logs the error.
 
 Bank pipeline
 ~~~~~~~~~~~~~
 
 Each bank is a one-port RAM of four 72-bit words a row (one macro per word, so
 a whole word is written without a read) behind its in-order queue. An entry
-that finds the queue empty is issued in its arrival cycle. Cycles are counted
+that finds the queue empty can issue in its arrival cycle. Cycles are counted
 from the issue cycle *t*, in which the RAM is read or a plain write is done:
 
 ======  ==================  ==================================================
@@ -350,6 +374,23 @@ t+4     ALU stage 2         floating-point add and leading-zero count
 t+5     ALU stage 3         normalization, rounding, merge into the word
 t+6     atomic write        encode and write of the atomic's word
 ======  ==================  ==================================================
+
+``dsy_data_bank`` holds the four RAMs, the port that the stages share and the
+victim buffer, and connects one module per stage:
+
+========================  ======================================================
+Module                    Work
+========================  ======================================================
+``dsy_data_bank_queue``   in-order queue of commit-stage work, victim read first
+``dsy_data_bank_issue``   choice of queue, MSHR or scrub work, row hazards,
+                          codewords of a plain write
+``dsy_data_bank_read``    issue and syndrome stage registers, syndromes
+``dsy_data_bank_merge``   correct stage, forwarding, byte merge, write stage of
+                          a read-modify-write
+``dsy_atomic_stage``      atomic ALU stages and the atomic's write
+``dsy_data_bank_scrub``   scrub queue
+``dsy_data_bank_event``   ECC event of the correct stage
+========================  ======================================================
 
 A read, and the old value of an atomic, reach ``da_rsp_*`` three cycles after
 ``dop_valid`` when the bank is idle, so atomics answer as fast as reads and
@@ -392,10 +433,11 @@ word is written back as the poison codeword and answered with its poison bit
 set. The response is the sector with the old word in its lanes, as for a
 read, and the client port shifts it to bit 0.
 
-``dsy_atomic_alu`` has one input register and three logic stages, so a result
-leaves four cycles after its operation enters (``in_valid`` at the correct
-stage, ``out_valid`` at the atomic write). It works on the low-aligned operand
-and merges the new value back into the lanes of the old word. Floating-point
+``dsy_atomic_alu`` has an input register and three logic stages, each ending
+in a register, so a result leaves four cycles after its operation enters
+(``in_valid`` at the correct stage, ``out_valid`` at the atomic write). It
+works on the low-aligned operand and merges the new value back into the lanes
+of the old word. Floating-point
 operands are unpacked into one form for all three formats (the format's own
 biased exponent in 8 bits and a 24-bit significand), added with guard, round
 and sticky bits, and rounded to nearest even at the last fraction bit of their

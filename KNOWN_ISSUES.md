@@ -46,3 +46,4 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
+- A scrub reports no ECC event, while the register specification (Error log) counts every bank access that finds an error. The words a scrub rewrites were counted by the read that queued it, but a word that gains a second flipped bit between that read and its scrub is rewritten as the poison codeword without an event and is counted only at its next read. This was found by reading the RTL and no test drives it.

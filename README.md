@@ -99,13 +99,13 @@ What works in this release, each covered by the tests named in the test lists:
   per bank, read-modify-write, fill merge under the byte mask, poison
   codewords, every ECC event counted and every corrected word scrubbed
   through a four-deep scrub queue per bank.
-- Far atomics in the data array's read-modify-write path, one pipelined ALU per
-  bank: int32 and int64 add, signed and unsigned min and max, and, or, xor,
-  exchange and compare-swap, and fp32, fp16 and bf16 add, min and max with
-  round to nearest even and subnormals kept. An atomic's result is forwarded
-  to the next access of its row, an atomic that misses fetches its half and
-  runs when the fill is in, and an atomic on an uncorrectable word leaves the
-  poison codeword and answers poison. The ALU is checked against vectors from
+- Far atomics in the data banks, one pipelined ALU per bank after the
+  correct stage: int32 and int64 add, signed and unsigned min and max, and,
+  or, xor, exchange and compare-swap, and fp32, fp16 and bf16 add, min and
+  max with round to nearest even and subnormals kept. An atomic's result is
+  forwarded to a read or atomic of its row that follows closely, an atomic
+  that misses fetches its half and runs when the fill is in, and an atomic on
+  an uncorrectable word leaves the poison codeword and answers poison. The ALU is checked against vectors from
   Berkeley SoftFloat (`scripts/gen_atomic_vectors.py`), alone and through a
   data bank.
 - The MSHR file (128 entries, 256 reads in flight, secondary-miss merging,
