@@ -1,5 +1,4 @@
-// Read stages of one data bank: the issued operation as it passes the RAM read and the
-// syndrome stage, with the raw words and their syndromes for the correct stage
+// RAM read and syndrome stages of one data bank
 module dsy_data_bank_read (
     clk,
     rst_n,
