@@ -255,8 +255,8 @@ Second reading
        can start. The earlier plan of retrying such an entry in idle issue
        slots was dropped for this.
      - Ordering-queue checker (pool count and membership) and unit testbench
-       (occupancy plus pool against the model).
-     - Top-level ``r2_5_recall_pool``: 16 sys-scope reads of one partition
+       (occupancy plus pool against the model). Top-level
+       ``r2_5_recall_pool``: 16 sys-scope reads of one partition
        parked on recalls that the host answers after 5,000 cycles, while
        gpu-scope hits of that partition keep their unloaded latency.
    * - R2-6

@@ -179,7 +179,7 @@ scheduler. The ingress testbench checks admission shares at 4:2:1:1 to 2%.
 ================  ======================================================  ======
 Test              What it checks                                          Result
 ================  ======================================================  ======
-weights_low       weights 1 and 2 (and 0 as 1), 200,000 cycles           pass
+weights_low       weights 1 and 2 (and 0 as 1), 200,000 cycles            pass
 weights_high      weights 254 and 255, 10% of grants not taken            pass
 weights_mixed     weights 1 to 255, random cost 1 or 2, 20% not taken     pass
 cost_two          cost 2 everywhere, weights 1 to 255                     pass

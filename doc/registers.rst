@@ -35,47 +35,47 @@ WO      write only, reads return zero
 Register map
 ------------
 
-======================  ===========  ======  ===========  =========================================
-Offset                  Name         Access  Reset        Description
-======================  ===========  ======  ===========  =========================================
-0x000                   ID           RO      0x44534C32   Block identification ("DSL2")
-0x004                   VERSION      RO      0x00010000   Register map version 1.0
-0x008                   BUILD0       RO      build        Capacity, ways and client ports
-0x00C                   BUILD1       RO      build        MSHRs, partitions, write-back entries
-0x010                   BUILD2       RO      build        Ordering-queue entries
-0x014                   STATUS       RO      0            Initialization status
-0x018                   MNT_INTERVAL RW      16           Maintenance issue interval
-0x020                   IRQ_STATUS   W1C     0            Interrupt status
-0x024                   IRQ_ENABLE   RW      0x1          Interrupt enable
-0x030                   ERR_CTRL     WO      0            Error log control
-0x034                   ERR_CORR     RO      0            Correctable error count
-0x038                   ERR_UNCORR   RO      0            Uncorrectable error count
-0x03C                   ERR_REQ      RO      0            Malformed request count
-0x040                   ERR_ADDR_LO  RO      0            Last error address, bits 31:0
-0x044                   ERR_ADDR_HI  RO      0            Last error address, bits 47:32
-0x048                   ERR_INFO     RO      0            Last error source, syndrome and kind
-0x050                   STAT_CTRL    WO      0            Statistics control
-0x060                   MNT_CMD      RW      0            Maintenance command, a write starts it
-0x064                   MNT_BASE_LO  RW      0            Range base address, bits 31:7
-0x068                   MNT_BASE_HI  RW      0            Range base address, bits 47:32
-0x06C                   MNT_LINES    RW      0            Range length in lines
-0x070                   MNT_STATUS   RO      0            Maintenance status
-0x074                   MNT_PROGRESS RO      0            Lines or sets finished
-0x078                   MNT_WB       RO      0            Lines written back
-0x07C                   MNT_DROP     RO      0            Lines invalidated
-0x080                   DIR_GRANTS   RO      0            Host grants
-0x084                   DIR_RECALLS  RO      0            Recalls sent
-0x088                   DIR_EVICTS   RO      0            Directory evictions
-0x100 + 0x10 * p        PART_CTRL    RW      see below    Partition p enable
-0x104 + 0x10 * p        PART_WAYS    RW      see below    Partition p way mask
-0x108 + 0x10 * p        PART_QUOTA   RW      see below    Partition p quotas
-0x10C + 0x10 * p        PART_WEIGHT  RW      see below    Partition p weights
-0x200 + 0x20 * p        STAT_SLOTS   RO      0            Partition p tag slots
-0x204 + 0x20 * p        STAT_HITS    RO      0            Partition p hits
-0x208 + 0x20 * p        STAT_MISSES  RO      0            Partition p read misses
-0x20C + 0x20 * p        STAT_RBEATS  RO      0            Partition p memory read beats
-0x210 + 0x20 * p        STAT_WBEATS  RO      0            Partition p memory write beats
-======================  ===========  ======  ===========  =========================================
+======================  ============  ======  ===========  =========================================
+Offset                  Name          Access  Reset        Description
+======================  ============  ======  ===========  =========================================
+0x000                   ID            RO      0x44534C32   Block identification ("DSL2")
+0x004                   VERSION       RO      0x00010000   Register map version 1.0
+0x008                   BUILD0        RO      build        Capacity, ways and client ports
+0x00C                   BUILD1        RO      build        MSHRs, partitions, write-back entries
+0x010                   BUILD2        RO      build        Ordering-queue entries
+0x014                   STATUS        RO      0            Initialization status
+0x018                   MNT_INTERVAL  RW      16           Maintenance issue interval
+0x020                   IRQ_STATUS    W1C     0            Interrupt status
+0x024                   IRQ_ENABLE    RW      0x1          Interrupt enable
+0x030                   ERR_CTRL      WO      0            Error log control
+0x034                   ERR_CORR      RO      0            Correctable error count
+0x038                   ERR_UNCORR    RO      0            Uncorrectable error count
+0x03C                   ERR_REQ       RO      0            Malformed request count
+0x040                   ERR_ADDR_LO   RO      0            Last error address, bits 31:0
+0x044                   ERR_ADDR_HI   RO      0            Last error address, bits 47:32
+0x048                   ERR_INFO      RO      0            Last error source, syndrome and kind
+0x050                   STAT_CTRL     WO      0            Statistics control
+0x060                   MNT_CMD       RW      0            Maintenance command, a write starts it
+0x064                   MNT_BASE_LO   RW      0            Range base address, bits 31:7
+0x068                   MNT_BASE_HI   RW      0            Range base address, bits 47:32
+0x06C                   MNT_LINES     RW      0            Range length in lines
+0x070                   MNT_STATUS    RO      0            Maintenance status
+0x074                   MNT_PROGRESS  RO      0            Lines or sets finished
+0x078                   MNT_WB        RO      0            Lines written back
+0x07C                   MNT_DROP      RO      0            Lines invalidated
+0x080                   DIR_GRANTS    RO      0            Host grants
+0x084                   DIR_RECALLS   RO      0            Recalls sent
+0x088                   DIR_EVICTS    RO      0            Directory evictions
+0x100 + 0x10 * p        PART_CTRL     RW      see below    Partition p enable
+0x104 + 0x10 * p        PART_WAYS     RW      see below    Partition p way mask
+0x108 + 0x10 * p        PART_QUOTA    RW      see below    Partition p quotas
+0x10C + 0x10 * p        PART_WEIGHT   RW      see below    Partition p weights
+0x200 + 0x20 * p        STAT_SLOTS    RO      0            Partition p tag slots
+0x204 + 0x20 * p        STAT_HITS     RO      0            Partition p hits
+0x208 + 0x20 * p        STAT_MISSES   RO      0            Partition p read misses
+0x20C + 0x20 * p        STAT_RBEATS   RO      0            Partition p memory read beats
+0x210 + 0x20 * p        STAT_WBEATS   RO      0            Partition p memory write beats
+======================  ============  ======  ===========  =========================================
 
 Here p runs from 0 to NUM_PARTS-1.
 

@@ -74,7 +74,7 @@ Features
        tag_pipe/way_inflight, hnq/way_wake
      - ``c_wait_way``
    * - Weighted fair arbitration
-     - top/fair_share, top/fair_reweight, top/fair_idle_return, wfq/*,
+     - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,
        ingress/shares, wbb/mem_share
      - none, the shares are measured by the tests
    * - Atomics
@@ -83,14 +83,14 @@ Features
      - ``c_atomic_fetch``, ``c_atomic_fill_in_flight``
    * - Maintenance by range, partition and whole cache
      - top/mnt_clean_all, top/mnt_scopes, top/mnt_range_misses,
-       top/mnt_back_to_back, maint/*
+       top/mnt_back_to_back, ``maint/*``
      - ``c_range_inval_over_miss``
    * - Way-mask shrink
      - top/mnt_shrink_ways, top/mnt_dr1_freed_ways, maint/shrink
      - ``c_shrink_dirty_line``
    * - Host ownership, grants and recalls
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
-       top/host_random, hod/*, tag_host/*
+       top/host_random, ``hod/*``, ``tag_host/*``
      - ``c_wait_recall``, ``c_recall_to_shared``
    * - Maintenance over lines the host holds
      - top/host_maint_held, top/host_maint_random
@@ -118,7 +118,7 @@ Features
        ports/mixed_reset, hnq/reset_mid
      - none
    * - Configuration registers
-     - top/apb_regs, regs/*
+     - top/apb_regs, ``regs/*``
      - none
 
 Corner cases
