@@ -102,10 +102,13 @@ Features
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
-       top/dr13_dir_parity, top/err_poison_flip, data_array/ecc_random
+       top/dr13_dir_parity, top/err_poison_flip, top/err_data_axi,
+       top/err_tag_axi, top/err_host_request, data_array/ecc_random
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
-     - top/mem_errors, top/err_memory, top/axi_errors, top/malformed
+     - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
+       top/err_fill_sources, top/err_atomic_fetch, top/err_mnt_write,
+       top/err_req_apb
      - none
    * - Reset under traffic and the first access after reset
      - top/reset_mid_traffic, top/host_reset, top/mnt_reset_walk,
@@ -114,6 +117,74 @@ Features
    * - Configuration registers
      - top/apb_regs, regs/*
      - none
+
+Errors
+------
+
+Every row of the Errors table of the interface specification is driven at the
+top level. The tests below check the answer each requester gets, the error
+counters, the last-error registers and the interrupt, and then keep traffic
+running with the reference model checking every response. The tests whose
+names start with ``err_`` and are not marked otherwise inject their errors
+while client traffic runs on other sets, so the error log sees only the
+injected events.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Error
+     - Sources driven
+     - Tests
+   * - Malformed client request
+     - every client port, and a disabled partition
+     - top/malformed, top/atomic_err, top/err_req_apb
+   * - Unsupported AXI burst
+     - copy engine and host I/O, reads and writes
+     - top/axi_errors, top/err_req_apb
+   * - Correctable data error
+     - client reads, fill merges, write-backs, atomics, copy-engine and host
+       I/O reads, host grants
+     - top/err_data_read, top/err_fill_merge, top/err_writeback,
+       top/err_two_events, top/dr11_scrub_race, top/atomic_ecc,
+       top/err_data_axi, top/err_host_request
+   * - Uncorrectable data error
+     - client reads, fill merges, write-backs, atomics, partial writes,
+       copy-engine and host I/O reads
+     - top/err_data_read, top/err_fill_merge, top/err_writeback,
+       top/atomic_ecc, top/dr11_poison_write, top/err_poison_flip,
+       top/r2_poison_writeback, top/err_data_axi
+   * - Tag parity error
+     - client reads, a copy-engine read and a host I/O write
+     - top/err_tag_parity, top/err_tag_axi
+   * - Directory parity error
+     - client writes and sys-scope client reads
+     - top/dr13_dir_parity
+   * - Memory read error
+     - client, copy-engine and host I/O reads waiting on one fill, a write
+       behind it, atomics, host requests
+     - top/err_memory, top/mem_errors, top/err_fill_sources,
+       top/err_atomic_fetch, top/err_host_request
+   * - Memory write error
+     - write-backs of evictions and of a maintenance command
+     - top/err_memory, top/mem_errors, top/err_mnt_write
+   * - Unmapped APB access
+     - holes in the map and unaligned addresses, also under traffic
+     - top/apb_regs, top/err_req_apb
+
+Each test injects its errors as follows. Data errors flip one or two bits of
+a stored codeword through the RAM model, tag parity errors flip one bit of a
+tag entry, and directory parity errors one bit of a directory entry. Memory
+errors are answered by the memory model with RRESP or BRESP SLVERR, for one
+read or write of a chosen half line or line, or for every read of a half until
+the test takes the error off (top/err_atomic_fetch). Where a request may wait
+for ever, the test gives it a cycle limit, so a retry without end fails the
+test.
+
+The following are not driven by any test. A host grant of a line with an
+uncorrectable word is not specified, because the grant channel carries no
+poison. No top-level test drives a directory parity error met by a
+copy-engine or host I/O chunk or by a host request.
 
 Corner cases
 ------------

@@ -173,6 +173,13 @@
     dsy_chunk c = r.chunks[0];
     int n = atomic_bytes(r.atype);
     bit [255:0] above = beats[0].data >> (8 * n);
+    if (c.done && c.outcome == CS_ERROR) begin
+      if (beats.size() != 1 || beats[0].status != RSP_ERR)
+        sb_fail($sformatf("%s: atomic committed as ERROR, answered with status %0d", who,
+                          beats[0].status));
+      r.rsp_err = 1;
+      return;
+    end
     if (!c.done || c.outcome != CS_ATOMIC)
       sb_fail($sformatf("%s: atomic answered without an ATOMIC commit (outcome %0d)", who,
                         c.done ? c.outcome : -1));

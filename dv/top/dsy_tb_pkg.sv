@@ -607,6 +607,10 @@ package dsy_tb_pkg;
     c.commit_cycle = rec.cyc;
     host_check_gpu(c, rec.outcome);
     if (c.atomic) begin
+      if (rec.outcome == CS_ERROR && mem_err_between(h, c.req.t_accept, rec.cyc)) begin
+        st_atomic_fetch_err++;
+        return;
+      end
       if (rec.outcome != CS_ATOMIC)
         sb_fail($sformatf("well-formed atomic committed as outcome %0d: %s", rec.outcome,
                           chunk_str(c)));
@@ -649,6 +653,16 @@ package dsy_tb_pkg;
       CS_ERROR: st_error++;
       default:  sb_fail($sformatf("unexpected outcome %0d for %s", rec.outcome, chunk_str(c)));
     endcase
+  endfunction
+
+  // An atomic whose fetch failed commits as ERROR, which needs a failed read of its half
+  // while it was in the slice
+  int st_atomic_fetch_err;
+
+  function automatic bit mem_err_between(bit [41:0] h, longint first, longint last);
+    if (!mem_rerr_at.exists(h)) return 0;
+    foreach (mem_rerr_at[h][i]) if (mem_rerr_at[h][i] > first && mem_rerr_at[h][i] <= last) return 1;
+    return 0;
   endfunction
 
   // A memory read error that reached the fill of this chunk makes an error response legal

@@ -1134,6 +1134,7 @@ endtask
 `include "tests_maint_fair.svh"
 `include "tests_host.svh"
 `include "tests_cover.svh"
+`include "tests_errors.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
