@@ -587,7 +587,10 @@ package dsy_tb_pkg;
               ));
     end
     c = pend[key][0];
-    if (c.atomic != (rec.opc == OPC_ATOMIC) || c.half != rec.half || !mask_ok(c, rec.mask)) begin
+
+    // The specification gives no mask for the ERROR record of an atomic whose fetch failed
+    if (c.atomic != (rec.opc == OPC_ATOMIC) || c.half != rec.half ||
+        (!mask_ok(c, rec.mask) && !(c.atomic && rec.outcome == CS_ERROR))) begin
       if (rec.outcome == CS_ERROR && err_commit_explained(rec)) return;
       sb_fail($sformatf(
               "commit out of arrival order: got opc %0d line %h half %0d mask %h, oldest pending is %s",

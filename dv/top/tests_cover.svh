@@ -57,4 +57,139 @@ task automatic t_cov_recall_backlog();
   host_stats();
 endtask
 
+// A range that runs past the top of the address space, walked line by line and set by set
+task automatic t_cov_mnt_range_top();
+  bit [40:0] top_line = '1;
+  bit [40:0] base = top_line - 41'd3;
+  wait_ready();
+  reg_write(REG_IRQ_ENABLE, 32'h1);
+  for (int round = 0; round < 2; round++) begin
+    bit [31:0] st, progress, wb, drop;
+    bit [31:0] lines = round ? 32'hFFFF_FFFF : 32'd16;
+    longint t0;
+
+    // Two lines below the range and the four up to the top, all dirty
+    for (int k = 0; k < 6; k++) begin
+      bit [40:0] l = base - 41'd2 + 41'(k);
+      cp_write(k % NUM_PORTS, {l, 7'b0}, 1'b1, '1, 3'(0));
+      cp_write((k + 1) % NUM_PORTS, {l, 7'b1000000}, 1'b1, {rand_mask32(), rand_mask32()}, 3'(0));
+    end
+    drain();
+
+    reg_write(REG_MNT_BASE_LO, {base[24:0], 7'b0});
+    reg_write(REG_MNT_BASE_HI, {16'b0, base[40:25]});
+    reg_write(REG_MNT_LINES, lines);
+    reg_write(REG_MNT_CMD, 32'(round ? MNT_CLEAN_INVAL : MNT_CLEAN));
+    t0 = cycle;
+    do begin
+      wait_cycles(8);
+      reg_read(REG_MNT_STATUS, st);
+      if (cycle - t0 > 200000) sb_fail($sformatf("range past the top, round %0d: not done", round));
+    end while (!(st & MNT_DONE));
+    reg_read(REG_MNT_PROGRESS, progress);
+    reg_read(REG_MNT_WB, wb);
+    reg_read(REG_MNT_DROP, drop);
+    $display("range of %0d lines from line %h: status %h, progress %0d, %0d written back, %0d dropped",
+             lines, base, st, progress, wb, drop);
+    if (st & (MNT_BUSY | MNT_ERROR | MNT_REJECT))
+      sb_fail($sformatf("range past the top, round %0d: MNT_STATUS %h", round, st));
+    if (((st & MNT_SETWALK) != 0) != round)
+      sb_fail($sformatf("range past the top, round %0d: SETWALK %0d", round, (st & MNT_SETWALK) != 0));
+    if (progress != (round ? SETS : 4) || wb != 4 || drop != (round ? 4 : 0))
+      sb_fail($sformatf("range past the top, round %0d: MNT_PROGRESS %0d MNT_WB %0d MNT_DROP %0d",
+                        round, progress, wb, drop));
+
+    // The four lines in range are in memory, the two below it are not written back
+    for (int k = 0; k < 6; k++)
+      for (int half = 0; half < 2; half++) begin
+        bit [41:0] h = {base - 41'd2 + 41'(k), 1'(half)};
+        if (k >= 2 && mem_compare(h) != 0)
+          sb_fail($sformatf("range past the top, round %0d: half %h differs in memory", round, h));
+        if (k < 2 && mem_data.exists(h))
+          sb_fail($sformatf("range past the top, round %0d: half %h below the range written back",
+                            round, h));
+      end
+
+    // Dropped lines miss, the lines below the range still hit
+    if (round) begin
+      for (int k = 0; k < 6; k++) begin
+        bit [2:0] outcome[2];
+        mnt_read_line(k % NUM_PORTS, {base - 41'd2 + 41'(k), 7'b0}, 0, outcome);
+        if (outcome[0] != ((k < 2) ? CS_HIT : CS_MISS))
+          sb_fail($sformatf("range past the top: line %0d read as outcome %0d after the walk", k,
+                            outcome[0]));
+      end
+    end
+  end
+endtask
+
+// Two error events that the slice can find in one cycle. The test sweeps the
+// delay between them, so some step puts both in one cycle. The counters must
+// be exact at every step, and the logged source may change only once along
+// the sweep, from the earlier event's to the later one's.
+task automatic t_cov_err_same_cycle();
+  localparam int STEPS = 48;
+  int switched[2] = '{-1, -1};
+  wait_ready();
+  reg_write(REG_IRQ_ENABLE, 32'h3);
+  for (int pair = 0; pair < 2; pair++)
+    for (int d = 0; d < STEPS; d++) begin
+      bit [47:0] a = line_addr(5000 + pair * 64 + d, 200 + d);
+      bit [47:0] m = line_addr(5200 + d, 260 + d);
+      logic [71:0] orig;
+      err_regs_t e;
+      int later_source = pair ? ERRSRC_DATA_TB : 0;
+      cp_write(0, a, 1'b1, '1, 3'(0));
+      drain();
+      clear_err_log();
+      inject_data(a + 48'(d % 8 * 8), one_bit(3 + d), orig);
+      if (pair == 0) begin
+        // A read that finds a correctable error, and a malformed request d cycles after the start
+        fork
+          begin
+            wait_cycles(20);
+            cp_read(1 % NUM_PORTS, a, 1'b1, '1, 3'(0));
+          end
+          begin
+            dsy_req r;
+            wait_cycles(d);
+            r = new_client(2 % NUM_PORTS, REQ_READ, 1'b0, m, 3'(0));
+            r.mask = '0;
+            r.malformed = 1;
+            cp_req_q[r.src].push_back(r);
+          end
+        join
+      end else begin
+        // A fill that fails, and a read that finds a correctable error around its return
+        mem_rerr_once[m[47:6]] = 1;
+        cp_read(2 % NUM_PORTS, m, 1'b1, '1, 3'(0));
+        wait_cycles(mem_latency - STEPS / 2 + d);
+        cp_read(1 % NUM_PORTS, a, 1'b1, '1, 3'(0));
+      end
+      drain();
+      repeat (4) @(posedge clk);
+      read_err_regs(e);
+      if (e.corr != 1 || e.uncorr != pair || e.req != 1 - pair)
+        sb_fail($sformatf("events %0d at step %0d: ERR_CORR %0d ERR_UNCORR %0d ERR_REQ %0d", pair, d,
+                          e.corr, e.uncorr, e.req));
+      if (!e.info[31] || (e.info[10:8] != later_source && e.info[10:8] !=
+                          (pair ? ERRSRC_MEMRD_TB : ERRSRC_DATA_TB)))
+        sb_fail($sformatf("events %0d at step %0d: ERR_INFO %h", pair, d, e.info));
+      if (e.info[10:8] == later_source) begin
+        if (switched[pair] < 0) switched[pair] = d;
+      end else if (switched[pair] >= 0)
+        sb_fail($sformatf("events %0d: the later event was logged at step %0d but not at step %0d",
+                          pair, switched[pair], d));
+      if (e.irq_status[1:0] != {1'b1, 1'(pair)})
+        sb_fail($sformatf("events %0d at step %0d: IRQ_STATUS %b", pair, d, e.irq_status[1:0]));
+    end
+  $display("logged source changes at step %0d (malformed request against a data error) and %0d (data error against a memory read error)",
+           switched[0], switched[1]);
+  if (switched[0] <= 0 || switched[1] <= 0)
+    sb_fail("a sweep did not cross from one logged event to the other");
+  reg_write(REG_IRQ_ENABLE, 32'h1);
+endtask
+
 `DSY_TEST("cov_recall_backlog", t_cov_recall_backlog())
+`DSY_TEST("cov_mnt_range_top", t_cov_mnt_range_top())
+`DSY_TEST("cov_err_same_cycle", t_cov_err_same_cycle())
