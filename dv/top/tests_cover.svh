@@ -190,6 +190,76 @@ task automatic t_cov_err_same_cycle();
   reg_write(REG_IRQ_ENABLE, 32'h1);
 endtask
 
+// A corrected word whose rewrite waits while every port keeps reading other rows of its bank
+task automatic t_cov_scrub_starve();
+  bit [47:0] hot[$];
+  bit [47:0] bad;
+  logic [71:0] orig, after;
+  err_regs_t e;
+  int bank = -1;
+  wait_ready();
+  cp_max_outstanding = 128;
+
+  // Lines whose sector 0 sits in one bank
+  for (int i = 0; i < 96; i++) cp_write(i % NUM_PORTS, line_addr(5400, 100 + i), 1'b0, '1, 3'(0));
+  drain();
+  for (int i = 0; i < 96; i++) begin
+    dloc_t loc;
+    data_loc(line_addr(5400, 100 + i), loc);
+    if (bank < 0) bank = loc.bank;
+    if (loc.bank == bank) hot.push_back(line_addr(5400, 100 + i));
+  end
+  if (hot.size() < 16) sb_fail($sformatf("only %0d lines in bank %0d", hot.size(), bank));
+  bad = hot.pop_back();
+  clear_err_log();
+  inject_data(bad + 48'h8, one_bit(17), orig);
+
+  // One read finds the error, then a flood of hits on the same bank
+  cp_read(0, bad, 1'b0, 64'hFFFF_FFFF, 3'(0));
+  for (int n = 0; n < 400; n++)
+    for (int p = 0; p < NUM_PORTS; p++)
+      cp_read(p, hot[$urandom % hot.size()], 1'b0, 64'h0000_FFFF << (8 * ($urandom % 3)), 3'(0));
+  drain();
+  stored_word(bad + 48'h8, after);
+  if (after != orig) sb_fail($sformatf("word not rewritten after the flood: %h, written as %h", after, orig));
+  read_err_regs(e);
+  if (e.corr != 1 || e.uncorr != 0)
+    sb_fail($sformatf("%0d correctable and %0d uncorrectable events, expected one correctable", e.corr,
+                      e.uncorr));
+  clear_err_log();
+  cp_read(1 % NUM_PORTS, bad, 1'b0, 64'hFFFF_FFFF, 3'(0));
+  drain();
+  expect_no_err_event("read after the flood");
+  $display("bank %0d: %0d hot lines, one corrected word rewritten under the flood", bank, hot.size());
+endtask
+
+// Dirty evictions while the memory write channels are rarely ready
+task automatic t_cov_wb_backpressure();
+  int p = NUM_PARTS - 1;
+  bit [47:0] evicted[$];
+  wait_ready();
+  set_ways(p, 16'h1);
+  mem_ready_pct = 3;
+  for (int round = 0; round < 3; round++)
+    for (int s = 0; s < 48; s++) begin
+      bit [47:0] a = line_addr(5500 + round, 150 + s);
+      cp_write(s % NUM_PORTS, a, 1'b1, {rand_mask32(), rand_mask32()}, 3'(p));
+      cp_write((s + 1) % NUM_PORTS, a + 48'h40, 1'b1, '1, 3'(p));
+      if (round < 2) evicted.push_back(a);
+    end
+  drain(400000);
+  mem_ready_pct = 100;
+  wait_cycles(500);
+  foreach (evicted[i])
+    for (int half = 0; half < 2; half++)
+      if (mem_compare({evicted[i][47:7], 1'(half)}) != 0)
+        sb_fail($sformatf("evicted half %h differs in memory", {evicted[i][47:7], 1'(half)}));
+  restore_partitions();
+  $display("%0d evicted lines checked in memory", evicted.size());
+endtask
+
 `DSY_TEST("cov_recall_backlog", t_cov_recall_backlog())
 `DSY_TEST("cov_mnt_range_top", t_cov_mnt_range_top())
 `DSY_TEST("cov_err_same_cycle", t_cov_err_same_cycle())
+`DSY_TEST("cov_scrub_starve", t_cov_scrub_starve())
+`DSY_TEST("cov_wb_backpressure", t_cov_wb_backpressure())
