@@ -258,8 +258,50 @@ task automatic t_cov_wb_backpressure();
   $display("%0d evicted lines checked in memory", evicted.size());
 endtask
 
+// Atomics, reads and host requests to a line whose dirty write-back waits for a slow B
+task automatic t_cov_miss_behind_wb();
+  int p = NUM_PARTS - 1;
+  wait_ready();
+  set_ways(p, 16'h1);
+  mem_b_delay_min = 300;
+  mem_b_delay_max = 400;
+  for (int i = 0; i < 12; i++) begin
+    int set = 170 + i;
+    bit [47:0] a = line_addr(5600, set);
+    bit [47:0] b = line_addr(5601, set);
+    dsy_req r;
+    cp_write(0, a, 1'b1, '1, 3'(p));
+    cp_write(0, a + 48'h40, 1'b1, '1, 3'(p));
+    drain();
+
+    // The victim's write-back is outstanding while the next operation on it misses
+    cp_write(1 % NUM_PORTS, b, 1'b1, '1, 3'(p));
+    wait_cycles(30 + i);
+    case (i % 3)
+      0: cp_atomic(2 % NUM_PORTS, a + 48'((i % 8) * 8), AOP_ADD, ATYPE_I64, 64'(i + 1), 0, 3'(p));
+      1: cp_read(2 % NUM_PORTS, a + 48'h40, 1'b1, '1, 3'(p));
+      default: cp_atomic(2 % NUM_PORTS, a + 48'h44, AOP_CAS, ATYPE_I32, 64'(i), '0, 3'(p));
+    endcase
+    r = last_req;
+    drain();
+    begin
+      longint b_cycle = -1;
+      foreach (mem_b_log_line[k]) if (mem_b_log_line[k] == a[47:7]) b_cycle = mem_b_log_cycle[k];
+      if (b_cycle < r.t_accept)
+        sb_fail($sformatf("operation %0d: no write-back B of its line after it was accepted", i));
+      if (r.rsp_err || r.chunks[0].commit_cycle <= b_cycle)
+        sb_fail($sformatf("operation %0d: status %0d, committed at %0d, write-back B at %0d", i,
+                          r.rsp_status, r.chunks[0].commit_cycle, b_cycle));
+    end
+  end
+  mem_b_delay_min = 1;
+  mem_b_delay_max = 8;
+  restore_partitions();
+endtask
+
 `DSY_TEST("cov_recall_backlog", t_cov_recall_backlog())
 `DSY_TEST("cov_mnt_range_top", t_cov_mnt_range_top())
 `DSY_TEST("cov_err_same_cycle", t_cov_err_same_cycle())
 `DSY_TEST("cov_scrub_starve", t_cov_scrub_starve())
 `DSY_TEST("cov_wb_backpressure", t_cov_wb_backpressure())
+`DSY_TEST("cov_miss_behind_wb", t_cov_miss_behind_wb())
