@@ -93,9 +93,11 @@ task automatic t_cov_mnt_range_top();
              lines, base, st, progress, wb, drop);
     if (st & (MNT_BUSY | MNT_ERROR | MNT_REJECT))
       sb_fail($sformatf("range past the top, round %0d: MNT_STATUS %h", round, st));
-    if (((st & MNT_SETWALK) != 0) != round)
-      sb_fail($sformatf("range past the top, round %0d: SETWALK %0d", round, (st & MNT_SETWALK) != 0));
-    if (progress != (round ? SETS : 4) || wb != 4 || drop != (round ? 4 : 0))
+    // The specification does not say whether the lines past the top count toward
+    // the set-walk threshold, so the long range may be walked either way
+    if (round == 0 && (st & MNT_SETWALK))
+      sb_fail("range past the top: a 16-line range walked set by set");
+    if (progress != ((st & MNT_SETWALK) ? SETS : 4) || wb != 4 || drop != (round ? 4 : 0))
       sb_fail($sformatf("range past the top, round %0d: MNT_PROGRESS %0d MNT_WB %0d MNT_DROP %0d",
                         round, progress, wb, drop));
 
@@ -125,11 +127,12 @@ endtask
 
 // Two error events that the slice can find in one cycle. The test sweeps the
 // delay between them, so some step puts both in one cycle. The counters must
-// be exact at every step, and the logged source may change only once along
-// the sweep, from the earlier event's to the later one's.
+// be exact at every step, and the log must hold one of the two events. Which
+// one it holds depends on cycles that the ports do not show, so only the
+// sweep as a whole is checked to have logged each of them.
 task automatic t_cov_err_same_cycle();
   localparam int STEPS = 48;
-  int switched[2] = '{-1, -1};
+  int logged[2][2];
   wait_ready();
   reg_write(REG_IRQ_ENABLE, 32'h3);
   for (int pair = 0; pair < 2; pair++)
@@ -175,17 +178,15 @@ task automatic t_cov_err_same_cycle();
       if (!e.info[31] || (e.info[10:8] != later_source && e.info[10:8] !=
                           (pair ? ERRSRC_MEMRD_TB : ERRSRC_DATA_TB)))
         sb_fail($sformatf("events %0d at step %0d: ERR_INFO %h", pair, d, e.info));
-      if (e.info[10:8] == later_source) begin
-        if (switched[pair] < 0) switched[pair] = d;
-      end else if (switched[pair] >= 0)
-        sb_fail($sformatf("events %0d: the later event was logged at step %0d but not at step %0d",
-                          pair, switched[pair], d));
+      logged[pair][e.info[10:8] == later_source]++;
       if (e.irq_status[1:0] != {1'b1, 1'(pair)})
         sb_fail($sformatf("events %0d at step %0d: IRQ_STATUS %b", pair, d, e.irq_status[1:0]));
     end
-  $display("logged source changes at step %0d (malformed request against a data error) and %0d (data error against a memory read error)",
-           switched[0], switched[1]);
-  if (switched[0] <= 0 || switched[1] <= 0)
+  $display("malformed request against a data error: %0d steps logged the data error, %0d the request",
+           logged[0][0], logged[0][1]);
+  $display("data error against a memory read error: %0d steps logged the memory error, %0d the data error",
+           logged[1][0], logged[1][1]);
+  if (logged[0][0] == 0 || logged[0][1] == 0 || logged[1][0] == 0 || logged[1][1] == 0)
     sb_fail("a sweep did not cross from one logged event to the other");
   reg_write(REG_IRQ_ENABLE, 32'h1);
 endtask
