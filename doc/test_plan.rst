@@ -63,7 +63,8 @@ Features
      - ``c_wait_hseq``, ``c_hio_write_behind_miss``
    * - Eviction and masked write-back
      - top/dirty_evict, top/dr1_victim_order, top/dr2_writeback_order,
-       top/r2_evict_exact, wbb/wb_same_line, wbb/wb_random
+       top/r2_evict_exact, top/cov_wb_backpressure, top/cov_miss_behind_wb,
+       wbb/wb_same_line, wbb/wb_random
      - ``c_wait_wb``
    * - Per-partition quotas of the queue, MSHRs and write-back buffer
      - top/part_quota_churn, top/part_target_full, ingress/queue_full,
@@ -82,7 +83,7 @@ Features
      - ``c_atomic_fetch``, ``c_atomic_fill_in_flight``
    * - Maintenance by range, partition and whole cache
      - top/mnt_clean_all, top/mnt_scopes, top/mnt_range_misses,
-       top/mnt_back_to_back, maint/*
+       top/mnt_back_to_back, top/cov_mnt_range_top, maint/*
      - ``c_range_inval_over_miss``
    * - Way-mask shrink
      - top/mnt_shrink_ways, top/mnt_dr1_freed_ways, maint/shrink
@@ -103,12 +104,13 @@ Features
    * - SECDED, tag and directory parity, poison
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/err_poison_flip, top/err_data_axi,
-       top/err_tag_axi, top/err_host_request, data_array/ecc_random
+       top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
+       data_array/ecc_random
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
      - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
        top/err_fill_sources, top/err_atomic_fetch, top/err_mnt_write,
-       top/err_req_apb
+       top/err_req_apb, top/cov_err_same_cycle
      - none
    * - Reset under traffic and the first access after reset
      - top/reset_mid_traffic, top/host_reset, top/mnt_reset_walk,

@@ -11,6 +11,13 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Coverage
 - Verilator's line counts are per statement block, not per source line, so the 99.8% of `make coverage` is of 1,642 blocks. The missed blocks and branches (three blocks of the commit stage, one branch each of the data bank, maintenance engine, write-back buffer and registers) are listed by the target and have no test or exclusion yet.
 
+## Error paths
+- The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
+- A host grant of a line with an uncorrectable word is not specified, because the grant channel carries no poison. The host model skips poisoned words, so no test checks what such a grant carries.
+- No top-level test drives a directory parity error met by a copy-engine or host I/O chunk or by a host request. top/dr13_dir_parity drives it from client writes and sys-scope client reads only.
+- The order of two error events found in the same cycle is not visible at the ports. top/cov_err_same_cycle sweeps the delay between a malformed request and a correctable data error, and between a correctable data error and a memory read error, and checks the counters and that each event is logged at some step, but it cannot tell which step met in one cycle, so the priority rule of the error log is not checked at the top level.
+- The specification does not say whether a maintenance range that runs past the top of the address space counts its lines past the top toward the set-walk threshold (NUM_SETS lines). The slice walks only the lines below the top and walks them line by line (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top accepts either walk.
+
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
@@ -42,8 +49,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - An entry parked on a locked way (WAIT_WAY) wakes only on the free of an MSHR in its set whose way is in its partition's mask, or on a change of that mask. All waiters of one partition and set still wake together, so n of them can spend up to n tag slots per such free, though only one can take the way.
 - An allocation whose last own way is held by an older operation still in the tag pipeline is sent back WAIT_NONE and retries once before it can park on WAIT_WAY, because parking on a way that is not yet an MSHR lock could lose the wake-up. So k reads of one set on a one-way partition cost up to k(k-1) send-backs (top/part_locked_ways checks that bound).
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
-- A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. No top-level test injects a memory read error under a host request yet.
-- No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
+- A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. top/err_host_request checks the single fetch, the grant and the log for a one-time error, not for a persistent one.
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
