@@ -300,9 +300,53 @@ task automatic t_cov_miss_behind_wb();
   restore_partitions();
 endtask
 
+// A read of missing bytes on a present line whose clean write-back waits for a slow B
+task automatic t_cov_read_behind_clean();
+  wait_ready();
+  mem_b_delay_min = 300;
+  mem_b_delay_max = 400;
+  for (int i = 0; i < 8; i++) begin
+    bit [47:0] a = line_addr(5700 + i, 190 + i);
+    dsy_req r;
+    bit [31:0] st;
+    longint t0;
+    longint b_cycle = -1;
+    bit written = 0;
+    cp_write(0, a, 1'b0, {32'b0, 32'h0000_FFFF}, 3'(0));
+    drain();
+
+    // Clean the line, and read it as soon as its write-back is on the memory port
+    reg_write(REG_MNT_BASE_LO, {a[31:7], 7'b0});
+    reg_write(REG_MNT_BASE_HI, {16'b0, a[47:32]});
+    reg_write(REG_MNT_LINES, 32'd1);
+    reg_write(REG_MNT_CMD, 32'(MNT_CLEAN));
+    t0 = cycle;
+    while (!written) begin
+      @(posedge clk);
+      foreach (mem_w_log[k]) if (mem_w_log[k].cyc >= t0 && mem_w_log[k].half[41:1] == a[47:7]) written = 1;
+      if (cycle - t0 > 5000) sb_fail($sformatf("line %0d: the clean wrote nothing back", i));
+    end
+    cp_read(1 % NUM_PORTS, a, 1'b0, 64'hFFFF_FFFF, 3'(0));
+    r = last_req;
+    drain();
+    do begin
+      wait_cycles(8);
+      reg_read(REG_MNT_STATUS, st);
+      if (cycle - t0 > 20000) sb_fail($sformatf("line %0d: clean not done", i));
+    end while (!(st & MNT_DONE));
+    foreach (mem_b_log_line[k]) if (mem_b_log_line[k] == a[47:7] && mem_b_log_cycle[k] >= t0) b_cycle = mem_b_log_cycle[k];
+    if (b_cycle < 0 || r.rsp_err || r.chunks[0].commit_cycle <= b_cycle)
+      sb_fail($sformatf("line %0d: read status %0d committed at %0d, write-back B at %0d", i,
+                        r.rsp_status, r.chunks[0].commit_cycle, b_cycle));
+  end
+  mem_b_delay_min = 1;
+  mem_b_delay_max = 8;
+endtask
+
 `DSY_TEST("cov_recall_backlog", t_cov_recall_backlog())
 `DSY_TEST("cov_mnt_range_top", t_cov_mnt_range_top())
 `DSY_TEST("cov_err_same_cycle", t_cov_err_same_cycle())
 `DSY_TEST("cov_scrub_starve", t_cov_scrub_starve())
 `DSY_TEST("cov_wb_backpressure", t_cov_wb_backpressure())
 `DSY_TEST("cov_miss_behind_wb", t_cov_miss_behind_wb())
+`DSY_TEST("cov_read_behind_clean", t_cov_read_behind_clean())
