@@ -9,7 +9,13 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 
 ## Coverage
-- Verilator's line counts are per statement block, not per source line, so the 99.8% of `make coverage` is of 1,642 blocks. The missed blocks and branches (three blocks of the commit stage, one branch each of the data bank, maintenance engine, write-back buffer and registers) are listed by the target and have no test or exclusion yet.
+- Verilator's line counts are per statement block, not per source line. `make coverage` has not been run on this tree. The points below are those left missed when the counters of every top-level test of the default build and every unit-bench test were merged on this tree. The small and mixed builds were not run for it.
+- `rtl/pipe/dsy_tag_commit.v` lines 656 to 658, the send-back of a read while a write-back of its line is outstanding, are not reached. top/cov_miss_behind_wb (a read, an atomic and a compare-swap that miss on a line whose eviction write-back waits for its B) passes without reaching them. top/cov_read_behind_clean (a read of missing bytes while a clean's write-back of the line waits for its B) has not been run yet.
+- `rtl/data/dsy_data_bank.v:801`, the else branch of the scrub age count, is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
+- `rtl/miss/dsy_wbb.v:381`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
+- `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
+- `rtl/pipe/dsy_tag_pipe.v:759` (cond_else) is missed in this merge. The small and mixed builds, which were not run for it, may reach it.
+- The two branches of a maintenance range past the top of the address space (`rtl/maint/dsy_maint.v` lines 389 and 436) are reached by top/cov_mnt_range_top.
 
 ## Error paths
 - The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
