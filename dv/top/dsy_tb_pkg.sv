@@ -588,7 +588,10 @@ package dsy_tb_pkg;
               ));
     end
     c = pend[key][0];
-    if (c.atomic != (rec.opc == OPC_ATOMIC) || c.half != rec.half || !mask_ok(c, rec.mask)) begin
+
+    // The specification gives no mask for the ERROR record of an atomic whose fetch failed
+    if (c.atomic != (rec.opc == OPC_ATOMIC) || c.half != rec.half ||
+        (!mask_ok(c, rec.mask) && !(c.atomic && rec.outcome == CS_ERROR))) begin
       if (rec.outcome == CS_ERROR && err_commit_explained(rec)) return;
       sb_fail($sformatf(
               "commit out of arrival order: got opc %0d line %h half %0d mask %h, oldest pending is %s",
@@ -608,6 +611,10 @@ package dsy_tb_pkg;
     c.commit_cycle = rec.cyc;
     host_check_gpu(c, rec.outcome);
     if (c.atomic) begin
+      if (rec.outcome == CS_ERROR && mem_err_between(h, c.req.t_accept, rec.cyc)) begin
+        st_atomic_fetch_err++;
+        return;
+      end
       if (rec.outcome != CS_ATOMIC)
         sb_fail($sformatf("well-formed atomic committed as outcome %0d: %s", rec.outcome,
                           chunk_str(c)));
@@ -650,6 +657,16 @@ package dsy_tb_pkg;
       CS_ERROR: st_error++;
       default:  sb_fail($sformatf("unexpected outcome %0d for %s", rec.outcome, chunk_str(c)));
     endcase
+  endfunction
+
+  // An atomic whose fetch failed commits as ERROR, which needs a failed read of its half
+  // while it was in the slice
+  int st_atomic_fetch_err;
+
+  function automatic bit mem_err_between(bit [41:0] h, longint first, longint last);
+    if (!mem_rerr_at.exists(h)) return 0;
+    foreach (mem_rerr_at[h][i]) if (mem_rerr_at[h][i] > first && mem_rerr_at[h][i] <= last) return 1;
+    return 0;
   endfunction
 
   // A memory read error that reached the fill of this chunk makes an error response legal

@@ -15,7 +15,20 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
 ## Coverage
-- Verilator's line counts are per statement block, not per source line, so the 99.8% of `make coverage` is of 1,642 blocks. The missed blocks and branches (three blocks of the commit stage, one branch each of the data bank, maintenance engine, write-back buffer and registers) are listed by the target and have no test or exclusion yet.
+- Verilator's line counts are per statement block, not per source line. `make coverage` has not been run on this tree. The points below are those left missed when the counters of every top-level test of the default build and every unit-bench test were merged on this tree. The small and mixed builds were not run for it.
+- `rtl/pipe/dsy_tag_commit.v` lines 656 to 658, the send-back of a read while a write-back of its line is outstanding, are not reached. top/cov_miss_behind_wb (a read, an atomic and a compare-swap that miss on a line whose eviction write-back waits for its B) passes without reaching them. top/cov_read_behind_clean (a read of missing bytes while a clean's write-back of the line waits for its B) has not been run yet.
+- `rtl/data/dsy_data_bank.v:801`, the else branch of the scrub age count, is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
+- `rtl/miss/dsy_wbb.v:381`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
+- `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
+- `rtl/pipe/dsy_tag_pipe.v:759` (cond_else) is missed in this merge. The small and mixed builds, which were not run for it, may reach it.
+- The two branches of a maintenance range past the top of the address space (`rtl/maint/dsy_maint.v` lines 389 and 436) are reached by top/cov_mnt_range_top.
+
+## Error paths
+- The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
+- A host grant of a line with an uncorrectable word is not specified, because the grant channel carries no poison. The host model skips poisoned words, so no test checks what such a grant carries.
+- No top-level test drives a directory parity error met by a copy-engine or host I/O chunk or by a host request. top/dr13_dir_parity drives it from client writes and sys-scope client reads only.
+- The order of two error events found in the same cycle is not visible at the ports. top/cov_err_same_cycle sweeps the delay between a malformed request and a correctable data error, and between a correctable data error and a memory read error, and checks the counters and that each event is logged at some step, but it cannot tell which step met in one cycle, so the priority rule of the error log is not checked at the top level.
+- The specification does not say whether a maintenance range that runs past the top of the address space counts its lines past the top toward the set-walk threshold (NUM_SETS lines). The slice walks only the lines below the top and walks them line by line (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top accepts either walk.
 
 - `make coverage` has not been run since the failed-fetch mark, the exact way-waiter wake-up and the way-lock history were added, so the figures above are of the earlier RTL.
 
@@ -59,6 +72,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. No top-level test injects a memory read error under a host request yet.
 - The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters and the way locks taken since the lookup have not been through an independent design review, and the design review record does not list them as findings.
 - No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
+- A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. top/err_host_request checks the single fetch, the grant and the log for a one-time error, not for a persistent one.
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
