@@ -64,7 +64,7 @@ Features
    * - Eviction and masked write-back
      - top/dirty_evict, top/dr1_victim_order, top/dr2_writeback_order,
        top/r2_evict_exact, top/cov_wb_backpressure, top/cov_miss_behind_wb,
-       wbb/wb_same_line, wbb/wb_random
+       top/cov_read_behind_clean, wbb/wb_same_line, wbb/wb_random
      - ``c_wait_wb``
    * - Per-partition quotas of the queue, MSHRs and write-back buffer
      - top/part_quota_churn, top/part_target_full, ingress/queue_full,
