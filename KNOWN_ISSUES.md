@@ -9,7 +9,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 
 ## Coverage
-- Verilator's line counts are per statement block, not per source line. `make coverage` has not been run on this tree. The points below are those left missed when the counters of every top-level test of the default build and every unit-bench test were merged on this tree. The small and mixed builds were not run for it.
+- Verilator's line counts are per statement block, not per source line. `make coverage` has not been run on this tree. The points below were missed by the suite before the cover tests were added. Where each stands was found by merging the counters of every top-level test of the default build and every unit-bench test on this tree. The small and mixed builds were not run for it.
 - `rtl/pipe/dsy_tag_commit.v` lines 656 to 658, the send-back of a read while a write-back of its line is outstanding, are reached by top/cov_read_behind_clean (a read of missing bytes while a clean's write-back of the line waits for its B). top/cov_miss_behind_wb (a read, an atomic and a compare-swap that miss on a line whose eviction write-back waits for its B) does not reach them.
 - `rtl/data/dsy_data_bank.v:801`, the else branch of the scrub age count, is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
 - `rtl/miss/dsy_wbb.v:381`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
