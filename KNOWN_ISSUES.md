@@ -5,11 +5,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Host ownership
 - A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
 - A directory parity error forgets the line of the lost entry when the operation that meets it names another line, so the host may keep that line with no entry (interface specification, Directory and recalls). This is specified, and it is why the parity proof and the model's parity run leave such a line out of their exact checks.
-- No top-level test yet drives a directory parity error on an entry whose recall is outstanding (test case host_parity_second_recall.txt), nor the overtaken grant (host_parity_recall_over_grant.txt). The rule is checked by the parity proof, the model's parity run and the unit bench tag_host/parity, and the recall record by hod/recall_record. top/dr13_dir_parity flips entries with no recall outstanding only.
+- No top-level test drives the overtaken grant after a directory parity error (test case host_parity_recall_over_grant.txt). It is checked by the parity proof and the model's parity run. top/host_parity_recall_open drives a parity error on an entry whose recall is outstanding, from client writes and sys-scope reads.
 - The recall record holds 16 recalls. An operation that needs a new recall while 16 are outstanding is sent back WAIT_NONE and retried, spending a tag slot each time, as it does when the queue of 8 recalls not yet taken is full.
-- Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
-- Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
-- `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
 - `top/host_maint_random@72` fails. An invalidating set walk and a host request that must bring its line in can livelock. The request fetches the line, the walk waits for the fill and then drops the line, the request is sent back and fetches again, and the walk repeats the set step because the set again holds a line in scope. Neither the command nor the request finishes. On seed 72 the command is not done within the test's limit of 60,000 cycles, with no host progress for the last 38,000 of them, and on seeds 74 and 75 the host watchdog fires after 40,000 cycles without host progress (line 5dd800 of seed 75 goes round every 228 cycles). The same traffic with `+hm_commands=0` passes. An atomic that misses waits for its fill in the same way and is likely exposed too. On the small build the first command of seed 77 was not done after 400,000 cycles, which was not traced further.
 - By the specification, maintenance acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. top/host_maint_held checks that every command over held lines finishes without a recall, writes back and drops only the slice's copies, leaves the directory tracking the host's copies, and that the host's data reach memory once they are recalled. top/host_maint_random runs every kind and scope under GPU and host traffic.
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
@@ -30,8 +27,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The order of two error events found in the same cycle is not visible at the ports. top/cov_err_same_cycle sweeps the delay between a malformed request and a correctable data error, and between a correctable data error and a memory read error, and checks the counters and that each event is logged at some step, but it cannot tell which step met in one cycle, so the priority rule of the error log is not checked at the top level.
 - The specification does not say whether a maintenance range that runs past the top of the address space counts its lines past the top toward the set-walk threshold (NUM_SETS lines). The slice walks only the lines below the top and walks them line by line (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top accepts either walk.
 
-- `make coverage` has not been run since the failed-fetch mark, the exact way-waiter wake-up and the way-lock history were added, so the figures above are of the earlier RTL.
-
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
@@ -43,21 +38,17 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Mutants
 - `make mutants` runs in `.ci/run` after `make formal`. The whole run took 2730 s with two rows at a time (`MUTANT_JOBS=2`) on eight cores shared with other work (see CI time).
 - M11 (MSHR file) is proved equivalent at 32 MSHRs, the lower end of the range, and a proof at the default 128 has not been tried. The proof assumes that every read the MSHR file stores comes from a source below NUM_SRCS. The MSHR checker asserts that in every simulation, but no proof covers the commit stage that drives those reads. That assertion has run in the eleven MSHR unit tests and in thirteen top-level tests of the default build, all passing, but not yet in a whole `make test`.
-- A row is found by its text only where that text is unique in its file. The text of M02 also appears 36 lines above it in the ordering queue, so when two port lines were added above it the row was renumbered by hand from line 604 to 606.
+- A row is found by its text only where that text is unique in its file. The texts of M02 (ordering queue, twice) and M10 (commit stage, three times) are not, so their line numbers are kept exact by hand whenever lines above them move.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
 ## Synthesis and timing
-- Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +234.0 ps). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
+- Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +371.0 ps). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
+- The 1 MiB figures are of the RTL before the data bank was split into its issue, read, merge, scrub and event modules. The split was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net. The split has not been through synthesis.
+- The 128 KiB figures (`make synth SYNTH_KIB=128`) are of the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
-- Timing at 333 MHz is not met (`make synth`, 1 MiB, slow corner, before placement): worst setup slack -441.1 ps, total -25339 ps over 65 endpoints. Every failing path starts at the ordering queue's issue RAM (`hnq_iss_ram_q`) and ends in the tag pipeline's stage-1 registers (`tp_excl_s1` at -441.1 ps, `tp_repl_wb_s1` at -394.4 ps), through 12 or 13 cells. This is the second full synthesis. The first, on an earlier tree, missed by -4875 ps in the tag pipeline's victim choice, which the restructured tag pipeline and directory writes fixed. No RTL change has been made for the remaining path yet.
-- `make synth SYNTH_KIB=128` (the cell count that layout would place) has not finished on this tree.
-- The figures above predate the failed-fetch mark and the way-lock history of the commit stage and the exact way-waiter wake-up of the ordering queue. `make synth` has not been run since these were added.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
-- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
-- `make pnr` has not been run.
-- The recall record of the host unit has not been through `make synth` or `make time_unit UNIT=hod`. Its lookup result is masked in the mask-read stage by an answer that commits in that cycle, so it adds a path from the commit decision into the commit stage register beside the directory's own forwarding.
+- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`), both measured before the recall record and the failed-fetch outcomes. Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
@@ -69,9 +60,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - An entry parked on a locked way (WAIT_WAY) wakes only on the free of an MSHR in its set whose way is in its partition's mask, or on a change of that mask. All waiters of one partition and set still wake together, so n of them can spend up to n tag slots per such free, though only one can take the way.
 - An allocation whose last own way is held by an older operation still in the tag pipeline parks on WAIT_WAY at once only when that operation has taken a new MSHR for the way. Behind a write that allocates the way, or a hit on the line in it, it is sent back WAIT_NONE and retries, because parking on a way that is not an MSHR lock could lose the wake-up.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
-- A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. No top-level test injects a memory read error under a host request yet.
 - The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters and the way locks taken since the lookup have not been through an independent design review, and the design review record does not list them as findings.
-- No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
 - A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. top/err_host_request checks the single fetch, the grant and the log for a one-time error, not for a persistent one.
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
