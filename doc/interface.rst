@@ -588,7 +588,8 @@ The engine walks the scope in steps, and every step is one operation through
 the tag pipeline. A range of at most NUM_SETS lines is walked line by line.
 Anything larger, and every PARTITION or ALL scope, is walked set by set from
 set 0 to set NUM_SETS-1. A set step handles one line of the set, and is
-repeated while the set still holds lines in scope that need work. Steps take
+repeated while the set still holds lines in scope that need work in ways that
+are not yet handled (below). Steps take
 at most one issue slot in every MNT_INTERVAL cycles, so traffic keeps running
 during a walk. A step on a line with a pending fill waits until the MSHR has
 finished, so a range invalidate over outstanding misses finishes after them
@@ -598,6 +599,19 @@ Traffic to a line is ordered with its step like any two accesses to one line.
 A write after the step makes the line dirty again, and an access after an
 invalidating step allocates the line again, so a command gives no lasting
 guarantee for lines that are written during the walk.
+
+A set step handles each way of its set at most once in a set pass. A way is
+handled once a step of the set has cleaned or dropped its line, or has found
+it with nothing to do, and later steps of that set leave it out even if
+traffic has since put a line in scope there. Such a line was fetched after the
+command was accepted, or holds data written after that, so the Done rule below
+holds without a second visit. This bounds the steps that act on one set at
+the number of ways. For example, during an invalidating walk a host request
+that misses fetches its line into way 5 of the set, and the step drops the
+line once the fill is in. The request is sent back, misses again and fetches
+the line a second time. If that fill goes to way 5, the walk leaves it there,
+and if it goes to a way not yet handled, the walk drops it once more and then
+leaves that way too.
 
 Done
 ~~~~

@@ -699,7 +699,8 @@ Field               Meaning
 ``OP_LINE``         the line of a line step, or the set of a set step
                     with a zero tag
 ``OP_PART``         partition of a partition filter
-``MNT_WAYS``        ways a set step may act on (``OP_MASK`` bits 15:0)
+``MNT_WAYS``        ways a set step may act on (``OP_MASK`` bits 15:0),
+                    less those already handled in this set pass
 ``MNT_SET``         set step
 ``MNT_PART``        only lines whose owner is ``OP_PART``
 ``MNT_RANGE``       only lines from ``MNT_LO`` to ``MNT_HI`` (in
@@ -730,8 +731,13 @@ so a later access to the way cannot reach the bank before the old data is
 read out. It then clears the dirty bits, and for a drop the sector states.
 A dropping step is forwarded as a replacement of its way, so a younger
 access to the line in flight sees it absent and, if it was dirty, in the
-write-back buffer. Every maintenance commit drives ``mnt_more``, ``mnt_wb``
-and ``mnt_drop`` with ``cmt_valid``.
+write-back buffer. A step that cleans a line without dropping it is forwarded
+as a write-back of its way (``mnt_wb``), so a younger access in flight that
+misses on the line sees a write-back hit and waits for its B before it
+fetches, as it would after the buffer lookup. Every maintenance commit drives ``mnt_more``, ``mnt_wb``
+and ``mnt_drop`` with ``cmt_valid``. It also drives ``mnt_ways``, the ways the
+step settled: the way it acted on and every known way of ``MNT_WAYS`` that
+needed no work.
 
 Walk and completion
 ~~~~~~~~~~~~~~~~~~~
@@ -751,6 +757,14 @@ sent back ``WAIT_MSHR``           waiting for ``ev_ms_free`` of ``cmt_mshr``,
                                   cycle
 sent back for any other reason    ready
 ================================  ============================================
+
+Each slot also keeps the ways of its set that are handled. A commit with
+``mnt_more`` adds ``mnt_ways`` to them, the slot's repeats send ``MNT_WAYS``
+without them, and the mask clears when the slot takes a new set. Unknown ways
+are never added, so a way that an MSHR holds is still visited after its fill.
+Without the mask, a request that misses and is sent back after its own fill,
+such as a host request or an atomic, can meet an invalidating step that drops
+each fill and then repeats on the set, and neither would finish.
 
 Ready slots issue before a new line or set. The walk is over when every line
 or set has been handed out and every slot is free. The engine then adds

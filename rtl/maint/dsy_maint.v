@@ -26,6 +26,7 @@ module dsy_maint (
     cm_mnt_more,
     cm_mnt_wb,
     cm_mnt_drop,
+    cm_mnt_ways,
     ev_ms_free_valid,
     ev_ms_free_idx,
     wb_slot_busy,
@@ -116,6 +117,7 @@ module dsy_maint (
   input cm_mnt_more;
   input cm_mnt_wb;
   input cm_mnt_drop;
+  input [NUM_WAYS-1:0] cm_mnt_ways;
 
   // MSHR and write-back events
   input ev_ms_free_valid;
@@ -240,6 +242,7 @@ module dsy_maint (
   reg [ST_W-1:0] mn_st_q[0:SLOTS-1];
   reg [LINE_W-1:0] mn_st_line_q[0:SLOTS-1];
   reg [MSHR_W-1:0] mn_st_mshr_q[0:SLOTS-1];
+  reg [NUM_WAYS-1:0] mn_st_done_q[0:SLOTS-1];
   reg mn_pres_q;
   reg [SLOT_W-1:0] mn_pres_slot_q;
 
@@ -251,6 +254,7 @@ module dsy_maint (
   reg mn_fb_more_q;
   reg mn_fb_wb_q;
   reg mn_fb_drop_q;
+  reg [NUM_WAYS-1:0] mn_fb_ways_q;
   reg [WBB_IFT_W-1:0] mn_fb_slot_q;
   reg mn_msf_valid_q;
   reg [MSHR_W-1:0] mn_msf_idx_q;
@@ -264,6 +268,7 @@ module dsy_maint (
       mn_fb_more_q <= 1'b0;
       mn_fb_wb_q <= 1'b0;
       mn_fb_drop_q <= 1'b0;
+      mn_fb_ways_q <= {NUM_WAYS{1'b0}};
       mn_fb_slot_q <= {WBB_IFT_W{1'b0}};
       mn_msf_valid_q <= 1'b0;
       mn_msf_idx_q <= {MSHR_W{1'b0}};
@@ -275,6 +280,7 @@ module dsy_maint (
       mn_fb_more_q <= cm_mnt_more;
       mn_fb_wb_q <= cm_mnt_wb;
       mn_fb_drop_q <= cm_mnt_drop;
+      mn_fb_ways_q <= cm_mnt_ways;
       mn_fb_slot_q <= wb_slot_next;
       mn_msf_valid_q <= ev_ms_free_valid;
       mn_msf_idx_q <= ev_ms_free_idx;
@@ -377,6 +383,25 @@ module dsy_maint (
   always @(posedge clk) begin
     if (mn_pick_new) begin
       mn_st_line_q[mn_free_slot] <= mn_ptr_q;
+    end
+  end
+
+  // Ways of each set already handled in this pass. A set step that commits and repeats
+  // adds the ways it acted on or found with nothing to do, and the repeats leave them out.
+  // A line refilled there since was fetched or written after the command was accepted,
+  // and without this a fill that keeps coming back would hold the walk on its set.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        mn_st_done_q[i] <= {NUM_WAYS{1'b0}};
+      end
+    end else begin
+      if (mn_fb_valid_q && mn_fb_done_q && mn_fb_more_q) begin
+        mn_st_done_q[mn_fb_slot] <= mn_st_done_q[mn_fb_slot] | mn_fb_ways_q;
+      end
+      if (mn_pick_new) begin
+        mn_st_done_q[mn_free_slot] <= {NUM_WAYS{1'b0}};
+      end
     end
   end
 
@@ -566,7 +591,7 @@ module dsy_maint (
     mn_op[OP_RID_LO] = ~mn_walk_sw_q;
     mn_op[OP_PART_LO+:PART_W] = mn_walk_part_q;
     mn_op[OP_LINE_LO+:LINE_W] = mn_st_line_q[mn_pres_slot_q];
-    mn_op[MNT_WAYS_LO+:NUM_WAYS] = mn_walk_ways_q;
+    mn_op[MNT_WAYS_LO+:NUM_WAYS] = mn_walk_ways_q & ~mn_st_done_q[mn_pres_slot_q];
     mn_op[MNT_SET] = mn_set_walk_q;
     mn_op[MNT_PART] = mn_part_filter_q;
     mn_op[MNT_RANGE] = mn_range_q;

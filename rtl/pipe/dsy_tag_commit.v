@@ -753,6 +753,9 @@ module dsy_tag_commit (
         tp_pre_reason = WAIT_MSHR;
       end else if (tp_line_full) begin
         tp_act_grant = 1'b1;
+      end else if (tp_wb_hit_s4) begin
+        tp_pre_sb = 1'b1;
+        tp_pre_reason = tp_wb_reason;
       end else begin
         tp_act_hfetch = 1'b1;
       end

@@ -30,6 +30,7 @@ module dsy_tag_pipe (
     mnt_more,
     mnt_wb,
     mnt_drop,
+    mnt_ways,
     cm_rsp_valid,
     cm_rsp_src,
     cm_rsp_rid,
@@ -198,6 +199,7 @@ module dsy_tag_pipe (
   output mnt_more;
   output mnt_wb;
   output mnt_drop;
+  output [NUM_WAYS-1:0] mnt_ways;
 
   // Commit responses
   output cm_rsp_valid;
@@ -416,6 +418,7 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_excl_s1;
   reg [NUM_WAYS-1:0] tp_repl_s1;
   reg [NUM_WAYS-1:0] tp_repl_wb_s1;
+  reg [NUM_WAYS-1:0] tp_clean_wb_s1;
   reg [NUM_WAYS-1:0] tp_twr_s1;
   reg tp_plru_fwd_s1;
   reg [PLRU_W-1:0] tp_plru_fwd_data_s1;
@@ -438,6 +441,7 @@ module dsy_tag_pipe (
     tp_repl_s1 <= (tp_fwd_repl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_repl_wb_s1 <= (tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s0) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
+    tp_clean_wb_s1 <= (mnt_wb & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_twr_s1 <= (tp_fwd_twr_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_plru_fwd_s1 <= tp_fwd_plru_s4 & tp_same_s0;
     tp_plru_fwd_data_s1 <= tp_plru_new_s4;
@@ -551,6 +555,7 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_excl_s2;
   reg [NUM_WAYS-1:0] tp_repl_s2;
   reg [NUM_WAYS-1:0] tp_repl_wb_s2;
+  reg [NUM_WAYS-1:0] tp_clean_wb_s2;
   reg [NUM_WAYS-1:0] tp_twr_s2;
   reg [PLRU_W-1:0] tp_plru_s2;
   reg [NUM_WAYS*TE_W-1:0] tp_ways_s2;
@@ -574,6 +579,8 @@ module dsy_tag_pipe (
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
     tp_repl_wb_s2 <= tp_repl_wb_s1 | ((tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s1) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_clean_wb_s2 <= tp_clean_wb_s1 | ((mnt_wb & tp_same_s1) ? tp_way_onehot_s4 :
+        {NUM_WAYS{1'b0}});
     tp_twr_s2 <= tp_twr_s1 | ((tp_fwd_twr_s4 & tp_same_s1) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
     tp_plru_s2 <= (tp_fwd_plru_s4 & tp_same_s1) ? tp_plru_new_s4 : tp_plru_s1;
     tp_ways_s2 <= tp_tag_rdata;
@@ -669,6 +676,7 @@ module dsy_tag_pipe (
   reg [NUM_WAYS-1:0] tp_excl_s3;
   reg [NUM_WAYS-1:0] tp_repl_s3;
   reg [NUM_WAYS-1:0] tp_repl_wb_s3;
+  reg [NUM_WAYS-1:0] tp_clean_wb_s3;
   reg [NUM_WAYS-1:0] tp_twr_s3;
   reg [NUM_WAYS-1:0] tp_mnt_work_s3;
   reg [PLRU_W-1:0] tp_plru_s3;
@@ -708,6 +716,8 @@ module dsy_tag_pipe (
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
     tp_repl_wb_s3 <= tp_repl_wb_s2 | ((tp_fwd_repl_s4 & tp_vic_wb_s4 & tp_same_s2) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
+    tp_clean_wb_s3 <= tp_clean_wb_s2 | ((mnt_wb & tp_same_s2) ? tp_way_onehot_s4 :
+        {NUM_WAYS{1'b0}});
     tp_twr_s3 <= tp_twr_s2 | ((tp_fwd_twr_s4 & tp_same_s2) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
     tp_mnt_work_s3 <= tp_mnt_work_s2;
     tp_plru_s3 <= (tp_fwd_plru_s4 & tp_same_s2) ? tp_plru_new_s4 : tp_plru_s2;
@@ -753,8 +763,14 @@ module dsy_tag_pipe (
   wire tp_evict_tent_s3 = tp_same_s3 & tp_alloc_s4 & tp_hit_s3 & (tp_way_s4 == tp_hit_way_s3);
   wire tp_evict_done_s3 = tp_hit_s3 & tp_repl_s3[tp_hit_way_s3];
   wire tp_present_s3 = tp_hit_s3 & ~tp_evict_done_s3 & ~tp_evict_tent_s3;
+
+  // A maintenance step that cleans a line leaves it present with its write-back
+  // outstanding. Younger accesses in flight see that write-back as the buffer lookup
+  // would, so a miss on the line waits for its B before fetching.
+  wire tp_clean_now_s3 = tp_same_set_s3 & mnt_wb & tp_hit_s3 & (tp_way_s4 == tp_hit_way_s3);
+  wire tp_clean_hit_s3 = tp_hit_s3 & (tp_clean_wb_s3[tp_hit_way_s3] | tp_clean_now_s3);
   wire tp_wb_eff_s3 = tp_wb_hit_s3 | (tp_evict_done_s3 & tp_repl_wb_s3[tp_hit_way_s3]) |
-      (tp_evict_tent_s3 & tp_vic_wb_s4);
+      (tp_evict_tent_s3 & tp_vic_wb_s4) | tp_clean_hit_s3;
   wire [PLRU_W-1:0] tp_plru_eff_s3 = (tp_same_s3 & tp_touch_s4) ? tp_plru_new_s4 : tp_plru_s3;
 
   // Eligible victims are own ways held by no MSHR and by no older operation
@@ -791,6 +807,17 @@ module dsy_tag_pipe (
   wire tp_mnt_more_s3 = tp_mnt_set_s3 & ((|(tp_mnt_avail_s3 & ~tp_mnt_pick_s3)) |
       (|tp_mnt_unknown_s3));
   reg [WAY_W-1:0] tp_mnt_way_s3;
+
+  // Ways this step settles for the rest of the set pass
+  wire [NUM_WAYS-1:0] tp_mnt_seen_s3 = tp_mnt_pick_s3 |
+      (tp_op_s3[MNT_WAYS_LO+:NUM_WAYS] & ~tp_mnt_work_s3 & ~tp_mnt_unknown_s3);
+  reg [NUM_WAYS-1:0] tp_mnt_seen_s4;
+
+  always @(posedge clk) begin
+    tp_mnt_seen_s4 <= tp_mnt_seen_s3;
+  end
+
+  assign mnt_ways = tp_mnt_seen_s4;
 
   always @(*) begin
     tp_mnt_way_s3 = {WAY_W{1'b0}};

@@ -419,6 +419,7 @@ module dsy_l2_slice (
   wire cm_mnt_more;
   wire cm_mnt_wb;
   wire cm_mnt_drop;
+  wire [NUM_WAYS-1:0] cm_mnt_ways;
 
   // Maintenance registers and status
   wire [LINE_W-1:0] cfg_mnt_base;
@@ -967,6 +968,7 @@ module dsy_l2_slice (
       .mnt_more(cm_mnt_more),
       .mnt_wb(cm_mnt_wb),
       .mnt_drop(cm_mnt_drop),
+      .mnt_ways(cm_mnt_ways),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_src(cm_rsp_src),
       .cm_rsp_rid(cm_rsp_rid),
@@ -1477,6 +1479,7 @@ module dsy_l2_slice (
       .cm_mnt_more(cm_mnt_more),
       .cm_mnt_wb(cm_mnt_wb),
       .cm_mnt_drop(cm_mnt_drop),
+      .cm_mnt_ways(cm_mnt_ways),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .wb_slot_busy(wb_slot_busy),

@@ -37,6 +37,7 @@ module tb_maint;
   logic cm_mnt_more;
   logic cm_mnt_wb;
   logic cm_mnt_drop;
+  logic [NUM_WAYS-1:0] cm_mnt_ways;
   logic ev_ms_free_valid;
   logic [MSHR_W-1:0] ev_ms_free_idx;
   logic [WBB_IFT_ENTRIES-1:0] wb_slot_busy;
@@ -80,6 +81,7 @@ module tb_maint;
       .cm_mnt_more(cm_mnt_more),
       .cm_mnt_wb(cm_mnt_wb),
       .cm_mnt_drop(cm_mnt_drop),
+      .cm_mnt_ways(cm_mnt_ways),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .wb_slot_busy(wb_slot_busy),
@@ -232,6 +234,7 @@ module tb_maint;
     bit more;
     bit wb;
     bit drop;
+    bit [NUM_WAYS-1:0] ways;
   } result_t;
 
   // Fields of the command under test, to check the steps against
@@ -247,6 +250,7 @@ module tb_maint;
   longint x_hi;
   int line_steps[longint];
   int set_done[int];
+  bit [NUM_WAYS-1:0] set_seen[int];
 
   function automatic bit in_scope(int s, int w);
     longint l = line_of(s, w);
@@ -262,6 +266,8 @@ module tb_maint;
     bit set_step = op[MNT_SET];
     int set = int'(line % NUM_SETS);
     int way = -1;
+    bit [NUM_WAYS-1:0] seen = (set_step && set_seen.exists(set)) ? set_seen[set] : '0;
+    bit [NUM_WAYS-1:0] op_ways = op[MNT_WAYS_LO+:NUM_WAYS];
     r = '{default: 0};
     r.reason = WAIT_NONE;
 
@@ -271,7 +277,7 @@ module tb_maint;
     if (op[OP_CODE_LO+:OPC_W] != OPC_MAINT || op[OP_SRC_LO+:SRC_W] != SRC_MAINT)
       $fatal(1, "step with code %0d source %0d", op[OP_CODE_LO+:OPC_W], op[OP_SRC_LO+:SRC_W]);
     if (set_step != x_set_walk || op[MNT_DROP] != x_drop || op[MNT_PART] != x_part_f ||
-        op[MNT_RANGE] != x_range_f || op[MNT_WAYS_LO+:NUM_WAYS] != x_ways)
+        op[MNT_RANGE] != x_range_f || op_ways != (x_ways & ~seen))
       $fatal(
           1,
           "step fields differ from the command: set %b drop %b part %b range %b ways %h",
@@ -313,11 +319,14 @@ module tb_maint;
       bit [NUM_WAYS-1:0] avail;
       if (line >= NUM_SETS) $fatal(1, "set step with a tag: %h", line);
       for (int w = 0; w < NUM_WAYS; w++) begin
-        work[w] = c_valid[set][w] && in_scope(set, w) && (x_drop || c_dirty[set][w] != 0);
-        unknown[w] = x_ways[w] && ($urandom_range(99) < unknown_pct || way_locked(set, w));
+        work[w] = op_ways[w] && c_valid[set][w] && in_scope(set, w) &&
+            (x_drop || c_dirty[set][w] != 0);
+        unknown[w] = op_ways[w] && ($urandom_range(99) < unknown_pct || way_locked(set, w));
       end
       avail = work & ~unknown;
       for (int w = NUM_WAYS - 1; w >= 0; w--) if (avail[w]) way = w;
+      r.ways = op_ways & ~work & ~unknown;
+      if (way >= 0) r.ways[way] = 1'b1;
       r.more = (unknown != 0) || ($countones(avail) > 1);
       if (way < 0 && r.more) return r;
       if ($urandom_range(99) < sb_pct) begin
@@ -349,7 +358,12 @@ module tb_maint;
       end
     end
     if (!set_step) line_steps[line]++;
-    if (set_step && !r.more) set_done[set]++;
+    if (set_step && !r.more) begin
+      set_done[set]++;
+      set_seen.delete(set);
+    end else if (set_step) begin
+      set_seen[set] = seen | r.ways;
+    end
     return r;
   endfunction
 
@@ -378,6 +392,7 @@ module tb_maint;
       cm_mnt_more <= 0;
       cm_mnt_wb <= 0;
       cm_mnt_drop <= 0;
+      cm_mnt_ways <= '0;
       cmt_done <= 0;
       cmt_reason <= WAIT_NONE;
       cmt_mshr <= '0;
@@ -395,6 +410,7 @@ module tb_maint;
         cm_mnt_more <= r.more;
         cm_mnt_wb <= r.wb;
         cm_mnt_drop <= r.drop;
+        cm_mnt_ways <= r.ways;
         last_step_at = cycle;
         if (!r.done && r.reason == WAIT_MSHR) begin
           wait_line.push_back(longint'(st.op[OP_LINE_LO+:LINE_W]));
@@ -471,6 +487,7 @@ module tb_maint;
     cm_mnt_more = 0;
     cm_mnt_wb = 0;
     cm_mnt_drop = 0;
+    cm_mnt_ways = '0;
     ev_ms_free_valid = 0;
     ev_ms_free_idx = '0;
     wb_slot_busy = '0;
@@ -520,6 +537,7 @@ module tb_maint;
     line_steps.delete();
     set_done.delete();
     snapshot();
+    set_seen.delete();
     x_active = 1;
   endtask
 
@@ -738,6 +756,7 @@ module tb_maint;
         snapshot();
         line_steps.delete();
         set_done.delete();
+        set_seen.delete();
         @(negedge clk);
         ways_wr   = 1;
         ways_part = 2;
@@ -765,6 +784,7 @@ module tb_maint;
         x_ways = later;
         snapshot();
         set_done.delete();
+        set_seen.delete();
         write_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
         @(posedge clk);
         if (!mnt_status[0] || !mnt_status[4])

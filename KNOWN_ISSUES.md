@@ -10,7 +10,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 - `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
-- `top/host_maint_random@72` fails. An invalidating set walk and a host request that must bring its line in can livelock. The request fetches the line, the walk waits for the fill and then drops the line, the request is sent back and fetches again, and the walk repeats the set step because the set again holds a line in scope. Neither the command nor the request finishes. On seed 72 the command is not done within the test's limit of 60,000 cycles, with no host progress for the last 38,000 of them, and on seeds 74 and 75 the host watchdog fires after 40,000 cycles without host progress (line 5dd800 of seed 75 goes round every 228 cycles). The same traffic with `+hm_commands=0` passes. An atomic that misses waits for its fill in the same way and is likely exposed too. On the small build the first command of seed 77 was not done after 400,000 cycles, which was not traced further.
+- Before a set pass handled each way at most once, `top/host_maint_random` on the small build did not finish the first command of seed 77 within 400,000 cycles. That run has not been repeated, and host_maint_random has run on the default build only (seeds 72, 74 and 75).
 - By the specification, maintenance acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. top/host_maint_held checks that every command over held lines finishes without a recall, writes back and drops only the slice's copies, leaves the directory tracking the host's copies, and that the host's data reach memory once they are recalled. top/host_maint_random runs every kind and scope under GPU and host traffic.
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
@@ -44,6 +44,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
 - `make pnr` has not been run.
+- The forwarding of a maintenance step's write-back (`mnt_wb`) into the mask stage and the handled-way mask of the maintenance engine have not been through `make synth` or `make time_unit UNIT=tag_pipe`. The forwarding adds a path from the commit decision into the commit stage register.
 - The recall record of the host unit has not been through `make synth` or `make time_unit UNIT=hod`. Its lookup result is masked in the mask-read stage by an answer that commits in that cycle, so it adds a path from the commit decision into the commit stage register beside the directory's own forwarding.
 
 ## Ordering-queue checker
@@ -59,6 +60,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. No top-level test injects a memory read error under a host request yet.
 - The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters and the way locks taken since the lookup have not been through an independent design review, and the design review record does not list them as findings.
 - No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
+- A miss right behind a maintenance step that cleaned its line (read, atomic or host request) now waits for the step's write-back B, and a host request on a present line waits for any outstanding write-back of it before fetching. Only top/host_maint_random@74 reaches the first case, where memory saw the write of a line while its read was outstanding. No directed test covers either, and the unit bench tag_pipe drives no maintenance step.
+- The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage, and the livelock it removes is reached only by top/host_maint_random. No directed test has an atomic that misses under an invalidating walk.
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
