@@ -7,7 +7,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A directory parity error forgets the line of the lost entry when the operation that meets it names another line, so the host may keep that line with no entry (interface specification, Directory and recalls). This is specified, and it is why the parity proof and the model's parity run leave such a line out of their exact checks.
 - No top-level test drives the overtaken grant after a directory parity error (test case host_parity_recall_over_grant.txt). It is checked by the parity proof and the model's parity run. top/host_parity_recall_open drives a parity error on an entry whose recall is outstanding, from client writes and sys-scope reads.
 - The recall record holds 16 recalls. An operation that needs a new recall while 16 are outstanding is sent back WAIT_NONE and retried, spending a tag slot each time, as it does when the queue of 8 recalls not yet taken is full.
-- `top/host_maint_random@72` fails. An invalidating set walk and a host request that must bring its line in can livelock. The request fetches the line, the walk waits for the fill and then drops the line, the request is sent back and fetches again, and the walk repeats the set step because the set again holds a line in scope. Neither the command nor the request finishes. On seed 72 the command is not done within the test's limit of 60,000 cycles, with no host progress for the last 38,000 of them, and on seeds 74 and 75 the host watchdog fires after 40,000 cycles without host progress (line 5dd800 of seed 75 goes round every 228 cycles). The same traffic with `+hm_commands=0` passes. An atomic that misses waits for its fill in the same way and is likely exposed too. On the small build the first command of seed 77 was not done after 400,000 cycles, which was not traced further.
 - Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 - `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
@@ -57,7 +56,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
 - `make pnr` has not been run.
 - The forwarding of a maintenance step's write-back (`mnt_wb`) into the mask stage and the handled-way mask of the maintenance engine have not been through `make synth` or `make time_unit UNIT=tag_pipe`. The forwarding adds a path from the commit decision into the commit stage register.
-- The recall record of the host unit has not been through `make synth` or `make time_unit UNIT=hod`. Its lookup result is masked in the mask-read stage by an answer that commits in that cycle, so it adds a path from the commit decision into the commit stage register beside the directory's own forwarding.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
