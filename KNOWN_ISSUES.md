@@ -52,9 +52,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`), both measured before the recall record and the failed-fetch outcomes. Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
-- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
-- Alone, the tag pipeline meets 3.0 ns with +394.6 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +794.0 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units, such as the commit stage's directory write into the directory's forwarding compare and back into the commit stage register, are timed only by `make synth`.
-- `make pnr` has not been run.
 - The forwarding of a maintenance step's write-back (`mnt_wb`) into the mask stage and the handled-way mask of the maintenance engine have not been through `make synth` or `make time_unit UNIT=tag_pipe`. The forwarding adds a path from the commit decision into the commit stage register.
 
 ## Ordering-queue checker
