@@ -7,7 +7,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A directory parity error forgets the line of the lost entry when the operation that meets it names another line, so the host may keep that line with no entry (interface specification, Directory and recalls). This is specified, and it is why the parity proof and the model's parity run leave such a line out of their exact checks.
 - No top-level test drives the overtaken grant after a directory parity error (test case host_parity_recall_over_grant.txt). It is checked by the parity proof and the model's parity run. top/host_parity_recall_open drives a parity error on an entry whose recall is outstanding, from client writes and sys-scope reads.
 - The recall record holds 16 recalls. An operation that needs a new recall while 16 are outstanding is sent back WAIT_NONE and retried, spending a tag slot each time, as it does when the queue of 8 recalls not yet taken is full.
-- Maintenance over lines the host holds: a command acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. No test covers it.
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 - `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
 - Before a set pass handled each way at most once, `top/host_maint_random` on the small build did not finish the first command of seed 77 within 400,000 cycles. That run has not been repeated, and host_maint_random has run on the default build only (seeds 72, 74 and 75).
