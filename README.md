@@ -105,7 +105,9 @@ What works in this release, each covered by the tests named in the test lists:
   max with round to nearest even and subnormals kept. An atomic's result is
   forwarded to a read or atomic of its row that follows closely, an atomic
   that misses fetches its half and runs when the fill is in, and an atomic on
-  an uncorrectable word leaves the poison codeword and answers poison. The ALU is checked against vectors from
+  an uncorrectable word leaves the poison codeword and answers poison. An
+  atomic whose own fetch ends in a memory read error answers ERR and changes
+  nothing. The ALU is checked against vectors from
   Berkeley SoftFloat (`scripts/gen_atomic_vectors.py`), alone and through a
   data bank.
 - The MSHR file (128 entries, 256 reads in flight, secondary-miss merging,
@@ -119,12 +121,13 @@ What works in this release, each covered by the tests named in the test lists:
   partition with a way mask, or for the whole cache, walked line by line or
   set by set at one issue slot in every MNT_INTERVAL cycles alongside
   traffic, done only once the write-backs outstanding at the end of the walk
-  are acknowledged, with status, progress and counters. Way-mask writes that
+  are acknowledged, with status, progress and counters. A set walk handles
+  each way of a set at most once, so traffic that refills a set cannot hold
+  the walk there. Way-mask writes that
   remove ways clean and invalidate the partition's lines there.
 - Partitions: way masks, quotas and weights change under traffic, and the
   4:2:1:1 fair-share target is met at the top level for tag slots and memory
   bandwidth.
-
 - Host ownership: a 16K-entry, 8-way directory of the lines the host CPU
   caches, read in the tag pipeline's RAM stage and decided at commit, with
   ReadShared and ReadUnique requests serialized by line with GPU traffic,
