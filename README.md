@@ -185,8 +185,8 @@ same way, with every port given the slice's 30% share of the period.
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +371.0 ps, no failing endpoint; the worst paths run from the tag pipeline's mask RAM through the victim choice into the data banks' read registers | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +924.5 ps, memory port +1568.0 ps | `make synth` |
 | Synthesis at 128 KiB, cells and area, on the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
-| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +394.6 ps | `make time_unit UNIT=tag_pipe` |
-| Host unit alone (directory and host channels), the same | at least 0 ps | +794.0 ps | `make time_unit UNIT=hod` |
+| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +395.1 ps | `make time_unit UNIT=tag_pipe` |
+| Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 2730 s for the whole table with `MUTANT_JOBS=2` on a shared machine | `make mutants` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 99.8% of lines, 99.6% of branches, no exclusion | `make coverage` |
