@@ -14,13 +14,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
 ## Coverage
-- Verilator's line counts are per statement block, not per source line. `make coverage` has not been run on this tree. The points below were missed by the suite before the cover tests were added. Where each stands was found by merging the counters of every top-level test of the default build and every unit-bench test on this tree. The small and mixed builds were not run for it.
-- `rtl/pipe/dsy_tag_commit.v` lines 656 to 658, the send-back of a read while a write-back of its line is outstanding, are reached by top/cov_read_behind_clean (a read of missing bytes while a clean's write-back of the line waits for its B). top/cov_miss_behind_wb (a read, an atomic and a compare-swap that miss on a line whose eviction write-back waits for its B) does not reach them.
-- `rtl/data/dsy_data_bank.v:801`, the else branch of the scrub age count, is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
+- Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,706 blocks. Three of 1,228 branches are missed, and none has an exclusion.
+- `rtl/data/dsy_data_bank_scrub.v:98`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
 - `rtl/miss/dsy_wbb.v:381`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
-- `rtl/pipe/dsy_tag_pipe.v:759` (cond_else) is missed in this merge. The small and mixed builds, which were not run for it, may reach it.
-- The two branches of a maintenance range past the top of the address space (`rtl/maint/dsy_maint.v` lines 389 and 436) are reached by top/cov_mnt_range_top.
 
 ## Error paths
 - The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
