@@ -35,7 +35,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
 
 ## Mutants
-- `make mutants` runs in `.ci/run` after `make formal`. The whole run took 2730 s with two rows at a time (`MUTANT_JOBS=2`) on eight cores shared with other work (see CI time).
+- `make mutants` runs in `.ci/run` after `make formal`. In the landed run it took 748 s at four rows at a time on eight cores.
 - M11 (MSHR file) is proved equivalent at 32 MSHRs, the lower end of the range, and a proof at the default 128 has not been tried. The proof assumes that every read the MSHR file stores comes from a source below NUM_SRCS. The MSHR checker asserts that in every simulation, but no proof covers the commit stage that drives those reads. That assertion holds in the whole `make test`.
 - A row is found by its text only where that text is unique in its file. The texts of M02 (ordering queue, twice) and M10 (commit stage, three times) are not, so their line numbers are kept exact by hand whenever lines above them move.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
@@ -54,7 +54,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- Before `make mutants` joined it, `.ci/run` took 1472 s on a clean clone here (eight cores, no other load), inside the half-hour aim, but most of it is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over half an hour. With the mutant run added, CI is well over the half-hour aim on eight cores too. `.ci/run` has not been timed with `make mutants`, nor on two cores.
+- `.ci/run` took 2296 s on a clean clone here, with an empty HOME, on eight cores that also ran one synthesis: lint and elaboration, 256 tests, coverage, 9 proofs and the 30 mutant rows (748 s of it). This is over the half-hour aim. Most of the test time is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over an hour. It has not been timed on two cores.
 
 ## Design weaknesses found and not yet fixed
 - An entry parked on a locked way (WAIT_WAY) wakes only on the free of an MSHR in its set whose way is in its partition's mask, or on a change of that mask. All waiters of one partition and set still wake together, so n of them can spend up to n tag slots per such free, though only one can take the way.
