@@ -42,13 +42,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
 ## Synthesis and timing
-- Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +371.0 ps). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
-- The 1 MiB figures are of the RTL before the data bank was split into its issue, read, merge, scrub and event modules. The split was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net. The split has not been through synthesis.
+- Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +391.9 ps on the landed RTL). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
+- The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
 - The 128 KiB figures (`make synth SYNTH_KIB=128`) are of the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, on the landed RTL, the tag pipeline meets 3.0 ns with +395.1 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +629.6 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
-- The forwarding of a maintenance step's write-back (`mnt_wb`) into the mask stage and the handled-way mask of the maintenance engine have not been through `make synth`. The forwarding adds a path from the commit decision into the mask stage, which `make time_unit UNIT=tag_pipe` times within the tag pipeline (+395.1 ps for the whole unit).
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.

@@ -181,9 +181,9 @@ same way, with every port given the slice's 30% share of the period.
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Host protocol models, with and without one directory parity error | no error | no error, and each rule's counterexample found with the rule off | `make model` |
-| Synthesis at 1 MiB, cells and area | none | 1,178,396 cells, 705,763 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
-| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +371.0 ps, no failing endpoint; the worst paths run from the tag pipeline's mask RAM through the victim choice into the data banks' read registers | `make synth` |
-| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +924.5 ps, memory port +1568.0 ps | `make synth` |
+| Synthesis at 1 MiB, cells and area | none | 1,187,503 cells, 706,904 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
+| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +391.9 ps, no failing endpoint; the worst paths run from the tag pipeline's directory line register into the directory's RAM-stage register | `make synth` |
+| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
 | Synthesis at 128 KiB, cells and area, on the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +395.1 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
