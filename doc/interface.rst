@@ -777,8 +777,8 @@ cs_atype       3         atomic operand type of an ATOMIC record
 cs_cmp         64        compare value of an ATOMIC compare-swap, low-aligned and zero
                          above the operand size
 cs_sb_valid    1         an operation is sent back to wait; it will be issued again
-cs_sb_reason   3         why it waits: NONE (0), MSHR (1), RECALL (2), WB (3), HSEQ (4),
-                         MSHR_RES (5), WBB_RES (6), WAY (7)
+cs_sb_reason   4         why it waits: NONE (0), MSHR (1), RECALL (2), WB (3), HSEQ (4),
+                         MSHR_RES (5), WBB_RES (6), WAY (7), RCL_FULL (8)
 =============  ========  =================================================================
 
 A read that commits as HIT or MISS is serialized at this point: its data are

@@ -7,7 +7,7 @@ module dsy_commit_cover #(
     input logic rst_n,
     input logic cmt_valid,
     input logic cmt_done,
-    input logic [2:0] cmt_reason,
+    input logic [3:0] cmt_reason,
     input logic is_read,
     input logic is_write,
     input logic is_atomic,
@@ -34,16 +34,17 @@ module dsy_commit_cover #(
     input logic rcl_to_shared,
     input logic rcl_dir_evict,
     input logic wait_host,
-    input logic [2:0] wait_reason
+    input logic [3:0] wait_reason
 );
-  localparam logic [2:0] WaitNone = 3'd0;
-  localparam logic [2:0] WaitMshr = 3'd1;
-  localparam logic [2:0] WaitRecall = 3'd2;
-  localparam logic [2:0] WaitWb = 3'd3;
-  localparam logic [2:0] WaitHseq = 3'd4;
-  localparam logic [2:0] WaitMshrRes = 3'd5;
-  localparam logic [2:0] WaitWbbRes = 3'd6;
-  localparam logic [2:0] WaitWay = 3'd7;
+  localparam logic [3:0] WaitNone = 4'd0;
+  localparam logic [3:0] WaitMshr = 4'd1;
+  localparam logic [3:0] WaitRecall = 4'd2;
+  localparam logic [3:0] WaitWb = 4'd3;
+  localparam logic [3:0] WaitHseq = 4'd4;
+  localparam logic [3:0] WaitMshrRes = 4'd5;
+  localparam logic [3:0] WaitWbbRes = 4'd6;
+  localparam logic [3:0] WaitWay = 4'd7;
+  localparam logic [3:0] WaitRclFull = 4'd8;
   localparam logic [2:0] DirtyEvict = 3'd1;
 
   wire sent_back = cmt_valid && !cmt_done;

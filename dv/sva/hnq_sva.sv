@@ -48,7 +48,7 @@ module dsy_hnq_sva #(
     input logic [4:0] hnq_pool_part_q[MAX_PARTS],
     input logic [PART_W-1:0] hnq_part_q[DEPTH],
     input logic [1:0] hnq_st_q[DEPTH],
-    input logic [2:0] hnq_reason_q[DEPTH],
+    input logic [3:0] hnq_reason_q[DEPTH],
     input logic [DEPTH-1:0] pos_ready,
     input logic [DEPTH-1:0] pos_issued,
     input logic [DEPTH*LINE_W-1:0] hnq_line_q,

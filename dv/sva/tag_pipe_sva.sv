@@ -7,7 +7,7 @@ module dsy_tag_pipe_sva #(
     parameter int OP_LINE_LO = 641,
     parameter int HNQ_W = 7,
     parameter int NUM_SRCS = 10,
-    parameter int WAIT_W = 3,
+    parameter int WAIT_W = 4,
     parameter int WAY_W = 4
 ) (
     input logic clk,
@@ -122,7 +122,7 @@ module dsy_tag_pipe_sva #(
 
   // Unit requests only from a committing operation, or from an atomic or a host request
   // that fetches its line and goes back to wait for that MSHR
-  wire park = cmt_valid && !cmt_done && cmt_reason == 3'd1 &&
+  wire park = cmt_valid && !cmt_done && cmt_reason == 4'd1 &&
       (cs_opc == 4'd2 || cs_opc == 4'd3 || cs_opc == 4'd4);
 
   a_req_commit :

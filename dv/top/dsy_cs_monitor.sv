@@ -14,7 +14,7 @@ module dsy_cs_monitor (
     input logic cs_hwr,
     input logic [7:0] cs_hseq,
     input logic cs_sb_valid,
-    input logic [2:0] cs_sb_reason,
+    input logic [3:0] cs_sb_reason,
     input logic [3:0] cs_aop,
     input logic [2:0] cs_atype,
     input logic [63:0] cs_cmp

@@ -8,7 +8,7 @@ module dsy_miss_stats #(
     input logic iss_valid,
     input logic cmt_valid,
     input logic cmt_done,
-    input logic [2:0] cmt_reason,
+    input logic [3:0] cmt_reason,
     input logic ma_valid,
     input logic ma_new,
     input logic [MSHR_W-1:0] ma_idx,

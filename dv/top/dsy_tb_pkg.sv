@@ -128,7 +128,7 @@ package dsy_tb_pkg;
     bit hwr;
     bit [7:0] hseq;
     bit sb_valid;
-    bit [2:0] sb_reason;
+    bit [3:0] sb_reason;
     bit [3:0] aop;
     bit [2:0] atype;
     bit [63:0] cmp;
@@ -218,7 +218,7 @@ package dsy_tb_pkg;
 
   // Statistics
   int st_hit, st_miss, st_write, st_error, st_sb, st_atomic, st_repair, st_other;
-  int st_sb_reason[8];
+  int st_sb_reason[16];
   int st_cp_rsp, st_axi_r, st_axi_b, st_malformed_err;
   int st_unpaired_err;
 
@@ -254,7 +254,7 @@ package dsy_tb_pkg;
 
   // Tag slots and send-backs per partition, read by the fair-sharing tests
   longint st_part_slots[8];
-  longint st_part_sb[8][8];
+  longint st_part_sb[8][16];
 
   // Maintenance. A step that writes back takes the image of its line, because a
   // clean keeps the line and a later write may hit it before the write-back

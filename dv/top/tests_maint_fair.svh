@@ -402,13 +402,13 @@ task automatic t_part_locked_ways();
   mnt_wait_shrink();
   for (int round = 0; round < 6; round++) begin
     int set = (round * 37 + 5) % SETS;
-    longint sb0[8];
+    longint sb0[16];
     longint sent_back = 0;
     sb0 = st_part_sb[p];
     for (int i = 0; i < k; i++)
     cp_read(i % NUM_PORTS, line_addr(44000 + round * 8 + i, set), 1'b1, '1, 3'(p));
     drain();
-    for (int r = 0; r < 8; r++) sent_back += st_part_sb[p][r] - sb0[r];
+    for (int r = 0; r < 16; r++) sent_back += st_part_sb[p][r] - sb0[r];
     $display("round %0d: %0d misses to one set of a one-way partition, %0d send-backs", round, k,
              sent_back);
     total += sent_back;

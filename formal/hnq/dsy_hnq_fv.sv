@@ -16,7 +16,7 @@ module dsy_hnq_fv #(
     input logic [2:0] mnt_interval,
     input logic [13:0] credit_lo,
     input logic cmt_done,
-    input logic [2:0] cmt_reason,
+    input logic [3:0] cmt_reason,
     input logic [1:0] cmt_mshr_lo,
     input logic [1:0] cmt_fetch,
     input logic ev_ms_free_valid,

@@ -87,15 +87,16 @@ localparam CLS_AUX = 2'd1;
 localparam CLS_MAINT = 2'd2;
 
 // Reasons an operation is sent back to its queue entry
-localparam WAIT_W = 3;
-localparam WAIT_NONE = 3'd0;
-localparam WAIT_MSHR = 3'd1;
-localparam WAIT_RECALL = 3'd2;
-localparam WAIT_WB = 3'd3;
-localparam WAIT_HSEQ = 3'd4;
-localparam WAIT_MSHR_RES = 3'd5;
-localparam WAIT_WBB_RES = 3'd6;
-localparam WAIT_WAY = 3'd7;
+localparam WAIT_W = 4;
+localparam WAIT_NONE = 4'd0;
+localparam WAIT_MSHR = 4'd1;
+localparam WAIT_RECALL = 4'd2;
+localparam WAIT_WB = 4'd3;
+localparam WAIT_HSEQ = 4'd4;
+localparam WAIT_MSHR_RES = 4'd5;
+localparam WAIT_WBB_RES = 4'd6;
+localparam WAIT_WAY = 4'd7;
+localparam WAIT_RCL_FULL = 4'd8;
 
 // Data-array operation kinds from the commit stage
 localparam DOP_W = 2;

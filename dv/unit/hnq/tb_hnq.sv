@@ -239,7 +239,7 @@ module tb_hnq;
   longint window_cycles;
   longint window_issues;
   int ev_offset_hits[4];
-  int wait_seen[8];
+  int wait_seen[16];
   int dr3_woken_success;
   int starved_done;
   int others_done;
