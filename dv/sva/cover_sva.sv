@@ -111,7 +111,7 @@ module dsy_commit_cover #(
   c_recall_to_shared: cover property (@(posedge clk) disable iff (!rst_n) rcl_push && rcl_to_shared);
   c_dir_evict: cover property (@(posedge clk) disable iff (!rst_n) rcl_push && rcl_dir_evict);
   c_recall_queue_full: cover property (@(posedge clk) disable iff (!rst_n)
-      cmt_valid && wait_host && wait_reason == WaitNone);
+      cmt_valid && wait_host && wait_reason == WaitRclFull);
 
 endmodule
 
@@ -204,7 +204,7 @@ bind dsy_hnq dsy_hnq_cover #(
     .quota(cfg_hnq_quota),
     .pool_count(hnq_pool_cnt_q),
     .pool_room(hnq_pool_room),
-    .pool_enter_try(|pos_sback && hnq_cm_reason_q == WAIT_RECALL)
+    .pool_enter_try(|pos_sback && (hnq_cm_reason_q == WAIT_RECALL || hnq_cm_reason_q == WAIT_RCL_FULL))
 );
 
 bind dsy_hod_req dsy_hreq_cover #(

@@ -52,7 +52,10 @@ module dsy_hnq_sva #(
     input logic [DEPTH-1:0] pos_ready,
     input logic [DEPTH-1:0] pos_issued,
     input logic [DEPTH*LINE_W-1:0] hnq_line_q,
-    input logic [HNQ_W-1:0] hnq_id_q[DEPTH]
+    input logic [HNQ_W-1:0] hnq_id_q[DEPTH],
+    input logic rcl_waiting,
+    input logic rcl_room_q,
+    input logic rcl_wake_busy
 );
 
   localparam int CLS_QUEUE = 0;
@@ -294,6 +297,11 @@ module dsy_hnq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) idle_ready <= 4'd5)
   else $error("hnq: ready entries but no issue for six cycles");
 
+  // Recall room wakes a waiter within two cycles, unless a woken one is still out
+  wire rcl_idle = rcl_waiting && rcl_room_q && !rcl_wake_busy;
+  assert property (@(posedge clk) disable iff (!rst_n) rcl_idle |=> !rcl_idle)
+  else $error("hnq: recall-room waiters left parked with room and no wake-up");
+
 endmodule
 
 bind dsy_hnq dsy_hnq_sva #(
@@ -348,5 +356,8 @@ bind dsy_hnq dsy_hnq_sva #(
     .pos_ready(pos_ready),
     .pos_issued(pos_issued),
     .hnq_line_q(hnq_line_q),
-    .hnq_id_q(hnq_id_q)
+    .hnq_id_q(hnq_id_q),
+    .rcl_waiting(|pos_wait_rcl),
+    .rcl_room_q(hnq_rcl_room_q),
+    .rcl_wake_busy(u_wake_rcl.wk_go_q || (|u_wake_rcl.wk_out_q))
 );

@@ -28,6 +28,7 @@ module dsy_tag_pipe_sva #(
     input logic lk_valid,
     input logic ms_free_valid,
     input logic [7:0] ms_part_avail,
+    input logic rcl_room,
     input logic ma_valid,
     input logic ma_new,
     input logic [2:0] ma_part,
@@ -119,6 +120,11 @@ module dsy_tag_pipe_sva #(
   a_done_reason :
   assert property (@(posedge clk) disable iff (!rst_n) cmt_done |-> cmt_valid && cmt_reason == 0)
   else $error("committed operation carries a wait reason");
+
+  // A wait for recall room only while there is none, so the level wake-up cannot miss it
+  a_rcl_full_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid && cmt_reason == 4'd8 |-> !rcl_room)
+  else $error("sent back for recall room while there is room");
 
   // Unit requests only from a committing operation, or from an atomic or a host request
   // that fetches its line and goes back to wait for that MSHR
@@ -237,6 +243,7 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .lk_valid(lk_valid),
     .ms_free_valid(ms_free_valid),
     .ms_part_avail(ms_part_avail),
+    .rcl_room(rcl_room),
     .ma_valid(ma_valid),
     .ma_new(ma_new),
     .ma_part(ma_part),

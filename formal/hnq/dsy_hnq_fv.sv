@@ -32,7 +32,8 @@ module dsy_hnq_fv #(
     input logic ev_hseq_valid,
     input logic [2:0] ev_hseq_lo,
     input logic [7:0] ms_part_avail,
-    input logic [7:0] wb_part_avail
+    input logic [7:0] wb_part_avail,
+    input logic rcl_room
 );
 
   localparam int DEPTH = 8;
@@ -165,7 +166,8 @@ module dsy_hnq_fv #(
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail)
+      .wb_part_avail(wb_part_avail),
+      .rcl_room(rcl_room)
   );
 
   // Ghost counts per line: admissions and done commits
@@ -352,6 +354,17 @@ module dsy_hnq_fv #(
     else if (idle_ready != 3'd7) idle_ready <= idle_ready + 1'b1;
   end
   always_comb if (rst_n && !init) assert (idle_ready <= 3'd5);
+
+  // No lost wake-up for recall room: a waiter parked while room is seen never spends two
+  // cycles in a row with no wake in progress and no woken waiter outstanding
+  wire rcl_idle = (|u_dut.pos_wait_rcl) && u_dut.hnq_rcl_room_q && !u_dut.u_wake_rcl.wk_go_q &&
+      !(|u_dut.u_wake_rcl.wk_out_q);
+  logic rcl_idle_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rcl_idle_q <= 1'b0;
+    else rcl_idle_q <= rcl_idle;
+  end
+  always_comb if (rst_n && !init) assert (!(rcl_idle_q && rcl_idle));
 `endif
 
 endmodule

@@ -48,7 +48,8 @@ module dsy_hnq (
     ev_hseq_valid,
     ev_hseq_next,
     ms_part_avail,
-    wb_part_avail
+    wb_part_avail,
+    rcl_room
 );
 
   parameter CAPACITY_KIB = 1024;
@@ -153,6 +154,7 @@ module dsy_hnq (
   input [HSEQ_W-1:0] ev_hseq_next;
   input [MAX_PARTS-1:0] ms_part_avail;
   input [MAX_PARTS-1:0] wb_part_avail;
+  input rcl_room;
 
   // Inclusive prefix OR, log depth
   function [DEPTH-1:0] prefix_or;
@@ -211,6 +213,7 @@ module dsy_hnq (
   reg [DIR_SET_W-1:0] hnq_ev_rcl_set_q;
   reg hnq_ev_hseq_valid_q;
   reg [HSEQ_W-1:0] hnq_ev_hseq_next_q;
+  reg hnq_rcl_room_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,6 +234,7 @@ module dsy_hnq (
       hnq_ev_rcl_set_q <= {DIR_SET_W{1'b0}};
       hnq_ev_hseq_valid_q <= 1'b0;
       hnq_ev_hseq_next_q <= {HSEQ_W{1'b0}};
+      hnq_rcl_room_q <= 1'b0;
     end else begin
       hnq_cm_valid_q <= cmt_valid;
       hnq_cm_cls_q <= cmt_cls;
@@ -249,6 +253,7 @@ module dsy_hnq (
       hnq_ev_rcl_set_q <= ev_rcl_done_line[DIR_SET_W-1:0];
       hnq_ev_hseq_valid_q <= ev_hseq_valid;
       hnq_ev_hseq_next_q <= ev_hseq_next;
+      hnq_rcl_room_q <= rcl_room;
     end
   end
 
@@ -359,6 +364,7 @@ module dsy_hnq (
   wire [DEPTH-1:0] pos_issued;
   wire [DEPTH-1:0] pos_wait_ms;
   wire [DEPTH-1:0] pos_wait_wb;
+  wire [DEPTH-1:0] pos_wait_rcl;
   wire [DEPTH-1:0] pos_part_oh[0:MAX_PARTS-1];
   wire [MAX_PARTS*DEPTH-1:0] pos_part_flat;
   wire [DEPTH*ID_W-1:0] pos_id_flat;
@@ -380,6 +386,8 @@ module dsy_hnq (
           (hnq_reason_q[gk] == WAIT_MSHR_RES) && pos_cred[gk];
       assign pos_wait_wb[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
           (hnq_reason_q[gk] == WAIT_WBB_RES) && pos_cred[gk];
+      assign pos_wait_rcl[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
+          (hnq_reason_q[gk] == WAIT_RCL_FULL) && pos_cred[gk];
     end
     for (gp = 0; gp < MAX_PARTS; gp = gp + 1) begin : g_part_oh
       for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_pos
@@ -479,6 +487,7 @@ module dsy_hnq (
 
   wire [DEPTH-1:0] hnq_ms_wake_oh;
   wire [DEPTH-1:0] hnq_wb_wake_oh;
+  wire [DEPTH-1:0] hnq_rcl_wake_oh;
 
   dsy_hnq_wake #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -514,6 +523,27 @@ module dsy_hnq (
       .cm_queue(hnq_cm_queue),
       .cm_idx(hnq_cm_idx_q),
       .wake_oh(hnq_wb_wake_oh)
+  );
+
+  // Room for a new recall is one resource for all partitions, so one waiter is woken at a
+  // time. A woken waiter that finds the room taken parks again and waits for the level.
+  dsy_hnq_wake #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .HNQ_DEPTH(HNQ_DEPTH),
+      .SHARED(1)
+  ) u_wake_rcl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wait_vec(pos_wait_rcl),
+      .part_oh(pos_part_flat),
+      .pos_id(pos_id_flat),
+      .avail({MAX_PARTS{hnq_rcl_room_q}}),
+      .cm_queue(hnq_cm_queue),
+      .cm_idx(hnq_cm_idx_q),
+      .wake_oh(hnq_rcl_wake_oh)
   );
 
   // ---------------------------------------------------------------------------
@@ -566,6 +596,7 @@ module dsy_hnq (
           WAIT_MSHR_RES: park_event = hnq_ms_wake_oh[gk];
           WAIT_WBB_RES: park_event = hnq_wb_wake_oh[gk];
           WAIT_WAY: park_event = set_free;
+          WAIT_RCL_FULL: park_event = hnq_rcl_wake_oh[gk];
           default: park_event = 1'b1;
         endcase
         case (hnq_cm_reason_q)
@@ -576,6 +607,7 @@ module dsy_hnq (
           WAIT_MSHR_RES: sback_ready = 1'b0;
           WAIT_WBB_RES: sback_ready = 1'b0;
           WAIT_WAY: sback_ready = set_free;
+          WAIT_RCL_FULL: sback_ready = 1'b0;
           default: sback_ready = 1'b1;
         endcase
       end
@@ -596,9 +628,11 @@ module dsy_hnq (
       assign upd_fetch[gk] = pos_sback[gk] ? hnq_cm_fetch_q : hnq_fetch_q[gk];
       assign upd_ferr[gk] = hnq_ferr_q[gk] || (pos_sback[gk] ? fetch_failed_sback : fetch_failed_park);
 
-      // A recall waiter leaves its partition's quota for the pool, and stays there until it
-      // leaves the queue so that the quota count only grows by admission
-      assign pos_pool_enter[gk] = pos_sback[gk] && (hnq_cm_reason_q == WAIT_RECALL) &&
+      // A recall waiter, or a waiter for recall room, leaves its partition's quota for the
+      // pool, and stays there until it leaves the queue so that the quota count only grows
+      // by admission
+      assign pos_pool_enter[gk] = pos_sback[gk] &&
+          ((hnq_cm_reason_q == WAIT_RECALL) || (hnq_cm_reason_q == WAIT_RCL_FULL)) &&
           !sback_ready && !hnq_pool_q[gk] && hnq_pool_room;
       assign upd_pool[gk] = hnq_pool_q[gk] || pos_pool_enter[gk];
     end

@@ -21,6 +21,9 @@ module dsy_hnq_wake (
 
   parameter HNQ_DEPTH = HNQ_ENTRIES;
 
+  // One resource shared by every partition: one woken waiter in total
+  parameter SHARED = 0;
+
   localparam DEPTH = HNQ_DEPTH;
   localparam ID_W = HNQ_W;
 
@@ -83,7 +86,8 @@ module dsy_hnq_wake (
   // progress.
   wire [MAX_PARTS-1:0] wk_last = wk_go_q ?
       ({{(MAX_PARTS - 1) {1'b0}}, 1'b1} << wk_part_q) : {MAX_PARTS{1'b0}};
-  wire [MAX_PARTS-1:0] wk_elig = wk_has & avail & ~wk_out_q & ~wk_last;
+  wire wk_busy = (SHARED != 0) && (wk_go_q || (|wk_out_q));
+  wire [MAX_PARTS-1:0] wk_elig = wk_has & avail & ~wk_out_q & ~wk_last & {MAX_PARTS{!wk_busy}};
   wire [PART_W-1:0] wk_start = wk_part_q + 1'b1;
 
   reg wk_found;

@@ -204,6 +204,8 @@ module dsy_tag_host (
         wait_recall = 1'b1;
         wait_error = 1'b1;
         wr_entry = make_entry(dh_tag, DST_EXCL, 1'b0, 1'b1, 1'b0);
+      end else begin
+        wait_reason = WAIT_RCL_FULL;
       end
     end else if ((is_chunk | is_hreq) & ((dh_hit & dh_rcl) | line_rcl)) begin
       wait_host   = 1'b1;
@@ -219,6 +221,8 @@ module dsy_tag_host (
         wait_recall = 1'b1;
         rcl_to_shared = dh_to_shared;
         wr_entry = make_entry(dh_tag, dh_state, 1'b0, 1'b1, dh_to_shared);
+      end else begin
+        wait_reason = WAIT_RCL_FULL;
       end
     end else if (is_hreq & dh_hit & dh_gpend) begin
       // The request channel can overtake the GrantAck of the previous grant. Serving it now
@@ -238,6 +242,8 @@ module dsy_tag_host (
         rcl_line = {dh_vic_tag, dh_set};
         wr_way = dh_vic_way;
         wr_entry = make_entry(dh_vic_tag, dh_vic_state, 1'b0, 1'b1, 1'b0);
+      end else begin
+        wait_reason = WAIT_RCL_FULL;
       end
     end else if (is_hreq) begin
       commit_write = 1'b1;

@@ -931,7 +931,8 @@ module dsy_l2_slice (
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail)
+      .wb_part_avail(wb_part_avail),
+      .rcl_room(rcl_room)
   );
 
   // Tag pipeline

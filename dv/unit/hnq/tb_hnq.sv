@@ -70,6 +70,7 @@ module tb_hnq;
   logic [HSEQ_W-1:0] ev_hseq_next;
   logic [MAX_PARTS-1:0] ms_part_avail;
   logic [MAX_PARTS-1:0] wb_part_avail;
+  logic rcl_room;
 
   dsy_hnq #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -122,7 +123,8 @@ module tb_hnq;
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail)
+      .wb_part_avail(wb_part_avail),
+      .rcl_room(rcl_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -138,7 +140,8 @@ module tb_hnq;
   int mnt_pct;
   int lat_spread;  // extra commit delay, kept in order
   // Outcome weights of a queue commit
-  int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres, w_way;
+  int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres, w_way, w_rclf;
+  int rcl_mode;  // recall room: 0 always, 1 short gaps, 2 long phases without room
   int ev_near_pct;  // events scheduled 0 to 3 cycles after their send-back
   int credit_cap;
   int drain_pct;
@@ -182,6 +185,7 @@ module tb_hnq;
     bit wake_ok;
     longint pred_done_cyc;
     bit woken_res;
+    bit woken_rcl;
     int fetch;
     bit ferr;
   endclass
@@ -300,6 +304,8 @@ module tb_hnq;
     w_msres = 5;
     w_wbres = 5;
     w_way = 0;
+    w_rclf = 0;
+    rcl_mode = 0;
     ev_near_pct = 50;
     credit_cap = 8;
     drain_pct = 60;
@@ -380,6 +386,25 @@ module tb_hnq;
         mnt_pct = 3;
         lat_spread = 2;
         w_way = 5;
+        w_rclf = 3;
+        rcl_mode = 1;
+      end
+      "rcl_full": begin
+        n_ops = 3000;
+        n_parts_used = 4;
+        w_done = 40;
+        w_none = 0;
+        w_mshr = 0;
+        w_wb = 0;
+        w_rcl = 10;
+        w_msres = 0;
+        w_wbres = 0;
+        w_rclf = 50;
+        rcl_mode = 2;
+        avail_mode = 0;
+        credit_cap = 32;
+        drain_pct = 100;
+        msrsv_pct = 0;
       end
       "same_line": begin
         n_ops = 2500;
@@ -586,6 +611,19 @@ module tb_hnq;
       r.woken_res = 0;
     end
 
+    // One woken recall-room waiter at a time over all partitions
+    if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
+      foreach (ops[s]) begin
+        if (s != serial && ops[s].woken_rcl && ops[s].state == M_FLIGHT)
+          fail($sformatf("recall-room waiters %0d and %0d woken together", s, serial));
+      end
+      r.woken_rcl = 1;
+      rcl_woken_issues++;
+      rcl_stall = 0;
+    end else begin
+      r.woken_rcl = 0;
+    end
+
     // Oldest ready first within the partition, where the model can tell
     if (check_oldest) begin
       foreach (ops[s]) begin
@@ -699,6 +737,7 @@ module tb_hnq;
     if (ev_hseq_valid) model_event(WAIT_HSEQ, longint'(ev_hseq_next));
     model_mask_change();
     if (res_parked > 0) model_avail();
+    model_rcl_room();
 
     // Admission
     if (adm_valid) model_admit();
@@ -789,6 +828,7 @@ module tb_hnq;
         r.park_cyc = cyc;
         r.wake_ok = (cmt_reason == WAIT_NONE);
         r.woken_res = 0;
+        r.woken_rcl = 0;
         if (cmt_reason == WAIT_MSHR_RES || cmt_reason == WAIT_WBB_RES) res_parked++;
         wait_seen[cmt_reason]++;
       end
@@ -853,6 +893,25 @@ module tb_hnq;
     do w = urand(NUM_WAYS); while (!m[w]);
     return w;
   endfunction
+
+  // Recall room is a level: every recall-room waiter may go once room has been seen. A
+  // waiter parked with room seen for a long time and no woken waiter issued means a lost
+  // wake-up.
+  int rcl_woken_issues;
+  longint rcl_stall;
+  task automatic model_rcl_room();
+    bit waiting = 0;
+    foreach (ops[s]) begin
+      OpRec r = ops[s];
+      if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
+        waiting = 1;
+        if (rcl_room) r.wake_ok = 1;
+      end
+    end
+    if (waiting && rcl_room) rcl_stall++;
+    else rcl_stall = 0;
+    if (rcl_stall > 400) fail("recall-room waiters parked for 400 cycles with room");
+  endtask
 
   int res_parked;
   task automatic model_avail();
@@ -950,11 +1009,14 @@ module tb_hnq;
         cmt_mshr   <= '0;
         return;
       end
-      total = w_done + w_none + w_mshr + w_wb + w_rcl + w_msres + w_wbres + w_way;
+      total = w_done + w_none + w_mshr + w_wb + w_rcl + w_msres + w_wbres + w_way + w_rclf;
       pick  = urand(total);
       // A resource waiter that was woken mostly succeeds, sometimes without the resource
       if (r.retried && (r.reason == WAIT_MSHR_RES || r.reason == WAIT_WBB_RES) && chance(70))
         pick = 0;
+      // A woken recall-room waiter needs its recall again
+      if (r.retried && r.reason == WAIT_RCL_FULL && chance(80))
+        pick = w_done + w_none + w_mshr + w_wb + w_rcl + w_way;
       if (pick < w_done) begin
         commit_done(r, t);
         return;
@@ -1018,6 +1080,18 @@ module tb_hnq;
         return;
       end
       pick -= w_way;
+      if (pick < w_rclf) begin
+        // Needs a new recall: parks without room, and a retry with room takes it
+        if (!rcl_room) begin
+          cmt_reason <= WAIT_RCL_FULL;
+          release_credit(r.src);
+        end else begin
+          commit_done(r, t);
+          if (rcl_mode != 0 && chance(30)) rcl_low_until = t + 5 + urand(40);
+        end
+        return;
+      end
+      pick -= w_rclf;
       if (pick < w_msres) begin
         if (ms_part_avail[r.part]) begin
           // The miss takes the partition's last MSHR
@@ -1220,7 +1294,17 @@ module tb_hnq;
     end
     ms_part_avail <= ms;
     wb_part_avail <= wb;
+    case (rcl_mode)
+      0: rcl_room <= 1'b1;
+      1: begin
+        rcl_room <= (admitted >= n_ops) || (t >= rcl_low_until);
+        if (admitted < n_ops && chance(1)) rcl_low_until = t + urand(40);
+      end
+      default: rcl_room <= (admitted >= n_ops) || (((t / 600) % 2) == 1 && t >= rcl_low_until);
+    endcase
   endtask
+
+  longint rcl_low_until;
 
   // Ports drain their responses, and the MSHR file takes credit now and then
   task automatic drive_credit(longint t);
@@ -1331,6 +1415,8 @@ module tb_hnq;
       ms_low_until[p]   = 0;
       wb_low_until[p]   = 0;
     end
+    rcl_low_until = 0;
+    rcl_stall = 0;
   endtask
 
   task automatic reset_in_traffic();
@@ -1468,6 +1554,8 @@ module tb_hnq;
     ev_hseq_next = '0;
     ms_part_avail = '1;
     wb_part_avail = '1;
+    rcl_room = 1'b1;
+    rcl_low_until = 0;
     for (int s = 0; s < NUM_SRCS; s++)
     rsp_credit[s*RSP_CREDIT_W+:RSP_CREDIT_W] = RSP_CREDIT_W'(cap[s]);
     cyc = 0;
@@ -1499,6 +1587,9 @@ module tb_hnq;
              wait_seen[WAIT_NONE], wait_seen[WAIT_MSHR], wait_seen[WAIT_RECALL], wait_seen[WAIT_WB],
              wait_seen[WAIT_HSEQ], wait_seen[WAIT_MSHR_RES], wait_seen[WAIT_WBB_RES],
              wait_seen[WAIT_WAY]);
+    $display("recall-room waits %0d, woken issues %0d", wait_seen[WAIT_RCL_FULL], rcl_woken_issues);
+    if (w_rclf > 0 && (wait_seen[WAIT_RCL_FULL] == 0 || rcl_woken_issues == 0))
+      fail("no recall-room wait was parked and woken");
     $display("event offsets after send-back: +0 %0d, +1 %0d, +2 %0d, +3 %0d", ev_offset_hits[0],
              ev_offset_hits[1], ev_offset_hits[2], ev_offset_hits[3]);
     $display("woken resource waiters that committed: %0d", dr3_woken_success);

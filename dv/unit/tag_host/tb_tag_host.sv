@@ -94,6 +94,7 @@ module tb_tag_host;
   int seen_grant;
   int seen_rebuild;
   int seen_record_wait;
+  int seen_room_full;
 
   // Decoded entry of the reference
   typedef struct {
@@ -244,6 +245,9 @@ module tb_tag_host;
         exp_err = 1;
         n = '{tag: line[LINE_W-1:DIR_SET_W], state: 2, gpend: 0, rcl: 1, rshared: 0, bad: 0};
         exp_entry = pack(n);
+      end else begin
+        exp_reason = WAIT_RCL_FULL;
+        seen_room_full++;
       end
       seen_parity++;
     end else if ((is_chunk || is_hreq) && ((own >= 0 && e.rcl) || line_rcl)) begin
@@ -268,6 +272,9 @@ module tb_tag_host;
         n.rshared = exp_rshared;
         exp_entry = pack(n);
         seen_recall++;
+      end else begin
+        exp_reason = WAIT_RCL_FULL;
+        seen_room_full++;
       end
     end else if (is_hreq && own >= 0 && e.gpend) begin
       // A request that overtook the GrantAck of the line's last grant
@@ -298,7 +305,8 @@ module tb_tag_host;
         exp_entry = pack(n);
         seen_evict++;
       end else if (vic >= 0) begin
-        exp_reason = WAIT_NONE;
+        exp_reason = WAIT_RCL_FULL;
+        seen_room_full++;
       end
     end else if (is_hreq) begin
       exp_way = (own >= 0) ? own : first_free();
@@ -309,7 +317,7 @@ module tb_tag_host;
     end
 
     if (wait_host !== exp_wait) fail($sformatf("wait %b, expected %b", wait_host, exp_wait));
-    if (exp_wait && wait_reason !== 3'(exp_reason))
+    if (exp_wait && wait_reason !== WAIT_W'(exp_reason))
       fail($sformatf("reason %0d, expected %0d", wait_reason, exp_reason));
     if (wait_recall !== exp_recall) fail($sformatf("recall %b, expected %b", wait_recall, exp_recall));
     if (wait_write !== (exp_wait && exp_write)) fail("directory write on the wait path");
@@ -398,11 +406,11 @@ module tb_tag_host;
     repeat (n) one_case(test_name == "parity" ? 10 : 0);
     if (seen_recall == 0 || seen_grant == 0 || seen_gack_wait == 0 ||
         (test_name == "random" && seen_evict == 0) || seen_record_wait == 0 ||
-        (test_name == "parity" && (seen_parity == 0 || seen_rebuild == 0)))
+        (test_name == "parity" && (seen_parity == 0 || seen_rebuild == 0)) || seen_room_full == 0)
       fail("a case was never reached");
-    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity, %0d rebuilt, %0d record waits",
+    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity, %0d rebuilt, %0d record waits, %0d without recall room",
              test_name, checks, seen_recall, seen_evict, seen_gack_wait, seen_grant, seen_parity,
-             seen_rebuild, seen_record_wait);
+             seen_rebuild, seen_record_wait, seen_room_full);
     $finish;
   end
 
