@@ -259,8 +259,19 @@ module dsy_hnq (
 
   // Way waiters: the partitions whose mask holds the freed way, and the partitions whose
   // mask changed. A mask change wakes every way waiter of its partition, because the new
-  // mask may hold a way that no MSHR will ever free.
+  // mask may hold a way that no MSHR will ever free. A free wakes one waiter, and the way
+  // is passed on (below) when that waiter leaves without parking on WAIT_WAY again.
+  reg [WAY_W-1:0] hnq_ev_msf_way_q;
+  reg hnq_pass_valid_q;
+  reg [SET_W-1:0] hnq_pass_set_q;
+  reg [WAY_W-1:0] hnq_pass_way_q;
+  reg [MAX_PARTS-1:0] hnq_pass_parts_q;
+  wire hnq_pass_go;
+  wire [SET_W-1:0] hnq_pass_set;
+  wire [WAY_W-1:0] hnq_pass_way;
+
   reg [MAX_PARTS-1:0] hnq_free_parts;
+  reg [MAX_PARTS-1:0] hnq_pass_parts;
   reg [MAX_PARTS-1:0] hnq_mask_chg;
   always @(*) begin : way_parts
     integer p;
@@ -268,6 +279,7 @@ module dsy_hnq (
     for (p = 0; p < MAX_PARTS; p = p + 1) begin
       ways = cfg_way_mask[p*NUM_WAYS+:NUM_WAYS];
       hnq_free_parts[p] = ways[ev_ms_free_way];
+      hnq_pass_parts[p] = ways[hnq_pass_way];
       hnq_mask_chg[p] = ways != hnq_way_mask_q[p*NUM_WAYS+:NUM_WAYS];
     end
   end
@@ -275,12 +287,22 @@ module dsy_hnq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hnq_ev_msf_parts_q <= {MAX_PARTS{1'b0}};
+      hnq_ev_msf_way_q <= {WAY_W{1'b0}};
       hnq_way_mask_q <= {MAX_PARTS * NUM_WAYS{1'b0}};
       hnq_mask_chg_q <= {MAX_PARTS{1'b0}};
+      hnq_pass_valid_q <= 1'b0;
+      hnq_pass_set_q <= {SET_W{1'b0}};
+      hnq_pass_way_q <= {WAY_W{1'b0}};
+      hnq_pass_parts_q <= {MAX_PARTS{1'b0}};
     end else begin
       hnq_ev_msf_parts_q <= hnq_free_parts;
+      hnq_ev_msf_way_q <= ev_ms_free_way;
       hnq_way_mask_q <= cfg_way_mask;
       hnq_mask_chg_q <= hnq_mask_chg;
+      hnq_pass_valid_q <= hnq_pass_go;
+      hnq_pass_set_q <= hnq_pass_set;
+      hnq_pass_way_q <= hnq_pass_way;
+      hnq_pass_parts_q <= hnq_pass_parts;
     end
   end
 
@@ -303,6 +325,9 @@ module dsy_hnq (
   reg [1:0] hnq_fetch_q[0:DEPTH-1];
   reg [DEPTH-1:0] hnq_ferr_q;
   reg [DEPTH-1:0] hnq_pool_q;
+  // Woken for a freed way, and which way
+  reg [DEPTH-1:0] hnq_wkh_q;
+  reg [WAY_W-1:0] hnq_wkway_q[0:DEPTH-1];
   reg [ID_W-1:0] hnq_id_q[0:DEPTH-1];
   // The line field is one vector so that synthesis keeps it as flops; as an array
   // it would be inferred as a memory over the platform's limit
@@ -547,6 +572,49 @@ module dsy_hnq (
   );
 
   // ---------------------------------------------------------------------------
+  // Way wake-ups
+
+  // Candidates are the way waiters of the set whose partition holds the way, parked or
+  // being sent back now. The free and the pass each wake the oldest, never the same one.
+  wire [DEPTH-1:0] pos_way_free;
+  wire [DEPTH-1:0] pos_way_pass;
+  generate
+    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_way_cand
+      wire [SET_W-1:0] entry_set = hnq_line_q[gk*LINE_W+:SET_W];
+      wire waiter = ((hnq_st_q[gk] == ST_PARK) && (hnq_reason_q[gk] == WAIT_WAY)) ||
+          (pos_sback[gk] && (hnq_cm_reason_q == WAIT_WAY));
+      assign pos_way_free[gk] = hnq_vld_q[gk] && waiter && hnq_ev_msf_valid_q &&
+          hnq_ev_msf_parts_q[hnq_part_q[gk]] && (hnq_ev_msf_set_q == entry_set);
+      assign pos_way_pass[gk] = hnq_vld_q[gk] && waiter && hnq_pass_valid_q &&
+          hnq_pass_parts_q[hnq_part_q[gk]] && (hnq_pass_set_q == entry_set);
+    end
+  endgenerate
+
+  wire [DEPTH-1:0] hnq_way_free_oh = first_one(pos_way_free);
+  wire [DEPTH-1:0] hnq_way_pass_oh = first_one(pos_way_pass & ~hnq_way_free_oh);
+  wire [DEPTH-1:0] hnq_way_wake_oh = hnq_way_free_oh | hnq_way_pass_oh;
+
+  // A woken way waiter that commits, or goes back for any reason but WAIT_WAY, may have
+  // left the way free, so the way is passed to the next waiter. WAIT_WAY again means
+  // every way of its mask, the freed one too, is held by an MSHR whose free will come.
+  wire [DEPTH-1:0] hnq_pass_oh = hnq_wkh_q &
+      (pos_free | (pos_sback & {DEPTH{hnq_cm_reason_q != WAIT_WAY}}));
+  reg [SET_W-1:0] hnq_pass_set_or;
+  reg [WAY_W-1:0] hnq_pass_way_or;
+  always @(*) begin : pass_gather
+    integer i;
+    hnq_pass_set_or = {SET_W{1'b0}};
+    hnq_pass_way_or = {WAY_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hnq_pass_set_or = hnq_pass_set_or | ({SET_W{hnq_pass_oh[i]}} & hnq_line_q[i*LINE_W+:SET_W]);
+      hnq_pass_way_or = hnq_pass_way_or | ({WAY_W{hnq_pass_oh[i]}} & hnq_wkway_q[i]);
+    end
+  end
+  assign hnq_pass_go  = |hnq_pass_oh;
+  assign hnq_pass_set = hnq_pass_set_or;
+  assign hnq_pass_way = hnq_pass_way_or;
+
+  // ---------------------------------------------------------------------------
   // Per-position update, shift and load
 
   // The freed position and everything above it move down by one
@@ -563,6 +631,8 @@ module dsy_hnq (
   wire [1:0] upd_fetch[0:DEPTH];
   wire [DEPTH:0] upd_ferr;
   wire [DEPTH:0] upd_pool;
+  wire [DEPTH:0] upd_wkh;
+  wire [WAY_W-1:0] upd_wkway[0:DEPTH];
   wire [DEPTH-1:0] pos_pool_enter;
   wire hnq_pool_room;
 
@@ -582,8 +652,7 @@ module dsy_hnq (
           (hnq_reason_q[gk] == WAIT_MSHR) && (|(hnq_ev_msf_err_q & hnq_fetch_q[gk]));
       wire fetch_failed_sback = ms_sback && (hnq_cm_reason_q == WAIT_MSHR) &&
           (|(hnq_ev_msf_err_q & hnq_cm_fetch_q));
-      wire set_free = (hnq_ev_msf_valid_q && hnq_ev_msf_parts_q[hnq_part_q[gk]] &&
-          (hnq_ev_msf_set_q == hnq_line_q[gk*LINE_W+:SET_W])) || hnq_mask_chg_q[hnq_part_q[gk]];
+      wire way_wake = hnq_way_wake_oh[gk] || hnq_mask_chg_q[hnq_part_q[gk]];
 
       reg park_event;
       reg sback_ready;
@@ -595,7 +664,7 @@ module dsy_hnq (
           WAIT_HSEQ: park_event = seq_hit;
           WAIT_MSHR_RES: park_event = hnq_ms_wake_oh[gk];
           WAIT_WBB_RES: park_event = hnq_wb_wake_oh[gk];
-          WAIT_WAY: park_event = set_free;
+          WAIT_WAY: park_event = way_wake;
           WAIT_RCL_FULL: park_event = hnq_rcl_wake_oh[gk];
           default: park_event = 1'b1;
         endcase
@@ -606,7 +675,7 @@ module dsy_hnq (
           WAIT_HSEQ: sback_ready = seq_hit;
           WAIT_MSHR_RES: sback_ready = 1'b0;
           WAIT_WBB_RES: sback_ready = 1'b0;
-          WAIT_WAY: sback_ready = set_free;
+          WAIT_WAY: sback_ready = way_wake;
           WAIT_RCL_FULL: sback_ready = 1'b0;
           default: sback_ready = 1'b1;
         endcase
@@ -635,6 +704,11 @@ module dsy_hnq (
           ((hnq_cm_reason_q == WAIT_RECALL) || (hnq_cm_reason_q == WAIT_RCL_FULL)) &&
           !sback_ready && !hnq_pool_q[gk] && hnq_pool_room;
       assign upd_pool[gk] = hnq_pool_q[gk] || pos_pool_enter[gk];
+
+      assign upd_wkh[gk] = hnq_way_wake_oh[gk] ||
+          (hnq_wkh_q[gk] && !pos_free[gk] && !pos_sback[gk]);
+      assign upd_wkway[gk] = hnq_way_free_oh[gk] ? hnq_ev_msf_way_q :
+          hnq_way_pass_oh[gk] ? hnq_pass_way_q : hnq_wkway_q[gk];
     end
   endgenerate
 
@@ -649,6 +723,8 @@ module dsy_hnq (
   assign upd_fetch[DEPTH] = 2'b00;
   assign upd_ferr[DEPTH] = 1'b0;
   assign upd_pool[DEPTH] = 1'b0;
+  assign upd_wkh[DEPTH] = 1'b0;
+  assign upd_wkway[DEPTH] = {WAY_W{1'b0}};
 
   // Control state
   always @(posedge clk or negedge rst_n) begin : ctrl_seq
@@ -660,6 +736,7 @@ module dsy_hnq (
       hnq_retry_q <= {DEPTH{1'b0}};
       hnq_ferr_q <= {DEPTH{1'b0}};
       hnq_pool_q <= {DEPTH{1'b0}};
+      hnq_wkh_q <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         hnq_fetch_q[i] <= 2'b00;
         hnq_st_q[i] <= ST_READY;
@@ -679,6 +756,7 @@ module dsy_hnq (
           hnq_fetch_q[i] <= 2'b00;
           hnq_ferr_q[i] <= 1'b0;
           hnq_pool_q[i] <= 1'b0;
+          hnq_wkh_q[i] <= 1'b0;
         end else if (hnq_shift[i]) begin
           hnq_vld_q[i] <= upd_vld[i+1];
           hnq_st_q[i] <= upd_st[i+1];
@@ -690,6 +768,7 @@ module dsy_hnq (
           hnq_fetch_q[i] <= upd_fetch[i+1];
           hnq_ferr_q[i] <= upd_ferr[i+1];
           hnq_pool_q[i] <= upd_pool[i+1];
+          hnq_wkh_q[i] <= upd_wkh[i+1];
         end else begin
           hnq_vld_q[i] <= upd_vld[i];
           hnq_st_q[i] <= upd_st[i];
@@ -701,6 +780,7 @@ module dsy_hnq (
           hnq_fetch_q[i] <= upd_fetch[i];
           hnq_ferr_q[i] <= upd_ferr[i];
           hnq_pool_q[i] <= upd_pool[i];
+          hnq_wkh_q[i] <= upd_wkh[i];
         end
       end
     end
@@ -719,8 +799,10 @@ module dsy_hnq (
         hnq_src_q[i] <= adm_src;
         hnq_hwr_q[i] <= adm_hwr;
         hnq_hseq_q[i] <= adm_hseq;
+        hnq_wkway_q[i] <= {WAY_W{1'b0}};
       end else if (hnq_shift[i] && (i < DEPTH - 1)) begin
         hnq_mshr_q[i] <= upd_mshr[i+1];
+        hnq_wkway_q[i] <= upd_wkway[i+1];
         hnq_pred_id_q[i] <= hnq_pred_id_q[i+1];
         hnq_id_q[i] <= hnq_id_q[i+1];
         hnq_line_q[i*LINE_W+:LINE_W] <= hnq_line_q[(i+1)*LINE_W+:LINE_W];
@@ -729,7 +811,8 @@ module dsy_hnq (
         hnq_hwr_q[i] <= hnq_hwr_q[i+1];
         hnq_hseq_q[i] <= hnq_hseq_q[i+1];
       end else if (!hnq_shift[i]) begin
-        hnq_mshr_q[i] <= upd_mshr[i];
+        hnq_mshr_q[i]  <= upd_mshr[i];
+        hnq_wkway_q[i] <= upd_wkway[i];
       end
     end
   end

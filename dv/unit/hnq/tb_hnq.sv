@@ -162,6 +162,7 @@ module tb_hnq;
   bit random_masks;  // a random way mask per partition instead of all ways
   int decoy_pct;  // frees in a way waiter's set, mostly of ways its partition lacks
   int mask_chg_pm;  // way-mask changes per thousand cycles
+  bit one_set;  // every line in one set, and at most one way free pending in it
 
   // ---------------------------------------------------------------------------
   // Model of the queue
@@ -186,6 +187,7 @@ module tb_hnq;
     longint pred_done_cyc;
     bit woken_res;
     bit woken_rcl;
+    bit way_woken;
     int fetch;
     bit ferr;
   endclass
@@ -306,6 +308,7 @@ module tb_hnq;
     w_way = 0;
     w_rclf = 0;
     rcl_mode = 0;
+    one_set = 0;
     ev_near_pct = 50;
     credit_cap = 8;
     drain_pct = 60;
@@ -388,6 +391,22 @@ module tb_hnq;
         w_way = 5;
         w_rclf = 3;
         rcl_mode = 1;
+      end
+      "way_one": begin
+        n_ops = 3000;
+        n_parts_used = 2;
+        n_lines = 16;
+        one_set = 1;
+        w_done = 35;
+        w_none = 5;
+        w_mshr = 5;
+        w_wb = 0;
+        w_rcl = 0;
+        w_msres = 0;
+        w_wbres = 0;
+        w_way = 55;
+        ev_near_pct = 10;
+        avail_mode = 0;
       end
       "rcl_full": begin
         n_ops = 3000;
@@ -611,6 +630,9 @@ module tb_hnq;
       r.woken_res = 0;
     end
 
+    r.way_woken = (r.state == M_PARKED && r.reason == WAIT_WAY);
+    if (r.way_woken) way_woken_issues++;
+
     // One woken recall-room waiter at a time over all partitions
     if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
       foreach (ops[s]) begin
@@ -732,6 +754,7 @@ module tb_hnq;
     // Events driven in this cycle
     if (ev_ms_free_valid) model_event(WAIT_MSHR, longint'(ev_ms_free_idx));
     if (ev_ms_free_valid) model_event(WAIT_WAY, longint'(ev_ms_free_set));
+    if (ev_ms_free_valid) way_frees++;
     if (ev_wb_done_valid) model_event(WAIT_WB, longint'(ev_wb_done_line));
     if (ev_rcl_done_valid) model_event(WAIT_RECALL, longint'(ev_rcl_done_line));
     if (ev_hseq_valid) model_event(WAIT_HSEQ, longint'(ev_hseq_next));
@@ -812,6 +835,7 @@ module tb_hnq;
           void'(host_live.pop_front());
         end
         if (r.woken_res && cmt_done) dr3_woken_success++;
+        if (r.way_woken) way_pass(r);
         if (starve_src >= 0 && cyc >= starve_from + 100 && cyc < starve_to) begin
           if (r.src == starve_src) starved_done++;
           else others_done++;
@@ -830,6 +854,16 @@ module tb_hnq;
         r.woken_res = 0;
         r.woken_rcl = 0;
         if (cmt_reason == WAIT_MSHR_RES || cmt_reason == WAIT_WBB_RES) res_parked++;
+        if (cmt_reason == WAIT_WAY && r.way_woken) way_reparks++;
+        if (cmt_reason == WAIT_WAY && way_pass_cyc.exists(r.line % NUM_SETS) &&
+            way_pass_cyc[r.line%NUM_SETS] >= cyc - 1)
+          r.wake_ok = 1;
+        if (cmt_reason != WAIT_WAY && r.way_woken) way_pass(r);
+        if (cmt_reason == WAIT_WAY) begin
+          int n = 0;
+          foreach (ops[s]) if (ops[s].state == M_PARKED && ops[s].reason == WAIT_WAY) n++;
+          if (n > way_parked_max) way_parked_max = n;
+        end
         wait_seen[cmt_reason]++;
       end
     end
@@ -911,6 +945,26 @@ module tb_hnq;
     if (waiting && rcl_room) rcl_stall++;
     else rcl_stall = 0;
     if (rcl_stall > 400) fail("recall-room waiters parked for 400 cycles with room");
+  endtask
+
+  // A free wakes one way waiter, and a woken waiter that parks on WAIT_WAY again ends the
+  // wake-up, so such re-parks never outnumber the frees
+  int way_frees;
+  int way_woken_issues;
+  int way_reparks;
+  int way_parked_max;
+
+  // A woken way waiter that leaves without parking on WAIT_WAY again passes its way on. The
+  // queue applies the pass a cycle after the commit, so it also reaches a waiter sent back
+  // in the next cycle.
+  longint way_pass_cyc[longint];
+  task automatic way_pass(OpRec w);
+    way_pass_cyc[w.line % NUM_SETS] = cyc;
+    foreach (ops[s]) begin
+      OpRec r = ops[s];
+      if (r.state == M_PARKED && r.reason == WAIT_WAY && (r.line % NUM_SETS) == (w.line % NUM_SETS))
+        r.wake_ok = 1;
+    end
   endtask
 
   int res_parked;
@@ -1066,8 +1120,13 @@ module tb_hnq;
       if (pick < w_way) begin
         // An idle MSHR above the ones used for WAIT_MSHR frees with the op's set
         int m = -1;
+        bit pending = 0;
+        for (int k = 16; k < 32; k++) if (mshr_busy_until.exists(k)) pending = 1;
         for (int k = 16; k < 32 && m < 0; k++) if (!mshr_busy_until.exists(k)) m = k;
-        if (m >= 0) begin
+        if (one_set && pending) begin
+          // The set's one pending free will wake a waiter
+          cmt_reason <= WAIT_WAY;
+        end else if (m >= 0) begin
           mshr_busy_until[m] = 1;
           free_set[m] = r.line % NUM_SETS;
           free_way[m] = way_in(way_mask[r.part]);
@@ -1508,6 +1567,7 @@ module tb_hnq;
     if (n_parts_used > NUM_PARTS) n_parts_used = NUM_PARTS;
     line_pool = new[n_lines];
     foreach (line_pool[k]) line_pool[k] = {$urandom, $urandom} & ((64'd1 << LINE_W) - 1);
+    if (one_set) foreach (line_pool[k]) line_pool[k] = (line_pool[k] << SET_W) | 5;
     for (int p = 0; p < MAX_PARTS; p++) begin
       cfg_ing_weight[p*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weights[p]);
       ms_low_until[p] = 0;
@@ -1588,6 +1648,12 @@ module tb_hnq;
              wait_seen[WAIT_HSEQ], wait_seen[WAIT_MSHR_RES], wait_seen[WAIT_WBB_RES],
              wait_seen[WAIT_WAY]);
     $display("recall-room waits %0d, woken issues %0d", wait_seen[WAIT_RCL_FULL], rcl_woken_issues);
+    $display("way frees %0d, woken way waiters issued %0d, parked again on WAIT_WAY %0d, most parked %0d",
+             way_frees, way_woken_issues, way_reparks, way_parked_max);
+    if (one_set) begin
+      if (way_reparks > way_frees) fail("more way waiters parked again than ways were freed");
+      if (way_parked_max < 4 || way_reparks < 100) fail("way_one: too few waiters to measure");
+    end
     if (w_rclf > 0 && (wait_seen[WAIT_RCL_FULL] == 0 || rcl_woken_issues == 0))
       fail("no recall-room wait was parked and woken");
     $display("event offsets after send-back: +0 %0d, +1 %0d, +2 %0d, +3 %0d", ev_offset_hits[0],
