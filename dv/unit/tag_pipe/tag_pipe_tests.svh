@@ -514,6 +514,48 @@ task automatic test_way_inflight();
   wait_units(3000);
 endtask
 
+// An allocation whose only own way is held by an older operation in flight, without an
+// MSHR, goes back WAIT_NONE. That holder has committed before the send-back reaches the
+// queue, so the retry fails again only behind another commit that holds the way. We check
+// one retry behind a write that allocates the way and behind a hit on the line in it,
+// and that under a stream of hits to that line the retries never outnumber those hits.
+task automatic test_way_retry();
+  int w, r, h, x;
+  int hits[$];
+  way_mask[2] = 16'h0001;
+
+  // Behind a write that allocates the way
+  w = add_op(OPC_WRITE, mk_line(90, 81), 1'b0, FULL_HALF, 2, 0, 0);
+  r = add_op(OPC_READ, mk_line(91, 81), 1'b0, FULL_HALF, 2, 1, 0);
+  wait_idle(3000);
+  expect_outcome(w, CS_WRITE);
+  expect_outcome(r, CS_MISS);
+  if (ops[r].none_count != 1)
+    fail($sformatf("read behind an allocating write went back %0d times", ops[r].none_count));
+  wait_units(3000);
+
+  // Behind a hit on the line in the way, from another partition
+  h = add_op(OPC_READ, mk_line(91, 81), 1'b0, 64'hff, 0, 2, 0);
+  x = add_op(OPC_READ, mk_line(92, 81), 1'b0, FULL_HALF, 2, 3, 0);
+  wait_idle(3000);
+  expect_outcome(h, CS_HIT);
+  expect_outcome(x, CS_MISS);
+  if (ops[x].none_count != 1)
+    fail($sformatf("read behind a hit went back %0d times", ops[x].none_count));
+  wait_units(3000);
+
+  // Under a stream of hits to the line in the way
+  for (int i = 0; i < 40; i++) hits.push_back(add_op(OPC_READ, mk_line(92, 81), 1'b0, 64'hff, 3, 4, 0));
+  x = add_op(OPC_READ, mk_line(93, 81), 1'b0, FULL_HALF, 2, 5, 6);
+  wait_idle(6000);
+  expect_outcome(x, CS_MISS);
+  $display("allocation under %0d hits to its only own way went back %0d times", hits.size(),
+           ops[x].none_count);
+  if (ops[x].none_count > hits.size())
+    fail("allocation retried more often than the way was held");
+  wait_units(3000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -532,6 +574,7 @@ task automatic run_test(string name);
     "atomic": test_atomic();
     "atomic_err": test_atomic_err();
     "way_inflight": test_way_inflight();
+    "way_retry": test_way_retry();
     "reset": test_reset();
     "way_wait": test_way_wait();
     default: fail({"unknown test ", name});

@@ -323,6 +323,7 @@ module tb_tag_pipe;
     int qidx;
     logic [1:0] fetch;
     bit ferr;
+    int none_count;
   } op_t;
 
   op_t ops[int];
@@ -381,6 +382,7 @@ module tb_tag_pipe;
     o.mshr_entry = -1;
     o.fetch = 2'b00;
     o.ferr = 0;
+    o.none_count = 0;
     ops[id] = o;
     order.push_back(id);
     return id;
@@ -1023,6 +1025,7 @@ module tb_tag_pipe;
       justified = 0;
       if (cmt_reason == WAIT_NONE) begin
         n_none++;
+        ops[id].none_count++;
         older_same_set(id, excl, unknown, any);
         if (s4_hist.exists(
                 cyc - 1
