@@ -391,7 +391,8 @@ commit.
   record of its RecallAck, or the second record of its RecallAckData. The
   slice keeps at most 16 recalls outstanding, of which at most 8 are not yet
   taken by the host. When either limit is reached, an operation that needs a
-  new recall is sent back with reason WAIT_NONE (0) and retried.
+  new recall is sent back with reason WAIT_RCL_FULL (8) and waits for room
+  (see Send-back reasons).
 
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
@@ -517,7 +518,8 @@ partition out of the queue. The queue sets aside a pool of 16 entries for
 recall waiters, the ordering-queue quotas are meant to be set against the
 other 112 entries, and each partition may hold at most a quarter of its queue
 quota (rounded down, at least 1) in the pool. An entry that is sent back to
-wait for a recall moves from its partition's quota to the pool, and stays in
+wait for a recall, or for room to send one, moves from its partition's quota to
+the pool, and stays in
 the pool until it leaves the queue, also when it is woken and then waits for
 something else. So while a partition's requests wait on a slow
 host, its chunks to other lines are still admitted up to its full quota. When
@@ -802,6 +804,62 @@ again, of which bits 7:4 name those that go back to partial and keep the bytes
 they held before the miss. Sectors that were valid before the miss are not
 named.
 HOST and MAINT records change no data.
+
+Send-back reasons
+~~~~~~~~~~~~~~~~~
+
+Every send-back record names why the operation waits, and the operation is
+issued again only once that has changed. The table gives the rule for each
+``cs_sb_reason``.
+
+=============  ===============================================  =============================================
+Reason         Given when                                       Issued again
+=============  ===============================================  =============================================
+NONE (0)       the operation can go ahead at once (a way or     at once
+               line state changed by an operation just ahead
+               of it, a partition with an empty way mask)
+MSHR (1)       a fill of its sectors is pending, or the         after that MSHR finishes
+               MSHR's list of waiting reads is full
+RECALL (2)     the line must be recalled, or its recall or      after a recall answer, GrantAck or evict of
+               grant acknowledgement is outstanding             its directory set commits
+WB (3)         a write-back of the line is not yet              after its B
+               acknowledged
+HSEQ (4)       a host I/O write is not the next in sequence     after the write before it commits
+MSHR_RES (5)   its partition has no MSHR under its quota        once the partition has one, oldest first
+WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
+               its quota
+WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
+               is held by an MSHR                               or its partition's way mask is written
+RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its
+               outstanding or 8 are not taken by the host       answer commits, one operation at a time
+=============  ===============================================  =============================================
+
+A recall is decided only at a RECALL record. RCL_FULL sends no recall and
+changes no directory state, so the operation decides again when it is issued
+again. Operations waiting for recall room are issued again one at a time over
+all partitions, each only while there is room. A woken operation is sent back
+RCL_FULL again only when a recall sent after its wake-up took the room, so in
+any run the RCL_FULL records are at most the number of operations that were
+sent back RCL_FULL plus the number of recalls sent. RCL_FULL waits count
+toward the recall-wait pool as RECALL waits do (see Recall waits and queue
+quotas).
+
+A freed way wakes one WAY waiter, the oldest one of the set whose partition's
+mask holds that way. If that operation commits, or is sent back for any reason
+but WAY, the next such waiter is issued again, because the way may still be
+free. A waiter that is sent back WAY again ends this, since the freed way is
+then held by another MSHR. Each freed way therefore leads to at most one WAY
+record of an operation issued again for it. A way-mask write wakes every WAY
+waiter of its partition.
+
+An allocation whose own ways in the set are all held, some of them by older
+operations still between issue and commit rather than by MSHRs, is sent back
+NONE and issued again at once. It is sent back again only when another
+operation of the set that holds one of those ways commits while it is in
+flight, so with no other traffic in the set its first retry allocates. Its
+retries are bounded by those commits and not by a constant. For example, a
+stream of hits to the line in a partition's last own way holds an allocation
+of that partition back until the stream ends, one send-back per hit.
 
 Figures
 -------

@@ -171,9 +171,11 @@ Reason              The entry becomes ready when
 ``WAIT_HSEQ``       ``ev_hseq_next`` equals the entry's sequence number
 ``WAIT_MSHR_RES``   level wake-up on ``ms_part_avail`` of its partition
 ``WAIT_WBB_RES``    level wake-up on ``wb_part_avail`` of its partition
-``WAIT_WAY``        ``ev_ms_free_set`` equals the set of the entry's line
-                    and ``ev_ms_free_way`` is in its partition's way
-                    mask, or that partition's way mask changes
+``WAIT_WAY``        it is the oldest way waiter of its set whose partition
+                    holds the way of an ``ev_ms_free`` or of a passed
+                    wake-up (below), or its partition's way mask changes
+``WAIT_RCL_FULL``   level wake-up on ``rcl_room``, one waiter at a time
+                    over all partitions
 ==================  =====================================================
 
 The commit decision in cycle *t* accounts for every event broadcast up to
@@ -190,8 +192,9 @@ partition's ways can release such a way, or a write that changes the
 partition's way mask. Every free pulses ``ev_ms_free`` with the set and way of
 the freed entry on ``ev_ms_free_set`` and ``ev_ms_free_way``. The queue
 registers, with the event, which partitions have that way in their masks, and
-wakes only their waiters of that set, so a free in a way that belongs to
-another partition costs the waiter no tag slot. The queue also keeps a copy
+wakes the oldest of their waiters of that set, so a free in a way that belongs
+to another partition costs the waiter no tag slot, and a free costs one tag
+slot however many waiters the set has. The queue also keeps a copy
 of ``cfg_way_mask`` and wakes every way waiter of a partition whose mask
 differs from it, because a new mask can hold a way that no MSHR will free. A
 mask write at or after the commit cycle is seen in this way, and one before it
@@ -200,6 +203,22 @@ shows the locks after the changes of the RAM-stage cycle, and the tag pipeline
 sends the operation back with ``WAIT_NONE`` instead if an MSHR of the set was
 freed in the two cycles after that. With the rule above for the commit cycle
 itself, no free can fall between the lock seen and the parking.
+
+The woken waiter records the freed way (``hnq_wkh_q`` and ``hnq_wkway_q``)
+until it leaves. If it commits, or is sent back for any reason other than
+``WAIT_WAY``, the way may still be free. A write allocates it without an MSHR,
+and a read may hit after all. The queue then passes the way on: one cycle
+later the oldest way waiter of the same set whose partition holds that way is
+woken as if by a free, and it records the way in turn. A waiter sent back with
+``WAIT_WAY`` again ends the pass, because that reason means every way of its
+mask, the passed one included, is held by an MSHR, and the free of that MSHR
+will start a new wake-up. The free and the pass of one cycle each wake a
+different waiter. A wake-up is never lost this way. For every parked way
+waiter and every way of its mask, either an MSHR holds the way and its free
+will come, or a pass over the waiters of that way is in progress and goes on
+until one of them takes the way with an MSHR or none is left. Each free
+therefore ends at most one retry with ``WAIT_WAY`` again, and the hnq bench's
+way_one test checks that count against the frees.
 
 An own way can also be held by an older operation of the set that is still
 in flight, which the lookup cannot show as an MSHR lock. The commit stage
@@ -210,11 +229,37 @@ back to back. The first misses and takes an MSHR in the way, and the second
 finds the way taken by that MSHR when it commits, so it parks on
 ``WAIT_WAY`` at once. An own way held in flight by anything else (a write that
 allocates it, or a hit on the line in it) is released at that operation's
-commit, so the allocation is retried with ``WAIT_NONE``.
+commit, so the allocation is retried with ``WAIT_NONE``. No event is needed
+here. The holder passed through commit before the allocation did, so it has
+left the pipeline by the time the queue applies the send-back, and the retry
+finds the way free unless a later operation of the set holds it again. Each
+retry that fails this way needs its own commit of another operation that holds
+an own way of the partition in that set during the retry's lookup, so the
+retries never outnumber those commits. With no other traffic in the set the
+first retry allocates. Under a stream of hits to the line in a partition's
+last way, the allocation waits for the stream and spends one tag slot per hit
+(tag_pipe way_retry measures 39 retries under 40 hits).
 A partition with an empty way mask has nowhere to allocate and is sent back
 with ``WAIT_NONE`` on every attempt.
-An entry sent back with ``WAIT_RECALL`` that is not woken in the same cycle
-moves into the recall-wait pool when the pool has room (16 entries, and a
+An operation that needs a new recall while the recall record holds 16
+recalls or the recall queue holds 8 is sent back with ``WAIT_RCL_FULL``
+(code 8). The recall channel drives ``rcl_room`` high while neither is full,
+and the queue registers it. Room is one resource for every partition, so the
+recall-room wake-up keeps one woken waiter in total. While waiters are parked
+and ``rcl_room`` is high, it picks a partition round robin, wakes that
+partition's oldest waiter, and picks again once the woken one has committed or
+been sent back. A woken waiter that finds the room taken parks again and waits
+for the level, so a recall that finishes while a waiter parks cannot be lost.
+The queue checker asserts that waiters parked with room never spend two cycles
+in a row without a wake-up in progress or a woken waiter outstanding, and the
+ordering-queue progress proof states the same property. The tag pipeline
+checker asserts that the reason is given only while ``rcl_room`` is low. Room
+comes back when the host takes a queued recall or a recall answer commits, so
+the wake-up depends only on the host answering its recalls.
+
+An entry sent back with ``WAIT_RECALL`` or ``WAIT_RCL_FULL`` that is not woken
+in the same cycle moves into the recall-wait pool when the pool has room (16
+entries, and a
 quarter of the partition's ``cfg_hnq_quota``, at least one). ``hnq_occ`` does
 not count pool entries, so the ingress admits the partition's other chunks in
 their place. An entry stays in the pool until it leaves the queue, also after

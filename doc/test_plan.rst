@@ -72,7 +72,7 @@ Features
      - ``c_wait_mshr_res``, ``c_wait_wbb_res``
    * - Way masks and locked ways
      - top/part_locked_ways, top/config_under_traffic, tag_pipe/way_wait,
-       tag_pipe/way_inflight, hnq/way_wake
+       tag_pipe/way_inflight, tag_pipe/way_retry, hnq/way_wake, hnq/way_one
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,
@@ -102,7 +102,7 @@ Features
      - ``c_dir_evict``
    * - Backlogs behind a slow host: the request limit, the recall queue, the
        recall-wait pool and the whole ordering queue
-     - top/cov_recall_backlog, top/r2_5_recall_pool
+     - top/cov_recall_backlog, top/r2_5_recall_pool, hnq/rcl_full
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
@@ -260,7 +260,8 @@ Cover point                       Hit when
                                   outstanding
 ``c_recall_to_shared``            a RecallToShared is queued
 ``c_dir_evict``                   a directory eviction recall is queued
-``c_recall_queue_full``           an operation that needs a recall finds the recall queue full
+``c_recall_queue_full``           an operation that needs a recall finds the recall record or
+                                  the recall queue full and is sent back WAIT_RCL_FULL
 ``c_hnq_full``                    all 128 ordering-queue entries are in use
 ``c_hnq_quota_full``              a partition holds its whole ordering-queue quota
 ``c_pool_full``                   all 16 recall-wait pool entries are in use

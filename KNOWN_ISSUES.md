@@ -6,7 +6,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
 - A directory parity error forgets the line of the lost entry when the operation that meets it names another line, so the host may keep that line with no entry (interface specification, Directory and recalls). This is specified, and it is why the parity proof and the model's parity run leave such a line out of their exact checks.
 - No top-level test drives the overtaken grant after a directory parity error (test case host_parity_recall_over_grant.txt). It is checked by the parity proof and the model's parity run. top/host_parity_recall_open drives a parity error on an entry whose recall is outstanding, from client writes and sys-scope reads.
-- The recall record holds 16 recalls. An operation that needs a new recall while 16 are outstanding is sent back WAIT_NONE and retried, spending a tag slot each time, as it does when the queue of 8 recalls not yet taken is full.
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 - `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
 - Before a set pass handled each way at most once, `top/host_maint_random` on the small build did not finish the first command of seed 77 within 400,000 cycles. That run has not been repeated, and host_maint_random has run on the default build only (seeds 72, 74 and 75).
@@ -44,7 +43,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Synthesis and timing
 - Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +391.9 ps on the landed RTL). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
-- The 128 KiB figures (`make synth SYNTH_KIB=128`) are of the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups.
+- The 128 KiB figures (`make synth SYNTH_KIB=128`) are of the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups. The ordering queue's recall-room wake-up and way pass have not been synthesized or timed at either size.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, on the landed RTL, the tag pipeline meets 3.0 ns with +395.1 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +629.6 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
@@ -56,10 +55,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `.ci/run` took 2296 s on a clean clone here, with an empty HOME, on eight cores that also ran one synthesis: lint and elaboration, 256 tests, coverage, 9 proofs and the 30 mutant rows (748 s of it). This is over the half-hour aim. Most of the test time is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over an hour. It has not been timed on two cores.
 
 ## Design weaknesses found and not yet fixed
-- An entry parked on a locked way (WAIT_WAY) wakes only on the free of an MSHR in its set whose way is in its partition's mask, or on a change of that mask. All waiters of one partition and set still wake together, so n of them can spend up to n tag slots per such free, though only one can take the way.
-- An allocation whose last own way is held by an older operation still in the tag pipeline parks on WAIT_WAY at once only when that operation has taken a new MSHR for the way. Behind a write that allocates the way, or a hit on the line in it, it is sent back WAIT_NONE and retries, because parking on a way that is not an MSHR lock could lose the wake-up.
+- An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
+- The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
-- The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters and the way locks taken since the lookup have not been through an independent design review, and the design review record does not list them as findings.
+- The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters, the way locks taken since the lookup, the way pass and the recall-room wait have not been through an independent design review, and the design review record does not list them as findings.
 - A host request whose own fetch ends in a memory read error is granted with undefined bytes in the restored sectors, because the host channels have no error response (interface specification, Memory read errors). Only the error log reports it. top/err_host_request checks the single fetch, the grant and the log for a one-time error, not for a persistent one.
 - No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
 - A miss right behind a maintenance step that cleaned its line (read, atomic or host request) now waits for the step's write-back B, and a host request on a present line waits for any outstanding write-back of it before fetching. Only top/host_maint_random@74 reaches the first case, where memory saw the write of a line while its read was outstanding. No directed test covers either, and the unit bench tag_pipe drives no maintenance step.
