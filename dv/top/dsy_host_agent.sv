@@ -13,6 +13,7 @@ module dsy_host_agent (
     output logic [47:0] wb_addr,
     output logic [7:0] wb_txn,
     output logic [511:0] wb_data,
+    output logic [7:0] wb_poison,
     output logic wb_last,
     input logic rcl_valid,
     output logic rcl_ready,
@@ -24,6 +25,7 @@ module dsy_host_agent (
     input logic [47:0] gnt_addr,
     input logic [7:0] gnt_txn,
     input logic [511:0] gnt_data,
+    input logic [7:0] gnt_poison,
     input logic gnt_last
 );
   import dsy_tb_pkg::*;
@@ -227,6 +229,9 @@ module dsy_host_agent (
     host_gnt_log_cycle.push_back(cycle);
     host_gnt_log_line.push_back(line);
   endfunction
+
+  // No poisoned write-back data yet
+  assign wb_poison = 8'h00;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

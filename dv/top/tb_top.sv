@@ -73,6 +73,7 @@ module tb_top;
   logic [2:0] ho_wb_op;
   logic [1:0] ho_gnt_op;
   logic [511:0] ho_wb_data, ho_gnt_data;
+  logic [7:0] ho_wb_poison, ho_gnt_poison;
 
   // APB
   logic apb_psel = 1'b0;
@@ -221,6 +222,7 @@ module tb_top;
       .ho_wb_addr(ho_wb_addr),
       .ho_wb_txn(ho_wb_txn),
       .ho_wb_data(ho_wb_data),
+      .ho_wb_poison(ho_wb_poison),
       .ho_wb_last(ho_wb_last),
       .ho_rcl_valid(ho_rcl_valid),
       .ho_rcl_ready(ho_rcl_ready),
@@ -232,6 +234,7 @@ module tb_top;
       .ho_gnt_addr(ho_gnt_addr),
       .ho_gnt_txn(ho_gnt_txn),
       .ho_gnt_data(ho_gnt_data),
+      .ho_gnt_poison(ho_gnt_poison),
       .ho_gnt_last(ho_gnt_last),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
@@ -335,6 +338,7 @@ module tb_top;
       .wb_addr(ho_wb_addr),
       .wb_txn(ho_wb_txn),
       .wb_data(ho_wb_data),
+      .wb_poison(ho_wb_poison),
       .wb_last(ho_wb_last),
       .rcl_valid(ho_rcl_valid),
       .rcl_ready(ho_rcl_ready),
@@ -346,6 +350,7 @@ module tb_top;
       .gnt_addr(ho_gnt_addr),
       .gnt_txn(ho_gnt_txn),
       .gnt_data(ho_gnt_data),
+      .gnt_poison(ho_gnt_poison),
       .gnt_last(ho_gnt_last)
   );
 

@@ -18,6 +18,7 @@ module dsy_hod (
     ho_wb_addr,
     ho_wb_txn,
     ho_wb_data,
+    ho_wb_poison,
     ho_wb_last,
     ho_rcl_valid,
     ho_rcl_ready,
@@ -29,6 +30,7 @@ module dsy_hod (
     ho_gnt_addr,
     ho_gnt_txn,
     ho_gnt_data,
+    ho_gnt_poison,
     ho_gnt_last,
     load_ok,
     hold,
@@ -118,6 +120,7 @@ module dsy_hod (
   input [ADDR_W-1:0] ho_wb_addr;
   input [HTXN_W-1:0] ho_wb_txn;
   input [MEM_DATA_W-1:0] ho_wb_data;
+  input [POISON_W-1:0] ho_wb_poison;
   input ho_wb_last;
   output ho_rcl_valid;
   input ho_rcl_ready;
@@ -129,6 +132,7 @@ module dsy_hod (
   output [ADDR_W-1:0] ho_gnt_addr;
   output [HTXN_W-1:0] ho_gnt_txn;
   output [MEM_DATA_W-1:0] ho_gnt_data;
+  output [POISON_W-1:0] ho_gnt_poison;
   output ho_gnt_last;
 
   // Ingress source and grant space
@@ -396,6 +400,9 @@ module dsy_hod (
   assign aux_op = hod_aux_sel ? cpl_op : ms_aux_op;
   assign ms_aux_ready = aux_ready & ~hod_aux_sel;
   assign cpl_ready = aux_ready & hod_aux_sel;
+
+  // Poison marking is carried by the data path in a later change
+  assign ho_gnt_poison = {POISON_W{1'b0}};
 
   assign st_grant = gnt_push;
   assign st_recall = rcl_push;

@@ -130,6 +130,7 @@ module dsy_l2_slice (
     ho_wb_addr,
     ho_wb_txn,
     ho_wb_data,
+    ho_wb_poison,
     ho_wb_last,
     ho_rcl_valid,
     ho_rcl_ready,
@@ -141,6 +142,7 @@ module dsy_l2_slice (
     ho_gnt_addr,
     ho_gnt_txn,
     ho_gnt_data,
+    ho_gnt_poison,
     ho_gnt_last,
     apb_psel,
     apb_penable,
@@ -305,6 +307,7 @@ module dsy_l2_slice (
   input [ADDR_W-1:0] ho_wb_addr;
   input [HTXN_W-1:0] ho_wb_txn;
   input [MEM_DATA_W-1:0] ho_wb_data;
+  input [POISON_W-1:0] ho_wb_poison;
   input ho_wb_last;
   output ho_rcl_valid;
   input ho_rcl_ready;
@@ -316,6 +319,7 @@ module dsy_l2_slice (
   output [ADDR_W-1:0] ho_gnt_addr;
   output [HTXN_W-1:0] ho_gnt_txn;
   output [MEM_DATA_W-1:0] ho_gnt_data;
+  output [POISON_W-1:0] ho_gnt_poison;
   output ho_gnt_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1522,6 +1526,7 @@ module dsy_l2_slice (
       .ho_wb_addr(ho_wb_addr),
       .ho_wb_txn(ho_wb_txn),
       .ho_wb_data(ho_wb_data),
+      .ho_wb_poison(ho_wb_poison),
       .ho_wb_last(ho_wb_last),
       .ho_rcl_valid(ho_rcl_valid),
       .ho_rcl_ready(ho_rcl_ready),
@@ -1533,6 +1538,7 @@ module dsy_l2_slice (
       .ho_gnt_addr(ho_gnt_addr),
       .ho_gnt_txn(ho_gnt_txn),
       .ho_gnt_data(ho_gnt_data),
+      .ho_gnt_poison(ho_gnt_poison),
       .ho_gnt_last(ho_gnt_last),
       .load_ok(src_load_ok[SRC_HREQ*MAX_PARTS+:MAX_PARTS]),
       .hold(src_hold[SRC_HREQ]),

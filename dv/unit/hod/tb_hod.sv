@@ -28,6 +28,7 @@ module tb_hod;
   logic [ADDR_W-1:0] ho_wb_addr;
   logic [HTXN_W-1:0] ho_wb_txn;
   logic [MEM_DATA_W-1:0] ho_wb_data;
+  logic [POISON_W-1:0] ho_wb_poison;
   logic ho_wb_last;
   wire ho_rcl_valid;
   logic ho_rcl_ready;
@@ -39,6 +40,7 @@ module tb_hod;
   wire [ADDR_W-1:0] ho_gnt_addr;
   wire [HTXN_W-1:0] ho_gnt_txn;
   wire [MEM_DATA_W-1:0] ho_gnt_data;
+  wire [POISON_W-1:0] ho_gnt_poison;
   wire ho_gnt_last;
 
   // Slice side
@@ -127,6 +129,7 @@ module tb_hod;
       .ho_wb_addr(ho_wb_addr),
       .ho_wb_txn(ho_wb_txn),
       .ho_wb_data(ho_wb_data),
+      .ho_wb_poison(ho_wb_poison),
       .ho_wb_last(ho_wb_last),
       .ho_rcl_valid(ho_rcl_valid),
       .ho_rcl_ready(ho_rcl_ready),
@@ -138,6 +141,7 @@ module tb_hod;
       .ho_gnt_addr(ho_gnt_addr),
       .ho_gnt_txn(ho_gnt_txn),
       .ho_gnt_data(ho_gnt_data),
+      .ho_gnt_poison(ho_gnt_poison),
       .ho_gnt_last(ho_gnt_last),
       .load_ok(load_ok),
       .hold(hold),
@@ -510,6 +514,7 @@ module tb_hod;
       ho_wb_addr = {m.line, 7'($urandom)};
       ho_wb_txn = m.txn;
       ho_wb_data = m.data[b*512+:512];
+      ho_wb_poison = '0;
       ho_wb_last = (b == (data_msg ? 1 : 0));
       do @(posedge clk); while (!ho_wb_ready);
       #1;
@@ -750,6 +755,7 @@ module tb_hod;
         ho_wb_addr = {sending.line, 7'd0};
         ho_wb_txn = sending.txn;
         ho_wb_data = sending.data[send_beat*512+:512];
+        ho_wb_poison = '0;
         ho_wb_last = (sending.op == HWB_RECALL_ACK) || (send_beat == 1);
       end
 
@@ -892,6 +898,7 @@ module tb_hod;
     init_done = 1'b0;
     ho_req_valid = 1'b0;
     ho_wb_valid = 1'b0;
+    ho_wb_poison = '0;
     ho_rcl_ready = 1'b1;
     ho_gnt_ready = 1'b1;
     load_ok = '0;
