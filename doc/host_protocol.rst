@@ -31,7 +31,10 @@ Grant       slice to host  GrantExclusive         line, transaction, data
 Grant       slice to host  EvictAck               line
 ==========  =============  =====================  ==============================
 
-A line of data takes two 512-bit beats, with ``last`` on the second.
+A line of data takes two 512-bit beats, with ``last`` on the second. Each beat
+carries a poison bit per 64-bit word beside its data. Poison is part of the
+data value, so it changes no rule below and no message or state of the
+models.
 
 Rules
 -----

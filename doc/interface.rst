@@ -321,6 +321,9 @@ ho_wb_op        3      in    CleanEvict (0), DirtyEvict (1), RecallAck (2),
 ho_wb_addr      48     in    line address; bits 6:0 are ignored
 ho_wb_txn       8      in    host transaction tag, returned with EvictAck
 ho_wb_data      512    in    one half line, bytes 0 to 63 of the half
+ho_wb_poison    8      in    poisoned 64-bit words of ``ho_wb_data`` (bit i covers
+                             bytes 8i to 8i+7), read on DirtyEvict and
+                             RecallAckData only
 ho_wb_last      1      in    last beat of the message
 ho_rcl_valid    1      out   a recall is offered
 ho_rcl_ready    1      in    the host takes it
@@ -332,6 +335,8 @@ ho_gnt_op       2      out   GrantShared (0), GrantExclusive (1), EvictAck (2)
 ho_gnt_addr     48     out   line address, bits 6:0 zero
 ho_gnt_txn      8      out   tag of the request (grants) or of the evict (EvictAck)
 ho_gnt_data     512    out   one half line of a grant, zero on EvictAck
+ho_gnt_poison   8      out   poisoned 64-bit words of ``ho_gnt_data``, zero on
+                             EvictAck
 ho_gnt_last     1      out   last beat of the message
 ==============  =====  ====  =========================================================
 
@@ -406,10 +411,10 @@ grants stops only its own requests.
 A request whose line is absent or not fully valid in the cache first brings
 it in. The missing halves are fetched, merged under the byte masks, and the
 request is then granted from the array. A fetch that fails is not repeated,
-and the grant then carries undefined bytes (see Memory read errors). It is sent back until the fill is in
-the array, so its HOST record follows every write serialized before it. A
-request never waits for the host except on its own line's recall or for a
-directory entry, below.
+and the words it could not fill are poisoned in the grant (see Poisoned
+words). The request is sent back until the fill is in the array, so its HOST
+record follows every write serialized before it. A request never waits for
+the host except on its own line's recall or for a directory entry, below.
 
 Write-back channel messages are completions. They go into a buffer of 4
 messages that never waits for a request, and ``ho_wb_ready`` is high while it
@@ -418,6 +423,46 @@ operations, one at a time and in channel order. A data message allocates the
 line if it is absent and may therefore wait for a victim way, a write-back
 entry of partition 0 or a write-back of the same line. The buffer always
 drains, because none of these waits depends on the host.
+
+Poisoned words
+~~~~~~~~~~~~~~
+
+Poison travels with the data, one bit per 64-bit word, as it does on WUSER
+and RUSER of the memory port. Bit i of ``ho_wb_poison`` or ``ho_gnt_poison``
+covers bytes 8i to 8i+7 of its beat.
+
+A DirtyEvict or RecallAckData word whose poison bit is set is stored as the
+poison codeword, and its data bytes are dropped. From then on it behaves like
+an uncorrectable word of the cache: a GPU read of it answers POISON on a
+client port and SLVERR on an AXI port, a write-back of the line to memory
+sets its WUSER bit, and a later grant sets its ``ho_gnt_poison`` bit. Each of
+these reads logs an uncorrectable DATA event, as for any uncorrectable word.
+The write-back itself logs nothing. A GPU write of all eight bytes of the word
+stores good data again, and a partial write leaves the word poisoned. The
+commit stream does not show poison. Its WRITE records carry the bytes as they
+were sent, so a reference model takes the poison from the message, whose
+records follow in channel order.
+
+A grant sets the poison bit of a word in two cases:
+
+* The grant's read of the line finds the word uncorrectable or holding the
+  poison codeword. The grant is sent as usual, and the read logs one
+  uncorrectable DATA event for every sector in which it finds such a word.
+* The request's own fetch failed (see Memory read errors), and the word has a
+  byte that is not valid in the cache at the request's HOST record. These
+  words log nothing more, because the failed fetch was logged from source
+  MEMRD.
+
+The data of a poisoned grant word are undefined. The host is expected to keep
+the poison with its copy and to return it on ``ho_wb_poison`` when it writes
+the line back, unless it has written the whole word since.
+
+For example, a ReadUnique finds its line with bytes 0 to 11 valid from an
+earlier GPU write and every other byte invalid. Both halves are fetched, the
+fetch of half 1 returns, and the fetch of half 0 fails. The repair puts
+sector 0 back to partial, and the request is then granted. Word 0 is good,
+word 1 has four invalid bytes, and words 2 to 7 have no valid byte, so
+``ho_gnt_poison`` is ``8'hfe`` on the first beat and ``8'h00`` on the second.
 
 Directory and recalls
 ~~~~~~~~~~~~~~~~~~~~~
@@ -692,13 +737,15 @@ Error                             Action
 Malformed client request          ERR response, no state change, counted
 Unsupported AXI burst             SLVERR, no state change, counted
 Correctable data error            corrected data used, word rewritten, logged
-Uncorrectable data error          POISON on client responses, SLVERR on AXI, logged
+Uncorrectable data error          POISON on client responses, SLVERR on AXI, poison in
+                                  a host grant, logged
 Tag parity error                  way treated as invalid, logged; uncorrectable if the
                                   line may have been dirty
 Directory parity error            entry dropped, the operation's line recalled to
                                   invalid unless it has its own entry or a recall
                                   outstanding, logged as uncorrectable, interrupt
-Memory read error                 ERR to the waiting reads, sectors restored, logged
+Memory read error                 ERR to the waiting reads, sectors restored, poison in
+                                  the grant of a host request that fetched, logged
 Memory write error                logged with its address
 Unmapped APB access               PSLVERR
 ================================  =======================================================
@@ -720,11 +767,10 @@ Operation                           Outcome
 ==================================  =================================================
 Atomic that fetched its own half    ERR, one response beat, no state change. Its
                                     record is ERROR with ``cs_opc`` ATOMIC.
-Host request that brought its line  Granted without another fetch. The bytes of the
-in                                  sectors that the repair restored (``cs_mask``
-                                    bits 3:0 of the REPAIR record) are undefined in
-                                    the grant data. The directory records the grant
-                                    as usual.
+Host request that brought its line  Granted without another fetch. Every word with
+in                                  a byte that is not valid at its HOST record is
+                                    poisoned in the grant (see Poisoned words). The
+                                    directory records the grant as usual.
 Atomic or host request that waited  Issued again after the repair. If it still
 for a fetch of another operation    misses, it fetches itself and ends as in the
                                     rows above when that fetch fails too.
@@ -741,9 +787,9 @@ atomic to half 0 of the same line adds the fetch of half 0, and only the read
 of half 1 fails: the read gets ERR, the repair restores sectors 2 and 3, and
 the atomic then runs on the filled half 0.
 
-The host channels have no error response, so the MEMRD entry of the error log
-(with its uncorrectable interrupt) is the only report of a grant with undefined
-bytes. Software should treat the host's copy of that line as lost.
+The host learns of its failed fetch only from the poisoned words of its
+grant, because the host channels have no error response. Software sees the
+MEMRD entry of the error log and its uncorrectable interrupt.
 
 Commit stream
 -------------

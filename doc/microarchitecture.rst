@@ -345,12 +345,23 @@ plain write, done in its issue cycle. For example, a 4-byte write into a word
 whose other four bytes are valid is a read-modify-write, while the same write
 into a word with no other valid byte is a plain write.
 
+A write from the host's write-back channel (``dop_src`` ``SRC_HCPL``) carries
+the poison bits of its half in ``dop_cmp[15:8]`` (``OP_HPOISON_LO``), above the
+host tag. Each bank queue entry keeps the four bits of its sector, and a
+poisoned word is encoded as the poison codeword, by a plain write or in the
+correct stage of a read-modify-write. The compare field of every other write
+is ignored.
+
 ``mop_*`` carries MSHR work with a valid and ready handshake. A fill writes
 the bytes whose ``mop_keep`` bit is clear and returns the merged half on
 ``mrs_*``, and a read returns the half. Results leave on ``mrs_*`` in arrival
 order, once both sectors of the half are done. A poisoned fill word, or a kept word that
 is uncorrectable, is written as the poison codeword and returned poisoned.
-Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle.
+Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle,
+with a poison bit per word. A grant read (``dop_vic_idx`` top bit set) also
+marks poisoned every word with a byte that ``dop_vic_vmask`` does not cover.
+The commit stage passes a mask that is not full only for a grant after a
+failed fetch, where it holds the line's valid bytes.
 MSHR work is kept in arrival order in eight slots, and each bank is offered
 its two oldest sectors, so a bank can take MSHR work in every cycle. The
 oldest entry counts the cycles it has been waiting with a sector not yet
@@ -367,8 +378,7 @@ stays uncorrectable under any single further error. A weight-two pattern would
 not do that, because a flip of one of its own two bits leaves a weight-one
 syndrome, which decodes as a correctable check-bit error.
 
-Every bank access that finds an ECC error is one event, except a scrub. The
-array counts the events of each cycle on ``err_corr_cnt`` and
+Every bank access that finds an ECC error is one event. The array counts the events of each cycle on ``err_corr_cnt`` and
 ``err_uncorr_cnt`` (up to eight) and logs one of them on ``err_*``, an
 uncorrectable one first and the lowest bank first within a kind, so none is
 dropped. The logged address is that of the first uncorrectable word of the
@@ -385,9 +395,11 @@ dropped. Scrubs also take the cycles in which the bank has no queue or MSHR
 work. A scrub that has waited ``SCRUB_WAIT`` (64) cycles closes the bank to
 the commit stage until it has issued.
 
-A scrub logs nothing, because the read that queued it has logged its words.
-A word that has gone uncorrectable between that read and the scrub is
-rewritten as the poison codeword, and the next read of it logs the error.
+A scrub reports only the uncorrectable words it finds, because the read that
+queued it has logged the corrected ones. A word that has gone uncorrectable
+between that read and the scrub is logged by the scrub and rewritten as the
+poison codeword. Each scrub entry keeps the line of the latest read that
+queued or joined it, which gives the logged address.
 
 Bank pipeline
 ~~~~~~~~~~~~~
@@ -593,18 +605,22 @@ sent back with ``WAIT_MSHR`` naming the new MSHR, so it issues again once the
 fill is in the array. If the fetch failed, it is granted on that issue without
 another fetch. The grant reads the line through the same path, but only the
 bytes the line holds are checked for ECC, because the rest of the way may
-never have been written. A granting commit reads the whole line through the
+never have been written, and the array poisons every word with a byte
+outside them. A granting commit reads the whole line through the
 victim-read path: ``dop_vic_idx`` has its top bit set and names the grant
 buffer, the four sectors return on ``vd_*`` with the same top bit, and the
-write-back buffer ignores them.
+write-back buffer ignores them. Each grant buffer keeps the 16 poison bits
+of its line beside the data, and they leave on ``ho_gnt_poison`` with their
+beat.
 
 Write-back channel messages issue on the completion class, which ``dsy_hod``
 shares with the MSHR repairs. The source that raised ``aux_valid`` first
 keeps it until the queue takes it, because the queue captures the line before
 it takes the operation. One operation is in flight at a time. Its fields are
 ``OP_AOP[2:0]`` (the message code), ``OP_CMP[7:0]`` (the host tag),
-``OP_HALF`` and, for a data message, ``OP_MASK`` all ones and the half in
-``OP_DATA``. When the commit stage sends it back, ``dsy_hod`` waits for the
+``OP_HALF`` and, for a data message, ``OP_MASK`` all ones, the half in
+``OP_DATA`` and the half's ``ho_wb_poison`` bits in ``OP_CMP[15:8]``
+(zero for other messages). When the commit stage sends it back, ``dsy_hod`` waits for the
 named event itself (``ev_wb_done`` of the line, ``ev_ms_free`` of the MSHR,
 or ``wb_part_avail[0]``) before offering it again.
 

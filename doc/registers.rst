@@ -192,6 +192,16 @@ waiting for a scrub, and a read that could add a fifth waits before it reads
 until a scrub has gone, so every corrected word is rewritten and a later read
 of it does not find the error again.
 
+The scrub is a bank access of its own. It reads again the words that the
+queuing read corrected, and it reports an event only when it finds one of
+them uncorrectable, because that read has already counted the correctable
+error. So a word that gains a second flipped bit between the read and its
+scrub adds 1 to ``ERR_CORR`` at the read and 1 to ``ERR_UNCORR`` at the
+scrub, and the scrub rewrites it as the poison codeword. A scrub that finds
+its words still correctable, or rewritten since, reports nothing. Its event
+is logged from source DATA with the word's address in the line of the latest
+read that queued the scrub.
+
 ========  =====  ========  ==========================================
 Register  Bits   Field     Meaning
 ========  =====  ========  ==========================================

@@ -109,7 +109,12 @@ Features
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
        top/err_data_axi, top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
-       data_array/ecc_random
+       data_array/ecc_random, data_array/scrub_double
+     - none, every injected error is checked by the test
+   * - Poison on the host channels: write-back halves stored as poison, grants
+       of poisoned words and of words a failed fetch left undefined
+     - data_array/host_poison, data_array/grant_poison, data_array/random,
+       hod/grants, hod/writebacks
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
      - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
@@ -188,10 +193,11 @@ the test takes the error off (top/err_atomic_fetch). Where a request may wait
 for ever, the test gives it a cycle limit, so a retry without end fails the
 test.
 
-The following are not driven by any test. A host grant of a line with an
-uncorrectable word is not specified, because the grant channel carries no
-poison. No top-level test drives a directory parity error met by a
-copy-engine or host I/O chunk or by a host request.
+The following are not driven by any test at the top level. No test drives
+``ho_wb_poison`` or checks ``ho_gnt_poison`` there, so poison on the host
+channels is checked by the unit benches data_array and hod only. No test
+drives a directory parity error met by a copy-engine or host I/O chunk or by a
+host request.
 
 Corner cases
 ------------

@@ -203,6 +203,33 @@ module dsy_data_bank_scrub_sva (
 
 endmodule
 
+module dsy_data_bank_event_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic op_valid_s2,
+    input logic op_scrub_s2,
+    input logic [3:0] single_s2,
+    input logic [3:0] uncorr_s2,
+    input logic ev_valid,
+    input logic ev_uncorr
+);
+
+  // Every access that finds an error reports it, except a scrub's corrected words, which
+  // the read that queued the scrub reported
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s2 && (uncorr_s2 != 4'h0) |=> ev_valid && ev_uncorr)
+  else $fatal(1, "bank: uncorrectable word found without an event");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s2 && !op_scrub_s2 && (single_s2 != 4'h0) |=> ev_valid)
+  else $fatal(1, "bank: corrected word found without an event");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_valid_s2 && op_scrub_s2 && (uncorr_s2 == 4'h0) |=> !ev_valid)
+  else $fatal(1, "bank: scrub reported a corrected word again");
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> $past(op_valid_s2))
+  else $fatal(1, "bank: ECC event without an access");
+
+endmodule
+
 module dsy_data_bank_queue_sva (
     input logic clk,
     input logic rst_n,
@@ -212,8 +239,19 @@ module dsy_data_bank_queue_sva (
     input logic fifo_empty,
     input logic vic_done_q,
     input logic head_valid,
-    input logic issue
+    input logic issue,
+    input logic in_valid,
+    input logic in_wr,
+    input logic in_vic,
+    input logic [3:0] in_poison,
+    input logic [3:0] in_vic_poison
 );
+
+  // Poison comes only with a write, and poison for a grant only with a victim read
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && (in_poison != 4'h0) |-> in_wr)
+  else $fatal(1, "bank queue: poison on an entry that writes nothing");
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && (in_vic_poison != 4'h0) |-> in_vic)
+  else $fatal(1, "bank queue: grant poison on an entry without a victim read");
 
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full)
   else $fatal(1, "bank queue: overflow");
@@ -417,6 +455,17 @@ bind dsy_data_bank_scrub dsy_data_bank_scrub_sva u_sva (
     .scrub_slot(4'(scrub_slot))
 );
 
+bind dsy_data_bank_event dsy_data_bank_event_sva u_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .op_valid_s2(op_valid_s2),
+    .op_scrub_s2(op_scrub_s2),
+    .single_s2(single_s2),
+    .uncorr_s2(uncorr_s2),
+    .ev_valid(ev_valid),
+    .ev_uncorr(ev_uncorr)
+);
+
 bind dsy_data_bank_queue dsy_data_bank_queue_sva u_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -426,7 +475,12 @@ bind dsy_data_bank_queue dsy_data_bank_queue_sva u_sva (
     .fifo_empty(fifo_empty),
     .vic_done_q(vic_done_q),
     .head_valid(head_valid),
-    .issue(issue)
+    .issue(issue),
+    .in_valid(in_valid),
+    .in_wr(in_wr),
+    .in_vic(in_vic),
+    .in_poison(in_poison),
+    .in_vic_poison(in_vic_poison)
 );
 
 bind dsy_data_mop dsy_data_mop_sva #(

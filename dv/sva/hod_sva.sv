@@ -28,6 +28,7 @@ module dsy_hod_sva #(
     input logic [ADDR_W-1:0] ho_gnt_addr,
     input logic [7:0] ho_gnt_txn,
     input logic [DATA_W-1:0] ho_gnt_data,
+    input logic [7:0] ho_gnt_poison,
     input logic ho_gnt_last,
     input logic aux_valid,
     input logic [OP_W-1:0] aux_op,
@@ -61,7 +62,7 @@ module dsy_hod_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ho_gnt_valid && !ho_gnt_ready |=>
       ho_gnt_valid && $stable(ho_gnt_op) && $stable(ho_gnt_addr) && $stable(ho_gnt_txn) &&
-      $stable(ho_gnt_data) && $stable(ho_gnt_last))
+      $stable(ho_gnt_data) && $stable(ho_gnt_poison) && $stable(ho_gnt_last))
   else $error("hod: grant beat changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
       ho_rcl_valid |-> ho_rcl_addr[6:0] == 7'd0)
@@ -74,6 +75,9 @@ module dsy_hod_sva #(
   else $error("hod: grant without its second beat");
   assert property (@(posedge clk) disable iff (!rst_n) ho_gnt_valid |-> ho_gnt_op != 2'd3)
   else $error("hod: unknown grant channel op");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ho_gnt_valid && ho_gnt_op == 2'd2 |-> ho_gnt_data == '0 && ho_gnt_poison == 8'h00)
+  else $error("hod: EvictAck with data or poison");
 
   // The completion class holds its operation until the queue takes it
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -146,6 +150,7 @@ bind dsy_hod dsy_hod_sva #(
     .ho_gnt_addr(ho_gnt_addr),
     .ho_gnt_txn(ho_gnt_txn),
     .ho_gnt_data(ho_gnt_data),
+    .ho_gnt_poison(ho_gnt_poison),
     .ho_gnt_last(ho_gnt_last),
     .aux_valid(aux_valid),
     .aux_op(aux_op),

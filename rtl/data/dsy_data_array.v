@@ -2,6 +2,7 @@
 // eight bank queues, victim reads first, and the banks return sectors that are joined
 // into one read response per cycle. MSHR fills and reads wait in their own table and
 // take bank cycles the queues leave free. Victim data and ECC events leave one per cycle.
+// Poison comes in with the host's write-back halves and goes out with grant reads.
 module dsy_data_array (
     clk,
     rst_n,
@@ -181,6 +182,9 @@ module dsy_data_array (
   wire dop_rd;
   wire dop_wr;
   wire dop_at;
+  wire dop_hcpl;
+  wire dop_grant;
+  wire [POISON_W-1:0] dop_poison;
   wire [2-1:0] dop_need;
   wire [RSP_SLOT_W-1:0] rsp_alloc_idx;
   wire rsp_slot_free;
@@ -190,6 +194,13 @@ module dsy_data_array (
   assign dop_rd = (dop_kind == DOP_READ);
   assign dop_wr = (dop_kind == DOP_WRITE);
   assign dop_at = (dop_kind == DOP_ATOMIC);
+
+  // Host write-back halves carry their poison above the tag in the compare field, and
+  // grant reads use the upper half of the victim index space
+  assign dop_hcpl = (dop_src == SRC_HCPL);
+  assign dop_poison = dop_cmp[OP_HPOISON_LO-OP_CMP_LO+:POISON_W];
+  assign dop_grant = dop_vic_idx[VIC_ID_W-1];
+
   assign dop_need = {|dop_mask[32+:32], |dop_mask[0+:32]};
 
   wire [NUM_BANKS-1:0] in_valid;
@@ -201,6 +212,8 @@ module dsy_data_array (
   wire [NUM_BANKS-1:0] in_at;
   wire [NUM_BANKS*SECTOR_W-1:0] in_data;
   wire [NUM_BANKS*4-1:0] in_check;
+  wire [NUM_BANKS*4-1:0] in_poison;
+  wire [NUM_BANKS*4-1:0] in_vic_poison;
 
   generate
     for (gb = 0; gb < NUM_BANKS; gb = gb + 1) begin : gen_in
@@ -240,6 +253,11 @@ module dsy_data_array (
         assign word_any[gw] = (word_mask != 8'h00);
         assign in_check[4*gb+gw] = dop_wr ? keeps_old : (dop_at ? word_any[gw] : (word_valid != 8'h00));
         assign in_vic_check[4*gb+gw] = (vic_vmask[8*gw+:8] != 8'h00);
+        assign in_poison[4*gb+gw] = in_wr[gb] && dop_hcpl && dop_poison[4*PART+gw];
+
+        // A grant reads under a mask that is not full only after its own fetch failed. A
+        // word with any byte left undefined then goes to the host poisoned.
+        assign in_vic_poison[4*gb+gw] = in_vic[gb] && dop_grant && (vic_vmask[8*gw+:8] != 8'hff);
       end
 
       assign in_rmw[gb] = |word_rmw;
@@ -400,6 +418,8 @@ module dsy_data_array (
           .in_atype(dop_atype),
           .in_mask(dop_mask[SECTOR_BYTES*BANK_ID[1]+:SECTOR_BYTES]),
           .in_check(in_check[4*gb+:4]),
+          .in_poison(in_poison[4*gb+:4]),
+          .in_vic_poison(in_vic_poison[4*gb+:4]),
           .in_data(in_data[SECTOR_W*gb+:SECTOR_W]),
           .in_slot(rsp_alloc_idx),
           .in_line(dop_line),

@@ -22,6 +22,8 @@ module dsy_data_bank (
     in_atype,
     in_mask,
     in_check,
+    in_poison,
+    in_vic_poison,
     in_data,
     in_slot,
     in_line,
@@ -94,6 +96,8 @@ module dsy_data_bank (
   input [ATYPE_W-1:0] in_atype;
   input [SECTOR_BYTES-1:0] in_mask;
   input [4-1:0] in_check;
+  input [4-1:0] in_poison;
+  input [4-1:0] in_vic_poison;
   input [SECTOR_W-1:0] in_data;
   input [RSP_SLOT_W-1:0] in_slot;
   input [LINE_W-1:0] in_line;
@@ -146,6 +150,7 @@ module dsy_data_bank (
   wire [BANK_ROW_W-1:0] head_row;
   wire [SECTOR_BYTES-1:0] head_mask;
   wire [4-1:0] head_check;
+  wire [4-1:0] head_poison;
   wire [SECTOR_W-1:0] head_data;
   wire [IDX_W-1:0] head_idx;
   wire [LINE_W-1:0] head_line;
@@ -176,6 +181,8 @@ module dsy_data_bank (
       .in_atype(in_atype),
       .in_mask(in_mask),
       .in_check(in_check),
+      .in_poison(in_poison),
+      .in_vic_poison(in_vic_poison),
       .in_data(in_data),
       .in_slot(in_slot),
       .in_line(in_line),
@@ -191,6 +198,7 @@ module dsy_data_bank (
       .head_row(head_row),
       .head_mask(head_mask),
       .head_check(head_check),
+      .head_poison(head_poison),
       .head_data(head_data),
       .head_idx(head_idx),
       .head_line(head_line),
@@ -224,6 +232,7 @@ module dsy_data_bank (
   wire scrub_read_block;
   wire [BANK_ROW_W-1:0] scrub_row;
   wire [4-1:0] scrub_words;
+  wire [LINE_W-1:0] scrub_line;
 
   // Read stages
   wire op_valid_s1;
@@ -288,6 +297,7 @@ module dsy_data_bank (
       .head_row(head_row),
       .head_mask(head_mask),
       .head_check(head_check),
+      .head_poison(head_poison),
       .head_data(head_data),
       .head_idx(head_idx),
       .head_line(head_line),
@@ -304,6 +314,7 @@ module dsy_data_bank (
       .scrub_read_block(scrub_read_block),
       .scrub_row(scrub_row),
       .scrub_words(scrub_words),
+      .scrub_line(scrub_line),
       .op_valid_s1(op_valid_s1),
       .op_rmw_s1(op_rmw_s1),
       .op_at_s1(op_at_s1),
@@ -501,7 +512,7 @@ module dsy_data_bank (
   assign mop_wr_data = out_data_s2;
   assign mop_wr_poison = out_poison_s2;
 
-  // Victim data
+  // Victim data, with the words a grant must mark poisoned
   wire vic_push;
   wire vic_empty;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -520,7 +531,7 @@ module dsy_data_bank (
       .clk(clk),
       .rst_n(rst_n),
       .push(vic_push),
-      .push_data({op_idx_s2[VIC_ID_W-1:0], out_data_s2, out_poison_s2}),
+      .push_data({op_idx_s2[VIC_ID_W-1:0], out_data_s2, out_poison_s2 | op_poison_s2}),
       .pop(vic_pop),
       .pop_data(vic_head),
       .empty(vic_empty),
@@ -559,13 +570,15 @@ module dsy_data_bank (
       .op_rmw_s2(op_rmw_s2),
       .op_at_s2(op_at_s2),
       .op_row_s2(op_row_s2),
+      .op_line_s2(op_line_s2),
       .single_s2(single_s2),
       .scrub_take(scrub_take),
       .scrub_valid_q(scrub_valid_q),
       .scrub_aged(scrub_aged),
       .scrub_read_block(scrub_read_block),
       .scrub_row(scrub_row),
-      .scrub_words(scrub_words)
+      .scrub_words(scrub_words),
+      .scrub_line(scrub_line)
   );
 
   // ECC event

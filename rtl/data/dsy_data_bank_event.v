@@ -1,4 +1,5 @@
-// ECC event of one data bank, registered from the correct stage
+// ECC event of one data bank, registered from the correct stage. A scrub reports only the
+// uncorrectable words it finds, because the read that queued it counted the corrected ones.
 module dsy_data_bank_event (
     clk,
     rst_n,
@@ -44,16 +45,19 @@ module dsy_data_bank_event (
   integer w;
 
   // The first uncorrectable word, or else the first corrected one
+  wire [4-1:0] ev_single;
   reg ev_found;
   reg ev_found_uncorr;
   reg [1:0] ev_word;
+
+  assign ev_single = op_scrub_s2 ? 4'd0 : single_s2;
 
   always @(*) begin
     ev_found = 1'b0;
     ev_found_uncorr = 1'b0;
     ev_word = 2'd0;
     for (w = 3; w >= 0; w = w - 1) begin
-      if (single_s2[w] && !ev_found_uncorr) begin
+      if (ev_single[w] && !ev_found_uncorr) begin
         ev_found = 1'b1;
         ev_word  = w[1:0];
       end
@@ -67,10 +71,9 @@ module dsy_data_bank_event (
     end
   end
 
-  // A scrub repairs a word that its read already logged
   wire ev_new;
 
-  assign ev_new = op_valid_s2 && !op_scrub_s2 && ev_found;
+  assign ev_new = op_valid_s2 && ev_found;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,6 +12,7 @@ module dsy_data_bank_issue (
     head_row,
     head_mask,
     head_check,
+    head_poison,
     head_data,
     head_idx,
     head_line,
@@ -28,6 +29,7 @@ module dsy_data_bank_issue (
     scrub_read_block,
     scrub_row,
     scrub_words,
+    scrub_line,
     op_valid_s1,
     op_rmw_s1,
     op_at_s1,
@@ -86,6 +88,7 @@ module dsy_data_bank_issue (
   input [BANK_ROW_W-1:0] head_row;
   input [SECTOR_BYTES-1:0] head_mask;
   input [4-1:0] head_check;
+  input [4-1:0] head_poison;
   input [SECTOR_W-1:0] head_data;
   input [IDX_W-1:0] head_idx;
   input [LINE_W-1:0] head_line;
@@ -106,6 +109,7 @@ module dsy_data_bank_issue (
   input scrub_read_block;
   input [BANK_ROW_W-1:0] scrub_row;
   input [4-1:0] scrub_words;
+  input [LINE_W-1:0] scrub_line;
 
   // Work in the read stages
   input op_valid_s1;
@@ -219,7 +223,7 @@ module dsy_data_bank_issue (
       sel_row = head_row;
       sel_mask = q_wdirect || q_rmw ? head_mask : {SECTOR_BYTES{1'b0}};
       sel_check = head_check;
-      sel_poison = 4'd0;
+      sel_poison = head_poison;
       sel_data = head_data;
       sel_idx = head_idx;
       sel_line = head_line;
@@ -250,7 +254,7 @@ module dsy_data_bank_issue (
       sel_poison = 4'd0;
       sel_data = {SECTOR_W{1'b0}};
       sel_idx = {IDX_W{1'b0}};
-      sel_line = {LINE_W{1'b0}};
+      sel_line = scrub_line;
     end
   end
 

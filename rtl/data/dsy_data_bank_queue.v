@@ -18,6 +18,8 @@ module dsy_data_bank_queue (
     in_atype,
     in_mask,
     in_check,
+    in_poison,
+    in_vic_poison,
     in_data,
     in_slot,
     in_line,
@@ -33,6 +35,7 @@ module dsy_data_bank_queue (
     head_row,
     head_mask,
     head_check,
+    head_poison,
     head_data,
     head_idx,
     head_line,
@@ -57,7 +60,8 @@ module dsy_data_bank_queue (
   localparam E_SLOT = E_LINE + LINE_W;
   localparam E_DATA = E_SLOT + RSP_SLOT_W;
   localparam E_CHECK = E_DATA + SECTOR_W;
-  localparam E_MASK = E_CHECK + 4;
+  localparam E_POISON = E_CHECK + 4;
+  localparam E_MASK = E_POISON + 4;
   localparam E_RMW = E_MASK + SECTOR_BYTES;
   localparam E_ATYPE = E_RMW + 1;
   localparam E_AOP = E_ATYPE + ATYPE_W;
@@ -67,7 +71,8 @@ module dsy_data_bank_queue (
   localparam E_VLINE = E_RD + 1;
   localparam E_VIDX = E_VLINE + LINE_W;
   localparam E_VCHECK = E_VIDX + VIC_ID_W;
-  localparam E_VIC = E_VCHECK + 4;
+  localparam E_VPOISON = E_VCHECK + 4;
+  localparam E_VIC = E_VPOISON + 4;
   localparam E_ROW = E_VIC + 1;
   localparam ENTRY_W = E_ROW + BANK_ROW_W;
 
@@ -90,6 +95,8 @@ module dsy_data_bank_queue (
   input [ATYPE_W-1:0] in_atype;
   input [SECTOR_BYTES-1:0] in_mask;
   input [4-1:0] in_check;
+  input [4-1:0] in_poison;
+  input [4-1:0] in_vic_poison;
   input [SECTOR_W-1:0] in_data;
   input [RSP_SLOT_W-1:0] in_slot;
   input [LINE_W-1:0] in_line;
@@ -107,6 +114,7 @@ module dsy_data_bank_queue (
   output [BANK_ROW_W-1:0] head_row;
   output [SECTOR_BYTES-1:0] head_mask;
   output [4-1:0] head_check;
+  output [4-1:0] head_poison;
   output [SECTOR_W-1:0] head_data;
   output [IDX_W-1:0] head_idx;
   output [LINE_W-1:0] head_line;
@@ -127,6 +135,7 @@ module dsy_data_bank_queue (
   assign in_entry = {
     in_row,
     in_vic,
+    in_vic_poison,
     in_vic_check,
     in_vic_idx,
     in_vic_line,
@@ -137,6 +146,7 @@ module dsy_data_bank_queue (
     in_atype,
     in_rmw,
     in_mask,
+    in_poison,
     in_check,
     in_data,
     in_slot,
@@ -175,6 +185,7 @@ module dsy_data_bank_queue (
   assign head_row = head[E_ROW+:BANK_ROW_W];
   assign head_mask = head[E_MASK+:SECTOR_BYTES];
   assign head_check = head_vic_step ? head[E_VCHECK+:4] : head[E_CHECK+:4];
+  assign head_poison = head_vic_step ? head[E_VPOISON+:4] : head[E_POISON+:4];
   assign head_data = head[E_DATA+:SECTOR_W];
   assign head_idx = head_vic_step ? {{(IDX_W - VIC_ID_W) {1'b0}}, head[E_VIDX+:VIC_ID_W]} :
       {{(IDX_W - RSP_SLOT_W) {1'b0}}, head[E_SLOT+:RSP_SLOT_W]};

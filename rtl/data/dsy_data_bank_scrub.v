@@ -1,7 +1,8 @@
 // Scrub queue of one data bank. A plain read that corrects a word queues its row here,
 // or adds the word to a waiting scrub of that row, and the issue stage later runs the
 // row as a read-modify-write that rewrites the corrected words. The oldest scrub sits
-// at position 0 and ages while it waits.
+// at position 0 and ages while it waits. Each scrub keeps the line of its latest read,
+// so that an error the scrub itself finds is logged with an address.
 module dsy_data_bank_scrub (
     clk,
     rst_n,
@@ -10,13 +11,15 @@ module dsy_data_bank_scrub (
     op_rmw_s2,
     op_at_s2,
     op_row_s2,
+    op_line_s2,
     single_s2,
     scrub_take,
     scrub_valid_q,
     scrub_aged,
     scrub_read_block,
     scrub_row,
-    scrub_words
+    scrub_words,
+    scrub_line
 );
 
   parameter CAPACITY_KIB = 1024;
@@ -42,6 +45,7 @@ module dsy_data_bank_scrub (
   input op_rmw_s2;
   input op_at_s2;
   input [BANK_ROW_W-1:0] op_row_s2;
+  input [LINE_W-1:0] op_line_s2;
   input [4-1:0] single_s2;
 
   // Oldest scrub, and its issue
@@ -51,18 +55,21 @@ module dsy_data_bank_scrub (
   output scrub_read_block;
   output [BANK_ROW_W-1:0] scrub_row;
   output [4-1:0] scrub_words;
+  output [LINE_W-1:0] scrub_line;
 
   integer q;
 
   reg [SCRUB_CNT_W-1:0] scrub_count_q;
   reg [BANK_ROW_W-1:0] scrub_row_q[0:SCRUB_DEPTH-1];
   reg [4-1:0] scrub_words_q[0:SCRUB_DEPTH-1];
+  reg [LINE_W-1:0] scrub_line_q[0:SCRUB_DEPTH-1];
   reg [SCRUB_AGE_W-1:0] scrub_age_q;
 
   assign scrub_valid_q = (scrub_count_q != {SCRUB_CNT_W{1'b0}});
   assign scrub_aged = scrub_valid_q && (scrub_age_q == SCRUB_WAIT[SCRUB_AGE_W-1:0]);
   assign scrub_row = scrub_row_q[0];
   assign scrub_words = scrub_words_q[0];
+  assign scrub_line = scrub_line_q[0];
 
   // A plain read can find a correctable error and add a scrub three cycles later. It
   // issues only while the queue has room for itself and the two reads ahead of it, and
@@ -104,14 +111,17 @@ module dsy_data_bank_scrub (
   // Entries move down by one as the head issues, and a new row goes in behind them
   reg [BANK_ROW_W-1:0] scrub_row_d[0:SCRUB_DEPTH];
   reg [4-1:0] scrub_words_d[0:SCRUB_DEPTH];
+  reg [LINE_W-1:0] scrub_line_d[0:SCRUB_DEPTH];
 
   always @(*) begin
     for (q = 0; q < SCRUB_DEPTH; q = q + 1) begin
       scrub_row_d[q]   = scrub_row_q[q];
       scrub_words_d[q] = scrub_words_q[q] | ((scrub_new && scrub_hit[q]) ? single_s2 : 4'd0);
+      scrub_line_d[q]  = (scrub_new && scrub_hit[q]) ? op_line_s2 : scrub_line_q[q];
     end
     scrub_row_d[SCRUB_DEPTH]   = op_row_s2;
     scrub_words_d[SCRUB_DEPTH] = single_s2;
+    scrub_line_d[SCRUB_DEPTH]  = op_line_s2;
   end
 
   always @(posedge clk) begin
@@ -119,12 +129,15 @@ module dsy_data_bank_scrub (
       if (scrub_push && (scrub_slot == q[SCRUB_CNT_W-1:0])) begin
         scrub_row_q[q]   <= op_row_s2;
         scrub_words_q[q] <= single_s2;
+        scrub_line_q[q]  <= op_line_s2;
       end else if (scrub_take) begin
         scrub_row_q[q]   <= scrub_row_d[q+1];
         scrub_words_q[q] <= scrub_words_d[q+1];
+        scrub_line_q[q]  <= scrub_line_d[q+1];
       end else begin
         scrub_row_q[q]   <= scrub_row_d[q];
         scrub_words_q[q] <= scrub_words_d[q];
+        scrub_line_q[q]  <= scrub_line_d[q];
       end
     end
   end

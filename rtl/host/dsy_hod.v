@@ -90,6 +90,7 @@ module dsy_hod (
     vd_idx,
     vd_sector,
     vd_data,
+    vd_poison,
     st_grant,
     st_recall,
     st_dir_evict
@@ -204,6 +205,7 @@ module dsy_hod (
   input [VIC_ID_W-1:0] vd_idx;
   input [1:0] vd_sector;
   input [SECTOR_W-1:0] vd_data;
+  input [4-1:0] vd_poison;
 
   // Statistics
   output st_grant;
@@ -330,12 +332,14 @@ module dsy_hod (
       .vd_idx(vd_idx),
       .vd_sector(vd_sector),
       .vd_data(vd_data),
+      .vd_poison(vd_poison),
       .gnt_valid(ho_gnt_valid),
       .gnt_ready(ho_gnt_ready),
       .gnt_op(ho_gnt_op),
       .gnt_addr(ho_gnt_addr),
       .gnt_txn_out(ho_gnt_txn),
       .gnt_data(ho_gnt_data),
+      .gnt_poison(ho_gnt_poison),
       .gnt_last(ho_gnt_last)
   );
 
@@ -359,6 +363,7 @@ module dsy_hod (
       .wb_addr(ho_wb_addr),
       .wb_txn(ho_wb_txn),
       .wb_data(ho_wb_data),
+      .wb_poison(ho_wb_poison),
       .wb_last(ho_wb_last),
       .eack_room(eack_room),
       .cpl_valid(cpl_valid),
@@ -400,9 +405,6 @@ module dsy_hod (
   assign aux_op = hod_aux_sel ? cpl_op : ms_aux_op;
   assign ms_aux_ready = aux_ready & ~hod_aux_sel;
   assign cpl_ready = aux_ready & hod_aux_sel;
-
-  // Poison marking is carried by the data path in a later change
-  assign ho_gnt_poison = {POISON_W{1'b0}};
 
   assign st_grant = gnt_push;
   assign st_recall = rcl_push;

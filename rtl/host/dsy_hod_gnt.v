@@ -22,12 +22,14 @@ module dsy_hod_gnt (
     vd_idx,
     vd_sector,
     vd_data,
+    vd_poison,
     gnt_valid,
     gnt_ready,
     gnt_op,
     gnt_addr,
     gnt_txn_out,
     gnt_data,
+    gnt_poison,
     gnt_last
 );
 
@@ -71,6 +73,7 @@ module dsy_hod_gnt (
   input [VIC_ID_W-1:0] vd_idx;
   input [1:0] vd_sector;
   input [SECTOR_W-1:0] vd_data;
+  input [4-1:0] vd_poison;
 
   // Grant channel
   output gnt_valid;
@@ -79,6 +82,7 @@ module dsy_hod_gnt (
   output [ADDR_W-1:0] gnt_addr;
   output [HTXN_W-1:0] gnt_txn_out;
   output [MEM_DATA_W-1:0] gnt_data;
+  output [POISON_W-1:0] gnt_poison;
   output gnt_last;
 
   integer i;
@@ -87,6 +91,7 @@ module dsy_hod_gnt (
   reg [GNT_SLOTS-1:0] gnt_busy_q;
   reg [4*GNT_SLOTS-1:0] gnt_have_q;
   reg [4*SECTOR_W-1:0] gnt_line_q[0:GNT_SLOTS-1];
+  reg [4*4-1:0] gnt_poison_q[0:GNT_SLOTS-1];
   reg [RSV_W-1:0] gnt_rsv_q;
   reg [RSP_CREDIT_W-1:0] gnt_credit_q;
   reg [EACK_W-1:0] gnt_eack_q;
@@ -147,6 +152,8 @@ module dsy_hod_gnt (
   assign gnt_last = gnt_valid & (gnt_head_eack | gnt_beat_q);
   assign gnt_data = (gnt_valid & ~gnt_head_eack) ?
       gnt_line_q[gnt_head_slot][gnt_beat_q*MEM_DATA_W+:MEM_DATA_W] : {MEM_DATA_W{1'b0}};
+  assign gnt_poison = (gnt_valid & ~gnt_head_eack) ?
+      gnt_poison_q[gnt_head_slot][gnt_beat_q*POISON_W+:POISON_W] : {POISON_W{1'b0}};
 
   wire gnt_fire = gnt_valid & gnt_ready;
   assign gnt_msg_pop = gnt_fire & gnt_last;
@@ -201,6 +208,7 @@ module dsy_hod_gnt (
   always @(posedge clk) begin
     if (vd_valid && vd_idx[VIC_ID_W-1]) begin
       gnt_line_q[vd_idx[GNT_SLOT_W-1:0]][vd_sector*SECTOR_W+:SECTOR_W] <= vd_data;
+      gnt_poison_q[vd_idx[GNT_SLOT_W-1:0]][vd_sector*4+:4] <= vd_poison;
     end
   end
 

@@ -1,6 +1,7 @@
 // Write-back channel: a buffer of whole messages that never waits for a request, issued
 // one operation at a time as the completion class. A data message issues as two full-half
-// writes. When the commit stage sends one back, we wait here for the event it names.
+// writes, and the poison bits of the half ride above the tag in the compare field. When
+// the commit stage sends one back, we wait here for the event it names.
 module dsy_hod_wb (
     clk,
     rst_n,
@@ -11,6 +12,7 @@ module dsy_hod_wb (
     wb_addr,
     wb_txn,
     wb_data,
+    wb_poison,
     wb_last,
     eack_room,
     cpl_valid,
@@ -56,6 +58,7 @@ module dsy_hod_wb (
   /* verilator lint_on UNUSEDSIGNAL */
   input [HTXN_W-1:0] wb_txn;
   input [MEM_DATA_W-1:0] wb_data;
+  input [POISON_W-1:0] wb_poison;
   input wb_last;
 
   // Room for the evict acknowledgement of the operation about to issue
@@ -92,6 +95,7 @@ module dsy_hod_wb (
   reg [LINE_W-1:0] hwb_line_q[0:HWB_SLOTS-1];
   reg [HTXN_W-1:0] hwb_txn_q[0:HWB_SLOTS-1];
   reg [2*MEM_DATA_W-1:0] hwb_data_q[0:HWB_SLOTS-1];
+  reg [2*POISON_W-1:0] hwb_poison_q[0:HWB_SLOTS-1];
   reg [HWB_SLOT_W-1:0] hwb_wr_q;
   reg [HWB_SLOT_W-1:0] hwb_rd_q;
   reg [CNT_W-1:0] hwb_count_q;
@@ -192,9 +196,11 @@ module dsy_hod_wb (
       hwb_line_q[hwb_wr_q] <= wb_addr[ADDR_W-1:7];
       hwb_txn_q[hwb_wr_q] <= wb_txn;
       hwb_data_q[hwb_wr_q][MEM_DATA_W-1:0] <= wb_data;
+      hwb_poison_q[hwb_wr_q][POISON_W-1:0] <= wb_poison;
     end
     if (hwb_take & hwb_mid_q) begin
       hwb_data_q[hwb_wr_q][2*MEM_DATA_W-1:MEM_DATA_W] <= wb_data;
+      hwb_poison_q[hwb_wr_q][2*POISON_W-1:POISON_W]   <= wb_poison;
     end
   end
 
@@ -212,6 +218,8 @@ module dsy_hod_wb (
         hwb_data_q[hwb_rd_q][hwb_half_q*MEM_DATA_W+:MEM_DATA_W] : {OP_DATA_W{1'b0}};
     hwb_op_d[OP_AOP_LO+:HWB_OP_W] = hwb_head_op;
     hwb_op_d[OP_CMP_LO+:HTXN_W] = hwb_txn_q[hwb_rd_q];
+    hwb_op_d[OP_HPOISON_LO+:POISON_W] = hwb_head_data ?
+        hwb_poison_q[hwb_rd_q][hwb_half_q*POISON_W+:POISON_W] : {POISON_W{1'b0}};
   end
 
   assign cpl_valid = (hwb_count_q != {CNT_W{1'b0}}) & ~hwb_busy_q & ~hwb_wait_q &

@@ -151,6 +151,9 @@ localparam HGNT_EXCLUSIVE = 2'd1;
 localparam HGNT_EVICT_ACK = 2'd2;
 localparam HTXN_W = 8;
 
+// Write-back poison of a completion's half, in the compare field above its tag
+localparam OP_HPOISON_LO = OP_CMP_LO + HTXN_W;
+
 // Configuration fields
 localparam WEIGHT_W = 8;
 localparam QUOTA_W = 8;

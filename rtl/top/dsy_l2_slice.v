@@ -1598,6 +1598,7 @@ module dsy_l2_slice (
       .vd_idx(vd_idx),
       .vd_sector(vd_sector),
       .vd_data(vd_data),
+      .vd_poison(vd_poison),
       .st_grant(st_dir_grant),
       .st_recall(st_dir_recall),
       .st_dir_evict(st_dir_evict)

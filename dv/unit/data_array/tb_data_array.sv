@@ -268,6 +268,10 @@ module tb_data_array;
     logic [63:0] cmp;
     bit fixed;
     logic [63:0] result;
+    bit host;
+    logic [7:0] poison;
+    bit grant;
+    bit grant_err;
   } op_t;
 
   typedef struct {
@@ -294,7 +298,7 @@ module tb_data_array;
   int attempts = 0;
   int stalls = 0;
   logic [15:0] rid_busy[NUM_SRCS];
-  bit vic_busy[16];
+  bit vic_busy[32];
   bit tag_busy[NUM_MSHRS];
   bit random_reads_only = 1'b0;
   int read64_pct = 30;
@@ -379,6 +383,12 @@ module tb_data_array;
     return -1;
   endfunction
 
+  // Grant reads use victim indices 16 to 19, one per grant buffer
+  function automatic int free_grant_idx();
+    for (int i = 16; i < 20; i++) if (!vic_busy[i]) return i;
+    return -1;
+  endfunction
+
   function automatic int free_tag();
     for (int k = 0; k < 16; k++) begin
       int i = $urandom % NUM_MSHRS;
@@ -415,9 +425,16 @@ module tb_data_array;
     dop_vic_vmask = m_valid[li];
     dop_vic_idx = 'x;
 
+    // A grant reads the whole line under a full mask, or under the valid bytes after its own
+    // fetch failed
+    if (o.vic && o.grant) begin
+      if (!o.grant_err && valid_before != '1) $fatal(1, "testbench: grant of a line that is not whole");
+      dop_vic_vmask = o.grant_err ? valid_before : '1;
+    end
+
     // Victim sectors, read before the access
     if (o.vic) begin
-      vi = free_vic_idx();
+      vi = o.grant ? free_grant_idx() : free_vic_idx();
       if (vi < 0) $fatal(1, "testbench ran out of victim indices");
       vic_busy[vi] = 1'b1;
       dop_vic_idx = VIC_ID_W'(vi);
@@ -429,9 +446,15 @@ module tb_data_array;
           e.poison = '0;
           for (int w = 0; w < 4; w++) begin
             logic [7:0] v = valid_before[32*s+8*w+:8];
-            if (v != 0) begin
+            logic [7:0] g = dop_vic_vmask[32*s+8*w+:8];
+            if (g != 0) begin
               e.poison[w] = m_poison[li][4*s+w];
               if (!e.poison[w]) e.care[64*w+:64] = bytes_to_bits(v);
+            end
+            // A grant word with an undefined byte is poisoned
+            if (o.grant && g != 8'hff) begin
+              e.poison[w] = 1'b1;
+              e.care[64*w+:64] = '0;
             end
           end
           exp_vd[vi*4+s] = e;
@@ -491,8 +514,13 @@ module tb_data_array;
       end
       exp_rsp[src*128+rid] = e;
     end else begin
-      dop_src = SRC_W'($urandom);
+      // Only a host write-back takes its poison from the compare field, which is noise otherwise
+      do dop_src = SRC_W'($urandom); while (dop_src == SRC_HCPL);
       dop_rid = RID_W'($urandom);
+      if (o.host) begin
+        dop_src = SRC_HCPL;
+        dop_cmp[OP_HPOISON_LO-OP_CMP_LO+:POISON_W] = o.poison;
+      end
     end
 
     if (o.kind == DOP_ATOMIC) begin
@@ -527,13 +555,16 @@ module tb_data_array;
         int mw = 8 * o.half + w;
         logic [7:0] m = o.mask[8*w+:8];
         logic [7:0] v = m_valid[li][8*mw+:8];
+        bit p = o.host && o.poison[w];
         if (m != 0) begin
           if (m == 8'hff || (v & ~m) == 0) begin
-            m_poison[li][mw] = 1'b0;
+            m_poison[li][mw] = p;
             m_injected[li][mw] = 1'b0;
-          end else if (!m_poison[li][mw]) begin
-            m_injected[li][mw] = 1'b0;
+          end else begin
+            if (!m_poison[li][mw]) m_injected[li][mw] = 1'b0;
+            m_poison[li][mw] |= p;
           end
+          if (m_poison[li][mw]) ev_uncorr_ok[word_addr(m_line[li], 2 * o.half + w / 4, w % 4)] = 1'b1;
           for (int k = 0; k < 8; k++) begin
             if (m[k]) begin
               m_data[li][64*mw+8*k+:8] = o.data[64*w+8*k+:8];
@@ -664,6 +695,12 @@ module tb_data_array;
       if (m_busy[li][o.half] != 0) return 1'b0;
       o.kind = DOP_WRITE;
       o.mask = random_write_mask();
+      // A host write-back half, now and then with poisoned words
+      if (pick >= 68) begin
+        o.host = 1'b1;
+        o.mask = '1;
+        o.poison = ($urandom % 3 == 0) ? 8'(1 << ($urandom % 8)) | 8'(1 << ($urandom % 8)) : 8'h00;
+      end
       return 1'b1;
     end
     if (m_busy[li][0] != 0 || m_busy[li][1] != 0) return 1'b0;
@@ -679,12 +716,22 @@ module tb_data_array;
       o.vic = (o.vic_sectors != 0);
       return 1'b1;
     end
-    if (pick < 87) begin
+    if (pick < 85) begin
       // Clean: victim reads only, the line stays
       o.kind = DOP_NONE;
       for (int s = 0; s < 4; s++) if (m_valid[li][32*s+:32] != 0) o.vic_sectors[s] = 1'b1;
       o.vic = (o.vic_sectors != 0);
       return o.vic;
+    end
+    if (pick < 87) begin
+      // Grant of the whole line, or of what the line holds after a failed fetch
+      if (free_grant_idx() < 0) return 1'b0;
+      o.kind = DOP_NONE;
+      o.vic = 1'b1;
+      o.vic_sectors = 4'hf;
+      o.grant = 1'b1;
+      o.grant_err = (m_valid[li] != '1) || ($urandom % 4 == 0);
+      return 1'b1;
     end
     if (pick < 94) begin
       // Read miss that allocates, with the dirty victim read out first
@@ -1070,7 +1117,7 @@ module tb_data_array;
     dir_q.delete();
     mop_q.delete();
     for (int s = 0; s < NUM_SRCS; s++) rid_busy[s] = '0;
-    for (int i = 0; i < 16; i++) vic_busy[i] = 1'b0;
+    for (int i = 0; i < 32; i++) vic_busy[i] = 1'b0;
     for (int i = 0; i < NUM_MSHRS; i++) tag_busy[i] = 1'b0;
   endfunction
 
@@ -1681,6 +1728,218 @@ module tb_data_array;
     end
   endtask
 
+  // One uncorrectable event for every sector access that meets a poisoned word, logged at
+  // the lowest such word
+  function automatic void expect_poison_events(int set, int way, logic [3:0] sectors,
+                                               logic [127:0] checked);
+    int li = lidx(set, way);
+    for (int s = 0; s < 4; s++) begin
+      if (sectors[s]) begin
+        for (int w = 0; w < 4; w++) begin
+          int mw = 4 * s + w;
+          if (checked[8*mw+:8] != 0 && m_poison[li][mw]) begin
+            expect_event(set, way, mw, 1'b1, 8'h00);
+            break;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void expect_syndrome(int set, int way, int mw, logic [7:0] syn, string what);
+    logic [71:0] cw = stored_word(set, way, mw);
+    if ((ref_check(cw[63:0]) ^ cw[71:64]) !== syn)
+      $fatal(1, "%s: set %0d way %0d word %0d syndrome %h, expected %h", what, set, way, mw,
+             ref_check(cw[63:0]) ^ cw[71:64], syn);
+  endfunction
+
+  // Host write-back halves with poisoned words: the words are stored as the poison codeword,
+  // read back as poison by reads, victim reads and grants, stay poisoned under a partial
+  // write, and are cleared by a later write-back without poison
+  task automatic test_host_poison();
+    for (int r = 0; r < 8; r++) begin
+      int set = 210 + r;
+      int way = (5 * r) % NUM_WAYS;
+      int half = r % 2;
+      int w0;
+      op_t o;
+      fill_line(set, way);
+      drain();
+      o = mk(DOP_WRITE, set, way, half, '1);
+      o.host = 1'b1;
+      o.poison = 8'(1 << r) | ((r % 3 == 0) ? 8'h81 : 8'h00);
+      push_op(o);
+      drain();
+      w0 = -1;
+      for (int w = 7; w >= 0; w--) begin
+        expect_syndrome(set, way, 8 * half + w, o.poison[w] ? POISON_SYN : 8'h00, "host write-back");
+        if (o.poison[w]) w0 = w;
+      end
+
+      // Read, victim read and grant of the line
+      expect_poison_events(set, way, 4'b0011 << (2 * half), '1);
+      push_op(mk(DOP_READ, set, way, half, '1));
+      drain();
+      o = mk(DOP_NONE, set, way, 0, '0);
+      o.vic = 1'b1;
+      o.vic_sectors = 4'hf;
+      expect_poison_events(set, way, 4'hf, '1);
+      push_op(o);
+      drain();
+      o.grant = 1'b1;
+      expect_poison_events(set, way, 4'hf, '1);
+      push_op(o);
+      drain();
+
+      // A byte written into a poisoned word reads the word first and keeps the poison
+      expect_event(set, way, 8 * half + w0, 1'b1, 8'h00);
+      push_op(mk(DOP_WRITE, set, way, half, 64'h01 << (8 * w0 + r % 8)));
+      drain();
+      expect_syndrome(set, way, 8 * half + w0, POISON_SYN, "partial write over poison");
+      expect_poison_events(set, way, 4'b0011 << (2 * half), '1);
+      push_op(mk(DOP_READ, set, way, half, '1));
+      drain();
+
+      // A clean host write-back half replaces every word
+      o = mk(DOP_WRITE, set, way, half, '1);
+      o.host = 1'b1;
+      o.poison = 8'h00;
+      push_op(o);
+      push_op(mk(DOP_READ, set, way, half, '1));
+      drain();
+      if (ev_exp.size() != 0) $fatal(1, "round %0d: %0d ECC events missing", r, ev_exp.size());
+    end
+  endtask
+
+  // Grants carry the array's poison, and after a failed fetch every word with a byte that
+  // is not valid is poisoned as well
+  task automatic test_grant_poison();
+    for (int r = 0; r < 12; r++) begin
+      int set = 240 + r;
+      int way = (7 * r) % NUM_WAYS;
+      int li = lidx(set, way);
+      op_t o;
+      if (r < 4) begin
+        // Whole line with an uncorrectable word and a host-poisoned word
+        fill_line(set, way);
+        drain();
+        inject(set, way, (3 * r + 1) % 16, r, 40 + r);
+        o = mk(DOP_WRITE, set, way, 1 - r % 2, '1);
+        o.host = 1'b1;
+        o.poison = 8'(1 << (2 * r));
+        push_op(o);
+        drain();
+      end else begin
+        // Partial line: random bytes in one or both halves, or nothing at all
+        if (r % 4 != 3) push_op(mk(DOP_WRITE, set, way, 0, random_write_mask()));
+        if (r % 2 == 0) push_op(mk(DOP_WRITE, set, way, 1, random_write_mask()));
+        if (r == 5) push_op(mk(DOP_WRITE, set, way, 1, 64'h0000_00ff_ff00_0000));
+        drain();
+        if (r == 5) inject(set, way, 12, 3, 33);
+      end
+      o = mk(DOP_NONE, set, way, 0, '0);
+      o.vic = 1'b1;
+      o.vic_sectors = 4'hf;
+      o.grant = 1'b1;
+      o.grant_err = (r >= 4);
+      expect_poison_events(set, way, 4'hf, m_valid[li]);
+      push_op(o);
+      drain();
+      // The grant changes nothing in the array
+      if (m_valid[li][63:0] != 0) begin
+        expect_poison_events(set, way, 4'b0011, m_valid[li]);
+        push_op(mk(DOP_READ, set, way, 0, m_valid[li][63:0]));
+      end
+      if (m_valid[li][127:64] != 0) begin
+        expect_poison_events(set, way, 4'b1100, m_valid[li]);
+        push_op(mk(DOP_READ, set, way, 1, m_valid[li][127:64]));
+      end
+      drain();
+      if (ev_exp.size() != 0) $fatal(1, "round %0d: %0d ECC events missing", r, ev_exp.size());
+    end
+  endtask
+
+  function automatic bit scrub_waiting(int b);
+    case (b)
+      0: return dut.gen_bank[0].u_bank.u_scrub.scrub_valid_q;
+      1: return dut.gen_bank[1].u_bank.u_scrub.scrub_valid_q;
+      2: return dut.gen_bank[2].u_bank.u_scrub.scrub_valid_q;
+      3: return dut.gen_bank[3].u_bank.u_scrub.scrub_valid_q;
+      4: return dut.gen_bank[4].u_bank.u_scrub.scrub_valid_q;
+      5: return dut.gen_bank[5].u_bank.u_scrub.scrub_valid_q;
+      6: return dut.gen_bank[6].u_bank.u_scrub.scrub_valid_q;
+      default: return dut.gen_bank[7].u_bank.u_scrub.scrub_valid_q;
+    endcase
+  endfunction
+
+  // One more flipped bit in a word that already holds an error
+  task automatic inject_more(int set, int way, int mw, int bit_b);
+    int li = lidx(set, way);
+    logic [71:0] flip = '0;
+    flip[bit_b] = 1'b1;
+    ram_flip(bank_of(set, way, mw / 4), mw % 4, row_of(set, way), flip);
+    m_injected[li][mw] = 1'b1;
+    m_poison[li][mw] = 1'b1;
+    ev_uncorr_ok[word_addr(m_line[li], mw / 4, mw % 4)] = 1'b1;
+  endtask
+
+  // A word gains a second flipped bit between the read that queued its scrub and the scrub
+  // itself. The scrub logs the uncorrectable word with the line's address and rewrites it as
+  // the poison codeword, but does not count the corrected word again. In odd rounds the
+  // bank is kept busy so that the scrub waits, and in round 3 the second error lands in a
+  // word the scrub does not check.
+  task automatic test_scrub_double();
+    for (int r = 0; r < 6; r++) begin
+      int set = 260 + r;
+      int way = 6;
+      int other = 4;
+      int mw = r % 4;
+      int bw = (r == 3) ? (mw + 2) % 4 : mw;
+      int b = bank_of(set, way, 0);
+      int start;
+      int bit_a = 5 + 9 * r;
+      fill_line(set, way);
+      fill_line(set, other);
+      drain();
+      inject(set, way, mw, bit_a, -1);
+      expect_event(set, way, mw, 1'b0, hcol[bit_a]);
+      push_op(mk(DOP_READ, set, way, 0, 64'h0000_0000_ffff_ffff));
+      start = cycle;
+      while (!scrub_waiting(b)) begin
+        if (r % 2 == 1 && dir_q.size() < 2) push_op(mk(DOP_READ, set, other, 0, 64'h0000_0000_ffff_ffff));
+        @(negedge clk);
+        if (cycle - start > 40) $fatal(1, "round %0d: no scrub queued", r);
+      end
+      if (r % 2 == 1) begin
+        repeat (20) begin
+          if (dir_q.size() < 2) push_op(mk(DOP_READ, set, other, 0, 64'h0000_0000_ffff_ffff));
+          @(negedge clk);
+        end
+        if (!scrub_waiting(b)) $fatal(1, "round %0d: the scrub ran while the bank was busy", r);
+      end
+      if (bw == mw) begin
+        inject_more(set, way, mw, (bit_a + 30) % 64);
+        expect_event(set, way, mw, 1'b1, 8'h00);
+      end else begin
+        inject(set, way, bw, 1, 2);
+      end
+      drain();
+      if (ev_exp.size() != 0) $fatal(1, "round %0d: the scrub's event is missing", r);
+      if (bw == mw) begin
+        expect_syndrome(set, way, mw, POISON_SYN, "scrub over a second error");
+        m_injected[lidx(set, way)][mw] = 1'b0;
+      end else begin
+        expect_syndrome(set, way, mw, 8'h00, "scrub of the corrected word");
+        m_injected[lidx(set, way)][mw] = 1'b0;
+      end
+      // Every later read still finds the poison
+      expect_poison_events(set, way, 4'b0001, m_valid[lidx(set, way)]);
+      push_op(mk(DOP_READ, set, way, 0, 64'h0000_0000_ffff_ffff));
+      drain();
+      if (ev_exp.size() != 0) $fatal(1, "round %0d: %0d ECC events missing", r, ev_exp.size());
+    end
+  endtask
+
   // Every vector of the ALU's SoftFloat set through the bank: a whole-word write of the old
   // word, the atomic, and a read of the result, over words, rows and banks
   task automatic test_atomic_vectors();
@@ -1771,6 +2030,9 @@ module tb_data_array;
       "atomic_forward": test_atomic_forward();
       "atomic_vectors": test_atomic_vectors();
       "dr11_atomic": test_dr11_atomic();
+      "host_poison": test_host_poison();
+      "grant_poison": test_grant_poison();
+      "scrub_double": test_scrub_double();
       "atomic_random": begin
         atomic_pct = 30;
         set_lo = 64;

@@ -104,6 +104,7 @@ module tb_hod;
   logic [VIC_ID_W-1:0] vd_idx;
   logic [1:0] vd_sector;
   logic [SECTOR_W-1:0] vd_data;
+  logic [3:0] vd_poison;
   wire st_grant;
   wire st_recall;
   wire st_dir_evict;
@@ -201,6 +202,7 @@ module tb_hod;
       .vd_idx(vd_idx),
       .vd_sector(vd_sector),
       .vd_data(vd_data),
+      .vd_poison(vd_poison),
       .st_grant(st_grant),
       .st_recall(st_recall),
       .st_dir_evict(st_dir_evict)
@@ -209,6 +211,7 @@ module tb_hod;
   string test_name;
   int cycle;
   int checks;
+  int poisoned_beats;
 
   task automatic fail(string msg);
     $fatal(1, "FAIL %s cycle %0d: %s", test_name, cycle, msg);
@@ -369,17 +372,20 @@ module tb_hod;
 
   // ---------------------------------------------------------------------------
   // Grant channel: grants and evict acknowledgements in commit order, each grant with the
-  // line read into its buffer, sectors arriving late and out of order
+  // line read into its buffer, sectors arriving late and out of order, some words poisoned.
+  // Victim sectors for the write-back buffer pass by and must be ignored.
 
   typedef struct {
     logic [1:0] op;
     logic [LINE_W-1:0] line;
     logic [HTXN_W-1:0] txn;
     logic [1023:0] data;
+    logic [15:0] poison;
   } gnt_msg_t;
 
   gnt_msg_t gnt_expect[$];
   logic [1023:0] slot_data[GNT_SLOTS];
+  logic [15:0] slot_poison[GNT_SLOTS];
   int slot_pending[$];
   int reserved;
 
@@ -414,7 +420,14 @@ module tb_hod;
         vd_idx = {1'b1, 2'b00, 2'(slot)};
         vd_sector = 2'(slot_pending[k] % 4);
         vd_data = slot_data[slot][vd_sector*256+:256];
+        vd_poison = slot_poison[slot][vd_sector*4+:4];
         slot_pending.delete(k);
+      end else if ($urandom_range(0, 3) == 0) begin
+        vd_valid = 1'b1;
+        vd_idx = {1'b0, 4'($urandom)};
+        vd_sector = 2'($urandom);
+        vd_data = {8{$urandom}};
+        vd_poison = 4'($urandom);
       end
 
       // Requests come in through the request channel and are admitted at once
@@ -441,15 +454,16 @@ module tb_hod;
           gnt_line = pick_line(4, 1000);
           gnt_txn = HTXN_W'($urandom);
           for (int q = 0; q < 32; q++) slot_data[gnt_free_slot][q*32+:32] = $urandom;
+          slot_poison[gnt_free_slot] = ($urandom_range(0, 2) == 0) ? 16'($urandom) : 16'h0000;
           for (int q = 0; q < 4; q++) slot_pending.push_back(int'(gnt_free_slot) * 4 + q);
           gnt_expect.push_back('{gnt_exclusive ? HGNT_EXCLUSIVE : HGNT_SHARED, gnt_line, gnt_txn,
-                                slot_data[gnt_free_slot]});
+                                slot_data[gnt_free_slot], slot_poison[gnt_free_slot]});
           pushed++;
         end else if (dut.u_gnt.eack_room && $urandom_range(0, 3) == 0) begin
           eack_push = 1'b1;
           eack_line = pick_line(4, 1000);
           eack_txn = HTXN_W'($urandom);
-          gnt_expect.push_back('{HGNT_EVICT_ACK, eack_line, eack_txn, '0});
+          gnt_expect.push_back('{HGNT_EVICT_ACK, eack_line, eack_txn, '0, '0});
           pushed++;
         end
       end
@@ -465,10 +479,15 @@ module tb_hod;
                          ho_gnt_txn, exp.op, {exp.line, 7'd0}, exp.txn));
         if (exp.op == HGNT_EVICT_ACK) begin
           if (!ho_gnt_last) fail("evict acknowledgement without last");
+          if (ho_gnt_data !== '0 || ho_gnt_poison !== '0) fail("evict acknowledgement with data or poison");
           void'(gnt_expect.pop_front());
           seen++;
         end else begin
           if (ho_gnt_data !== exp.data[beat*512+:512]) fail($sformatf("grant data beat %0d", beat));
+          if (ho_gnt_poison !== exp.poison[beat*8+:8])
+            fail($sformatf("grant poison beat %0d %b, expected %b", beat, ho_gnt_poison,
+                           exp.poison[beat*8+:8]));
+          if (ho_gnt_poison != 0) poisoned_beats++;
           if (ho_gnt_last !== (beat == 1)) fail("grant last on the wrong beat");
           if (beat == 1) begin
             void'(gnt_expect.pop_front());
@@ -501,6 +520,7 @@ module tb_hod;
     logic [LINE_W-1:0] line;
     logic [HTXN_W-1:0] txn;
     logic [1023:0] data;
+    logic [15:0] poison;
   } wb_msg_t;
 
   wb_msg_t wb_expect[$];
@@ -514,7 +534,7 @@ module tb_hod;
       ho_wb_addr = {m.line, 7'($urandom)};
       ho_wb_txn = m.txn;
       ho_wb_data = m.data[b*512+:512];
-      ho_wb_poison = '0;
+      ho_wb_poison = m.poison[b*8+:8];
       ho_wb_last = (b == (data_msg ? 1 : 0));
       do @(posedge clk); while (!ho_wb_ready);
       #1;
@@ -531,6 +551,8 @@ module tb_hod;
       m.line = pick_line(4, 1000);
       m.txn = HTXN_W'($urandom);
       for (int q = 0; q < 32; q++) m.data[q*32+:32] = $urandom;
+      // Poison bits of a message without data are noise that must be ignored
+      m.poison = ($urandom_range(0, 1) == 0) ? 16'($urandom) : 16'h0000;
       wb_expect.push_back(m);
       send_wb(m);
     end
@@ -588,6 +610,10 @@ module tb_hod;
         if (aux_op[OP_HALF] != 1'(half)) fail("completion half out of order");
         if (aux_op[OP_MASK_LO+:64] != (data_msg ? '1 : '0)) fail("completion mask");
         if (data_msg && aux_op[OP_DATA_LO+:512] != exp.data[half*512+:512]) fail("completion data");
+        if (aux_op[OP_HPOISON_LO+:POISON_W] != (data_msg ? exp.poison[half*8+:8] : 8'h00))
+          fail($sformatf("completion poison %b, message %0d half %0d poison %b",
+                         aux_op[OP_HPOISON_LO+:POISON_W], exp.op, half, exp.poison));
+        if (data_msg && exp.poison[half*8+:8] != 0) poisoned_beats++;
         aux_ready = 1'b1;
         @(negedge clk);
         aux_ready = 1'b0;
@@ -940,6 +966,7 @@ module tb_hod;
     vd_idx = '0;
     vd_sector = '0;
     vd_data = '0;
+    vd_poison = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     while (!dir_walk_done) begin
@@ -953,6 +980,7 @@ module tb_hod;
   initial begin
     cycle = 0;
     checks = 0;
+    poisoned_beats = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "dir_forward";
     reset_all();
     case (test_name)
@@ -971,6 +999,8 @@ module tb_hod;
       default: fail("unknown test");
     endcase
     if (checks == 0) fail("nothing was checked");
+    if ((test_name == "grants" || test_name == "writebacks") && poisoned_beats == 0)
+      fail("no poisoned beat was checked");
     $display("PASS %s: %0d checks, %0d cycles", test_name, checks, cycle);
     $finish;
   end
