@@ -97,8 +97,8 @@ What works in this release, each covered by the tests named in the test lists:
   tag parity, and the commit stream that the testbench replays.
 - The data array: eight banks with SECDED per 64-bit word, one in-order queue
   per bank, read-modify-write, fill merge under the byte mask, poison
-  codewords, every ECC event counted and every corrected word scrubbed
-  through a four-deep scrub queue per bank.
+  codewords, every ECC event counted, the scrub's included, and every
+  corrected word scrubbed through a four-deep scrub queue per bank.
 - Far atomics in the data banks, one pipelined ALU per bank after the
   correct stage: int32 and int64 add, signed and unsigned min and max, and,
   or, xor, exchange and compare-swap, and fp32, fp16 and bf16 add, min and
@@ -131,8 +131,9 @@ What works in this release, each covered by the tests named in the test lists:
 - Host ownership: a 16K-entry, 8-way directory of the lines the host CPU
   caches, read in the tag pipeline's RAM stage and decided at commit, with
   ReadShared and ReadUnique requests serialized by line with GPU traffic,
-  grants carrying the line's data, a write-back channel that always accepts
-  evicts and recall answers, recalls for sys-scope reads of exclusive lines,
+  grants carrying the line's data with a poison bit per word, a write-back
+  channel that always accepts evicts and recall answers and stores the words
+  the host marks poisoned as poison, recalls for sys-scope reads of exclusive lines,
   for writes and atomics to held lines and for directory evictions, a
   recall-wait pool that keeps recall waiters out of their partition's queue
   quota, and directory parity errors logged as uncorrectable. A record of the
