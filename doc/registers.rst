@@ -198,9 +198,9 @@ them uncorrectable, because that read has already counted the correctable
 error. So a word that gains a second flipped bit between the read and its
 scrub adds 1 to ``ERR_CORR`` at the read and 1 to ``ERR_UNCORR`` at the
 scrub, and the scrub rewrites it as the poison codeword. A scrub that finds
-its words still correctable, or rewritten since, reports nothing. Its event
-is logged from source DATA with the word's address in the line of the latest
-read that queued the scrub.
+its words still correctable, or rewritten with good data since, reports
+nothing. Its event is logged from source DATA with the word's address in the
+line of the latest read that queued the scrub.
 
 ========  =====  ========  ==========================================
 Register  Bits   Field     Meaning
