@@ -3,7 +3,10 @@ module dsy_maint_sva #(
     parameter int OP_W = 719,
     parameter int SLOTS = 4,
     parameter int SLOT_W = 2,
-    parameter int IFT = 32
+    parameter int IFT = 32,
+    parameter int SET_W = 9,
+    parameter int REPEATS = 2,
+    parameter int REP_W = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +28,15 @@ module dsy_maint_sva #(
     input logic [SLOT_W-1:0] pres_slot,
     input logic [2*SLOTS-1:0] slot_state,
     input logic [IFT-1:0] watch,
-    input logic ev_done
+    input logic ev_done,
+    input logic fb_final,
+    input logic fb_blank,
+    input logic [SLOT_W-1:0] fb_slot,
+    input logic hold,
+    input logic [SLOT_W-1:0] hold_slot,
+    input logic [SET_W-1:0] hold_set,
+    input logic [SLOTS-1:0] held,
+    input logic [REP_W*SLOTS-1:0] repeats
 );
 
   // The checks start once reset has been seen low at a clock edge, because the state
@@ -82,6 +93,27 @@ module dsy_maint_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) finish |=> ev_done)
   else $error("maint: done without its interrupt event");
 
+  // Set hold. A set step that does not hold its set is sent back without acting at most
+  // REPEATS times, and once at the limit it issues only while it holds the set.
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      fb_blank && !(hold && hold_slot == fb_slot) |-> int'(repeats[REP_W*fb_slot+:REP_W]) < REPEATS)
+  else $error("maint: set step sent back past the limit without its set held");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      mnt_valid && mnt_ready && int'(repeats[REP_W*pres_slot+:REP_W]) >= REPEATS |->
+      hold && hold_slot == pres_slot)
+  else $error("maint: step at the repeat limit issued without its set held");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      hold |-> slot_state[2*hold_slot+:2] != ST_FREE && !held[hold_slot])
+  else $error("maint: hold owned by a free or waiting slot");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      $fell(hold) |-> $past(fb_final && fb_slot == hold_slot))
+  else $error("maint: hold dropped before its step finished");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      hold && $past(hold) |-> $stable(hold_set) && $stable(hold_slot))
+  else $error("maint: hold moved to another set without dropping");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) idle |-> !hold && held == '0)
+  else $error("maint: hold outside a walk");
+
   // A command is taken only when none is busy
   assert property (@(posedge clk) disable iff (!rst_n || !armed) accept |-> cmd_wr && !busy)
   else $error("maint: command accepted while busy");
@@ -94,7 +126,10 @@ bind dsy_maint dsy_maint_sva #(
     .OP_W(OP_W),
     .SLOTS(SLOTS),
     .SLOT_W(SLOT_W),
-    .IFT(WBB_IFT_ENTRIES)
+    .IFT(WBB_IFT_ENTRIES),
+    .SET_W(SET_W),
+    .REPEATS(REPEATS),
+    .REP_W(REP_W)
 ) u_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -116,5 +151,13 @@ bind dsy_maint dsy_maint_sva #(
     .pres_slot(mn_pres_slot_q),
     .slot_state({mn_st_q[3], mn_st_q[2], mn_st_q[1], mn_st_q[0]}),
     .watch(mn_watch_q),
-    .ev_done(mn_ev_done_q)
+    .ev_done(mn_ev_done_q),
+    .fb_final(mn_fb_final),
+    .fb_blank(mn_fb_valid_q && !mn_fb_done_q && mn_fb_reason_q == WAIT_NONE && mn_set_walk_q),
+    .fb_slot(mn_fb_slot),
+    .hold(mn_hold_q),
+    .hold_slot(mn_hold_slot_q),
+    .hold_set(mn_hold_set_q),
+    .held(mn_st_held_q),
+    .repeats({mn_st_rep_q[3], mn_st_rep_q[2], mn_st_rep_q[1], mn_st_rep_q[0]})
 );

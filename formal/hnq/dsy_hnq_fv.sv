@@ -139,6 +139,8 @@ module dsy_hnq_fv #(
       .mnt_valid(mnt_valid),
       .mnt_op(mnt_op),
       .mnt_ready(mnt_ready),
+      .mnt_hold_valid(1'b0),
+      .mnt_hold_set('0),
       .iss_valid(iss_valid),
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),

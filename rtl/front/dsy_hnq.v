@@ -22,6 +22,8 @@ module dsy_hnq (
     mnt_valid,
     mnt_op,
     mnt_ready,
+    mnt_hold_valid,
+    mnt_hold_set,
     iss_valid,
     iss_cls,
     iss_idx,
@@ -117,6 +119,8 @@ module dsy_hnq (
   input mnt_valid;
   input [OP_W-1:0] mnt_op;
   output mnt_ready;
+  input mnt_hold_valid;
+  input [SET_W-1:0] mnt_hold_set;
 
   // Issue
   output iss_valid;
@@ -338,6 +342,7 @@ module dsy_hnq (
   // In-flight table of completion and maintenance operations
   wire [XT_SLOTS-1:0] hnq_xt_free_oh;
   wire hnq_cap_go;
+  wire hnq_cap_hold;
   wire [LINE_W-1:0] hnq_cap_line;
   wire [XT_SLOTS-1:0] hnq_cap_oh;
   wire [XT_SLOTS-1:0] hnq_new_blk;
@@ -369,7 +374,10 @@ module dsy_hnq (
       assign pos_free[gk] = id_hit && hnq_cm_done_q;
       assign pos_sback[gk] = id_hit && !hnq_cm_done_q;
       assign pos_adm_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk*LINE_W+:LINE_W] == adm_line) && !pos_free[gk];
-      assign pos_cap_match[gk] = hnq_vld_q[gk] && (hnq_line_q[gk*LINE_W+:LINE_W] == hnq_cap_line);
+      // A set hold matches every line of its set
+      assign pos_cap_match[gk] = hnq_vld_q[gk] &&
+          (hnq_line_q[gk*LINE_W+:SET_W] == hnq_cap_line[SET_W-1:0]) && (hnq_cap_hold ||
+          (hnq_line_q[gk*LINE_W+SET_W+:LINE_W-SET_W] == hnq_cap_line[LINE_W-1:SET_W]));
       assign pos_issued[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_ISSUED);
       assign pos_base_ready[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_READY) &&
           !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]);
@@ -804,6 +812,8 @@ module dsy_hnq (
       .aux_line(aux_op[OP_LINE_LO+:LINE_W]),
       .mnt_valid(mnt_valid),
       .mnt_line(mnt_op[OP_LINE_LO+:LINE_W]),
+      .hold_valid(mnt_hold_valid),
+      .hold_set(mnt_hold_set),
       .adm_line(adm_line),
       .slot_aux(hnq_slot_s2 == SLOT_AUX),
       .slot_mnt(hnq_slot_s2 == SLOT_MNT),
@@ -814,6 +824,7 @@ module dsy_hnq (
       .cap_go(hnq_cap_go),
       .cap_line(hnq_cap_line),
       .cap_oh(hnq_cap_oh),
+      .cap_hold(hnq_cap_hold),
       .free_oh(hnq_xt_free_oh),
       .adm_blk(hnq_new_blk),
       .aux_elig(hnq_aux_elig),

@@ -1,4 +1,5 @@
-// Lines held by completion and maintenance operations, from capture to commit
+// Lines held by completion and maintenance operations, from capture to commit, and the
+// set that the maintenance engine holds while one of its set steps cannot finish
 module dsy_hnq_xt (
     clk,
     rst_n,
@@ -7,6 +8,8 @@ module dsy_hnq_xt (
     aux_line,
     mnt_valid,
     mnt_line,
+    hold_valid,
+    hold_set,
     adm_line,
     slot_aux,
     slot_mnt,
@@ -17,6 +20,7 @@ module dsy_hnq_xt (
     cap_go,
     cap_line,
     cap_oh,
+    cap_hold,
     free_oh,
     adm_blk,
     aux_elig,
@@ -50,6 +54,10 @@ module dsy_hnq_xt (
   input [LINE_W-1:0] mnt_line;
   input [LINE_W-1:0] adm_line;
 
+  // Set held by the maintenance engine
+  input hold_valid;
+  input [SET_W-1:0] hold_set;
+
   // Issue slot owner and issue
   input slot_aux;
   input slot_mnt;
@@ -66,6 +74,7 @@ module dsy_hnq_xt (
   output cap_go;
   output [LINE_W-1:0] cap_line;
   output [XT_SLOTS-1:0] cap_oh;
+  output cap_hold;
 
   // Slot freed this cycle
   output [XT_SLOTS-1:0] free_oh;
@@ -83,6 +92,7 @@ module dsy_hnq_xt (
 
   reg [XT_SLOTS-1:0] xt_vld_q;
   reg [XT_SLOTS-1:0] xt_iss_q;
+  reg [XT_SLOTS-1:0] xt_hold_q;
   reg [LINE_W-1:0] xt_line_q[0:XT_SLOTS-1];
   reg [XT_SLOTS-1:0] xt_dep_q[0:XT_SLOTS-1];
   reg xt_aux_pend_q;
@@ -118,9 +128,10 @@ module dsy_hnq_xt (
       .count(xt_fifo_count)
   );
 
+  // The hold slot is never issued and is freed as soon as the engine drops the hold
   generate
     for (gs = 0; gs < XT_SLOTS; gs = gs + 1) begin : g_free
-      assign free_oh[gs] = cm_xop && (xt_pop_slot == gs);
+      assign free_oh[gs] = (cm_xop && (xt_pop_slot == gs)) || (xt_hold_q[gs] && !hold_valid);
     end
   endgenerate
 
@@ -137,30 +148,46 @@ module dsy_hnq_xt (
     end
   end
 
-  // One capture per cycle with completions first, and maintenance only once its interval
-  // is over
+  // One capture per cycle: completions first, then the set hold, then maintenance once its
+  // interval is over. A step waits while a hold is still to be captured, so that it
+  // cannot issue ahead of the hold.
   wire xt_has_idle = |xt_idle_oh;
+  wire xt_hold_any = |xt_hold_q;
   wire xt_mnt_open = (xt_mnt_wait_q == {MNT_INTERVAL_W{1'b0}});
   wire xt_cap_aux = aux_valid && !xt_aux_pend_q && xt_has_idle;
-  wire xt_cap_mnt = !xt_cap_aux && mnt_valid && !xt_mnt_pend_q && xt_has_idle && xt_mnt_open;
-  assign cap_go   = xt_cap_aux || xt_cap_mnt;
-  assign cap_line = xt_cap_aux ? aux_line : mnt_line;
-  assign cap_oh   = cap_go ? xt_idle_oh : {XT_SLOTS{1'b0}};
+  wire xt_cap_hold = !xt_cap_aux && hold_valid && !xt_hold_any && xt_has_idle;
+  wire xt_cap_mnt = !xt_cap_aux && !(hold_valid && !xt_hold_any) && mnt_valid &&
+      !xt_mnt_pend_q && xt_has_idle && xt_mnt_open;
+  assign cap_go = xt_cap_aux || xt_cap_hold || xt_cap_mnt;
+  assign cap_line = xt_cap_aux ? aux_line :
+      xt_cap_hold ? {{(LINE_W - SET_W) {1'b0}}, hold_set} : mnt_line;
+  assign cap_oh = cap_go ? xt_idle_oh : {XT_SLOTS{1'b0}};
+  assign cap_hold = xt_cap_hold;
 
-  // Same-line slots, ignoring the one freed this cycle
+  // Same-line slots, ignoring the one freed this cycle. The hold slot matches every line
+  // of its set, and no operation waits for it.
   reg [XT_SLOTS-1:0] xt_cap_dep;
   reg [XT_SLOTS-1:0] xt_adm_blk;
   always @(*) begin : line_cmp
     integer j;
+    reg set_eq;
+    reg tag_eq;
     for (j = 0; j < XT_SLOTS; j = j + 1) begin
-      xt_cap_dep[j] = xt_vld_q[j] && !free_oh[j] && (xt_line_q[j] == cap_line);
-      xt_adm_blk[j] = xt_vld_q[j] && !free_oh[j] && (xt_line_q[j] == adm_line);
+      set_eq = xt_line_q[j][SET_W-1:0] == adm_line[SET_W-1:0];
+      tag_eq = xt_line_q[j][LINE_W-1:SET_W] == adm_line[LINE_W-1:SET_W];
+      xt_cap_dep[j] = xt_vld_q[j] && !xt_hold_q[j] && !free_oh[j] && (xt_line_q[j] == cap_line);
+      xt_adm_blk[j] = xt_vld_q[j] && !free_oh[j] && set_eq && (tag_eq || xt_hold_q[j]);
     end
-    if (cap_go && (cap_line == adm_line)) begin
+    set_eq = cap_line[SET_W-1:0] == adm_line[SET_W-1:0];
+    tag_eq = cap_line[LINE_W-1:SET_W] == adm_line[LINE_W-1:SET_W];
+    if (cap_go && set_eq && (tag_eq || xt_cap_hold)) begin
       xt_adm_blk = xt_adm_blk | cap_oh;
     end
   end
   assign adm_blk = xt_adm_blk;
+
+  // Queue operations of the held set still between issue and commit
+  wire xt_hold_busy = |(line_busy & xt_hold_q);
 
   // A slot may issue once no queue entry of its line is in flight and every older
   // slot of its line has committed
@@ -175,7 +202,7 @@ module dsy_hnq_xt (
   // A pending op that owns the current slot is being issued, so it cannot claim the next
   assign aux_elig = xt_aux_pend_q && aux_valid && xt_elig[xt_aux_slot_q] && !slot_aux;
   assign mnt_elig = xt_mnt_pend_q && mnt_valid && xt_elig[xt_mnt_slot_q] && !slot_mnt &&
-      xt_mnt_open;
+      xt_mnt_open && !xt_hold_busy;
   assign aux_slot = xt_aux_slot_q;
   assign mnt_slot = xt_mnt_slot_q;
 
@@ -184,6 +211,7 @@ module dsy_hnq_xt (
     if (!rst_n) begin
       xt_vld_q <= {XT_SLOTS{1'b0}};
       xt_iss_q <= {XT_SLOTS{1'b0}};
+      xt_hold_q <= {XT_SLOTS{1'b0}};
       xt_aux_pend_q <= 1'b0;
       xt_aux_slot_q <= {XT_W{1'b0}};
       xt_mnt_pend_q <= 1'b0;
@@ -195,12 +223,14 @@ module dsy_hnq_xt (
     end else begin
       for (j = 0; j < XT_SLOTS; j = j + 1) begin
         if (cap_oh[j]) begin
-          xt_vld_q[j] <= 1'b1;
-          xt_iss_q[j] <= 1'b0;
-          xt_dep_q[j] <= xt_cap_dep;
+          xt_vld_q[j]  <= 1'b1;
+          xt_iss_q[j]  <= 1'b0;
+          xt_hold_q[j] <= xt_cap_hold;
+          xt_dep_q[j]  <= xt_cap_dep;
         end else begin
           if (free_oh[j]) begin
-            xt_vld_q[j] <= 1'b0;
+            xt_vld_q[j]  <= 1'b0;
+            xt_hold_q[j] <= 1'b0;
           end
           if (xt_push && (xt_push_slot == j[XT_W-1:0])) begin
             xt_iss_q[j] <= 1'b1;

@@ -2,8 +2,9 @@
 // write that removes ways, becomes a walk of steps, each one operation on the
 // maintenance issue class of the ordering queue. Up to four steps are live: they issue in
 // order, and a step that the commit stage sends back, or that must repeat on its set, is
-// issued again from its slot. Once every step has committed, the walk waits for the B of
-// every write-back then outstanding, and only then reports done.
+// issued again from its slot. A set step sent back twice gets its set held in the
+// ordering queue until it finishes. Once every step has committed, the walk waits for the
+// B of every write-back then outstanding, and only then reports done.
 module dsy_maint (
     clk,
     rst_n,
@@ -18,6 +19,8 @@ module dsy_maint (
     mnt_valid,
     mnt_op,
     mnt_ready,
+    mnt_hold_valid,
+    mnt_hold_set,
     cmt_valid,
     cmt_cls,
     cmt_done,
@@ -55,6 +58,9 @@ module dsy_maint (
   localparam CNT_W = 32;
   localparam SLOTS = 4;
   localparam SLOT_W = 2;
+  localparam REPEATS = 2;
+  localparam REP_W = 2;
+  localparam [REP_W-1:0] REP_LAST = REPEATS - 1;
   localparam LEFT_W = SET_W + 1;
   localparam SPAN_W = LINE_W + 1;
   localparam [SPAN_W-1:0] SPAN_TOP = {1'b1, {LINE_W{1'b0}}};
@@ -107,6 +113,10 @@ module dsy_maint (
   output mnt_valid;
   output [OP_W-1:0] mnt_op;
   input mnt_ready;
+
+  // Set held in the ordering queue
+  output mnt_hold_valid;
+  output [SET_W-1:0] mnt_hold_set;
 
   // Commit feedback
   input cmt_valid;
@@ -246,6 +256,13 @@ module dsy_maint (
   reg mn_pres_q;
   reg [SLOT_W-1:0] mn_pres_slot_q;
 
+  // Set hold, its owner slot, and the slots that wait for it
+  reg mn_hold_q;
+  reg [SLOT_W-1:0] mn_hold_slot_q;
+  reg [SET_W-1:0] mn_hold_set_q;
+  reg [SLOTS-1:0] mn_st_held_q;
+  reg [REP_W-1:0] mn_st_rep_q[0:SLOTS-1];
+
   // Registered commit feedback and MSHR free event, applied together
   reg mn_fb_valid_q;
   reg mn_fb_done_q;
@@ -317,6 +334,7 @@ module dsy_maint (
   reg [ SLOTS-1:0] mn_free_vec;
   reg [SLOT_W-1:0] mn_ready_slot;
   reg [SLOT_W-1:0] mn_free_slot;
+  reg [SLOT_W-1:0] mn_grant_slot;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -325,12 +343,16 @@ module dsy_maint (
     end
     mn_ready_slot = {SLOT_W{1'b0}};
     mn_free_slot  = {SLOT_W{1'b0}};
+    mn_grant_slot = {SLOT_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
       if (mn_ready_vec[i]) begin
         mn_ready_slot = i[SLOT_W-1:0];
       end
       if (mn_free_vec[i]) begin
         mn_free_slot = i[SLOT_W-1:0];
+      end
+      if (mn_st_held_q[i]) begin
+        mn_grant_slot = i[SLOT_W-1:0];
       end
     end
   end
@@ -352,6 +374,15 @@ module dsy_maint (
       ~(mn_msf_valid_q & (mn_msf_idx_q == mn_fb_mshr_q));
   wire [ST_W-1:0] mn_fb_state = mn_fb_final ? ST_FREE : (mn_fb_wait ? ST_WAIT : ST_READY);
 
+  // A set step sent back without acting counts a repeat, unless its set is already held.
+  // The slot that reaches the limit waits until no other slot holds a set, so a step
+  // issues no more while it waits.
+  wire mn_fb_owner = mn_hold_q & (mn_hold_slot_q == mn_fb_slot);
+  wire mn_fb_idle = mn_fb_valid_q & ~mn_fb_done_q & (mn_fb_reason_q == WAIT_NONE) &
+      mn_set_walk_q & ~mn_fb_owner;
+  wire mn_fb_limit = mn_fb_idle & (mn_st_rep_q[mn_fb_slot] == REP_LAST);
+  wire mn_grant = ~mn_hold_q & (|mn_st_held_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < SLOTS; i = i + 1) begin
@@ -362,13 +393,17 @@ module dsy_maint (
       mn_pres_slot_q <= {SLOT_W{1'b0}};
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if ((mn_st_q[i] == ST_WAIT) && mn_msf_valid_q && (mn_msf_idx_q == mn_st_mshr_q[i])) begin
+        if ((mn_st_q[i] == ST_WAIT) && !mn_st_held_q[i] && mn_msf_valid_q &&
+            (mn_msf_idx_q == mn_st_mshr_q[i])) begin
           mn_st_q[i] <= ST_READY;
         end
       end
       if (mn_fb_valid_q) begin
-        mn_st_q[mn_fb_slot] <= mn_fb_state;
+        mn_st_q[mn_fb_slot] <= mn_fb_limit ? ST_WAIT : mn_fb_state;
         mn_st_mshr_q[mn_fb_slot] <= mn_fb_mshr_q;
+      end
+      if (mn_grant) begin
+        mn_st_q[mn_grant_slot] <= ST_READY;
       end
       if (mn_pick_again || mn_pick_new) begin
         mn_st_q[mn_pick_slot] <= ST_ISSUED;
@@ -383,6 +418,38 @@ module dsy_maint (
   always @(posedge clk) begin
     if (mn_pick_new) begin
       mn_st_line_q[mn_free_slot] <= mn_ptr_q;
+    end
+  end
+
+  // The hold is dropped for at least one cycle before another slot takes it, which is
+  // how the ordering queue tells one hold from the next
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mn_hold_q <= 1'b0;
+      mn_hold_slot_q <= {SLOT_W{1'b0}};
+      mn_hold_set_q <= {SET_W{1'b0}};
+      mn_st_held_q <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        mn_st_rep_q[i] <= {REP_W{1'b0}};
+      end
+    end else begin
+      if (mn_fb_idle) begin
+        mn_st_rep_q[mn_fb_slot] <= mn_st_rep_q[mn_fb_slot] + 1'b1;
+      end
+      if (mn_fb_limit) begin
+        mn_st_held_q[mn_fb_slot] <= 1'b1;
+      end
+      if (mn_grant) begin
+        mn_st_held_q[mn_grant_slot] <= 1'b0;
+        mn_hold_q <= 1'b1;
+        mn_hold_slot_q <= mn_grant_slot;
+        mn_hold_set_q <= mn_st_line_q[mn_grant_slot][SET_W-1:0];
+      end else if (mn_fb_final && mn_fb_owner) begin
+        mn_hold_q <= 1'b0;
+      end
+      if (mn_pick_new) begin
+        mn_st_rep_q[mn_free_slot] <= {REP_W{1'b0}};
+      end
     end
   end
 
@@ -406,9 +473,12 @@ module dsy_maint (
   end
 
   // Phases, walk parameters and the walk pointer
+  // With a way-mask walk and a command both waiting, the kind that did not run last goes
+  // first, so neither can hold the other back for more than one walk
+  reg  mn_last_shrink_q;
   wire mn_idle = mn_phase_q == PH_IDLE;
-  assign mn_shrink_start = mn_idle & (|mn_shrink_any);
-  wire mn_sw_start = mn_idle & ~(|mn_shrink_any) & mn_busy_q;
+  assign mn_shrink_start = mn_idle & (|mn_shrink_any) & ~(mn_busy_q & mn_last_shrink_q);
+  wire mn_sw_start = mn_idle & mn_busy_q & ~((|mn_shrink_any) & ~mn_last_shrink_q);
 
   wire mn_over = {{(SPAN_W - 32) {1'b0}}, mn_lines_q} > mn_span_q;
   wire [SPAN_W-1:0] mn_eff_lines = mn_over ? mn_span_q : {{(SPAN_W - 32) {1'b0}}, mn_lines_q};
@@ -418,6 +488,7 @@ module dsy_maint (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mn_phase_q <= PH_IDLE;
+      mn_last_shrink_q <= 1'b0;
       mn_walk_sw_q <= 1'b0;
       mn_drop_walk_q <= 1'b0;
       mn_set_walk_q <= 1'b0;
@@ -434,6 +505,7 @@ module dsy_maint (
         PH_IDLE: begin
           if (mn_shrink_start) begin
             mn_phase_q <= PH_WALK;
+            mn_last_shrink_q <= 1'b1;
             mn_walk_sw_q <= 1'b0;
             mn_drop_walk_q <= 1'b1;
             mn_set_walk_q <= 1'b1;
@@ -444,7 +516,8 @@ module dsy_maint (
             mn_ptr_q <= {LINE_W{1'b0}};
             mn_left_q <= SETS_LEFT;
           end else if (mn_sw_start) begin
-            mn_phase_q   <= PH_SETUP;
+            mn_phase_q <= PH_SETUP;
+            mn_last_shrink_q <= 1'b0;
             mn_walk_sw_q <= 1'b1;
           end
         end
@@ -602,6 +675,8 @@ module dsy_maint (
 
   assign mnt_valid = mn_pres_q;
   assign mnt_op = mn_op;
+  assign mnt_hold_valid = mn_hold_q;
+  assign mnt_hold_set = mn_hold_set_q;
 
   // Status registers
   wire mn_shrink_busy = (|mn_shrink_any) | (~mn_idle & ~mn_walk_sw_q);

@@ -398,6 +398,8 @@ module dsy_l2_slice (
   wire mnt_valid;
   wire [OP_W-1:0] mnt_op;
   wire mnt_ready;
+  wire mnt_hold_valid;
+  wire [SET_W-1:0] mnt_hold_set;
   wire iss_valid;
   wire [CLS_W-1:0] iss_cls;
   wire [HNQ_W-1:0] iss_idx;
@@ -905,6 +907,8 @@ module dsy_l2_slice (
       .mnt_valid(mnt_valid),
       .mnt_op(mnt_op),
       .mnt_ready(mnt_ready),
+      .mnt_hold_valid(mnt_hold_valid),
+      .mnt_hold_set(mnt_hold_set),
       .iss_valid(iss_valid),
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),
@@ -1471,6 +1475,8 @@ module dsy_l2_slice (
       .mnt_valid(mnt_valid),
       .mnt_op(mnt_op),
       .mnt_ready(mnt_ready),
+      .mnt_hold_valid(mnt_hold_valid),
+      .mnt_hold_set(mnt_hold_set),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_done(cmt_done),

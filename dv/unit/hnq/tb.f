@@ -7,4 +7,5 @@ ${DSY_ROOT}/rtl/front/dsy_hnq_xt.v
 ${DSY_ROOT}/rtl/front/dsy_hnq.v
 ${DSY_ROOT}/dv/sva/wfq_sva.sv
 ${DSY_ROOT}/dv/sva/hnq_sva.sv
+${DSY_ROOT}/dv/sva/maint_hold_sva.sv
 ${DSY_ROOT}/dv/unit/hnq/tb_hnq.sv

@@ -43,6 +43,8 @@ module tb_hnq;
   logic mnt_valid;
   logic [OP_W-1:0] mnt_op;
   wire mnt_ready;
+  logic mnt_hold_valid;
+  logic [SET_W-1:0] mnt_hold_set;
   wire iss_valid;
   wire [CLS_W-1:0] iss_cls;
   wire [HNQ_W-1:0] iss_idx;
@@ -96,6 +98,8 @@ module tb_hnq;
       .mnt_valid(mnt_valid),
       .mnt_op(mnt_op),
       .mnt_ready(mnt_ready),
+      .mnt_hold_valid(mnt_hold_valid),
+      .mnt_hold_set(mnt_hold_set),
       .iss_valid(iss_valid),
       .iss_cls(iss_cls),
       .iss_idx(iss_idx),
@@ -136,6 +140,8 @@ module tb_hnq;
   int hwr_pct;
   int aux_pct;
   int mnt_pct;
+  int hold_pct;
+  int set_share;
   int lat_spread;  // extra commit delay, kept in order
   // Outcome weights of a queue commit
   int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres, w_way;
@@ -246,6 +252,11 @@ module tb_hnq;
   longint mnt_last_issue;
   longint aux_wait_since;
   longint line_pool[];
+
+  // Cycles the maintenance hold has named one set, as the monitor saw it
+  localparam int HOLD_SETTLE = 32;
+  int hold_run;
+  logic [SET_W-1:0] hold_seen_set;
   logic [MAX_PARTS-1:0] ms_avail_seen_since_park;
 
   // Random helpers
@@ -321,6 +332,8 @@ module tb_hnq;
     random_masks = 0;
     decoy_pct = 0;
     mask_chg_pm = 0;
+    hold_pct = 0;
+    set_share = 0;
   endtask
 
   task automatic configure();
@@ -498,6 +511,14 @@ module tb_hnq;
         ev_near_pct = 70;
         aux_pct = 3;
       end
+      // Maintenance set holds over lines that share four sets
+      "set_hold": begin
+        n_ops = 3000;
+        aux_pct = 5;
+        mnt_pct = 10;
+        hold_pct = 4;
+        set_share = 4;
+      end
       "way_wake": begin
         n_ops = 3000;
         n_lines = 12;
@@ -547,6 +568,11 @@ module tb_hnq;
     end else if (r.idx != int'(iss_idx)) begin
       fail($sformatf("op %0d changed index %0d -> %0d", serial, r.idx, iss_idx));
     end
+
+    // Nothing of a set that has been held for a while
+    if (hold_run >= HOLD_SETTLE && SET_W'(r.line) == hold_seen_set)
+      fail($sformatf("op %0d of held set %0h issued %0d cycles into the hold", serial,
+                     hold_seen_set, hold_run));
 
     // Same-line order and one op of a line in flight
     if (line_list[r.line][0] != serial)
@@ -614,6 +640,13 @@ module tb_hnq;
     if (iss_rsv !== '0) fail("iss_rsv raised for a completion or maintenance op");
     lines_in_flight[line] = 1;
     line_xop_until[line]  = cyc + 100000;
+    if (kind == 2 && hold_run >= HOLD_SETTLE) begin
+      foreach (ops[s]) begin
+        if (ops[s].state == M_FLIGHT && SET_W'(ops[s].line) == hold_seen_set)
+          fail($sformatf("maintenance op issued while op %0d of held set %0h is in flight", s,
+                         hold_seen_set));
+      end
+    end
     if (kind == 2) begin
       if (mnt_last_issue >= 0 && cyc - mnt_last_issue < cfg_mnt_interval)
         fail($sformatf("maintenance %0d cycles after the last one", cyc - mnt_last_issue));
@@ -713,6 +746,9 @@ module tb_hnq;
       if (iss_rsv[s] && !is_axi_src(s)) reserved[s]++;
     end
     prev_rsv = iss_rsv;
+    if (mnt_hold_valid && hold_run > 0 && mnt_hold_set == hold_seen_set) hold_run++;
+    else hold_run = mnt_hold_valid ? 1 : 0;
+    hold_seen_set = mnt_hold_set;
     if (cyc - last_progress > WATCHDOG && ops.num() > 0)
       fail($sformatf("watchdog: no issue for %0d cycles with %0d ops live", WATCHDOG, ops.num()));
     cyc++;
@@ -917,6 +953,7 @@ module tb_hnq;
     drive_events(t);
     drive_admit(t);
     drive_aux_mnt(t);
+    drive_hold(t);
     drive_avail(t);
     drive_credit(t);
   endtask
@@ -1193,6 +1230,24 @@ module tb_hnq;
     end
   endtask
 
+  // Set hold of the maintenance engine, low for at least a cycle between two holds
+  longint hold_until;
+  task automatic drive_hold(longint t);
+    if (mnt_hold_valid && t >= hold_until) begin
+      mnt_hold_valid <= 1'b0;
+    end else if (!mnt_hold_valid && admitted < n_ops && chance(hold_pct)) begin
+      logic [SET_W-1:0] set = SET_W'(line_pool[urand(n_lines)]);
+      mnt_hold_valid <= 1'b1;
+      mnt_hold_set <= set;
+      hold_until = t + 20 + urand(300);
+      // The engine offers the step of the held set with the hold
+      if (!mnt_valid || mnt_issue_due) begin
+        mnt_valid <= 1'b1;
+        mnt_op <= random_op(-2, longint'(set), 0, SRC_REPAIR, 0, 0, OPC_MAINT);
+      end
+    end
+  endtask
+
   // Resource availability per partition
   longint ms_low_until[MAX_PARTS];
   longint wb_low_until[MAX_PARTS];
@@ -1422,6 +1477,8 @@ module tb_hnq;
     if (n_parts_used > NUM_PARTS) n_parts_used = NUM_PARTS;
     line_pool = new[n_lines];
     foreach (line_pool[k]) line_pool[k] = {$urandom, $urandom} & ((64'd1 << LINE_W) - 1);
+    if (set_share > 0)
+      foreach (line_pool[k]) line_pool[k][SET_W-1:0] = SET_W'(k % set_share);
     for (int p = 0; p < MAX_PARTS; p++) begin
       cfg_ing_weight[p*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weights[p]);
       ms_low_until[p] = 0;
@@ -1448,6 +1505,10 @@ module tb_hnq;
     aux_op = '0;
     mnt_valid = 1'b0;
     mnt_op = '0;
+    mnt_hold_valid = 1'b0;
+    mnt_hold_set = '0;
+    hold_run = 0;
+    hold_seen_set = '0;
     cmt_valid = 1'b0;
     cmt_cls = CLS_QUEUE;
     cmt_idx = '0;

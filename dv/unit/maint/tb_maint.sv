@@ -13,6 +13,7 @@ module tb_maint;
 
   localparam int TAGS = 24;
   localparam int PIPE_DELAY = 5;
+  localparam int REPEATS = 2;
   localparam longint WATCHDOG = 400_000;
 
   logic clk;
@@ -28,6 +29,8 @@ module tb_maint;
   wire mnt_valid;
   wire [OP_W-1:0] mnt_op;
   wire mnt_ready;
+  wire mnt_hold_valid;
+  wire [SET_W-1:0] mnt_hold_set;
   logic ready_gate;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
@@ -73,6 +76,8 @@ module tb_maint;
       .mnt_valid(mnt_valid),
       .mnt_op(mnt_op),
       .mnt_ready(mnt_ready),
+      .mnt_hold_valid(mnt_hold_valid),
+      .mnt_hold_set(mnt_hold_set),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_done(cmt_done),
@@ -98,8 +103,10 @@ module tb_maint;
       .ev_mnt_err(ev_mnt_err)
   );
 
-  // The ordering queue takes a step only when one is offered
-  assign mnt_ready = mnt_valid & ready_gate;
+  // The ordering queue takes a step only when one is offered, and a step of the held set
+  // only once the traffic of that set has left the pipeline
+  bit hold_drain;
+  assign mnt_ready = mnt_valid & ready_gate & ~hold_drain;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -139,6 +146,27 @@ module tb_maint;
   bit err_seen;
   longint last_step_at;
   longint accept_at;
+
+  // Hot sets: client writes to one set every cycle, stopped by the hold two cycles after
+  // it is raised, as the ordering queue does
+  bit hot_on;
+  int hot_sets[$];
+  longint hot_wr_at[NUM_SETS][NUM_WAYS];
+  longint hot_last_wr[NUM_SETS];
+  longint hold_from;
+  bit [3:0] x_dirtied[NUM_SETS][NUM_WAYS];
+
+  // Per set step in this pass: send-backs without a hold, all send-backs, commits
+  int step_sb[int];
+  int step_commits[int];
+  int max_sb_seen;
+  int max_commits_seen;
+  int holds_seen;
+
+  // Walks in the order their steps appeared, for the order tests
+  bit follow_ops;
+  string walk_log[$];
+  string last_walk;
 
   // Lines that wait for an MSHR: issuing one again before the free is an error
   longint wait_line[$];
@@ -183,6 +211,7 @@ module tb_maint;
         s_dirty[s][w] = c_dirty[s][w];
         wb_done_cnt[s][w] = 0;
         drop_done_cnt[s][w] = 0;
+        x_dirtied[s][w] = 0;
       end
   endtask
 
@@ -224,6 +253,7 @@ module tb_maint;
   typedef struct {
     longint at;
     bit [OP_W-1:0] op;
+    bit [NUM_WAYS-1:0] hot;
   } step_t;
   step_t pipe_q[$];
 
@@ -260,7 +290,7 @@ module tb_maint;
     return 1;
   endfunction
 
-  function automatic result_t do_step(bit [OP_W-1:0] op);
+  function automatic result_t do_step(bit [OP_W-1:0] op, bit [NUM_WAYS-1:0] hot);
     result_t r;
     longint line = longint'(op[OP_LINE_LO+:LINE_W]);
     bit set_step = op[MNT_SET];
@@ -270,6 +300,19 @@ module tb_maint;
     bit [NUM_WAYS-1:0] op_ways = op[MNT_WAYS_LO+:NUM_WAYS];
     r = '{default: 0};
     r.reason = WAIT_NONE;
+
+    // In the order tests the walk is taken from the step itself
+    if (follow_ops) begin
+      x_shrink = op[OP_RID_LO];
+      x_drop = op[MNT_DROP];
+      x_part_f = op[MNT_PART];
+      x_range_f = op[MNT_RANGE];
+      x_part = int'(op[OP_PART_LO+:PART_W]);
+      x_ways = op_ways | seen;
+      x_set_walk = set_step;
+      x_lo = x_range_f ? longint'(op[MNT_LO_LO+:LINE_W]) : 0;
+      x_hi = x_range_f ? longint'(op[MNT_HI_LO+:LINE_W]) : (longint'(1) << LINE_W) - 1;
+    end
 
     // The step must carry the command's scope
     if (op[OP_RID_LO+:RID_W] != RID_W'(x_shrink))
@@ -321,7 +364,8 @@ module tb_maint;
       for (int w = 0; w < NUM_WAYS; w++) begin
         work[w] = op_ways[w] && c_valid[set][w] && in_scope(set, w) &&
             (x_drop || c_dirty[set][w] != 0);
-        unknown[w] = op_ways[w] && ($urandom_range(99) < unknown_pct || way_locked(set, w));
+        unknown[w] = op_ways[w] && ($urandom_range(99) < unknown_pct || way_locked(set, w) ||
+            hot[w]);
       end
       avail = work & ~unknown;
       for (int w = NUM_WAYS - 1; w >= 0; w--) if (avail[w]) way = w;
@@ -376,15 +420,48 @@ module tb_maint;
       cycle++;
       if (cycle > WATCHDOG) $fatal(1, "watchdog");
 
-      // Step issue; a line that waits for an MSHR must not come back before the free
+      // Step issue; a line that waits for an MSHR must not come back before the free.
+      // Ways written by hot-set traffic still in the pipeline are unknown to the step.
       if (mnt_valid && mnt_ready) begin
         automatic step_t  st;
         automatic longint line = longint'(mnt_op[OP_LINE_LO+:LINE_W]);
+        automatic int set = int'(line % NUM_SETS);
+        automatic string walk = mnt_op[OP_RID_LO] ?
+            $sformatf("W%0d", mnt_op[OP_PART_LO+:PART_W]) : "C";
         foreach (wait_line[k])
         if (wait_line[k] == line) $fatal(1, "line %h issued before its MSHR freed", line);
         st.at = cycle + PIPE_DELAY;
         st.op = mnt_op;
+        st.hot = '0;
+        if (mnt_op[MNT_SET])
+          for (int w = 0; w < NUM_WAYS; w++)
+          st.hot[w] = hot_wr_at[set][w] >= cycle - PIPE_DELAY && hot_wr_at[set][w] < cycle;
         pipe_q.push_back(st);
+        if (walk != last_walk) walk_log.push_back(walk);
+        last_walk = walk;
+      end
+
+      // The hold names a set that is busy, and stops its traffic
+      if (mnt_hold_valid && !(hold_from >= 0)) begin
+        hold_from = cycle;
+        holds_seen++;
+        if (hot_on && !(int'(mnt_hold_set) inside {hot_sets}))
+          $fatal(1, "hold on set %0d, which has no traffic", mnt_hold_set);
+      end
+      if (!mnt_hold_valid) hold_from = -1;
+      if (hot_on) begin
+        foreach (hot_sets[k]) begin
+          automatic int hs = hot_sets[k];
+          automatic int w = $urandom_range(NUM_WAYS - 1);
+          automatic bit [3:0] bits = 4'($urandom_range(1, 15));
+          if (mnt_hold_valid && int'(mnt_hold_set) == hs && cycle >= hold_from + 2) continue;
+          hot_wr_at[hs][w] = cycle;
+          hot_last_wr[hs] = cycle;
+          if (c_valid[hs][w]) begin
+            c_dirty[hs][w] |= bits;
+            x_dirtied[hs][w] |= bits;
+          end
+        end
       end
 
       // Commit of the oldest step, or an unrelated queue commit
@@ -401,7 +478,8 @@ module tb_maint;
       wb_slot_next <= WBB_IFT_W'(sl < 0 ? 0 : sl);
       if (pipe_q.size() != 0 && pipe_q[0].at <= cycle) begin
         automatic step_t   st = pipe_q.pop_front();
-        automatic result_t r = do_step(st.op);
+        automatic result_t r = do_step(st.op, st.hot);
+        automatic int set = int'(longint'(st.op[OP_LINE_LO+:LINE_W]) % NUM_SETS);
         cmt_valid <= 1;
         cmt_cls <= CLS_MAINT;
         cmt_done <= r.done;
@@ -415,6 +493,25 @@ module tb_maint;
         if (!r.done && r.reason == WAIT_MSHR) begin
           wait_line.push_back(longint'(st.op[OP_LINE_LO+:LINE_W]));
           wait_mshr.push_back(r.mshr);
+        end
+
+        // Issues of one set step, and the bound when nothing but traffic leaves ways unknown
+        if (st.op[MNT_SET]) begin
+          if (!step_sb.exists(set)) begin
+            step_sb[set] = 0;
+            step_commits[set] = 0;
+          end
+          if (!r.done && r.reason == WAIT_NONE) step_sb[set]++;
+          if (r.done) step_commits[set]++;
+          if (r.done && !r.more) begin
+            if (step_sb[set] > max_sb_seen) max_sb_seen = step_sb[set];
+            if (step_commits[set] > max_commits_seen) max_commits_seen = step_commits[set];
+            if (hot_on && (step_sb[set] > REPEATS || step_commits[set] > NUM_WAYS))
+              $fatal(1, "set %0d step: %0d send-backs and %0d commits", set, step_sb[set],
+                     step_commits[set]);
+            step_sb.delete(set);
+            step_commits.delete(set);
+          end
         end
       end else if ($urandom_range(3) == 0) begin
         cmt_valid <= 1;
@@ -465,6 +562,12 @@ module tb_maint;
     end
   end
 
+  always_comb begin
+    automatic int set = int'(longint'(mnt_op[OP_LINE_LO+:LINE_W]) % NUM_SETS);
+    hold_drain = mnt_valid && mnt_hold_valid && mnt_op[MNT_SET] && set == int'(mnt_hold_set) &&
+        cycle - hot_last_wr[set] <= PIPE_DELAY;
+  end
+
   // ---------------------------------------------------------------------------
   // Stimulus and checks
 
@@ -502,6 +605,12 @@ module tb_maint;
     foreach (ms_line[m]) ms_line[m] = 0;
     x_active = 0;
     err_seen = 0;
+    hot_on = 0;
+    hold_from = -1;
+    foreach (hot_last_wr[st]) hot_last_wr[st] = -100;
+    foreach (hot_wr_at[st, w]) hot_wr_at[st][w] = -100;
+    step_sb.delete();
+    step_commits.delete();
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1;
@@ -561,6 +670,10 @@ module tb_maint;
         bit scope = s_valid[s][w] && in_scope(s, w);
         int want_wb = (scope && s_dirty[s][w] != 0) ? 1 : 0;
         int want_drop = (scope && x_drop) ? 1 : 0;
+        // A line that traffic dirtied during the walk is written back if the walk came
+        // after the write
+        bit late = scope && s_dirty[s][w] == 0 && x_dirtied[s][w] != 0;
+        if (late && wb_done_cnt[s][w] == 1) want_wb = 1;
         if (wb_done_cnt[s][w] != want_wb)
           $fatal(
               1,
@@ -636,10 +749,35 @@ module tb_maint;
     return longint'(tag) * NUM_SETS + set;
   endfunction
 
+  task automatic write_ways(int part, bit [NUM_WAYS-1:0] ways);
+    @(negedge clk);
+    ways_wr   = 1;
+    ways_part = PART_W'(part);
+    ways_data = ways;
+    @(negedge clk);
+    ways_wr = 0;
+    cfg_way_mask[part*NUM_WAYS+:NUM_WAYS] = ways;
+  endtask
+
+  task automatic expect_walks(string want[$]);
+    string seen = "";
+    string exp = "";
+    foreach (walk_log[k]) seen = {seen, " ", walk_log[k]};
+    foreach (want[k]) exp = {exp, " ", want[k]};
+    $display("walks:%s", seen);
+    if (walk_log.size() < want.size()) $fatal(1, "walks%s, expected%s first", seen, exp);
+    foreach (want[k]) if (walk_log[k] != want[k]) $fatal(1, "walks%s, expected%s first", seen, exp);
+  endtask
+
   initial begin
     string test;
     int unsigned seed;
     if (!$value$plusargs("test=%s", test)) test = "line_clean";
+    follow_ops = 0;
+    last_walk = "";
+    max_sb_seen = 0;
+    max_commits_seen = 0;
+    holds_seen = 0;
     traffic_wb_pct = 5;
     ready_pct = 60;
     unknown_pct = 10;
@@ -780,23 +918,35 @@ module tb_maint;
         for (int w = 0; w < NUM_WAYS; w++)
         if (s_valid[s][w] && in_scope(s, w) && c_valid[s][w])
           $fatal(1, "set %0d way %0d kept after the shrink walk", s, w);
+        // A command written while the first walk drains runs before the second walk,
+        // because a way-mask walk ran last
         repeat (2) @(posedge clk);
-        x_ways = later;
-        snapshot();
-        set_done.delete();
-        set_seen.delete();
+        expect_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
         write_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
         @(posedge clk);
         if (!mnt_status[0] || !mnt_status[4])
           $fatal(1, "command during a way-mask walk: status %h", mnt_status);
+        wait_done(done_at);
+        check_result(done_at, 0);
+        if (!mnt_status[4]) $fatal(1, "SHRINK cleared before the second walk");
+        x_shrink = 1;
+        x_drop = 1;
+        x_part_f = 1;
+        x_range_f = 0;
+        x_part = 2;
+        x_ways = later;
+        x_set_walk = 1;
+        x_lo = 0;
+        x_hi = (longint'(1) << LINE_W) - 1;
+        snapshot();
+        set_done.delete();
+        set_seen.delete();
         while (set_done.size() != NUM_SETS) @(posedge clk);
         for (int s = 0; s < NUM_SETS; s++)
         for (int w = 0; w < NUM_WAYS; w++)
         if (s_valid[s][w] && in_scope(s, w) && c_valid[s][w])
           $fatal(1, "set %0d way %0d kept after the second walk", s, w);
-        expect_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
-        wait_done(done_at);
-        check_result(done_at, 0);
+        wait_idle();
         if (mnt_status[4]) $fatal(1, "SHRINK still set");
       end
 
@@ -808,6 +958,73 @@ module tb_maint;
         reset_dut();
         if (mnt_status != 0 || mnt_valid) $fatal(1, "status %h after reset", mnt_status);
         run_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_RANGE, 0, 0, line_at(7, 3), 64);
+      end
+
+      // Client writes to four neighbouring sets every cycle during set walks. Each set
+      // step is sent back at most twice before its set is held, then finishes.
+      "hot_set": begin
+        unknown_pct = 0;
+        sb_pct = 0;
+        traffic_wb_pct = 2;
+        ready_pct = 70;
+        hot_sets = '{5, 6, 7, 8};
+        hot_on = 1;
+        run_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        fill_cache();
+        run_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        fill_cache();
+        run_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_PART, 1, 0, 0, 0);
+        hot_on = 0;
+        $display("holds %0d, most send-backs of one set step %0d, most commits %0d", holds_seen,
+                 max_sb_seen, max_commits_seen);
+        if (holds_seen == 0 || max_sb_seen != REPEATS) $fatal(1, "the hot sets were never held");
+      end
+
+      // A command written during a way-mask walk starts after that walk, although software
+      // keeps removing ways
+      "order_cmd": begin
+        follow_ops = 1;
+        write_ways(1, 8'b1111_1110);
+        repeat (100) @(posedge clk);
+        write_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        @(posedge clk);
+        if (!mnt_status[0]) $fatal(1, "command refused during a way-mask walk");
+        write_ways(2, 8'b1111_1101);
+        for (int k = 0; k < 6; k++) begin
+          repeat (150) @(posedge clk);
+          write_ways(3 - k % 2, ~(8'b0000_0100 << k));
+        end
+        while (!mnt_status[1] || mnt_status[4]) @(posedge clk);
+        expect_walks('{"W1", "C", "W2"});
+      end
+
+      // A way-mask write during a command walks before the next command, and with both
+      // waiting, the kind that did not run last goes first
+      "order_walk": begin
+        follow_ops = 1;
+        write_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        repeat (100) @(posedge clk);
+        write_ways(2, 8'b1110_1111);
+        while (!mnt_status[1]) @(posedge clk);
+        write_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_PART, 3, 0, 0, 0);
+        @(posedge clk);
+        if (!mnt_status[0]) $fatal(1, "second command refused");
+        while (!mnt_status[1] || mnt_status[4]) @(posedge clk);
+        @(negedge clk);
+        ways_wr = 1;
+        ways_part = 1;
+        ways_data = 8'b0111_1111;
+        cfg_mnt_base = 0;
+        cfg_mnt_lines = 0;
+        cmd_wr = 1;
+        cmd_data = MNT_CLEAN | (MNT_SCOPE_ALL << 2);
+        @(negedge clk);
+        ways_wr = 0;
+        cmd_wr = 0;
+        cfg_way_mask[1*NUM_WAYS+:NUM_WAYS] = 8'b0111_1111;
+        @(posedge clk);
+        while (!mnt_status[1] || mnt_status[4] || mnt_status[0]) @(posedge clk);
+        expect_walks('{"C", "W2", "C", "W1", "C"});
       end
 
       // Random commands back to back, with random backpressure and send-backs
