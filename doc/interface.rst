@@ -613,6 +613,56 @@ the line a second time. If that fill goes to way 5, the walk leaves it there,
 and if it goes to a way not yet handled, the walk drops it once more and then
 leaves that way too.
 
+Held sets
+~~~~~~~~~
+
+A set step leaves for a repeat every way that an older operation still in the
+pipeline may rewrite, and every way that an MSHR holds. If it finds no other
+way to act on, it is sent back with reason NONE. A set that is written in
+every cycle could keep its step there for as long as the writes go on, so the
+engine bounds it. At the second such send-back of one set step, the engine
+holds the set in the ordering queue. From then on no queue operation of that
+set issues until the step commits with nothing left to do, and the step
+issues again only once every queue operation of the set that issued before the
+hold has committed or been sent back. Queue operations of other sets are not
+held, and neither are completions (host write-back and recall data, and the
+repairs of failed fetches).
+
+One set is held at a time. A step that reaches its second send-back while
+another set is held waits without issuing until that hold ends.
+
+The records of one set step in one set pass are therefore bounded as follows.
+
+=====================================  ==================================================
+Record                                 Bound
+=====================================  ==================================================
+Commit (MAINT record)                  NUM_WAYS, because every commit handles at least
+                                       one more way
+Send-back with reason NONE, before     2
+the hold
+Send-back with reason NONE, while the  only while a completion of the set is ahead of the
+set is held                            step in the pipeline, an MSHR holds a way of the
+                                       set that still needs work, or a data bank that
+                                       the write-back reads has no credit
+Send-back with reason WBB_RES          only while the write-back buffer has no entry for
+                                       the line's owner
+=====================================  ==================================================
+
+No MSHR of a held set can be allocated, so the send-backs for MSHRs end once
+the fills already in flight are in. For example, under a client stream that
+writes one set in every cycle, with no miss of that set outstanding and no host
+traffic, the step of that set takes at most NUM_WAYS + 2 maintenance slots,
+apart from the send-backs for bank credits or write-back room, which end as
+the banks and the write-back buffer drain. Every issue of a step is at least
+MNT_INTERVAL cycles after the previous maintenance issue.
+
+A hold also delays two kinds of work on other sets, because they keep their
+own order. Host-port writes issue in arrival order, so a host-port write to
+the held set holds back the younger host-port writes. An entry of the held set
+that was woken from a wait for an MSHR or a write-back entry stays its
+partition's woken waiter, so that partition's other waiters of the same
+resource wait for the hold too.
+
 Done
 ~~~~
 
@@ -645,10 +695,19 @@ Removed ways are collected per partition. A second mask write that removes
 more ways while a walk runs adds them to that partition's waiting set, and
 they are walked when the current walk is done. Ways that a later write gives
 back are taken out of the waiting set, but a walk already running covers all
-its ways to the end, which costs only some evictions. When the engine is
-free, a waiting way-mask walk starts before a waiting command, lowest
-partition first. A command written while a way-mask walk runs is accepted,
-sets BUSY and starts after it.
+its ways to the end, which costs only some evictions. A command written while
+a way-mask walk runs is accepted and sets BUSY.
+
+When the engine is free and only one kind of walk waits, that one starts.
+When a way-mask walk and a command both wait, the kind that did not run last
+starts (the way-mask walk, if nothing has run since reset). Waiting way-mask
+walks start lowest partition first, one partition per turn. A command that
+waits therefore starts as soon as the way-mask walk that is running when it is
+written is done, however many ways software removes meanwhile, and a
+way-mask walk that waits behind a command starts before any later command.
+For example, software removes way 0 of partition 1, writes a CLEAN command
+while that walk runs, and then removes ways of partitions 3 and 2. The walks
+run in this order: partition 1, the command, partition 2, partition 3.
 
 Lines held by the host
 ~~~~~~~~~~~~~~~~~~~~~~

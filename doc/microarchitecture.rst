@@ -797,6 +797,9 @@ done with ``mnt_more``            ready, the same set is issued again
 sent back ``WAIT_MSHR``           waiting for ``ev_ms_free`` of ``cmt_mshr``,
                                   or ready if that event came in the same
                                   cycle
+sent back ``WAIT_NONE`` by a set  waiting for the set hold, if this is the
+step                              second such send-back and the slot does not
+                                  hold its set (below)
 sent back for any other reason    ready
 ================================  ============================================
 
@@ -817,4 +820,41 @@ slot sets the command's ERROR. Because a table slot is reused only after its
 B, a watched bit can never stand for a later write-back.
 
 Way-mask walks are kept per partition as a set of removed ways and run one
-at a time, lowest partition first, before a waiting software command.
+at a time, lowest partition first. A flag records whether the last walk that
+started was a way-mask walk. When a way-mask walk and a command both wait in
+the idle phase, the flag picks the other kind, so a command never waits for
+more than the way-mask walk that was running when it was written.
+
+Set hold
+~~~~~~~~
+
+Each slot counts the ``WAIT_NONE`` send-backs of its set step while it does
+not hold its set. At the second one the slot goes to a waiting state instead
+of ready. While no set is held, the lowest waiting slot takes the hold: the
+engine raises ``mnt_hold_valid`` with ``mnt_hold_set`` (its set, registered)
+and the slot becomes ready. The hold drops in the cycle after the owner's
+final commit, and the next owner can take it one cycle later, so the ordering
+queue sees it low for at least one cycle between two holds. The count clears
+when the slot takes a new set.
+
+The ordering queue keeps the hold in its completion table, the small table
+that already blocks queue entries of a completion's or a step's line. A hold
+takes one of the eight entries, is never issued, and is freed in the cycle
+``mnt_hold_valid`` is low. Its capture uses the same compare as any other
+capture, with the tag bits left out, so every queue entry of the set gets the
+entry's block bit and the admission compare blocks new chunks of the set and
+the bypass alike. The issue path has no new logic. Captures go in this order:
+completion, hold, step, and a step is not captured while a hold waits for
+capture, so the owner's next step always follows its hold. A step becomes
+eligible only while no queue entry that carries the hold's block bit is
+between issue and commit, so it meets none of the set's traffic in the
+pipeline. The completion table's dependence compare skips the hold, so no
+completion or step waits for it.
+
+================  =====  ========  ==============================================
+Signal            Width  Dir       Meaning
+================  =====  ========  ==============================================
+mnt_hold_valid    1      to queue  a set is held
+mnt_hold_set      SET_W  to queue  the held set, stable while ``mnt_hold_valid``
+================  =====  ========  ==============================================
+

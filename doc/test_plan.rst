@@ -89,6 +89,14 @@ Features
    * - Way-mask shrink
      - top/mnt_shrink_ways, top/mnt_dr1_freed_ways, maint/shrink
      - ``c_shrink_dirty_line``
+   * - Set steps under a hot set, and the set hold
+     - maint/hot_set (four sets written in every cycle, at most two
+       send-backs and NUM_WAYS commits per set step), hnq/set_hold, and
+       the assertions of the maintenance and hold checkers
+     - none, the bound is checked on every set step
+   * - Way-mask walks against a waiting command
+     - maint/order_cmd, maint/order_walk, maint/shrink
+     - none, the tests check the order of the walks
    * - Host ownership, grants and recalls
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
        top/host_random, ``hod/*``, ``tag_host/*``

@@ -64,7 +64,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
 - A miss right behind a maintenance step that cleaned its line (read, atomic or host request) now waits for the step's write-back B, and a host request on a present line waits for any outstanding write-back of it before fetching. Only top/host_maint_random@74 reaches the first case, where memory saw the write of a line while its read was outstanding. No directed test covers either, and the unit bench tag_pipe drives no maintenance step.
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage, and the livelock it removes is reached only by top/host_maint_random. No directed test has an atomic that misses under an invalidating walk.
-- A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
-- Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
+- While the maintenance engine holds a set, its step still repeats while an MSHR holds a way of the set, one maintenance slot each time, for as long as the fill takes. No new MSHR of the set can be taken, so this ends, but the step does not park on the MSHR as a line step does.
+- A held set stays held while its step waits for write-back room. If the owner of a dirty line in that set has a write-back quota of zero, the step never finishes and the set stays held for every partition. A walk over such a line already never finished before the hold.
+- The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - A scrub reports no ECC event, while the register specification (Error log) counts every bank access that finds an error. The words a scrub rewrites were counted by the read that queued it, but a word that gains a second flipped bit between that read and its scrub is rewritten as the poison codeword without an event and is counted only at its next read. This was found by reading the RTL and no test drives it.
