@@ -244,13 +244,16 @@ module dsy_host_agent (
         sb_fail("host channel handshake signal unknown");
 
       // Rule 2: no recall offered before the latest grant of its line is acknowledged
-      if (rcl_valid && host_lines.exists(rcl_addr[47:7]) && host_lines[rcl_addr[47:7]].ack_queued)
-        host_fail(rcl_addr[47:7], "recall offered before the slice took the GrantAck of the line");
-      if (rcl_valid && host_grant_owed(rcl_addr[47:7]))
-        host_fail(rcl_addr[47:7], "recall offered while the grant of the line is on its way");
+      if (rcl_valid && !host_parity_lines.exists(rcl_addr[47:7])) begin
+        if (host_lines.exists(rcl_addr[47:7]) && host_lines[rcl_addr[47:7]].ack_queued)
+          host_fail(rcl_addr[47:7], "recall offered before the slice took the GrantAck of the line");
+        if (host_grant_owed(rcl_addr[47:7]))
+          host_fail(rcl_addr[47:7], "recall offered while the grant of the line is on its way");
+      end
 
       // Rule 6: no grant while a recall of the line is outstanding
-      if (gnt_valid && gnt_op != HGNT_EVICT_ACK && gnt_beat == 0) begin
+      if (gnt_valid && gnt_op != HGNT_EVICT_ACK && gnt_beat == 0 &&
+          !host_parity_lines.exists(gnt_addr[47:7])) begin
         if (host_lines.exists(gnt_addr[47:7]) && host_lines[gnt_addr[47:7]].answers_queued > 0)
           host_fail(gnt_addr[47:7], "grant offered before the slice took the recall answer");
         if (rcl_valid && rcl_addr[47:7] == gnt_addr[47:7])

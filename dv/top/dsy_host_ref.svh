@@ -92,6 +92,11 @@ int host_recall_delay;  // slow mode: cycles before a recall is answered
 bit host_hold_recalls;  // recall channel held not ready
 bit host_hold_grants;  // grant channel held not ready
 bit host_hold_wb;  // no new write-back channel message offered
+
+// Lines whose directory entry a test has corrupted. Their recall may overtake a
+// grant, which the specification accepts after a parity error, so the agent's
+// recall-before-GrantAck checks are off for them.
+bit host_parity_lines[bit [40:0]];
 longint host_stall_limit = 40000;
 
 // Agent and reference state
@@ -128,6 +133,9 @@ bit [2:0] host_ack_log_op[$];
 int host_rcl_decided[int];
 int host_rcl_taken[int];
 bit [40:0] host_rcl_audit_q[$];
+
+// Sectors put back by REPAIR records, by line, until a HOST record of the line
+bit [3:0] host_repaired[bit [40:0]];
 
 function automatic dsy_host_line host_line(bit [40:0] line);
   if (!host_lines.exists(line)) begin
@@ -210,6 +218,26 @@ function automatic void host_check_gpu(dsy_chunk c, bit [2:0] outcome);
   end
 endfunction
 
+// A REPAIR record names the sectors of a failed fetch that went back to their old state
+function automatic void host_repair(cs_rec_t rec);
+  if (host_repaired.exists(rec.line)) host_repaired[rec.line] |= rec.mask[3:0];
+  else host_repaired[rec.line] = rec.mask[3:0];
+endfunction
+
+// Words of a grant that its own failed fetch left undefined: the repaired
+// sectors of a half whose latest memory read failed. A half read again without
+// error since its repair was filled by that read.
+function automatic bit [15:0] host_failed_words(bit [40:0] line);
+  bit [15:0] words = '0;
+  if (!host_repaired.exists(line)) return words;
+  for (int s = 0; s < 4; s++) begin
+    bit [41:0] h = {line, 1'(s / 2)};
+    if (!host_repaired[line][s] || !mem_rerr_at.exists(h) || !mem_r_last.exists(h)) continue;
+    if (mem_rerr_at[h][$] == mem_r_last[h]) words[s*4+:4] = 4'hF;
+  end
+  return words;
+endfunction
+
 // Host records of the commit stream; returns 1 when the record is the host's
 function automatic bit host_commit(cs_rec_t rec);
   bit [40:0] line = rec.line;
@@ -235,8 +263,9 @@ function automatic bit host_commit(cs_rec_t rec);
     if (h.answers_open > 0)
       host_fail(line, "host request granted while a recall of the line is outstanding");
     s.data = img_line(line);
-    s.skip = img_line_skip(line);
+    s.skip = img_line_skip(line) | host_failed_words(line);
     s.cyc = rec.cyc;
+    host_repaired.delete(line);
     host_grant_exp[line].push_back(s);
     st_host_req++;
     host_dir_grants++;
@@ -355,4 +384,6 @@ function automatic void host_ref_reset();
   host_rcl_decided.delete();
   host_rcl_taken.delete();
   host_rcl_audit_q.delete();
+  host_repaired.delete();
+  host_parity_lines.delete();
 endfunction

@@ -560,6 +560,7 @@ package dsy_tb_pkg;
       return;
     end
     if (rec.src == SRC_REPAIR || rec.opc == OPC_REPAIR || rec.outcome == CS_REPAIR) begin
+      host_repair(rec);
       st_repair++;
       return;
     end
