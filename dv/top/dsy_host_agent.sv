@@ -13,6 +13,7 @@ module dsy_host_agent (
     output logic [47:0] wb_addr,
     output logic [7:0] wb_txn,
     output logic [511:0] wb_data,
+    output logic [7:0] wb_poison,
     output logic wb_last,
     input logic rcl_valid,
     output logic rcl_ready,
@@ -24,6 +25,7 @@ module dsy_host_agent (
     input logic [47:0] gnt_addr,
     input logic [7:0] gnt_txn,
     input logic [511:0] gnt_data,
+    input logic [7:0] gnt_poison,
     input logic gnt_last
 );
   import dsy_tb_pkg::*;
@@ -31,6 +33,7 @@ module dsy_host_agent (
   int wb_beat;
   int gnt_beat;
   bit [511:0] gnt_first;
+  bit [7:0] gnt_first_pois;
   bit [1:0] gnt_first_op;
   bit [47:0] gnt_first_addr;
   bit [7:0] gnt_first_txn;
@@ -76,12 +79,14 @@ module dsy_host_agent (
   endfunction
 
   function automatic void queue_wb(bit [2:0] op, bit [40:0] line, bit [7:0] txn,
-                                   bit [1023:0] data, bit has_data, longint delay);
+                                   bit [1023:0] data, bit [15:0] pois, bit has_data,
+                                   longint delay);
     host_msg_t m;
     m.op = op;
     m.line = line;
     m.txn = txn;
     m.data = data;
+    m.pois = has_data ? pois : 16'h0;
     m.has_data = has_data;
     m.not_before = cycle + delay;
     host_wb_out.push_back(m);
@@ -90,6 +95,7 @@ module dsy_host_agent (
     if (has_data) begin
       host_data_t d;
       d.data = data;
+      d.pois = pois;
       d.halves = 2'b00;
       d.op = op;
       host_data_exp[line].push_back(d);
@@ -101,6 +107,17 @@ module dsy_host_agent (
     int lo = $urandom % 128;
     int n = 1 + $urandom % (128 - lo);
     for (int b = lo; b < lo + n; b++) h.data[b*8+:8] = d[b*8+:8];
+
+    // A poisoned word stays poisoned until a store covers all of it
+    for (int w = 0; w < 16; w++) if (w * 8 >= lo && w * 8 + 8 <= lo + n) h.pois[w] = 1'b0;
+    h.dirty = 1;
+  endfunction
+
+  // Test hook: the host finds chosen words of an exclusive line bad
+  function automatic void poison(dsy_host_line h, bit [15:0] words);
+    bit [1023:0] d = rand_line();
+    for (int w = 0; w < 16; w++) if (words[w]) h.data[w*64+:64] = d[w*64+:64];
+    h.pois |= words;
     h.dirty = 1;
   endfunction
 
@@ -109,8 +126,10 @@ module dsy_host_agent (
     if (t < 0) sb_fail("host agent ran out of transaction numbers");
     host_txn_busy[t] = 1;
     h.evict_txn = 8'(t);
-    queue_wb(h.dirty ? HWB_DIRTY_EVICT : HWB_CLEAN_EVICT, h.line, 8'(t), h.data, h.dirty, 0);
+    queue_wb(h.dirty ? HWB_DIRTY_EVICT : HWB_CLEAN_EVICT, h.line, 8'(t), h.data, h.pois, h.dirty,
+             0);
     h.state = HS_I;
+    h.pois = '0;
     h.dirty = 0;
     h.evicting = 1;
     host_evicting_count++;
@@ -133,6 +152,11 @@ module dsy_host_agent (
         if (h.pending != HREQ_NONE) return;
         if (h.state != HS_E) host_fail(c.line, "test asks the host to store into a line it does not own");
         store(h);
+      end
+      HCMD_POISON: begin
+        if (h.pending != HREQ_NONE) return;
+        if (h.state != HS_E) host_fail(c.line, "test asks the host to poison a line it does not own");
+        poison(h, c.words);
       end
       default: begin
         if (h.pending != HREQ_NONE) return;
@@ -167,8 +191,8 @@ module dsy_host_agent (
   function automatic void take_recall(bit to_shared, bit [40:0] line);
     dsy_host_line h = host_line(line);
     bit with_data = (h.state == HS_E) && h.dirty;
-    queue_wb(with_data ? HWB_RECALL_ACK_DATA : HWB_RECALL_ACK, line, 8'h00, h.data, with_data,
-             host_recall_delay);
+    queue_wb(with_data ? HWB_RECALL_ACK_DATA : HWB_RECALL_ACK, line, 8'h00, h.data, h.pois,
+             with_data, host_recall_delay);
     h.answers_queued++;
     h.answers_open++;
     if (h.state != HS_I) begin
@@ -176,6 +200,7 @@ module dsy_host_agent (
       else h.state = HS_I;
       h.dirty = 0;
     end
+    if (h.state == HS_I) h.pois = '0;
     h.recalls++;
     host_rcl_audit_q.push_back(line);
     st_host_recall++;
@@ -186,9 +211,10 @@ module dsy_host_agent (
   endfunction
 
   function automatic void take_grant(bit [1:0] op, bit [40:0] line, bit [7:0] txn,
-                                     bit [1023:0] data);
+                                     bit [1023:0] data, bit [15:0] pois);
     dsy_host_line h = host_line(line);
     if (op == HGNT_EVICT_ACK) begin
+      if (pois != 0) host_fail(line, $sformatf("EvictAck with poison bits %h", pois));
       if (!h.evicting) host_fail(line, "EvictAck with no evict outstanding");
       if (txn != h.evict_txn)
         host_fail(line, $sformatf("EvictAck transaction %h, evict had %h", txn, h.evict_txn));
@@ -208,20 +234,32 @@ module dsy_host_agent (
     begin
       host_snap_t s = host_grant_exp[line].pop_front();
       if (host_grant_exp[line].size() == 0) host_grant_exp.delete(line);
-      for (int w = 0; w < 16; w++)
-      if (!s.skip[w] && data[w*64+:64] != s.data[w*64+:64])
-        host_fail(line, $sformatf(
-                  "grant word %0d is %h, the order had %h at the commit in cycle %0d", w,
-                  data[w*64+:64], s.data[w*64+:64], s.cyc));
+      for (int w = 0; w < 16; w++) begin
+        if (s.skip[w]) continue;
+        if (s.pois[w] && !pois[w])
+          host_fail(line, $sformatf(
+                    "grant word %0d not marked poisoned, the order had it poisoned at the commit in cycle %0d",
+                    w, s.cyc));
+        if (!s.pois[w] && pois[w])
+          host_fail(line, $sformatf(
+                    "grant word %0d marked poisoned, the order had it good at the commit in cycle %0d",
+                    w, s.cyc));
+        if (!s.pois[w] && data[w*64+:64] != s.data[w*64+:64])
+          host_fail(line, $sformatf(
+                    "grant word %0d is %h, the order had %h at the commit in cycle %0d", w,
+                    data[w*64+:64], s.data[w*64+:64], s.cyc));
+      end
+      if (pois != 0) st_host_gnt_pois++;
     end
     h.state = (op == HGNT_EXCLUSIVE) ? HS_E : HS_S;
     h.data = data;
+    h.pois = pois;
     h.dirty = 0;
     h.pending = HREQ_NONE;
     h.grants++;
     host_txn_busy[txn] = 0;
     host_pending_count--;
-    queue_wb(HWB_GRANT_ACK, line, txn, '0, 1'b0, 0);
+    queue_wb(HWB_GRANT_ACK, line, txn, '0, '0, 1'b0, 0);
     h.ack_queued = 1;
     st_host_grant++;
     host_gnt_log_cycle.push_back(cycle);
@@ -233,6 +271,7 @@ module dsy_host_agent (
       req_valid <= 1'b0;
       wb_valid <= 1'b0;
       wb_last <= 1'b0;
+      wb_poison <= '0;
       rcl_ready <= 1'b0;
       gnt_ready <= 1'b0;
       wb_beat = 0;
@@ -290,6 +329,7 @@ module dsy_host_agent (
           cm.op = m.op;
           cm.line = m.line;
           cm.data = m.data;
+          cm.pois = m.pois;
           cm.has_data = m.has_data;
           cm.records = 0;
           host_compl_q.push_back(cm);
@@ -297,6 +337,7 @@ module dsy_host_agent (
         if (m.has_data && wb_beat == 0) begin
           wb_beat = 1;
           wb_data <= m.data[1023:512];
+          wb_poison <= m.pois[15:8];
           wb_last <= 1'b1;
         end else begin
           dsy_host_line h;
@@ -320,6 +361,7 @@ module dsy_host_agent (
         wb_addr <= {host_wb_out[0].line, 7'b0};
         wb_txn <= host_wb_out[0].txn;
         wb_data <= host_wb_out[0].has_data ? host_wb_out[0].data[511:0] : '0;
+        wb_poison <= host_wb_out[0].pois[7:0];
         wb_last <= !host_wb_out[0].has_data;
         wb_beat = 0;
       end
@@ -335,25 +377,28 @@ module dsy_host_agent (
 
       // Grant channel
       if (gnt_valid && gnt_ready) begin
-        if ($isunknown({gnt_op, gnt_addr, gnt_txn, gnt_last})) sb_fail("grant fields unknown");
+        if ($isunknown({gnt_op, gnt_addr, gnt_txn, gnt_last, gnt_poison}))
+          sb_fail("grant fields unknown");
         if (gnt_addr[6:0] != 0) sb_fail($sformatf("grant address %h not line aligned", gnt_addr));
         host_last_progress = cycle;
         if (gnt_beat == 0 && gnt_op != HGNT_EVICT_ACK) begin
           if (gnt_last) host_fail(gnt_addr[47:7], "grant data of one beat");
           gnt_first = gnt_data;
+          gnt_first_pois = gnt_poison;
           gnt_first_op = gnt_op;
           gnt_first_addr = gnt_addr;
           gnt_first_txn = gnt_txn;
           gnt_beat = 1;
         end else if (gnt_beat == 0) begin
           if (!gnt_last) host_fail(gnt_addr[47:7], "EvictAck without last");
-          take_grant(gnt_op, gnt_addr[47:7], gnt_txn, '0);
+          take_grant(gnt_op, gnt_addr[47:7], gnt_txn, '0, 16'(gnt_poison));
         end else begin
           if (!gnt_last) host_fail(gnt_addr[47:7], "grant of more than two beats");
           if (gnt_op != gnt_first_op || gnt_addr != gnt_first_addr || gnt_txn != gnt_first_txn)
             host_fail(gnt_addr[47:7], "grant fields changed between its beats");
           gnt_beat = 0;
-          take_grant(gnt_op, gnt_addr[47:7], gnt_txn, {gnt_data, gnt_first});
+          take_grant(gnt_op, gnt_addr[47:7], gnt_txn, {gnt_data, gnt_first},
+                     {gnt_poison, gnt_first_pois});
         end
       end
       gnt_ready <= !host_hold_grants && ($urandom % 100) < host_gnt_ready_pct;

@@ -17,6 +17,7 @@ class dsy_host_line;
   bit [40:0] line;
   host_state_e state = HS_I;
   bit [1023:0] data;
+  bit [15:0] pois;  // words the host holds as poisoned
   bit dirty;
   host_pending_e pending = HREQ_NONE;
   bit [7:0] txn;
@@ -36,6 +37,7 @@ typedef struct {
   bit [40:0] line;
   bit [7:0] txn;
   bit [1023:0] data;
+  bit [15:0] pois;
   bit has_data;
   longint not_before;
 } host_msg_t;
@@ -43,13 +45,15 @@ typedef struct {
 // Expected grant data, snapshot of the serialization order at the HOST commit
 typedef struct {
   bit [1023:0] data;
-  bit [15:0] skip;  // poisoned or unknown words, not compared
+  bit [15:0] pois;  // words the grant must mark poisoned
+  bit [15:0] skip;  // undefined words, not compared
   longint cyc;
 } host_snap_t;
 
 // Host data on its way into the slice's order
 typedef struct {
   bit [1023:0] data;
+  bit [15:0] pois;
   bit [1:0] halves;
   bit [2:0] op;
 } host_data_t;
@@ -59,6 +63,7 @@ typedef struct {
   bit [2:0] op;
   bit [40:0] line;
   bit [1023:0] data;
+  bit [15:0] pois;
   bit has_data;
   int records;
 } host_compl_t;
@@ -68,12 +73,14 @@ typedef enum int {
   HCMD_RS,
   HCMD_RU,
   HCMD_STORE,
-  HCMD_EVICT
+  HCMD_EVICT,
+  HCMD_POISON
 } host_cmd_e;
 
 typedef struct {
   host_cmd_e kind;
   bit [40:0] line;
+  bit [15:0] words;  // HCMD_POISON: words the host marks poisoned
 } host_cmd_t;
 
 // Knobs
@@ -115,6 +122,7 @@ longint host_last_progress;
 // Statistics and event logs for the directed tests
 int st_host_req, st_host_grant, st_host_recall, st_host_evict, st_host_data, st_host_compl;
 int st_host_sys_checked, st_host_wr_checked;
+int st_host_gnt_pois;
 
 // What the directory counters must read, counted since the last reset
 int host_dir_grants;
@@ -149,9 +157,12 @@ function automatic bit [1023:0] img_line(bit [40:0] line);
   return {img_get({line, 1'b1}), img_get({line, 1'b0})};
 endfunction
 
-function automatic bit [15:0] img_line_skip(bit [40:0] line);
-  return {img_pget({line, 1'b1}) | img_uget({line, 1'b1}),
-          img_pget({line, 1'b0}) | img_uget({line, 1'b0})};
+function automatic bit [15:0] img_line_pois(bit [40:0] line);
+  return {img_pget({line, 1'b1}), img_pget({line, 1'b0})};
+endfunction
+
+function automatic bit [15:0] img_line_unk(bit [40:0] line);
+  return {img_uget({line, 1'b1}), img_uget({line, 1'b0})};
 endfunction
 
 // The slice still owes the host data that entered no commit yet
@@ -263,7 +274,8 @@ function automatic bit host_commit(cs_rec_t rec);
     if (h.answers_open > 0)
       host_fail(line, "host request granted while a recall of the line is outstanding");
     s.data = img_line(line);
-    s.skip = img_line_skip(line) | host_failed_words(line);
+    s.skip = img_line_unk(line) | host_failed_words(line);
+    s.pois = img_line_pois(line) & ~s.skip;
     s.cyc = rec.cyc;
     host_repaired.delete(line);
     host_grant_exp[line].push_back(s);
@@ -290,9 +302,17 @@ function automatic bit host_commit(cs_rec_t rec);
                                 m.records));
     if (rec.mask != '1)
       host_fail(line, $sformatf("host data committed with mask %h, expected the whole half", rec.mask));
-    if (rec.data != m.data[rec.half*512+:512])
-      host_fail(line, $sformatf("host data of half %0d changed on the way to commit", rec.half));
+    for (int w = 0; w < 8; w++)
+    if (!m.pois[rec.half*8+w] && rec.data[w*64+:64] != m.data[rec.half*512+w*64+:64])
+      host_fail(line, $sformatf("host data word %0d of half %0d changed on the way to commit", w,
+                                rec.half));
     img_write(hh, rec.mask, rec.data);
+
+    // Poisoned words are stored as poison whatever data came with them
+    if (m.pois[rec.half*8+:8] != 0) begin
+      img_pois[hh] = img_pget(hh) | m.pois[rec.half*8+:8];
+      img_hist[hh].push_back($sformatf("%0d: host poison %h", rec.cyc, m.pois[rec.half*8+:8]));
+    end
     img_hist[hh].push_back($sformatf("%0d: host data op %0d", rec.cyc, m.op));
     st_host_data++;
     host_compl_q[0].records++;

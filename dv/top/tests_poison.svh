@@ -242,6 +242,157 @@ task automatic t_host_fetch_persistent();
   host_stats();
 endtask
 
+function automatic void host_poison_cmd(bit [40:0] line, bit [15:0] words);
+  host_cmd_t c;
+  c.kind = HCMD_POISON;
+  c.line = line;
+  c.words = words;
+  host_cmd_q.push_back(c);
+endfunction
+
+// Two words of a line, one in each half
+function automatic bit [15:0] poison_words(int round);
+  return (16'h1 << (round * 3 % 8)) | (16'h100 << ((round * 5 + 2) % 8));
+endfunction
+
+// Reads of the whole line from a client port and the copy engine
+task automatic poison_read_line(int port, bit [40:0] line, bit [7:0] id);
+  dsy_req r;
+  bit poisoned = img_line_pois(line) != 0;
+  cp_read(port, {line, 7'b0}, 1'b1, '1, 3'(port % NUM_PARTS));
+  cp_read((port + 1) % NUM_PORTS, {line, 7'h40}, 1'b1, '1, 3'((port + 1) % NUM_PARTS));
+  r = axi_line_op(AXI_CE, 1'b0, id, line, 1'b0);
+  drain();
+  if (poisoned && !r.rsp_err)
+    sb_fail($sformatf("copy-engine read of poisoned line %h answered OKAY", line));
+endtask
+
+// Evict a line to memory by reading fresh lines of its cache set, then check
+// that memory holds every poisoned word as poison
+task automatic poison_flush(bit [40:0] line, bit [15:0] words);
+  int set = int'(line % SETS);
+  for (int k = 0; k < 2 * NUM_WAYS; k++)
+    cp_read(k % NUM_PORTS, line_addr(900 + k, set), 1'b0, 64'h1, 3'(k % NUM_PARTS));
+  drain();
+  for (int w = 0; w < 16; w++)
+    if (words[w] && !mem_pget({line, 1'(w / 8)})[w%8])
+      sb_fail($sformatf("line %h word %0d reached memory without its poison", line, w));
+  for (int hf = 0; hf < 2; hf++)
+    if (mem_compare({line, 1'(hf)}) != 0)
+      sb_fail($sformatf("line %h half %0d: memory differs from the image", line, hf));
+endtask
+
+// Memory poison (RUSER) reaches a grant: from an absent line, a line filled by
+// GPU reads, and a dirty line where a GPU write replaced one poisoned word
+task automatic t_host_poison_grant();
+  wait_ready();
+  for (int round = 0; round < 6; round++) begin
+    bit [40:0] l = hline(1600 + round * 3, 0);
+    bit [15:0] words = poison_words(round);
+    bit [15:0] left = words;
+    bit unique_req = (round >= 3);
+    int grants0 = st_host_gnt_pois;
+    dsy_req r;
+    string what = $sformatf("round %0d", round);
+    for (int w = 0; w < 16; w++) if (words[w]) mem_poison_word({l, 1'(w / 8)}, w % 8);
+
+    case (round % 3)
+      1: begin
+        what = {what, ", line filled by GPU reads"};
+        poison_read_line(round % NUM_PORTS, l, 8'(40 + round));
+      end
+      2: begin
+        int w = 0;
+        while (!words[w]) w++;
+        what = {what, ", one poisoned word overwritten by the GPU"};
+        r = gpu_write(round % NUM_PORTS, l, 1'(w / 8), 64'hFF << ((w % 8) * 8), 3'(0));
+        wait_closed(r);
+        left[w] = 1'b0;
+      end
+      default: what = {what, ", absent line"};
+    endcase
+
+    // The grant marks exactly the poisoned words; the agent checks each one
+    host_cmd(unique_req ? HCMD_RU : HCMD_RS, l);
+    host_quiesce();
+    if (st_host_gnt_pois != grants0 + 1)
+      sb_fail($sformatf("%s: the grant carried no poison", what));
+    if (host_line(l).pois != left)
+      host_fail(l, $sformatf("%s: host marks %h, expected %h", what, host_line(l).pois, left));
+    $display("%s: %s granted with words %h poisoned", what, unique_req ? "ReadUnique" :
+             "ReadShared", left);
+
+    // The host writes its copy back with the marks it was given
+    if (unique_req) begin
+      host_cmd(HCMD_STORE, l);
+      host_cmd(HCMD_EVICT, l);
+      host_quiesce();
+    end
+    poison_read_line((round + 2) % NUM_PORTS, l, 8'(50 + round));
+    r = gpu_write((round + 3) % NUM_PORTS, l, 1'(round % 2), {rand_mask32(), rand_mask32()},
+                  3'(0));
+    wait_closed(r);
+    host_quiesce();
+  end
+  host_final_check();
+  host_stats();
+endtask
+
+// Host write-back poison (DirtyEvict, and RecallAckData after a recall to invalid
+// and to shared) reaches a client read, an AXI read, a later grant and memory
+task automatic t_host_poison_writeback();
+  string names[3] = '{"DirtyEvict", "RecallAckData to invalid", "RecallAckData to shared"};
+  wait_ready();
+  for (int round = 0; round < 6; round++) begin
+    bit [40:0] l = hline(1640 + round * 3, 0);
+    bit [15:0] words = poison_words(round + 1);
+    int kind = round % 3;
+    int grants0;
+    dsy_req r;
+    string what = $sformatf("round %0d, %s", round, names[kind]);
+
+    // The host owns the line and finds two words bad
+    host_cmd(HCMD_RU, l);
+    if (round >= 3) host_cmd(HCMD_STORE, l);
+    host_poison_cmd(l, words);
+    host_quiesce();
+
+    case (kind)
+      0: host_cmd(HCMD_EVICT, l);
+      1: begin
+        int w = 0;
+        while (words[w]) w++;
+        r = gpu_write(round % NUM_PORTS, l, 1'(w / 8), 64'hFF << ((w % 8) * 8), 3'(0));
+      end
+      default: r = gpu_read(round % NUM_PORTS, l, 1'b0, 1'b1, 3'(0));
+    endcase
+    if (kind != 0) wait_closed(r);
+    host_quiesce();
+    if (host_line(l).state != (kind == 2 ? HS_S : HS_I))
+      host_fail(l, $sformatf("%s: host holds the line %s", what, host_line(l).state.name()));
+    if (img_line_pois(l) != words)
+      sb_fail($sformatf("%s: the reference image has %h poisoned after the write-back, the host sent %h",
+                        what, img_line_pois(l), words));
+
+    // GPU reads answer poison, and a grant from the array carries it
+    poison_read_line((round + 1) % NUM_PORTS, l, 8'(60 + round));
+    grants0 = st_host_gnt_pois;
+    host_cmd(HCMD_RU, l);
+    host_cmd(HCMD_EVICT, l);
+    host_quiesce();
+    if (st_host_gnt_pois != grants0 + 1) sb_fail($sformatf("%s: the later grant carried no poison", what));
+
+    // Eviction to memory carries it on WUSER, and a read from memory answers poison again
+    poison_flush(l, words);
+    poison_read_line((round + 3) % NUM_PORTS, l, 8'(70 + round));
+    $display("%s: words %h poisoned through reads, a grant and memory", what, words);
+  end
+  host_final_check();
+  host_stats();
+endtask
+
+`DSY_TEST("host_poison_grant", t_host_poison_grant())
+`DSY_TEST("host_poison_writeback", t_host_poison_writeback())
 `DSY_TEST("host_parity_sources", t_host_parity_sources())
 `DSY_TEST("host_parity_grant_overtaken", t_host_parity_grant_overtaken())
 `DSY_TEST("host_fetch_persistent", t_host_fetch_persistent())
