@@ -266,9 +266,6 @@ module dsy_host_agent (
     host_gnt_log_line.push_back(line);
   endfunction
 
-  // No poisoned write-back data yet
-  assign wb_poison = 8'h00;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid <= 1'b0;
