@@ -109,12 +109,13 @@ Features
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
        top/err_data_axi, top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
-       data_array/ecc_random
+       top/host_poison_grant, top/host_poison_writeback, top/host_parity_sources,
+       top/host_parity_grant_overtaken, data_array/ecc_random
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
      - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
-       top/err_fill_sources, top/err_atomic_fetch, top/err_mnt_write,
-       top/err_req_apb, top/cov_err_same_cycle, tag_pipe/atomic_err,
+       top/err_fill_sources, top/err_atomic_fetch, top/host_fetch_persistent,
+       top/err_mnt_write, top/err_req_apb, top/cov_err_same_cycle, tag_pipe/atomic_err,
        hnq/fetch_err, mshr/error
      - none
    * - Reset under traffic and the first access after reset
@@ -157,21 +158,26 @@ injected events.
        top/err_data_axi, top/err_host_request
    * - Uncorrectable data error
      - client reads, fill merges, write-backs, atomics, partial writes,
-       copy-engine and host I/O reads
+       copy-engine and host I/O reads, host grants, host write-back data
      - top/err_data_read, top/err_fill_merge, top/err_writeback,
        top/atomic_ecc, top/dr11_poison_write, top/err_poison_flip,
-       top/r2_poison_writeback, top/err_data_axi
+       top/r2_poison_writeback, top/err_data_axi, top/host_poison_grant,
+       top/host_poison_writeback
    * - Tag parity error
      - client reads, a copy-engine read and a host I/O write
      - top/err_tag_parity, top/err_tag_axi
    * - Directory parity error
-     - client writes and sys-scope client reads
-     - top/dr13_dir_parity
+     - client writes and sys-scope client reads, copy-engine and host I/O
+       writes and sys-scope reads, host ReadUnique, a sys-scope read while
+       the line's grant is on its way
+     - top/dr13_dir_parity, top/host_parity_recall_open,
+       top/host_parity_sources, top/host_parity_grant_overtaken
    * - Memory read error
      - client, copy-engine and host I/O reads waiting on one fill, a write
-       behind it, atomics, host requests
+       behind it, atomics, host requests, persistent errors under host
+       requests and atomics
      - top/err_memory, top/mem_errors, top/err_fill_sources,
-       top/err_atomic_fetch, top/err_host_request
+       top/err_atomic_fetch, top/err_host_request, top/host_fetch_persistent
    * - Memory write error
      - write-backs of evictions and of a maintenance command
      - top/err_memory, top/mem_errors, top/err_mnt_write
@@ -184,14 +190,56 @@ a stored codeword through the RAM model, tag parity errors flip one bit of a
 tag entry, and directory parity errors one bit of a directory entry. Memory
 errors are answered by the memory model with RRESP or BRESP SLVERR, for one
 read or write of a chosen half line or line, or for every read of a half until
-the test takes the error off (top/err_atomic_fetch). Where a request may wait
-for ever, the test gives it a cycle limit, so a retry without end fails the
-test.
+the test takes the error off (top/err_atomic_fetch, top/host_fetch_persistent).
+Where a request may wait for ever, the test gives it a cycle limit, so a retry
+without end fails the test.
 
-The following are not driven by any test. A host grant of a line with an
-uncorrectable word is not specified, because the grant channel carries no
-poison. No top-level test drives a directory parity error met by a
-copy-engine or host I/O chunk or by a host request.
+Host channel poison
+~~~~~~~~~~~~~~~~~~~
+
+The host agent keeps a poison mark per 64-bit word of every line it holds. It
+takes the marks from ``ho_gnt_poison`` with each grant beat and sends them on
+``ho_wb_poison`` with the data of DirtyEvict and RecallAckData. A store that
+covers a whole word clears its mark, and a test can mark chosen words of a
+line the host owns exclusive (the agent's HCMD_POISON command), which also
+makes the line dirty.
+
+The reference model takes the expected marks of a grant from the image at its
+HOST record. A word poisoned there must be marked, a good word must not be
+marked and must carry the image's data, and an undefined word is not
+compared. A word that a host data message marks poisoned becomes poisoned in
+the image at its WRITE record, whatever data came with it. From there the
+usual checks apply: POISON on a client read, SLVERR on an AXI read, WUSER on
+the write-back to memory, and poison again on a read from memory.
+
+=================================  ==========================================================
+Test                               What it drives
+=================================  ==========================================================
+top/host_poison_grant              Memory poison (RUSER) on two words, then a ReadShared or
+                                   ReadUnique of the line while it is absent, after GPU reads
+                                   filled it, or after a GPU write replaced one poisoned
+                                   word. Exclusive copies are stored into and written back.
+top/host_poison_writeback          Two words marked by the host, returned by DirtyEvict,
+                                   by RecallAckData after a recall to invalid and after a
+                                   recall to shared. Client and copy-engine reads, a later
+                                   grant, eviction to memory and a read from memory follow.
+top/host_fetch_persistent          Every fetch of a half fails under a ReadShared, a
+                                   ReadUnique with both halves failing, a ReadShared over a
+                                   partly written sector, an atomic and a host request of the
+                                   same half in both orders, and an atomic alone. Each
+                                   operation fetches once at most, the atomic answers ERR,
+                                   the host is granted, and MEMRD is logged.
+top/host_parity_sources            A bit of a held line's directory entry flips, and a
+                                   copy-engine write, a host I/O write, a sys-scope read from
+                                   either AXI port or a host ReadUnique of the line meets it.
+                                   One RecallToInvalid and one DIR error are expected.
+top/host_parity_grant_overtaken    The case host_parity_recall_over_grant: the GrantShared
+                                   of A is held in the grant channel, A's entry flips, and a
+                                   sys-scope read of A recalls it. The host answers RecallAck,
+                                   then takes the grant and holds A with no directory entry,
+                                   as the interface specification (Directory and recalls)
+                                   accepts. The host then evicts A.
+=================================  ==========================================================
 
 Corner cases
 ------------

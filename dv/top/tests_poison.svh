@@ -22,7 +22,7 @@ endfunction
 // A directory parity error met by a copy-engine chunk, a host I/O chunk and a host request.
 // Each operation names the line of the bad entry, so the line is recalled to invalid.
 task automatic t_host_parity_sources();
-  int flip_bits[6] = '{3, 35, 30, 32, 12, 31};
+  int flip_bits[6] = '{3, 35, 30, 32, 12, 7};
   string names[6] = '{
       "copy-engine write",
       "host I/O write",
