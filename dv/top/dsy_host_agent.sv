@@ -236,6 +236,7 @@ module dsy_host_agent (
       if (host_grant_exp[line].size() == 0) host_grant_exp.delete(line);
       for (int w = 0; w < 16; w++) begin
         if (s.skip[w]) continue;
+        if (s.either[w] && pois[w]) continue;
         if (s.pois[w] && !pois[w])
           host_fail(line, $sformatf(
                     "grant word %0d not marked poisoned, the order had it poisoned at the commit in cycle %0d",
@@ -264,6 +265,7 @@ module dsy_host_agent (
     st_host_grant++;
     host_gnt_log_cycle.push_back(cycle);
     host_gnt_log_line.push_back(line);
+    host_gnt_log_pois.push_back(pois);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin

@@ -46,6 +46,7 @@ typedef struct {
 typedef struct {
   bit [1023:0] data;
   bit [15:0] pois;  // words the grant must mark poisoned
+  bit [15:0] either;  // words that may be marked, and otherwise carry the image's data
   bit [15:0] skip;  // undefined words, not compared
   longint cyc;
 } host_snap_t;
@@ -132,6 +133,7 @@ bit [40:0] host_rcl_log_line[$];
 bit host_rcl_log_shared[$];
 longint host_gnt_log_cycle[$];
 bit [40:0] host_gnt_log_line[$];
+bit [15:0] host_gnt_log_pois[$];
 longint host_ack_log_cycle[$];
 bit [40:0] host_ack_log_line[$];
 bit [2:0] host_ack_log_op[$];
@@ -142,8 +144,9 @@ int host_rcl_decided[int];
 int host_rcl_taken[int];
 bit [40:0] host_rcl_audit_q[$];
 
-// Sectors put back by REPAIR records, by line, until a HOST record of the line
-bit [3:0] host_repaired[bit [40:0]];
+// Sectors put back by REPAIR records, by line, until a HOST record of the line:
+// bits 3:0 invalid again, bits 7:4 of those back to partial
+bit [7:0] host_repaired[bit [40:0]];
 
 function automatic dsy_host_line host_line(bit [40:0] line);
   if (!host_lines.exists(line)) begin
@@ -231,22 +234,28 @@ endfunction
 
 // A REPAIR record names the sectors of a failed fetch that went back to their old state
 function automatic void host_repair(cs_rec_t rec);
-  if (host_repaired.exists(rec.line)) host_repaired[rec.line] |= rec.mask[3:0];
-  else host_repaired[rec.line] = rec.mask[3:0];
+  if (host_repaired.exists(rec.line)) host_repaired[rec.line] |= rec.mask[7:0];
+  else host_repaired[rec.line] = rec.mask[7:0];
 endfunction
 
-// Words of a grant that its own failed fetch left undefined: the repaired
-// sectors of a half whose latest memory read failed. A half read again without
-// error since its repair was filled by that read.
-function automatic bit [15:0] host_failed_words(bit [40:0] line);
-  bit [15:0] words = '0;
-  if (!host_repaired.exists(line)) return words;
+// Words of a grant after its own failed fetch, in the repaired sectors of a
+// half whose latest memory read failed (a half read again without error since
+// its repair was filled by that read). A word with an invalid byte is poisoned.
+// Every word of a sector that went back to invalid has one. In a sector that
+// went back to partial the model does not know which bytes are valid, so a
+// word there is either marked or carries the image's data.
+function automatic void host_failed_words(bit [40:0] line, output bit [15:0] bad,
+                                          output bit [15:0] partial);
+  bad = '0;
+  partial = '0;
+  if (!host_repaired.exists(line)) return;
   for (int s = 0; s < 4; s++) begin
     bit [41:0] h = {line, 1'(s / 2)};
     if (!host_repaired[line][s] || !mem_rerr_at.exists(h) || !mem_r_last.exists(h)) continue;
-    if (mem_rerr_at[h][$] == mem_r_last[h]) words[s*4+:4] = 4'hF;
+    if (mem_rerr_at[h][$] != mem_r_last[h]) continue;
+    if (host_repaired[line][4+s]) partial[s*4+:4] = 4'hF;
+    else bad[s*4+:4] = 4'hF;
   end
-  return words;
 endfunction
 
 // Host records of the commit stream; returns 1 when the record is the host's
@@ -260,6 +269,7 @@ function automatic bit host_commit(cs_rec_t rec);
   if (rec.opc == OPC_HOST_RS || rec.opc == OPC_HOST_RU) begin
     dsy_host_line h = host_line(line);
     host_snap_t s;
+    bit [15:0] bad;
     if (rec.src != 4'(num_ports + 2) || rec.part != 0 || rec.half != 0)
       host_fail(line, $sformatf("host request record with source %0d partition %0d half %0d",
                                 rec.src, rec.part, rec.half));
@@ -274,8 +284,10 @@ function automatic bit host_commit(cs_rec_t rec);
     if (h.answers_open > 0)
       host_fail(line, "host request granted while a recall of the line is outstanding");
     s.data = img_line(line);
-    s.skip = img_line_unk(line) | host_failed_words(line);
-    s.pois = img_line_pois(line) & ~s.skip;
+    host_failed_words(line, bad, s.either);
+    s.skip = img_line_unk(line);
+    s.pois = (img_line_pois(line) | bad) & ~s.skip;
+    s.either = s.either & ~s.pois & ~s.skip;
     s.cyc = rec.cyc;
     host_repaired.delete(line);
     host_grant_exp[line].push_back(s);

@@ -214,7 +214,18 @@ task automatic t_host_fetch_persistent();
       sb_fail($sformatf("%s: %0d fetches of the failing half", what, fetches));
     if (use_atomic)
       if (!atom.rsp_err) sb_fail($sformatf("%s: the atomic got data with every fetch failing", what));
-    if (host_req && host_first_grant(l, t0) < 0) sb_fail($sformatf("%s: no grant", what));
+    if (host_req) begin
+      bit [15:0] expect_marks = (round == 1) ? 16'hFFFF : (16'hFF << (h[0] * 8));
+      int k = -1;
+      foreach (host_gnt_log_line[i])
+        if (k < 0 && host_gnt_log_line[i] == l && host_gnt_log_cycle[i] >= t0) k = i;
+      if (k < 0) sb_fail($sformatf("%s: no grant", what));
+
+      // Every word of a failing half has an invalid byte, so all of them are poisoned
+      if ((host_gnt_log_pois[k] & expect_marks) != expect_marks)
+        sb_fail($sformatf("%s: grant poison %h, expected at least %h", what, host_gnt_log_pois[k],
+                          expect_marks));
+    end
     begin
       err_regs_t e;
       repeat (4) @(posedge clk);
