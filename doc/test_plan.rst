@@ -109,8 +109,14 @@ Features
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
        top/err_data_axi, top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
-       top/host_poison_grant, top/host_poison_writeback, top/host_parity_sources,
-       top/host_parity_grant_overtaken, data_array/ecc_random
+       top/host_parity_sources, top/host_parity_grant_overtaken,
+       data_array/ecc_random, data_array/scrub_double
+     - none, every injected error is checked by the test
+   * - Poison on the host channels: write-back halves stored as poison, grants
+       of poisoned words and of words a failed fetch left undefined
+     - top/host_poison_grant, top/host_poison_writeback, top/host_fetch_persistent,
+       data_array/host_poison, data_array/grant_poison, data_array/random,
+       hod/grants, hod/writebacks
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
      - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
@@ -212,35 +218,7 @@ the image at its WRITE record, whatever data came with it. From there the
 usual checks apply: POISON on a client read, SLVERR on an AXI read, WUSER on
 the write-back to memory, and poison again on a read from memory.
 
-=================================  ==========================================================
-Test                               What it drives
-=================================  ==========================================================
-top/host_poison_grant              Memory poison (RUSER) on two words, then a ReadShared or
-                                   ReadUnique of the line while it is absent, after GPU reads
-                                   filled it, or after a GPU write replaced one poisoned
-                                   word. Exclusive copies are stored into and written back.
-top/host_poison_writeback          Two words marked by the host, returned by DirtyEvict,
-                                   by RecallAckData after a recall to invalid and after a
-                                   recall to shared. Client and copy-engine reads, a later
-                                   grant, eviction to memory and a read from memory follow.
-top/host_fetch_persistent          Every fetch of a half fails under a ReadShared, a
-                                   ReadUnique with both halves failing, a ReadShared over a
-                                   partly written sector, an atomic and a host request of the
-                                   same half in both orders, and an atomic alone. Each
-                                   operation fetches once at most, the atomic answers ERR,
-                                   the host is granted, and MEMRD is logged.
-top/host_parity_sources            A bit of a held line's directory entry flips, and a
-                                   copy-engine write, a host I/O write, a sys-scope read from
-                                   either AXI port or a host ReadUnique of the line meets it.
-                                   One RecallToInvalid and one DIR error are expected.
-top/host_parity_grant_overtaken    The case host_parity_recall_over_grant: the GrantShared
-                                   of A is held in the grant channel, A's entry flips, and a
-                                   sys-scope read of A recalls it. The host answers RecallAck,
-                                   then takes the grant and holds A with no directory entry,
-                                   as the interface specification (Directory and recalls)
-                                   accepts. The host then evicts A.
-=================================  ==========================================================
-
+=================================  ===================================================
 Corner cases
 ------------
 
