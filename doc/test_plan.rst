@@ -213,7 +213,11 @@ makes the line dirty.
 The reference model takes the expected marks of a grant from the image at its
 HOST record. A word poisoned there must be marked, a good word must not be
 marked and must carry the image's data, and an undefined word is not
-compared. A word that a host data message marks poisoned becomes poisoned in
+compared. After a host request's own fetch failed, the model reads the sectors
+of its REPAIR records. Every word of a sector that went back to invalid must
+be marked. A word of a sector that went back to partial may be marked, because
+the model does not track which bytes are valid, and otherwise must carry the
+image's data. A word that a host data message marks poisoned becomes poisoned in
 the image at its WRITE record, whatever data came with it. From there the
 usual checks apply: POISON on a client read, SLVERR on an AXI read, WUSER on
 the write-back to memory, and poison again on a read from memory.
