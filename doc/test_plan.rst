@@ -222,7 +222,36 @@ the image at its WRITE record, whatever data came with it. From there the
 usual checks apply: POISON on a client read, SLVERR on an AXI read, WUSER on
 the write-back to memory, and poison again on a read from memory.
 
-=================================  ===================================================
+=================================  ==========================================================
+Test                               What it drives
+=================================  ==========================================================
+top/host_poison_grant              Memory poison (RUSER) on two words, then a ReadShared or
+                                   ReadUnique of the line while it is absent, after GPU reads
+                                   filled it, or after a GPU write replaced one poisoned
+                                   word. Exclusive copies are stored into and written back.
+top/host_poison_writeback          Two words marked by the host, returned by DirtyEvict,
+                                   by RecallAckData after a recall to invalid and after a
+                                   recall to shared. Client and copy-engine reads, a later
+                                   grant, eviction to memory and a read from memory follow.
+top/host_fetch_persistent          Every fetch of a half fails under a ReadShared, a
+                                   ReadUnique with both halves failing, a ReadShared over a
+                                   partly written sector, an atomic and a host request of the
+                                   same half in both orders, and an atomic alone. Each
+                                   operation fetches once at most, the atomic answers ERR,
+                                   the host is granted with every word of the failing half
+                                   poisoned, and MEMRD is logged.
+top/host_parity_sources            A bit of a held line's directory entry flips, and a
+                                   copy-engine write, a host I/O write, a sys-scope read from
+                                   either AXI port or a host ReadUnique of the line meets it.
+                                   One RecallToInvalid and one DIR error are expected.
+top/host_parity_grant_overtaken    The case host_parity_recall_over_grant: the GrantShared
+                                   of A is held in the grant channel, A's entry flips, and a
+                                   sys-scope read of A recalls it. The host answers RecallAck,
+                                   then takes the grant and holds A with no directory entry,
+                                   as the interface specification (Directory and recalls)
+                                   accepts. The host then evicts A.
+=================================  ==========================================================
+
 Corner cases
 ------------
 

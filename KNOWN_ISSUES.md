@@ -3,9 +3,8 @@
 One line each, with the reason. A test named here as `bench/test@seed` is run by `make test` and reported apart when it fails.
 
 ## Host ownership
-- A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason.
+- A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason. top/host_parity_grant_overtaken drives this at the top level and checks that the host ends holding the line with no directory entry.
 - A directory parity error forgets the line of the lost entry when the operation that meets it names another line, so the host may keep that line with no entry (interface specification, Directory and recalls). This is specified, and it is why the parity proof and the model's parity run leave such a line out of their exact checks.
-- No top-level test drives the overtaken grant after a directory parity error (test case host_parity_recall_over_grant.txt). It is checked by the parity proof and the model's parity run. top/host_parity_recall_open drives a parity error on an entry whose recall is outstanding, from client writes and sys-scope reads.
 - The recall record holds 16 recalls. An operation that needs a new recall while 16 are outstanding is sent back WAIT_NONE and retried, spending a tag slot each time, as it does when the queue of 8 recalls not yet taken is full.
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
 - `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
@@ -21,8 +20,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Error paths
 - The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
-- No top-level test drives `ho_wb_poison` or checks `ho_gnt_poison`. The top-level host agent drives `ho_wb_poison` low and ignores `ho_gnt_poison`, so poison on the host channels is checked by the unit benches data_array and hod only (interface specification, Poisoned words).
-- No top-level test drives a directory parity error met by a copy-engine or host I/O chunk or by a host request. top/dr13_dir_parity drives it from client writes and sys-scope client reads only.
+- The tests of dv/top/tests_poison.svh (host channel poison, persistent fetch errors under host requests and atomics, and directory parity met by every source) run on the default build only, each on its listed seed.
+- No top-level test checks the error log of a grant that reads a poisoned word (one uncorrectable DATA event per sector) or that a poisoned host write-back logs nothing (interface specification, Poisoned words). top/host_poison_grant and top/host_poison_writeback check the data, the marks and memory only.
+- The reference model does not track which bytes of a sector are valid. In a grant after a failed fetch that put a sector back to partial, it accepts for each word of that sector either a mark or the image's data. top/host_fetch_persistent checks in the test itself that every word of a failing half is marked, which holds in its cases because each such word has an invalid byte.
+- A directory parity error met by an operation of another line of the set, which forgets the line of the lost entry, is driven at the top level only by top/host_parity_recall_open with client writes. The copy-engine, host I/O and host request cases of top/host_parity_sources name the line of the bad entry.
 - The order of two error events found in the same cycle is not visible at the ports. top/cov_err_same_cycle sweeps the delay between a malformed request and a correctable data error, and between a correctable data error and a memory read error, and checks the counters and that each event is logged at some step, but it cannot tell which step met in one cycle, so the priority rule of the error log is not checked at the top level.
 - The specification does not say whether a maintenance range that runs past the top of the address space counts its lines past the top toward the set-walk threshold (NUM_SETS lines). The slice walks only the lines below the top and walks them line by line (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top accepts either walk.
 
@@ -60,8 +61,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - An allocation whose last own way is held by an older operation still in the tag pipeline parks on WAIT_WAY at once only when that operation has taken a new MSHR for the way. Behind a write that allocates the way, or a hit on the line in it, it is sent back WAIT_NONE and retries, because parking on a way that is not an MSHR lock could lose the wake-up.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
 - The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters and the way locks taken since the lookup have not been through an independent design review, and the design review record does not list them as findings.
-- top/err_host_request checks the single fetch, the grant and the log of a host request whose own fetch fails once, not for a persistent error, and it does not check the poison of that grant (interface specification, Poisoned words).
-- No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
+- top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - A miss right behind a maintenance step that cleaned its line (read, atomic or host request) now waits for the step's write-back B, and a host request on a present line waits for any outstanding write-back of it before fetching. Only top/host_maint_random@74 reaches the first case, where memory saw the write of a line while its read was outstanding. No directed test covers either, and the unit bench tag_pipe drives no maintenance step.
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage, and the livelock it removes is reached only by top/host_maint_random. No directed test has an atomic that misses under an invalidating walk.
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
