@@ -17,6 +17,7 @@ class dsy_host_line;
   bit [40:0] line;
   host_state_e state = HS_I;
   bit [1023:0] data;
+  bit [15:0] pois;  // words the host holds as poisoned
   bit dirty;
   host_pending_e pending = HREQ_NONE;
   bit [7:0] txn;
@@ -36,6 +37,7 @@ typedef struct {
   bit [40:0] line;
   bit [7:0] txn;
   bit [1023:0] data;
+  bit [15:0] pois;
   bit has_data;
   longint not_before;
 } host_msg_t;
@@ -43,13 +45,16 @@ typedef struct {
 // Expected grant data, snapshot of the serialization order at the HOST commit
 typedef struct {
   bit [1023:0] data;
-  bit [15:0] skip;  // poisoned or unknown words, not compared
+  bit [15:0] pois;  // words the grant must mark poisoned
+  bit [15:0] either;  // words that may be marked, and otherwise carry the image's data
+  bit [15:0] skip;  // undefined words, not compared
   longint cyc;
 } host_snap_t;
 
 // Host data on its way into the slice's order
 typedef struct {
   bit [1023:0] data;
+  bit [15:0] pois;
   bit [1:0] halves;
   bit [2:0] op;
 } host_data_t;
@@ -59,6 +64,7 @@ typedef struct {
   bit [2:0] op;
   bit [40:0] line;
   bit [1023:0] data;
+  bit [15:0] pois;
   bit has_data;
   int records;
 } host_compl_t;
@@ -68,12 +74,14 @@ typedef enum int {
   HCMD_RS,
   HCMD_RU,
   HCMD_STORE,
-  HCMD_EVICT
+  HCMD_EVICT,
+  HCMD_POISON
 } host_cmd_e;
 
 typedef struct {
   host_cmd_e kind;
   bit [40:0] line;
+  bit [15:0] words;  // HCMD_POISON: words the host marks poisoned
 } host_cmd_t;
 
 // Knobs
@@ -92,6 +100,11 @@ int host_recall_delay;  // slow mode: cycles before a recall is answered
 bit host_hold_recalls;  // recall channel held not ready
 bit host_hold_grants;  // grant channel held not ready
 bit host_hold_wb;  // no new write-back channel message offered
+
+// Lines whose directory entry a test has corrupted. Their recall may overtake a
+// grant, which the specification accepts after a parity error, so the agent's
+// recall-before-GrantAck checks are off for them.
+bit host_parity_lines[bit [40:0]];
 longint host_stall_limit = 40000;
 
 // Agent and reference state
@@ -110,6 +123,7 @@ longint host_last_progress;
 // Statistics and event logs for the directed tests
 int st_host_req, st_host_grant, st_host_recall, st_host_evict, st_host_data, st_host_compl;
 int st_host_sys_checked, st_host_wr_checked;
+int st_host_gnt_pois;
 
 // What the directory counters must read, counted since the last reset
 int host_dir_grants;
@@ -119,6 +133,7 @@ bit [40:0] host_rcl_log_line[$];
 bit host_rcl_log_shared[$];
 longint host_gnt_log_cycle[$];
 bit [40:0] host_gnt_log_line[$];
+bit [15:0] host_gnt_log_pois[$];
 longint host_ack_log_cycle[$];
 bit [40:0] host_ack_log_line[$];
 bit [2:0] host_ack_log_op[$];
@@ -128,6 +143,10 @@ bit [2:0] host_ack_log_op[$];
 int host_rcl_decided[int];
 int host_rcl_taken[int];
 bit [40:0] host_rcl_audit_q[$];
+
+// Sectors put back by REPAIR records, by line, until a HOST record of the line:
+// bits 3:0 invalid again, bits 7:4 of those back to partial
+bit [7:0] host_repaired[bit [40:0]];
 
 function automatic dsy_host_line host_line(bit [40:0] line);
   if (!host_lines.exists(line)) begin
@@ -141,9 +160,12 @@ function automatic bit [1023:0] img_line(bit [40:0] line);
   return {img_get({line, 1'b1}), img_get({line, 1'b0})};
 endfunction
 
-function automatic bit [15:0] img_line_skip(bit [40:0] line);
-  return {img_pget({line, 1'b1}) | img_uget({line, 1'b1}),
-          img_pget({line, 1'b0}) | img_uget({line, 1'b0})};
+function automatic bit [15:0] img_line_pois(bit [40:0] line);
+  return {img_pget({line, 1'b1}), img_pget({line, 1'b0})};
+endfunction
+
+function automatic bit [15:0] img_line_unk(bit [40:0] line);
+  return {img_uget({line, 1'b1}), img_uget({line, 1'b0})};
 endfunction
 
 // The slice still owes the host data that entered no commit yet
@@ -210,6 +232,32 @@ function automatic void host_check_gpu(dsy_chunk c, bit [2:0] outcome);
   end
 endfunction
 
+// A REPAIR record names the sectors of a failed fetch that went back to their old state
+function automatic void host_repair(cs_rec_t rec);
+  if (host_repaired.exists(rec.line)) host_repaired[rec.line] |= rec.mask[7:0];
+  else host_repaired[rec.line] = rec.mask[7:0];
+endfunction
+
+// Words of a grant after its own failed fetch, in the repaired sectors of a
+// half whose latest memory read failed (a half read again without error since
+// its repair was filled by that read). A word with an invalid byte is poisoned.
+// Every word of a sector that went back to invalid has one. In a sector that
+// went back to partial the model does not know which bytes are valid, so a
+// word there is either marked or carries the image's data.
+function automatic void host_failed_words(bit [40:0] line, output bit [15:0] bad,
+                                          output bit [15:0] partial);
+  bad = '0;
+  partial = '0;
+  if (!host_repaired.exists(line)) return;
+  for (int s = 0; s < 4; s++) begin
+    bit [41:0] h = {line, 1'(s / 2)};
+    if (!host_repaired[line][s] || !mem_rerr_at.exists(h) || !mem_r_last.exists(h)) continue;
+    if (mem_rerr_at[h][$] != mem_r_last[h]) continue;
+    if (host_repaired[line][4+s]) partial[s*4+:4] = 4'hF;
+    else bad[s*4+:4] = 4'hF;
+  end
+endfunction
+
 // Host records of the commit stream; returns 1 when the record is the host's
 function automatic bit host_commit(cs_rec_t rec);
   bit [40:0] line = rec.line;
@@ -221,6 +269,7 @@ function automatic bit host_commit(cs_rec_t rec);
   if (rec.opc == OPC_HOST_RS || rec.opc == OPC_HOST_RU) begin
     dsy_host_line h = host_line(line);
     host_snap_t s;
+    bit [15:0] bad;
     if (rec.src != 4'(num_ports + 2) || rec.part != 0 || rec.half != 0)
       host_fail(line, $sformatf("host request record with source %0d partition %0d half %0d",
                                 rec.src, rec.part, rec.half));
@@ -235,8 +284,12 @@ function automatic bit host_commit(cs_rec_t rec);
     if (h.answers_open > 0)
       host_fail(line, "host request granted while a recall of the line is outstanding");
     s.data = img_line(line);
-    s.skip = img_line_skip(line);
+    host_failed_words(line, bad, s.either);
+    s.skip = img_line_unk(line);
+    s.pois = (img_line_pois(line) | bad) & ~s.skip;
+    s.either = s.either & ~s.pois & ~s.skip;
     s.cyc = rec.cyc;
+    host_repaired.delete(line);
     host_grant_exp[line].push_back(s);
     st_host_req++;
     host_dir_grants++;
@@ -261,9 +314,17 @@ function automatic bit host_commit(cs_rec_t rec);
                                 m.records));
     if (rec.mask != '1)
       host_fail(line, $sformatf("host data committed with mask %h, expected the whole half", rec.mask));
-    if (rec.data != m.data[rec.half*512+:512])
-      host_fail(line, $sformatf("host data of half %0d changed on the way to commit", rec.half));
+    for (int w = 0; w < 8; w++)
+    if (!m.pois[rec.half*8+w] && rec.data[w*64+:64] != m.data[rec.half*512+w*64+:64])
+      host_fail(line, $sformatf("host data word %0d of half %0d changed on the way to commit", w,
+                                rec.half));
     img_write(hh, rec.mask, rec.data);
+
+    // Poisoned words are stored as poison whatever data came with them
+    if (m.pois[rec.half*8+:8] != 0) begin
+      img_pois[hh] = img_pget(hh) | m.pois[rec.half*8+:8];
+      img_hist[hh].push_back($sformatf("%0d: host poison %h", rec.cyc, m.pois[rec.half*8+:8]));
+    end
     img_hist[hh].push_back($sformatf("%0d: host data op %0d", rec.cyc, m.op));
     st_host_data++;
     host_compl_q[0].records++;
@@ -355,4 +416,6 @@ function automatic void host_ref_reset();
   host_rcl_decided.delete();
   host_rcl_taken.delete();
   host_rcl_audit_q.delete();
+  host_repaired.delete();
+  host_parity_lines.delete();
 endfunction
