@@ -333,3 +333,208 @@ requirements again. These findings changed the design or the testbench.
      - An ERROR commit fails the test unless a malformed request of the same
        source and line, a disabled partition or the test itself explains it.
      - Every top-level test.
+
+Review of the later rules
+-------------------------
+
+The rules added after the landed main path were read again in the interface
+specification, the microarchitecture document, the host ownership protocol
+and the register specification: the outcomes of memory read errors, the
+wake-ups of way waiters, the recall record and the wait for recall room, the
+set passes and held sets of maintenance walks with the turns of way-mask
+walks, poison on the host channels and the logging of scrubs. The cases below
+were worked through those documents only, not run. None of the fixes is in
+the design yet, and the tests named are still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R3-1
+     - Partition 0 has one way (way 2) in cache set S, directory set D has
+       one free entry, and line A is absent.
+
+       1. A ReadUnique of A finds the free entry, fetches both halves with
+          MSHR m into way 2 and is sent back WAIT_MSHR. The entry is taken
+          only at the grant.
+       2. A ReadShared of line B of set D, which is cached, is granted and
+          takes the last entry of D.
+       3. The fetch of half 1 returns OKAY and the fetch of half 0 returns
+          SLVERR. The REPAIR record names sectors 0 and 1, MEMRD is logged,
+          and the ReadUnique is marked as having a failed fetch.
+       4. The ReadUnique is issued again, finds D full, recalls a victim
+          entry and is sent back WAIT_RECALL. The host answers 2,000 cycles
+          later.
+       5. Meanwhile a partition 0 read of line C in set S misses and takes
+          way 2, so the clean line A leaves the cache.
+       6. The ReadUnique is issued again. It is marked, so it is granted from
+          the line as it stands, which is absent, without a fetch. All 128
+          bytes of the grant are undefined (all 16 words poisoned under the
+          host-channel poison rule), although half 1 returned OKAY and memory
+          holds it.
+       7. The host writes one word of half 1 and sends DirtyEvict with the
+          poison it was given. The slice stores 15 poison codewords, and the
+          next write-back of A carries them into memory.
+
+       A clean-invalidate step that drops A between steps 3 and 6 leads to
+       the same grant.
+     - High
+     - The failed-fetch mark of a host request names the halves of its own
+       fetch that failed, and it holds only while the line stays in the way
+       that the repair left it in. A victim choice or a dropping step on that
+       way clears the mark, forwarded like any replacement, and the request
+       then brings the line in again as a new request. A grant poisons only
+       words of a marked half that have a byte not valid at its HOST record,
+       never a word of a half whose fetch returned OKAY. A new fetch follows
+       only a replacement by another operation, so the retries stay bounded
+       by those commits.
+     - Top-level ``r3_1_fetch_err_evict``: the case above, and the same with
+       a set step of a clean-invalidate dropping A between the repair and the
+       grant. The grant must carry memory's half 1, and only words of half 0
+       with an invalid byte may be poisoned.
+   * - R3-2
+     - Partition 1 uses client port 1 and partition 2 client port 2. The host
+       holds lines L0 to L16 and M exclusive and answers each recall 2,000
+       cycles after it takes it.
+
+       1. Port 2 writes L0 to L15. Sixteen recalls are outstanding and the
+          recall record is full.
+       2. Port 1 writes L16, which is sent back WAIT_RCL_FULL.
+       3. Port 1's client holds ``cp_rsp_ready`` low and sends reads that hit
+          until the port has no response space.
+       4. Port 2 writes M, which is sent back WAIT_RCL_FULL.
+       5. The answer for L0 commits. The recall-room wake-up picks partition 1
+          and wakes the write of L16, which cannot issue without response
+          space.
+       6. The other answers commit and the record empties, but the wake-up
+          keeps its one woken waiter, so the write of M is never issued again.
+          Port 2 gets no response for as long as port 1's client holds its
+          response channel.
+
+       A way waiter of port 1 woken by a free holds the way pass in the same
+       way, and a partition 2 waiter of that set and way stays parked while
+       the way is free. The ordering-queue progress proof misses both,
+       because it assumes response space at every port.
+     - High
+     - A wake-up that goes to one waiter at a time (recall room, a freed or
+       passed way, and a partition's MSHR or write-back entry) is given only
+       to a waiter that can issue: its source has response space, and its
+       line and its set are not blocked. A woken waiter that loses this
+       before it issues goes back to waiting, and the wake-up passes to the
+       next waiter.
+     - Top-level ``r3_2_rcl_room_stall``: the case above with the watchdog.
+       The write of M must commit once room is back while port 1 stays
+       stalled. ``r3_2_way_pass_stall`` does the same for the way pass.
+   * - R3-3
+     - Partitions 0 and 1 both have way 3 of set S, and partition 2 has
+       way 5.
+
+       1. A partition 0 read misses in set S and takes MSHR m0 in way 3. A
+          partition 2 read misses in set S and takes m2 in way 5.
+       2. Read R of partition 0 and the younger read Q of partition 1, both
+          to other lines of set S, find way 3 held and park WAIT_WAY.
+       3. m0 is freed, and R, the oldest waiter whose partition holds way 3,
+          is woken.
+       4. Before R commits, software writes partition 0's PART_WAYS to way 5
+          alone. The write is in R's commit decision, so it wakes no one.
+       5. R finds its only way held by m2 and is sent back WAIT_WAY, which
+          ends the pass.
+       6. Way 3 is free and no MSHR holds it, and partition 1's mask has not
+          changed. Q stays parked until some other operation allocates way 3
+          of set S and frees it again, so with no more traffic to set S it
+          never completes.
+     - High
+     - A woken way waiter that is sent back WAIT_WAY ends the pass only when
+       the passed way is in its partition's mask at its commit and an MSHR
+       holds it. Otherwise the pass goes on to the next waiter of the set
+       whose partition holds that way.
+     - Top-level ``r3_3_way_pass_mask``: the case above with the PART_WAYS
+       write swept over every cycle from the free to R's commit, with the
+       watchdog. Q must allocate way 3.
+   * - R3-4
+     - A CLEAN_INVALIDATE of scope ALL is running. Partition 1 uses client
+       port 1 and partition 2 client port 2.
+
+       1. A read of port 1 misses on line X of set S and takes MSHR m in
+          way 3. Port 1's client then holds ``cp_rsp_ready`` low and sends
+          reads that hit in other sets until the port has no response space.
+       2. The fill of m is in the array, but its waiting read cannot be
+          answered without response space, so m stays allocated and way 3
+          stays locked.
+       3. The set step of S has handled every other way. It finds way 3
+          unknown, is sent back WAIT_NONE twice, and the engine holds set S.
+       4. From then on no queue operation of set S issues. A hit of port 2 in
+          set S waits, a host I/O write to set S holds back every younger
+          host I/O write, and a woken waiter of set S (for recall room or a
+          partition's MSHR) holds back the other waiters of its resource.
+       5. This lasts as long as port 1's client holds its response channel,
+          which the interface allows. The held-set bound counts on the MSHR
+          send-backs ending once the fills are in, but an MSHR is freed only
+          after every read waiting on it has been answered.
+     - High
+     - A set is held only for ways that operations in flight may rewrite. A
+       set step that finds a way with work held by an MSHR, and no other way
+       to act on, parks WAIT_MSHR on that MSHR as a line step does. That
+       send-back does not count toward the hold, and a step that holds its
+       set gives the hold up before it parks this way.
+     - Top-level ``r3_4_mnt_hold_stall``: the case above. Hits of port 2 in
+       set S and the host I/O writes must keep their unloaded latency while
+       port 1 is stalled, and the command must finish once port 1's client
+       takes its responses.
+   * - R3-5
+     - Software gives partition 0's ways to the other partitions and writes
+       its PART_WAYS to zero, which no rule forbids. Host requests and
+       write-back channel data still allocate in partition 0's ways.
+
+       1. The host holds line A exclusive from a ReadUnique, which allocated
+          A in a way of partition 0.
+       2. The mask write starts a way-mask walk, which drops A from the cache
+          with every other line partition 0 allocated.
+       3. The host writes A and sends DirtyEvict. The message must allocate
+          A, and partition 0 has no way, so it is sent back WAIT_NONE at every
+          issue and never commits.
+       4. It heads the write-back channel buffer, so no later message
+          commits. GrantAcks and recall answers stay in the buffer, and
+          ``ho_wb_ready`` falls once it holds four messages.
+       5. No recall slot is freed again. After 16 recalls every operation
+          that needs a new recall is sent back WAIT_RCL_FULL and never woken,
+          so sys-scope reads of host-exclusive lines and writes to host-held
+          lines hang in every partition.
+
+       A zero write-back quota of partition 0 blocks a DirtyEvict whose
+       victim is dirty in the same way. The recall-room rule holds that room
+       depends only on the host answering its recalls, which fails here.
+     - High
+     - Write-back channel data never waits on a partition's configuration.
+       The write-back buffer keeps one entry for the host channel outside
+       every quota, and a DirtyEvict or RecallAckData whose line is absent
+       and can take no way of partition 0 (empty mask, or no write-back entry
+       under its quota) is written to memory from that entry without
+       allocating, after the B of any earlier write-back of the line. The
+       specification states that host requests need ways and quotas in
+       partition 0.
+     - Top-level ``r3_5_host_part0_empty``: partition 0's mask written to
+       zero, and in a second run its write-back quota, while the host holds
+       dirty lines, then DirtyEvicts and recalls of those lines with the
+       watchdog. Every answer must commit, and memory must hold the host's
+       data.
+
+Three lesser points were found on the way and are not counted above:
+
+* An operation that meets a bad directory entry and is then sent back
+  WAIT_RCL_FULL is covered by two rules that disagree (the entry is dropped
+  and logged at the first meeting, and WAIT_RCL_FULL changes no directory
+  state), so ERR_UNCORR may count the error once or at every retry.
+* Whether a write-back channel message drops and logs a bad directory entry
+  of its set is not stated, because the parity rule names only chunks and
+  host requests.
+* A scrub logs at the line of the read that queued it, but its row can pass
+  to another line first (an eviction, then a fill with a poisoned word), and
+  the scrub then logs an uncorrectable DATA event at the old line's address
+  from a word that may hold no valid byte. An evicting victim read should
+  cancel the scrub of its row.
