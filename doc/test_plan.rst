@@ -84,10 +84,12 @@ Features
      - ``c_atomic_fetch``, ``c_atomic_fill_in_flight``
    * - Maintenance by range, partition and whole cache
      - top/mnt_clean_all, top/mnt_scopes, top/mnt_range_misses,
-       top/mnt_back_to_back, top/cov_mnt_range_top, ``maint/*``
+       top/mnt_back_to_back, top/cov_mnt_range_top, top/prog_maint_hot_set,
+       top/mnt_miss_behind_clean, top/mnt_atomic_under_walk, ``maint/*``
      - ``c_range_inval_over_miss``
    * - Way-mask shrink
-     - top/mnt_shrink_ways, top/mnt_dr1_freed_ways, maint/shrink
+     - top/mnt_shrink_ways, top/mnt_dr1_freed_ways, top/prog_mask_walk_order,
+       maint/shrink
      - ``c_shrink_dirty_line``
    * - Host ownership, grants and recalls
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
@@ -102,14 +104,14 @@ Features
      - ``c_dir_evict``
    * - Backlogs behind a slow host: the request limit, the recall queue, the
        recall-wait pool and the whole ordering queue
-     - top/cov_recall_backlog, top/r2_5_recall_pool
+     - top/cov_recall_backlog, top/r2_5_recall_pool, top/prog_recall_flood
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
        top/err_data_axi, top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
-       data_array/ecc_random
+       top/err_scrub_second_flip, data_array/ecc_random
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
      - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
@@ -157,10 +159,10 @@ injected events.
        top/err_data_axi, top/err_host_request
    * - Uncorrectable data error
      - client reads, fill merges, write-backs, atomics, partial writes,
-       copy-engine and host I/O reads
+       copy-engine and host I/O reads, a scrub
      - top/err_data_read, top/err_fill_merge, top/err_writeback,
        top/atomic_ecc, top/dr11_poison_write, top/err_poison_flip,
-       top/r2_poison_writeback, top/err_data_axi
+       top/r2_poison_writeback, top/err_data_axi, top/err_scrub_second_flip
    * - Tag parity error
      - client reads, a copy-engine read and a host I/O write
      - top/err_tag_parity, top/err_tag_axi
@@ -227,6 +229,64 @@ Corner cases
    * - A directory eviction
      - top/host_dir_evict
      - ``c_dir_evict``
+
+Forward progress
+----------------
+
+These tests load one resource until it is full or hot and check that the
+operations behind it finish within a bound that the test states, and that
+other partitions do not notice. Each prints its measured figures next to
+its bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - top/prog_recall_flood
+     - Partition 1 writes 40 host-held lines (sys scope, so each needs a
+       RecallToInvalid) while the host answers every recall 3,000 cycles
+       late. Partition 2 reads lines that hit, first one at a time and then
+       backlogged on four ports, once before the flood and once while the
+       recall record is full.
+     - Partition 2's worst hit latency is no worse than unloaded, and none of
+       the writes finishes before the host answers. Partition 1's
+       send-backs for a full recall record (reasons WAIT_NONE and
+       WAIT_RCL_FULL) are at most 80, twice the number of writes. Partition
+       2's lookups per cycle are printed for both windows.
+   * - top/prog_maint_hot_set
+     - A whole-cache clean-invalidate while four ports write one set in
+       every cycle, over 64 dirty lines in other sets.
+     - The command is done within twice its time with no traffic plus two
+       maintenance intervals for each extra step the set bound allows.
+       Memory holds every byte in scope at DONE, and every written line reads
+       back as the reference model has it.
+   * - top/prog_mask_walk_order
+     - A command waiting behind a way-mask walk while another mask write
+       arrives, the same while software keeps removing ways, and a mask write
+       while a command runs.
+     - The waiting command runs before any walk that was written after it and
+       no way-mask step falls between its first step and DONE. A walk written
+       under a running command starts after DONE. Every walk finishes.
+   * - top/mnt_miss_behind_clean
+     - A read, an atomic and a host ReadShared that miss right behind a range
+       step that wrote their line back, with B delayed 300 to 400 cycles.
+       Each kind runs behind a clean-invalidate of a whole line and behind a
+       clean of a line with one valid sector.
+     - The fetch (AR) of the line and the commit or grant come after the
+       write-back's B, and the data are checked by the reference model.
+   * - top/mnt_atomic_under_walk
+     - Atomics from every port to 48 lines during a whole-cache invalidate.
+     - The command finishes, every atomic completes with its exact result, and
+       at least 8 atomics fetched their line while the walk ran.
+   * - top/err_scrub_second_flip
+     - A correctable word is read under a flood of hits to its bank, and a
+       second bit of it is flipped after the read's response and before its
+       scrub.
+     - ERR_CORR and ERR_UNCORR are both 1, the last error is an uncorrectable
+       DATA error in the line, and a later read answers poison.
 
 Cover points
 ------------

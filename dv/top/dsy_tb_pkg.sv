@@ -265,6 +265,7 @@ package dsy_tb_pkg;
     bit [40:0] line;
     bit [2:0] part;
     bit [4:0] mask;
+    bit rid;
   } mnt_rec_t;
   typedef struct {
     bit [3:0] sectors;
@@ -508,6 +509,7 @@ package dsy_tb_pkg;
     m.line = rec.line;
     m.part = rec.part;
     m.mask = rec.mask[4:0];
+    m.rid  = rec.rid[0];
     mnt_recs.push_back(m);
     st_other++;
     if (rec.mask[3:0] != 0) begin

@@ -685,7 +685,7 @@ task automatic mnt_wait_body();
   // Records of this command: in scope, and an invalidation drops what it touches
   for (int i = mnt_first_rec; i < mnt_recs.size(); i++) begin
     mnt_rec_t m = mnt_recs[i];
-    if (m.cyc < mnt_accept || m.cyc > mnt_done_cycle) continue;
+    if (m.cyc < mnt_accept || m.cyc > mnt_done_cycle || m.rid) continue;
     if (m.mask[3:0] != 0) n_wb++;
     if (m.mask[4]) n_drop++;
     if (mnt_scope == MNT_RANGE && m.mask != 0 && !mnt_line_in_scope(m.line))
