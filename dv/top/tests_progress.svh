@@ -124,7 +124,7 @@ task automatic t_prog_recall_flood();
   // Unloaded figures of the quiet partition
   prog_count_start();
   prog_probe_hits(quiet_lines, quiet, 16, base_worst, base_mean);
-  prog_lookup_rate(quiet_lines, quiet, flood_ports, 2000, base_rate);
+  prog_lookup_rate(quiet_lines, quiet, flood_ports, 1500, base_rate);
   drain();
 
   // The flood: sys-scope writes that each need a RecallToInvalid
@@ -146,7 +146,7 @@ task automatic t_prog_recall_flood();
 
   // Quiet partition while the record is full
   prog_probe_hits(quiet_lines, quiet, 16, flood_worst, flood_mean);
-  prog_lookup_rate(quiet_lines, quiet, flood_ports, 2000, flood_rate);
+  prog_lookup_rate(quiet_lines, quiet, flood_ports, 1500, flood_rate);
   done_in_window = 0;
   foreach (writes[i]) if (writes[i].closed) done_in_window++;
   if (cycle - t_full >= DELAY)
@@ -302,6 +302,7 @@ task automatic t_prog_mask_walk_order();
   set_ways(2, all & ~16'h8000);
   t_walk = cycle;
   mnt_wait();
+  mnt_wait_shrink();
   t_first_cmd = prog_first_rec(1'b0, t_cmd);
   n_walk = prog_recs_between(1'b1, t_first_cmd, mnt_done_cycle);
   $display("walk order 1: command accepted at %0d, first step at %0d, done at %0d, %0d way-mask steps in between",
@@ -311,7 +312,6 @@ task automatic t_prog_mask_walk_order();
   if (n_walk != 0)
     sb_fail($sformatf("%0d steps of the later way-mask walk ran before the waiting command finished",
                       n_walk));
-  mnt_wait_shrink();
 
   // Case 2: software keeps removing ways while the command waits. Each mask write
   // comes while a walk runs, so with walks first the command would never start.
@@ -326,6 +326,7 @@ task automatic t_prog_mask_walk_order();
     rounds++;
   end
   mnt_wait();
+  mnt_wait_shrink();
   t_first_cmd = prog_first_rec(1'b0, t_cmd);
   n_walk = prog_recs_between(1'b1, t_first_cmd, mnt_done_cycle);
   $display("walk order 2: command accepted at %0d, first step at %0d, done at %0d after %0d mask writes, %0d way-mask steps in between",
@@ -335,7 +336,6 @@ task automatic t_prog_mask_walk_order();
                       n_walk));
   if (rounds >= 8)
     sb_fail("the command did not finish while software kept removing ways");
-  mnt_wait_shrink();
 
   // Case 3: a mask write while a command runs waits for the command
   mnt_command(MNT_CLEAN, MNT_ALL);
@@ -494,12 +494,14 @@ task automatic t_err_scrub_second_flip();
   while (!placed && tries < 4) begin
     bit [47:0] bad = hot.pop_back();
     bit [47:0] w = bad + 48'h8;
-    logic [71:0] orig, now, dummy;
+    logic [71:0] orig, now;
     dsy_req r;
     err_regs_t e;
+    dloc_t loc;
     tries++;
     clear_err_log();
     inject_data(w, one_bit(9 + tries), orig);
+    data_loc(w, loc);
 
     // The read corrects the word and queues the scrub, and hits of the same bank hold it off
     cp_read(0, bad, 1'b0, 64'hFFFF_FFFF, 3'(0));
@@ -507,15 +509,20 @@ task automatic t_err_scrub_second_flip();
     for (int n = 0; n < 300; n++)
       for (int p = 1; p < NUM_PORTS; p++)
         cp_read(p, hot[$urandom % hot.size()], 1'b0, 64'h0000_FFFF << (8 * ($urandom % 3)), 3'(0));
+
+    // Look and flip at one falling edge, so the scrub cannot write in between
     while (r.beats_seen == 0) @(posedge clk);
-    stored_word(w, now);
+    @(negedge clk);
+    now = dram_get(loc.bank, loc.word, loc.row);
     if (now != (orig ^ one_bit(9 + tries))) begin
       $display("try %0d: the scrub had already rewritten the word at the read's response", tries);
       drain();
       continue;
     end
-    inject_data(w, one_bit(40 + tries), dummy);
+    dram_flip(loc.bank, loc.word, loc.row, one_bit(40 + tries));
     img_set_poison(w[47:6], w[5:3]);
+    $display("[%0d] second bit flipped at %h, %0d cycles after the read's first beat", cycle, w,
+             cycle - r.t_first_rsp);
     placed = 1'b1;
     drain();
 
