@@ -7,7 +7,7 @@ module dsy_tag_pipe_sva #(
     parameter int OP_LINE_LO = 641,
     parameter int HNQ_W = 7,
     parameter int NUM_SRCS = 10,
-    parameter int WAIT_W = 3,
+    parameter int WAIT_W = 4,
     parameter int WAY_W = 4
 ) (
     input logic clk,
@@ -28,6 +28,7 @@ module dsy_tag_pipe_sva #(
     input logic lk_valid,
     input logic ms_free_valid,
     input logic [7:0] ms_part_avail,
+    input logic rcl_room,
     input logic ma_valid,
     input logic ma_new,
     input logic [2:0] ma_part,
@@ -120,9 +121,14 @@ module dsy_tag_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) cmt_done |-> cmt_valid && cmt_reason == 0)
   else $error("committed operation carries a wait reason");
 
+  // A wait for recall room only while there is none, so the level wake-up cannot miss it
+  a_rcl_full_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid && cmt_reason == 4'd8 |-> !rcl_room)
+  else $error("sent back for recall room while there is room");
+
   // Unit requests only from a committing operation, or from an atomic or a host request
   // that fetches its line and goes back to wait for that MSHR
-  wire park = cmt_valid && !cmt_done && cmt_reason == 3'd1 &&
+  wire park = cmt_valid && !cmt_done && cmt_reason == 4'd1 &&
       (cs_opc == 4'd2 || cs_opc == 4'd3 || cs_opc == 4'd4);
 
   a_req_commit :
@@ -237,6 +243,7 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .lk_valid(lk_valid),
     .ms_free_valid(ms_free_valid),
     .ms_part_avail(ms_part_avail),
+    .rcl_room(rcl_room),
     .ma_valid(ma_valid),
     .ma_new(ma_new),
     .ma_part(ma_part),
