@@ -18,6 +18,7 @@ module dsy_hod (
     ho_wb_addr,
     ho_wb_txn,
     ho_wb_data,
+    ho_wb_poison,
     ho_wb_last,
     ho_rcl_valid,
     ho_rcl_ready,
@@ -29,6 +30,7 @@ module dsy_hod (
     ho_gnt_addr,
     ho_gnt_txn,
     ho_gnt_data,
+    ho_gnt_poison,
     ho_gnt_last,
     load_ok,
     hold,
@@ -88,6 +90,7 @@ module dsy_hod (
     vd_idx,
     vd_sector,
     vd_data,
+    vd_poison,
     st_grant,
     st_recall,
     st_dir_evict
@@ -118,6 +121,7 @@ module dsy_hod (
   input [ADDR_W-1:0] ho_wb_addr;
   input [HTXN_W-1:0] ho_wb_txn;
   input [MEM_DATA_W-1:0] ho_wb_data;
+  input [POISON_W-1:0] ho_wb_poison;
   input ho_wb_last;
   output ho_rcl_valid;
   input ho_rcl_ready;
@@ -129,6 +133,7 @@ module dsy_hod (
   output [ADDR_W-1:0] ho_gnt_addr;
   output [HTXN_W-1:0] ho_gnt_txn;
   output [MEM_DATA_W-1:0] ho_gnt_data;
+  output [POISON_W-1:0] ho_gnt_poison;
   output ho_gnt_last;
 
   // Ingress source and grant space
@@ -200,6 +205,7 @@ module dsy_hod (
   input [VIC_ID_W-1:0] vd_idx;
   input [1:0] vd_sector;
   input [SECTOR_W-1:0] vd_data;
+  input [4-1:0] vd_poison;
 
   // Statistics
   output st_grant;
@@ -326,12 +332,14 @@ module dsy_hod (
       .vd_idx(vd_idx),
       .vd_sector(vd_sector),
       .vd_data(vd_data),
+      .vd_poison(vd_poison),
       .gnt_valid(ho_gnt_valid),
       .gnt_ready(ho_gnt_ready),
       .gnt_op(ho_gnt_op),
       .gnt_addr(ho_gnt_addr),
       .gnt_txn_out(ho_gnt_txn),
       .gnt_data(ho_gnt_data),
+      .gnt_poison(ho_gnt_poison),
       .gnt_last(ho_gnt_last)
   );
 
@@ -355,6 +363,7 @@ module dsy_hod (
       .wb_addr(ho_wb_addr),
       .wb_txn(ho_wb_txn),
       .wb_data(ho_wb_data),
+      .wb_poison(ho_wb_poison),
       .wb_last(ho_wb_last),
       .eack_room(eack_room),
       .cpl_valid(cpl_valid),
