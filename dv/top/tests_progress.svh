@@ -186,7 +186,8 @@ task automatic t_prog_recall_flood();
   restore_partitions();
 endtask
 
-// Hot-set writer: every cycle a full-half write to one of a few lines of one set
+// Hot-set writer: full-half writes to lines of one set, most of them allocating, so
+// some operation in flight may rewrite any way of the set
 bit prog_hot_on;
 longint prog_hot_writes;
 
@@ -206,7 +207,7 @@ endtask
 // A whole-cache clean-invalidate while one set is written in every cycle
 task automatic t_prog_maint_hot_set();
   localparam int INTERVAL = 2;
-  localparam int HOT_LINES = 6;
+  localparam int HOT_LINES = 48;
   localparam int REPEATS = 4;
   int hot_set = SETS / 2 + 3;
   int others = 64;
@@ -220,22 +221,19 @@ task automatic t_prog_maint_hot_set();
   mnt_wait();
   base_time = mnt_done_cycle - mnt_accept;
 
-  // Dirty lines in sets across the cache, and the hot set's lines
+  // Dirty lines in sets across the cache
   for (int i = 0; i < others; i++) begin
     bit [47:0] a = line_addr(7100, (i * 7) % SETS);
     written.push_back(a);
     mnt_write_line(i % NUM_PORTS, a, 0);
   end
-  for (int k = 0; k < HOT_LINES; k++) begin
-    written.push_back(line_addr(7000 + k, hot_set));
-    mnt_write_line(k % NUM_PORTS, line_addr(7000 + k, hot_set), 0);
-  end
+  for (int k = 0; k < HOT_LINES; k++) written.push_back(line_addr(7000 + k, hot_set));
   drain();
 
-  // Writes to the hot set from four ports, so one arrives in every cycle
+  // Writes to the hot set from every port, so one arrives in every cycle
   prog_hot_on = 1'b1;
   prog_hot_writes = 0;
-  for (int p = 0; p < 4; p++) prog_hot_feed(p, hot_set, HOT_LINES);
+  for (int p = 0; p < NUM_PORTS; p++) prog_hot_feed(p, hot_set, HOT_LINES);
   wait_cycles(100);
   mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
 
@@ -243,7 +241,7 @@ task automatic t_prog_maint_hot_set();
   // costs at most REPEATS + NUM_WAYS steps more than a quiet one, and each line
   // written before the command one step. Every step may take two slots when it
   // meets a pending write-back, and the last write-backs need a memory round trip.
-  bound = 2 * base_time + 2 * (REPEATS + NUM_WAYS + others + HOT_LINES) * INTERVAL + 2 * mem_latency;
+  bound = 2 * base_time + 2 * (REPEATS + NUM_WAYS + others) * INTERVAL + 2 * mem_latency;
   do begin
     wait_cycles(16);
     reg_read(REG_MNT_STATUS, st);
@@ -253,7 +251,7 @@ task automatic t_prog_maint_hot_set();
   wait_cycles(2);
   mnt_wait();
   drain();
-  $display("hot set %0d: clean-invalidate of the whole cache %s %0d cycles after acceptance (bound %0d, %0d with no traffic), %0d hot writes",
+  $display("hot set %0d: clean-invalidate of the whole cache %0s %0d cycles after acceptance (bound %0d, %0d with no traffic), %0d hot writes",
            hot_set, (st & MNT_DONE) ? "done" : "still running", t_done, bound, base_time,
            prog_hot_writes);
   if (!(st & MNT_DONE) || t_done > bound)
