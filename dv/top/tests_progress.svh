@@ -509,7 +509,7 @@ task automatic t_err_scrub_second_flip();
         cp_read(p, hot[$urandom % hot.size()], 1'b0, 64'h0000_FFFF << (8 * ($urandom % 3)), 3'(0));
 
     // Look and flip at one falling edge, so the scrub cannot write in between
-    while (r.beats_seen == 0) @(posedge clk);
+    while (!r.closed) @(posedge clk);
     @(negedge clk);
     now = dram_get(loc.bank, loc.word, loc.row);
     if (now != (orig ^ one_bit(9 + tries))) begin
