@@ -178,6 +178,11 @@ task automatic t_prog_recall_flood();
   if (flood_worst > base_worst)
     sb_fail($sformatf("quiet hits waited behind the recall flood: worst %0d against %0d unloaded",
                       flood_worst, base_worst));
+  // The flooding partition may take the bounded send-backs and two slots per write
+  // in the window at most, and the quiet partition loses no more than that
+  if (flood_rate < base_rate - real'(sb_bound + 2 * N) / 1500.0)
+    sb_fail($sformatf("quiet lookups fell from %0.3f to %0.3f per cycle under the recall flood",
+                      base_rate, flood_rate));
   if (sb_full > sb_bound)
     sb_fail($sformatf("%0d send-backs for a full recall record, bound %0d", sb_full, sb_bound));
   if (prog_sb[flood][2] < N)
