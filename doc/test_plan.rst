@@ -261,10 +261,12 @@ its bound.
        the writes finishes before the host answers. Partition 1's
        send-backs for a full recall record (reasons WAIT_NONE and
        WAIT_RCL_FULL) are at most 80, twice the number of writes. Partition
-       2's lookups per cycle are printed for both windows.
+       2's lookups per cycle fall by no more than those send-backs and two
+       slots per write could take in the 1,500-cycle window.
    * - top/prog_maint_hot_set
-     - A whole-cache clean-invalidate while four ports write one set in
-       every cycle, over 64 dirty lines in other sets.
+     - A whole-cache clean-invalidate while every port writes full halves
+       to 48 lines of one set, so that most writes allocate, over 64 dirty
+       lines in other sets.
      - The command is done within twice its time with no traffic plus two
        maintenance intervals for each extra step the set bound allows.
        Memory holds every byte in scope at DONE, and every written line reads
