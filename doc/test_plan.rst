@@ -260,7 +260,7 @@ its bound.
      - Partition 2's worst hit latency is no worse than unloaded, and none of
        the writes finishes before the host answers. Partition 1's
        send-backs for a full recall record (reasons WAIT_NONE and
-       WAIT_RCL_FULL) are at most 80, twice the number of writes. Partition
+       WAIT_RCL_FULL) are at most the writes plus the recalls sent (80). Partition
        2's lookups per cycle fall by no more than those send-backs and two
        slots per write could take in the 1,500-cycle window.
    * - top/prog_maint_hot_set

@@ -96,6 +96,7 @@ task automatic t_prog_recall_flood();
   longint t0, t_full, t_end;
   longint sb_full, sb_bound;
   int done_in_window;
+  int recalls0;
   if (NUM_PARTS < 3 || NUM_PORTS < 4) sb_fail("the recall flood needs three partitions and four ports");
   wait_ready();
   cp_max_outstanding = 128;
@@ -130,6 +131,7 @@ task automatic t_prog_recall_flood();
   // The flood: sys-scope writes that each need a RecallToInvalid
   host_recall_delay = DELAY;
   prog_count_start();
+  recalls0 = st_host_recall;
   t0 = cycle;
   for (int i = 0; i < N; i++) begin
     dsy_req r = gpu_write(flood_ports + i % (NUM_PORTS - flood_ports), held[i], 1'b0, '1,
@@ -137,7 +139,7 @@ task automatic t_prog_recall_flood();
     r.scope = 1'b1;
     writes.push_back(r);
   end
-  while (st_host_recall < RECALL_RECORD) begin
+  while (st_host_recall - recalls0 < RECALL_RECORD) begin
     @(posedge clk);
     if (cycle - t0 > DELAY / 2) sb_fail("the recall record did not fill");
   end
@@ -160,12 +162,12 @@ task automatic t_prog_recall_flood();
   prog_count_on = 1'b0;
   host_recall_delay = 0;
 
-  // Every flooding write commits once, after its recall. Each is sent back for its own
-  // recall (WAIT_RECALL) and, while the record is full, parks once on WAIT_RCL_FULL;
-  // a woken waiter that finds the record full again parks again. Each recall answer
-  // wakes at most one such waiter, so the parks are at most N plus the N recalls.
+  // A write parks on WAIT_RCL_FULL once when it finds no recall room, and again only
+  // when a recall sent after its wake-up took the room, so the parks are at most the
+  // writes plus the recalls sent. The flood's lines are alone in their sets, so it
+  // has no reason to be sent back WAIT_NONE.
   sb_full = prog_sb[flood][0] + prog_sb[flood][8];
-  sb_bound = 2 * N;
+  sb_bound = N + (st_host_recall - recalls0);
   $display("recall flood: %0d writes, %0d recalls, %0d cycles", N, st_host_recall, t_end - t0);
   $display("recall flood: flooding partition sent back %0d times (reason 0: %0d, WAIT_RECALL: %0d, WAIT_RCL_FULL: %0d, other: %0d), bound on reasons 0 and 8 %0d",
            prog_sb_total(flood), prog_sb[flood][0], prog_sb[flood][2], prog_sb[flood][8],
