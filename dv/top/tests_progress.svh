@@ -215,7 +215,7 @@ endtask
 task automatic t_prog_maint_hot_set();
   localparam int INTERVAL = 2;
   localparam int HOT_LINES = 48;
-  localparam int REPEATS = 4;
+  localparam int REPEATS = 2;
   int hot_set = SETS / 2 + 3;
   int others = 64;
   longint bound, t_done, base_time;
@@ -244,10 +244,10 @@ task automatic t_prog_maint_hot_set();
   wait_cycles(100);
   mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
 
-  // The walk blocks issue to a set after REPEATS repeats of its step, so the hot set
-  // costs at most REPEATS + NUM_WAYS steps more than a quiet one, and each line
-  // written before the command one step. Every step may take two slots when it
-  // meets a pending write-back, and the last write-backs need a memory round trip.
+  // The walk holds a set at the REPEATS-th idle repeat of its step, so the hot set
+  // takes at most REPEATS + NUM_WAYS slots, and each line written before the command
+  // one more. Send-backs for bank credits and write-back room are covered by the
+  // factor of two, and the last write-backs need a memory round trip.
   bound = 2 * base_time + 2 * (REPEATS + NUM_WAYS + others) * INTERVAL + 2 * mem_latency;
   do begin
     wait_cycles(16);
