@@ -123,8 +123,10 @@ What works in this release, each covered by the tests named in the test lists:
   traffic, done only once the write-backs outstanding at the end of the walk
   are acknowledged, with status, progress and counters. A set walk handles
   each way of a set at most once, so traffic that refills a set cannot hold
-  the walk there. Way-mask writes that
-  remove ways clean and invalidate the partition's lines there.
+  the walk there, and a set step that traffic sends back twice holds its set
+  in the ordering queue until it is done. Way-mask writes that remove ways
+  clean and invalidate the partition's lines there, taking turns with a
+  waiting command.
 - Partitions: way masks, quotas and weights change under traffic, and the
   4:2:1:1 fair-share target is met at the top level for tag slots and memory
   bandwidth.
