@@ -237,7 +237,7 @@ task automatic t_prog_maint_hot_set();
   for (int k = 0; k < HOT_LINES; k++) written.push_back(line_addr(7000 + k, hot_set));
   drain();
 
-  // Writes to the hot set from every port, so one arrives in every cycle
+  // Writes to the hot set from every port
   prog_hot_on = 1'b1;
   prog_hot_writes = 0;
   for (int p = 0; p < NUM_PORTS; p++) prog_hot_feed(p, hot_set, HOT_LINES);

@@ -62,8 +62,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters, the way locks taken since the lookup, the way pass and the recall-room wait have not been through an independent design review, and the design review record does not list them as findings.
 - top/err_host_request checks the single fetch, the grant and the log of a host request whose own fetch fails once, not for a persistent error, and it does not check the poison of that grant (interface specification, Poisoned words).
 - No top-level test injects a persistent memory read error under an atomic or a host request yet. The error commit of an atomic after its failed fetch is covered by the unit tests tag_pipe/atomic_err and hnq/fetch_err only.
-- A miss right behind a maintenance step that cleaned its line (read, atomic or host request) now waits for the step's write-back B, and a host request on a present line waits for any outstanding write-back of it before fetching. Only top/host_maint_random@74 reaches the first case, where memory saw the write of a line while its read was outstanding. No directed test covers either, and the unit bench tag_pipe drives no maintenance step.
-- The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage, and the livelock it removes is reached only by top/host_maint_random. No directed test has an atomic that misses under an invalidating walk.
+- The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
+- The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
+- top/prog_maint_hot_set does not reach a held set. Most of its writes allocate and wait for write-back room, so the hot set gets 489 writes during a 2,345-cycle walk instead of one in every cycle, and the test also passes on RTL that never holds a set. The held-set bound is not checked at the top level.
+- `top/prog_mask_walk_order@203` fails on RTL that starts a waiting way-mask walk before a waiting command: the walk written after the command ran first. The alternation of way-mask walks and commands (interface specification, Way-mask changes) should pass it, but the test has not been run on RTL that alternates them.
 - While the maintenance engine holds a set, its step still repeats while an MSHR holds a way of the set, one maintenance slot each time, for as long as the fill takes. No new MSHR of the set can be taken, so this ends, but the step does not park on the MSHR as a line step does.
 - A held set stays held while its step waits for write-back room. If the owner of a dirty line in that set has a write-back quota of zero, the step never finishes and the set stays held for every partition. A walk over such a line already never finished before the hold.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
