@@ -1136,6 +1136,7 @@ endtask
 `include "tests_cover.svh"
 `include "tests_errors.svh"
 `include "tests_poison.svh"
+`include "tests_progress.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
