@@ -321,9 +321,8 @@ ho_wb_op        3      in    CleanEvict (0), DirtyEvict (1), RecallAck (2),
 ho_wb_addr      48     in    line address; bits 6:0 are ignored
 ho_wb_txn       8      in    host transaction tag, returned with EvictAck
 ho_wb_data      512    in    one half line, bytes 0 to 63 of the half
-ho_wb_poison    8      in    poisoned 64-bit words of ``ho_wb_data`` (bit i covers
-                             bytes 8i to 8i+7), read on DirtyEvict and
-                             RecallAckData only
+ho_wb_poison    8      in    poisoned 64-bit words of ``ho_wb_data``, read on
+                             DirtyEvict and RecallAckData only
 ho_wb_last      1      in    last beat of the message
 ho_rcl_valid    1      out   a recall is offered
 ho_rcl_ready    1      in    the host takes it
