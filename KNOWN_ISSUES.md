@@ -67,4 +67,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A maintenance set step leaves every way that an older operation in flight may rewrite for a repeat, so a set that is written in every cycle holds the walk on that set for as long as the writes go on. Each repeat costs one maintenance slot.
 - Way-mask walks run before a waiting maintenance command, so software that keeps removing ways can delay its own command without bound.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
+- After a host request's own fetch fails, its grant reads under the valid bytes of the whole line and poisons every word with a byte that is not valid, whichever half failed. A half whose fetch returned OKAY is whole at the grant unless the line was replaced or dropped in between, and then its words are poisoned too, where the request should rather fetch again. The failed-fetch mark names neither the failed half nor a replacement of the line. No test drives it.
+- Host write-back data allocate in partition 0's ways under its write-back quota. With that way mask or quota at zero, a DirtyEvict or RecallAckData cannot allocate, the write-back channel buffer stops, and recall answers behind it no longer free their recall slots. This has not been reproduced in a test.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
