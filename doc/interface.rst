@@ -848,7 +848,8 @@ A freed way wakes one WAY waiter, the oldest one of the set whose partition's
 mask holds that way. If that operation commits, or is sent back for any reason
 but WAY, the next such waiter is issued again, because the way may still be
 free. A waiter that is sent back WAY again ends this, since the freed way is
-then held by another MSHR. Each freed way therefore leads to at most one WAY
+then held by another MSHR, unless its partition's way mask no longer holds
+that way or was written while it was in flight. Each freed way therefore leads to at most one WAY
 record of an operation issued again for it. A way-mask write wakes every WAY
 waiter of its partition.
 

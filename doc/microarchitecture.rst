@@ -212,7 +212,12 @@ later the oldest way waiter of the same set whose partition holds that way is
 woken as if by a free, and it records the way in turn. A waiter sent back with
 ``WAIT_WAY`` again ends the pass, because that reason means every way of its
 mask, the passed one included, is held by an MSHR, and the free of that MSHR
-will start a new wake-up. The free and the pass of one cycle each wake a
+will start a new wake-up. That holds only while its mask still has the passed
+way, so the pass goes on when the way is missing from the registered mask of
+the waiter's partition or that mask changed in the last two cycles. For
+example, a way-mask write that takes way 5 from partition 1 while its woken
+waiter is in flight leaves way 5 free, and a waiter of partition 2 that owns
+way 5 is then woken by the pass. The free and the pass of one cycle each wake a
 different waiter. A wake-up is never lost this way. For every parked way
 waiter and every way of its mask, either an MSHR holds the way and its free
 will come, or a pass over the waiters of that way is in progress and goes on

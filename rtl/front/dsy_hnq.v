@@ -590,27 +590,34 @@ module dsy_hnq (
     end
   endgenerate
 
-  wire [DEPTH-1:0] hnq_way_free_oh = first_one(pos_way_free);
-  wire [DEPTH-1:0] hnq_way_pass_oh = first_one(pos_way_pass & ~hnq_way_free_oh);
-  wire [DEPTH-1:0] hnq_way_wake_oh = hnq_way_free_oh | hnq_way_pass_oh;
+  wire [ DEPTH-1:0] hnq_way_free_oh = first_one(pos_way_free);
+  wire [ DEPTH-1:0] hnq_way_pass_oh = first_one(pos_way_pass & ~hnq_way_free_oh);
+  wire [ DEPTH-1:0] hnq_way_wake_oh = hnq_way_free_oh | hnq_way_pass_oh;
 
   // A woken way waiter that commits, or goes back for any reason but WAIT_WAY, may have
   // left the way free, so the way is passed to the next waiter. WAIT_WAY again means
-  // every way of its mask, the freed one too, is held by an MSHR whose free will come.
-  wire [DEPTH-1:0] hnq_pass_oh = hnq_wkh_q &
-      (pos_free | (pos_sback & {DEPTH{hnq_cm_reason_q != WAIT_WAY}}));
-  reg [SET_W-1:0] hnq_pass_set_or;
-  reg [WAY_W-1:0] hnq_pass_way_or;
+  // every way of its mask is held by an MSHR whose free will come, but that covers the
+  // passed way only if its mask still holds it, so a mask change keeps the pass going.
+  wire [ DEPTH-1:0] hnq_leave_oh = hnq_wkh_q & (pos_free | pos_sback);
+  reg  [ SET_W-1:0] hnq_pass_set_or;
+  reg  [ WAY_W-1:0] hnq_pass_way_or;
+  reg  [PART_W-1:0] hnq_pass_part;
   always @(*) begin : pass_gather
     integer i;
     hnq_pass_set_or = {SET_W{1'b0}};
     hnq_pass_way_or = {WAY_W{1'b0}};
+    hnq_pass_part   = {PART_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      hnq_pass_set_or = hnq_pass_set_or | ({SET_W{hnq_pass_oh[i]}} & hnq_line_q[i*LINE_W+:SET_W]);
-      hnq_pass_way_or = hnq_pass_way_or | ({WAY_W{hnq_pass_oh[i]}} & hnq_wkway_q[i]);
+      hnq_pass_set_or = hnq_pass_set_or | ({SET_W{hnq_leave_oh[i]}} & hnq_line_q[i*LINE_W+:SET_W]);
+      hnq_pass_way_or = hnq_pass_way_or | ({WAY_W{hnq_leave_oh[i]}} & hnq_wkway_q[i]);
+      hnq_pass_part   = hnq_pass_part | ({PART_W{hnq_leave_oh[i]}} & hnq_part_q[i]);
     end
   end
-  assign hnq_pass_go  = |hnq_pass_oh;
+  wire [NUM_WAYS-1:0] hnq_leave_mask = hnq_way_mask_q[hnq_pass_part*NUM_WAYS+:NUM_WAYS];
+  wire hnq_leave_end = hnq_cm_done_q ? 1'b0 : (hnq_cm_reason_q == WAIT_WAY) &&
+      hnq_leave_mask[hnq_pass_way_or] && !hnq_mask_chg_q[hnq_pass_part] &&
+      !hnq_mask_chg[hnq_pass_part];
+  assign hnq_pass_go  = (|hnq_leave_oh) && !hnq_leave_end;
   assign hnq_pass_set = hnq_pass_set_or;
   assign hnq_pass_way = hnq_pass_way_or;
 

@@ -859,6 +859,8 @@ module tb_hnq;
             way_pass_cyc[r.line%NUM_SETS] >= cyc - 1)
           r.wake_ok = 1;
         if (cmt_reason != WAIT_WAY && r.way_woken) way_pass(r);
+        // A mask change may have taken the passed way out of the mask, so the pass goes on
+        if (cmt_reason == WAIT_WAY && r.way_woken && random_masks) way_pass(r);
         if (cmt_reason == WAIT_WAY) begin
           int n = 0;
           foreach (ops[s]) if (ops[s].state == M_PARKED && ops[s].reason == WAIT_WAY) n++;

@@ -56,7 +56,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Design weaknesses found and not yet fixed
 - An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
+- A single wake-up (recall room, or the way pass) can go to a waiter whose port then has no response space, and no other waiter of that resource is woken while that port stalls (design review finding R3-2). This is not fixed, and the top-level tests written for it (r3_2_rcl_room_stall, r3_2_way_pass_stall) have not been run on this RTL.
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
+- The recall-room wait and the way pass have run in the unit benches hnq, tag_pipe and tag_host and in the ordering-queue proofs only. No top-level test has run on this RTL (top/r2_5_recall_pool, top/host_random and top/target_isolation among them).
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
 - The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters, the way locks taken since the lookup, the way pass and the recall-room wait have not been through an independent design review, and the design review record does not list them as findings.
