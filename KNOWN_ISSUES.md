@@ -66,7 +66,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage, and the livelock it removes is reached only by top/host_maint_random. No directed test has an atomic that misses under an invalidating walk.
 - While the maintenance engine holds a set, its step still repeats while an MSHR holds a way of the set, one maintenance slot each time, for as long as the fill takes. No new MSHR of the set can be taken, so this ends, but the step does not park on the MSHR as a line step does.
 - A held set stays held while its step waits for write-back room. If the owner of a dirty line in that set has a write-back quota of zero, the step never finishes and the set stays held for every partition. A walk over such a line already never finished before the hold.
-- The set hold and the turns of way-mask walks and commands have run in the unit benches only (all of maint and hnq pass). The top-level maintenance tests (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top) and the ordering-queue proofs have not been run on this RTL, and neither has `make synth`, so the timing of the hold's capture compare and of the step's eligibility is not measured.
+- On the RTL with the set hold and the turns of way-mask walks and commands, all of the maint and hnq unit benches pass, and so do the twelve maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top), each on its listed seed. The small and mixed builds, the rest of the suite, the ordering-queue proofs and `make synth` have not been run on it, so the timing of the hold's capture compare and of the step's eligibility is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - A scrub reports no ECC event, while the register specification (Error log) counts every bank access that finds an error. The words a scrub rewrites were counted by the read that queued it, but a word that gains a second flipped bit between that read and its scrub is rewritten as the poison codeword without an event and is counted only at its next read. This was found by reading the RTL and no test drives it.
