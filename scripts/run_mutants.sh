@@ -1,28 +1,41 @@
 #!/usr/bin/env bash
 # Run the mutants of the units that are due, each on its own copy, against the test or proof in its row.
-# Usage: run_mutants.sh <out dir> <rows at a time>; MUTANTS="M02 M05" runs only those rows.
+# Usage: run_mutants.sh <out dir> <job slots>; MUTANTS="M02 M05" runs only those rows.
 set -u
 out=$(realpath -m "${1:-build/mutants}")
-jobs=${2:-2}
+jobs=${2:-$(nproc)}
 root=${DSY_ROOT:?}
 table=$root/dv/mutants/mutants.tsv
 due=$root/dv/mutants/due.txt
 waivers=$root/dv/mutants/waivers.tsv
-mkdir -p "$out"
+mkdir -p "$out/time"
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
 [ -f "$due" ] || { echo "no list of units due"; exit 1; }
 export TMPDIR=/tmp
 
-# The test column holds bench/test@seed, eqy:<file> or sby:<file> for a proof of
-# equivalence, or a bench name, which runs every test of that bench until one fails
+# The flags of make test, so the runtime library and unchanged model files
+# come from the compiler cache that make test filled
+vflags="-f $root/dv/verilator.f"
+if [ "${DSY_COVERAGE:-1}" = 1 ]; then
+  vflags="$vflags --coverage-line --coverage-user $root/dv/coverage/coverage.vlt"
+fi
+command -v ccache > /dev/null && export OBJCACHE=ccache
+
+# A row, timed: its wall and CPU seconds go to time/<id>.txt
 run_one() {
   local id=$1
-  local start verdict
-  start=$(date +%s)
-  verdict=$(run_row "$@")
-  echo "$verdict ($(( $(date +%s) - start )) s)" | tee "$out/$id.verdict"
+  local verdict
+  local TIMEFORMAT='%R %U %S'
+  { time run_row "$@" > "$out/$id.verdict" 2>&3 3>&-; } 3>&2 2> "$out/time/$id.raw"
+  tail -n 1 "$out/time/$id.raw" | awk -v id="$id" '{printf "%s %.1f %.1f\n", id, $1, $2 + $3}' \
+    > "$out/time/$id.txt"
+  rm -f "$out/time/$id.raw"
+  verdict=$(cat "$out/$id.verdict")
+  echo "$verdict $(awk '{printf "(%.0f s, cpu %.0f s)", $2, $3}' "$out/time/$id.txt")"
 }
 
+# The test column holds bench/test@seed, eqy:<file> or sby:<file> for a proof of
+# equivalence, or a bench name, which runs every test of that bench until one fails
 run_row() {
   local id=$1 unit=$2 test=$3
   local copy=$out/$id
@@ -57,8 +70,7 @@ run_row() {
   local top=tb_$bench
   local dir=dv/unit/$bench
   [ "$bench" = top ] && dir=dv/top
-  (cd "$copy" && DSY_ROOT=$copy verilator --binary --timing --assert --x-assign unique --x-initial unique \
-      -Wno-fatal -Wno-lint -Wno-style -O2 -j 2 -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
+  (cd "$copy" && DSY_ROOT=$copy verilator $vflags -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
       > "$out/$id.build.log" 2>&1)
   if [ ! -x "$copy/obj/V$top" ]; then
     echo "NOBUILD $id $unit"; rm -rf "$copy"; return
@@ -91,11 +103,12 @@ run_row() {
   rm -rf "$copy"
 }
 export -f run_one run_row
-export out
+export out vflags
 
 # Waived rows are not run, and a row of a unit that is not due is listed but not run
 start=$(date +%s)
 : > "$out/skipped.txt"
+: > "$out/rows_due.txt"
 grep '^M' "$table" | while IFS=$'\t' read -r id unit file line class old new test; do
   if [ -n "${MUTANTS:-}" ] && ! echo " $MUTANTS " | grep -q " $id "; then continue; fi
   if [ -f "$waivers" ] && grep -q "^$id"$'\t' "$waivers"; then
@@ -103,9 +116,25 @@ grep '^M' "$table" | while IFS=$'\t' read -r id unit file line class old new tes
   elif ! grep -qx "$unit" "$due"; then
     echo "NOTDUE $id $unit" >> "$out/skipped.txt"
   else
-    echo "$id $unit $test"
+    echo "$id $unit $test" >> "$out/rows_due.txt"
   fi
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ > "$out/results.txt"
+done
+
+# Longest first, by the CPU seconds in dv/costs.txt; a row not listed there goes first.
+# One make runs the rows, so each build's compiles share its job slots.
+costs=$root/dv/costs.txt
+[ -f "$costs" ] || costs=/dev/null
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all"
+  awk 'FILENAME == ARGV[1] { if ($1 !~ /^#/) cost[$1] = $2; next }
+       { print (($1 in cost) ? cost[$1] : 1e9), NR, $0 }' "$costs" "$out/rows_due.txt" |
+    sort -k1,1gr -k2,2n | cut -d' ' -f3- |
+    while read -r id unit test; do
+      printf 'all: %s\n%s:\n\t+@run_one %q %q %q\n' "$id" "$id" "$id" "$unit" "$test"
+    done
+} > "$out/jobs.mk"
+make --no-print-directory -k -j "$jobs" -f "$out/jobs.mk" all > "$out/results.txt"
 
 # One line a row, in table order
 sort -k2,2 "$out/results.txt" "$out/skipped.txt" > "$out/rows.txt"
@@ -120,7 +149,9 @@ rows=$(wc -l < "$out/rows.txt")
 failed=$((rows - killed - proved - waived - notdue))
 echo "mutants: $rows rows, $killed killed, $proved proved equivalent, $waived waived," \
   "$nobuild did not build, $((failed - nobuild)) survived or not decided, $notdue not due," \
-  "$(( $(date +%s) - start )) s"
+  "$(( $(date +%s) - start )) s at $jobs job slots"
+cat "$out"/time/*.txt 2> /dev/null | awk '{print $1, $3}' | sort -k2,2gr > "$out/costs.txt"
+awk '{ t += $2 } END { printf "time: %d rows %.0f s cpu\n", NR, t }' "$out/costs.txt"
 
 # At most two waivers, and every row of a due unit killed or proved
 ok=1
