@@ -66,11 +66,27 @@ never hit (test plan, section Coverage). `make formal` runs the SymbiYosys
 proofs described in the formal proofs document, one per core, prints a line
 per proof and a tally, and fails on any failed or undecided proof. `make
 mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test
-bugs). It applies each row to a copy of the tree and runs the test, or the
-eqy or SymbiYosys equivalence proof, that the row names, one row at a time
-for every two cores (`MUTANT_JOBS`). It prints one line a row and a tally,
+bugs). It applies each row to a copy of the tree, builds the row's bench with
+the flags of `make test`, and runs the test, or the eqy or SymbiYosys
+equivalence proof, that the row names. It prints one line a row and a tally,
 and fails on a row that survives, does not build or is not decided, and on
-more than two waivers. `.ci/run` runs these six targets in this order.
+more than two waivers. `.ci/run` runs these six targets in this order, with
+elaboration beside lint and the proofs beside the coverage merge, and prints
+the time of each step.
+
+`make test`, `make formal` and `make mutants` each hand their jobs to one make
+with as many job slots as the machine has cores (`JOBS`, from `nproc`). The
+C++ compiles of every Verilator build take their slots from that make too, so
+a build never adds its own parallel jobs on top of running tests. Jobs start
+longest first, by the CPU seconds listed in `dv/costs.txt`, and a job that the
+file does not list yet starts before all others, so a new long test cannot be
+left to the end. Every build, test, proof and mutant row prints its wall and
+CPU time, each target writes the CPU seconds of its jobs to
+`build/<target>/costs.txt`, and `make costs` gathers them into `dv/costs.txt`.
+When ccache is installed, the Verilator runtime library and every unchanged
+model file are compiled once and shared between the builds of `make test` and
+the mutant copies. `.ci/run` installs ccache and keeps its cache under
+`build/`, so a clean clone starts with an empty cache.
 
 `make model` runs the protocol models, outside CI.
 
