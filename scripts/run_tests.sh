@@ -127,9 +127,14 @@ cost_order() {
   done < <(cost_order < "$out/tests.txt")
   previous_top=
   while read -r key dir top gparams; do
-    printf 'b_%s: %s\n\t+@build_one %q %q %q %s\n' "$key" "${previous_top:+| b_$previous_top}" \
-      "$key" "$dir" "$top" "$gparams"
-    case $key in top*) previous_top=$key ;; esac
+    after=
+    case $key in
+      top*)
+        [ -n "$previous_top" ] && after="| b_$previous_top"
+        previous_top=$key
+        ;;
+    esac
+    printf 'b_%s: %s\n\t+@build_one %q %q %q %s\n' "$key" "$after" "$key" "$dir" "$top" "$gparams"
   done < <(sed 's/^/build:/' "$out/builds.txt" | cost_order | sed 's/^build://')
   echo "all:$order builds"
   echo "builds: $(cut -d' ' -f1 "$out/builds.txt" | sed 's/^/b_/' | tr '\n' ' ')"
