@@ -11,7 +11,7 @@ LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 
 COVERGROUP = re.compile(r"^\s*covergroup\s+(\w+)")
-WAIVED_BIN = re.compile(r"`(cg_[\w.*\[\]]+)`")
+WAIVED_BIN = re.compile(r"`(cg_[\w.*?\[\]]+)`")
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+'([^']*)'\s+(\S.*)$")
 

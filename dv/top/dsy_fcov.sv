@@ -503,93 +503,94 @@ module dsy_fcov (
 
   initial if ($test$plusargs("fcov_off")) enabled = 1'b0;
 
-  // Port events
+  // Locals of an always block are static, so the work is done in automatic functions
   always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_state();
-    end else if (enabled) begin
-
-      // Client request beats
-      for (int i = 0; i < dsy_tb_pkg::num_ports; i++) begin
-        bit [2:0] part = cp_req_part[3*i+:3];
-        if (cp_req_valid[i] && cp_req_ready[8*i+part]) begin
-          if (!cp_mid[i]) begin
-            bit [47:0] addr = cp_req_addr[48*i+:48];
-            client_info_t info;
-            info.size = cp_req_size[i];
-            info.scope = cp_req_scope[i];
-            client_fifo[client_key(i, addr[47:7], addr[6])].push_back(info);
-          end
-          cp_mid[i] = !cp_req_last[i];
-        end
-      end
-
-      // Client responses with an error or poison, on the first beat
-      for (int i = 0; i < dsy_tb_pkg::num_ports; i++)
-        if (cp_rsp_valid[i] && cp_rsp_ready[i]) begin
-          bit atomic = cp_rsp_opcode[4*i+:4] == OpcAtomic;
-          if (cp_rsp_status[2*i+:2] == 2'd2)
-            error_path_cg.sample(atomic ? PathAtomicPoison : PathReadPoison);
-          else if (cp_rsp_status[2*i+:2] == 2'd1 && cp_rsp_opcode[4*i+:4] != OpcWrite)
-            error_path_cg.sample(atomic ? PathAtomicErr : PathReadErr);
-        end
-
-      // Memory reads
-      if (m_arvalid && m_arready) begin
-        fetch_half[m_arid] = m_araddr[47:6];
-        fetch_count[m_araddr[47:6]] = fetch_count.exists(m_araddr[47:6]) ?
-            fetch_count[m_araddr[47:6]] + 1 : 1;
-      end
-      if (m_rvalid && m_rready && fetch_half.exists(m_rid)) begin
-        bit [41:0] half = fetch_half[m_rid];
-        fetch_half.delete(m_rid);
-        if (fetch_count.exists(half)) begin
-          fetch_count[half]--;
-          if (fetch_count[half] <= 0) fetch_count.delete(half);
-        end
-        if (m_rresp == 2'd0) begin
-          sector_valid[half] = 2'b11;
-          sector_partial.delete(half);
-        end else begin
-          error_path_cg.sample(PathMemRead);
-        end
-      end
-
-      // Memory writes: an eviction or clean leaves no partial sector to track
-      if (m_awvalid && m_awready) begin
-        bit [41:0] half = m_awaddr[47:6];
-        sector_partial.delete(half);
-        sector_valid.delete(half);
-        if (m_awlen != 0) begin
-          sector_partial.delete(half | 42'h1);
-          sector_valid.delete(half | 42'h1);
-        end
-      end
-      if (m_wvalid && m_wready && m_wuser != 0) error_path_cg.sample(PathWritebackPoison);
-      if (m_bvalid && m_bready && m_bresp != 2'd0) error_path_cg.sample(PathMemWrite);
-
-      // Copy-engine and host I/O read errors
-      for (int i = 0; i < 2; i++)
-        if (axi_rvalid[i] && axi_rready[i] && axi_rresp[2*i+:2] != 2'd0)
-          error_path_cg.sample(PathAxiReadSlverr);
-
-      // Write-back channel messages, counted once each
-      if (ho_wb_valid && ho_wb_ready && ho_wb_last) begin
-        wb_msg_t msg;
-        msg.op = ho_wb_op;
-        msg.line = ho_wb_addr[47:7];
-        wb_fifo.push_back(msg);
-      end
-
-      // Recalls, outstanding from the offer to their answer
-      if (ho_rcl_valid && ho_rcl_ready) dir_recall[ho_rcl_addr[47:7]] = ho_rcl_op ? 2 : 1;
-
-      // APB
-      if (apb_psel && apb_penable && apb_pready && !apb_pslverr) apb_event();
-    end
+    if (!rst_n) reset_state();
+    else if (enabled) port_events();
   end
 
-  task automatic apb_event();
+  function automatic void port_events();
+
+    // Client request beats
+    for (int i = 0; i < dsy_tb_pkg::num_ports; i++) begin
+      bit [2:0] part = cp_req_part[3*i+:3];
+      if (cp_req_valid[i] && cp_req_ready[8*i+part]) begin
+        if (!cp_mid[i]) begin
+          bit [47:0] addr = cp_req_addr[48*i+:48];
+          client_info_t info;
+          info.size = cp_req_size[i];
+          info.scope = cp_req_scope[i];
+          client_fifo[client_key(i, addr[47:7], addr[6])].push_back(info);
+        end
+        cp_mid[i] = !cp_req_last[i];
+      end
+    end
+
+    // Client responses with an error or poison, on the first beat
+    for (int i = 0; i < dsy_tb_pkg::num_ports; i++)
+      if (cp_rsp_valid[i] && cp_rsp_ready[i]) begin
+        bit atomic = cp_rsp_opcode[4*i+:4] == OpcAtomic;
+        if (cp_rsp_status[2*i+:2] == 2'd2)
+          error_path_cg.sample(atomic ? PathAtomicPoison : PathReadPoison);
+        else if (cp_rsp_status[2*i+:2] == 2'd1 && cp_rsp_opcode[4*i+:4] != OpcWrite)
+          error_path_cg.sample(atomic ? PathAtomicErr : PathReadErr);
+      end
+
+    // Memory reads
+    if (m_arvalid && m_arready) begin
+      fetch_half[m_arid] = m_araddr[47:6];
+      fetch_count[m_araddr[47:6]] = fetch_count.exists(m_araddr[47:6]) ?
+          fetch_count[m_araddr[47:6]] + 1 : 1;
+    end
+    if (m_rvalid && m_rready && fetch_half.exists(m_rid)) begin
+      bit [41:0] half = fetch_half[m_rid];
+      fetch_half.delete(m_rid);
+      if (fetch_count.exists(half)) begin
+        fetch_count[half]--;
+        if (fetch_count[half] <= 0) fetch_count.delete(half);
+      end
+      if (m_rresp == 2'd0) begin
+        sector_valid[half] = 2'b11;
+        sector_partial.delete(half);
+      end else begin
+        error_path_cg.sample(PathMemRead);
+      end
+    end
+
+    // Memory writes: an eviction or clean leaves no partial sector to track
+    if (m_awvalid && m_awready) begin
+      bit [41:0] half = m_awaddr[47:6];
+      sector_partial.delete(half);
+      sector_valid.delete(half);
+      if (m_awlen != 0) begin
+        sector_partial.delete(half | 42'h1);
+        sector_valid.delete(half | 42'h1);
+      end
+    end
+    if (m_wvalid && m_wready && m_wuser != 0) error_path_cg.sample(PathWritebackPoison);
+    if (m_bvalid && m_bready && m_bresp != 2'd0) error_path_cg.sample(PathMemWrite);
+
+    // Copy-engine and host I/O read errors
+    for (int i = 0; i < 2; i++)
+      if (axi_rvalid[i] && axi_rready[i] && axi_rresp[2*i+:2] != 2'd0)
+        error_path_cg.sample(PathAxiReadSlverr);
+
+    // Write-back channel messages, counted once each
+    if (ho_wb_valid && ho_wb_ready && ho_wb_last) begin
+      wb_msg_t msg;
+      msg.op = ho_wb_op;
+      msg.line = ho_wb_addr[47:7];
+      wb_fifo.push_back(msg);
+    end
+
+    // Recalls, outstanding from the offer to their answer
+    if (ho_rcl_valid && ho_rcl_ready) dir_recall[ho_rcl_addr[47:7]] = ho_rcl_op ? 2 : 1;
+
+    // APB
+    if (apb_psel && apb_penable && apb_pready && !apb_pslverr) apb_event();
+  endfunction
+
+  function automatic void apb_event();
     bit [11:0] addr = apb_paddr;
     bit busy = dsy_tb_pkg::outstanding > 0;
     int part = (addr - 12'h100) >> 4;
@@ -621,15 +622,17 @@ module dsy_fcov (
         part_quota[part] = apb_pwdata[23:0];
       end
     end
-  endtask
+  endfunction
 
   // Commit records, after the port events of the same edge
-  always @(negedge clk) begin
+  always @(negedge clk) drain_records();
+
+  function automatic void drain_records();
     while (cs_q.size() > 0) begin
       rec_t rec = cs_q.pop_front();
       if (!dsy_tb_pkg::in_reset) record(rec);
     end
-  end
+  endfunction
 
   function automatic int classify(rec_t rec, output client_info_t info, output bit have_info,
                                   output wb_msg_t msg);
