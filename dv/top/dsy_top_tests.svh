@@ -1135,6 +1135,7 @@ endtask
 `include "tests_host.svh"
 `include "tests_cover.svh"
 `include "tests_errors.svh"
+`include "tests_fcov.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
