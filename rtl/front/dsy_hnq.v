@@ -48,7 +48,8 @@ module dsy_hnq (
     ev_hseq_valid,
     ev_hseq_next,
     ms_part_avail,
-    wb_part_avail
+    wb_part_avail,
+    rcl_room
 );
 
   parameter CAPACITY_KIB = 1024;
@@ -153,6 +154,7 @@ module dsy_hnq (
   input [HSEQ_W-1:0] ev_hseq_next;
   input [MAX_PARTS-1:0] ms_part_avail;
   input [MAX_PARTS-1:0] wb_part_avail;
+  input rcl_room;
 
   // Inclusive prefix OR, log depth
   function [DEPTH-1:0] prefix_or;
@@ -211,6 +213,7 @@ module dsy_hnq (
   reg [DIR_SET_W-1:0] hnq_ev_rcl_set_q;
   reg hnq_ev_hseq_valid_q;
   reg [HSEQ_W-1:0] hnq_ev_hseq_next_q;
+  reg hnq_rcl_room_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,6 +234,7 @@ module dsy_hnq (
       hnq_ev_rcl_set_q <= {DIR_SET_W{1'b0}};
       hnq_ev_hseq_valid_q <= 1'b0;
       hnq_ev_hseq_next_q <= {HSEQ_W{1'b0}};
+      hnq_rcl_room_q <= 1'b0;
     end else begin
       hnq_cm_valid_q <= cmt_valid;
       hnq_cm_cls_q <= cmt_cls;
@@ -249,13 +253,25 @@ module dsy_hnq (
       hnq_ev_rcl_set_q <= ev_rcl_done_line[DIR_SET_W-1:0];
       hnq_ev_hseq_valid_q <= ev_hseq_valid;
       hnq_ev_hseq_next_q <= ev_hseq_next;
+      hnq_rcl_room_q <= rcl_room;
     end
   end
 
   // Way waiters: the partitions whose mask holds the freed way, and the partitions whose
   // mask changed. A mask change wakes every way waiter of its partition, because the new
-  // mask may hold a way that no MSHR will ever free.
+  // mask may hold a way that no MSHR will ever free. A free wakes one waiter, and the way
+  // is passed on (below) when that waiter leaves without parking on WAIT_WAY again.
+  reg [WAY_W-1:0] hnq_ev_msf_way_q;
+  reg hnq_pass_valid_q;
+  reg [SET_W-1:0] hnq_pass_set_q;
+  reg [WAY_W-1:0] hnq_pass_way_q;
+  reg [MAX_PARTS-1:0] hnq_pass_parts_q;
+  wire hnq_pass_go;
+  wire [SET_W-1:0] hnq_pass_set;
+  wire [WAY_W-1:0] hnq_pass_way;
+
   reg [MAX_PARTS-1:0] hnq_free_parts;
+  reg [MAX_PARTS-1:0] hnq_pass_parts;
   reg [MAX_PARTS-1:0] hnq_mask_chg;
   always @(*) begin : way_parts
     integer p;
@@ -263,6 +279,7 @@ module dsy_hnq (
     for (p = 0; p < MAX_PARTS; p = p + 1) begin
       ways = cfg_way_mask[p*NUM_WAYS+:NUM_WAYS];
       hnq_free_parts[p] = ways[ev_ms_free_way];
+      hnq_pass_parts[p] = ways[hnq_pass_way];
       hnq_mask_chg[p] = ways != hnq_way_mask_q[p*NUM_WAYS+:NUM_WAYS];
     end
   end
@@ -270,12 +287,22 @@ module dsy_hnq (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hnq_ev_msf_parts_q <= {MAX_PARTS{1'b0}};
+      hnq_ev_msf_way_q <= {WAY_W{1'b0}};
       hnq_way_mask_q <= {MAX_PARTS * NUM_WAYS{1'b0}};
       hnq_mask_chg_q <= {MAX_PARTS{1'b0}};
+      hnq_pass_valid_q <= 1'b0;
+      hnq_pass_set_q <= {SET_W{1'b0}};
+      hnq_pass_way_q <= {WAY_W{1'b0}};
+      hnq_pass_parts_q <= {MAX_PARTS{1'b0}};
     end else begin
       hnq_ev_msf_parts_q <= hnq_free_parts;
+      hnq_ev_msf_way_q <= ev_ms_free_way;
       hnq_way_mask_q <= cfg_way_mask;
       hnq_mask_chg_q <= hnq_mask_chg;
+      hnq_pass_valid_q <= hnq_pass_go;
+      hnq_pass_set_q <= hnq_pass_set;
+      hnq_pass_way_q <= hnq_pass_way;
+      hnq_pass_parts_q <= hnq_pass_parts;
     end
   end
 
@@ -298,6 +325,9 @@ module dsy_hnq (
   reg [1:0] hnq_fetch_q[0:DEPTH-1];
   reg [DEPTH-1:0] hnq_ferr_q;
   reg [DEPTH-1:0] hnq_pool_q;
+  // Woken for a freed way, and which way
+  reg [DEPTH-1:0] hnq_wkh_q;
+  reg [WAY_W-1:0] hnq_wkway_q[0:DEPTH-1];
   reg [ID_W-1:0] hnq_id_q[0:DEPTH-1];
   // The line field is one vector so that synthesis keeps it as flops; as an array
   // it would be inferred as a memory over the platform's limit
@@ -359,6 +389,7 @@ module dsy_hnq (
   wire [DEPTH-1:0] pos_issued;
   wire [DEPTH-1:0] pos_wait_ms;
   wire [DEPTH-1:0] pos_wait_wb;
+  wire [DEPTH-1:0] pos_wait_rcl;
   wire [DEPTH-1:0] pos_part_oh[0:MAX_PARTS-1];
   wire [MAX_PARTS*DEPTH-1:0] pos_part_flat;
   wire [DEPTH*ID_W-1:0] pos_id_flat;
@@ -380,6 +411,8 @@ module dsy_hnq (
           (hnq_reason_q[gk] == WAIT_MSHR_RES) && pos_cred[gk];
       assign pos_wait_wb[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
           (hnq_reason_q[gk] == WAIT_WBB_RES) && pos_cred[gk];
+      assign pos_wait_rcl[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
+          (hnq_reason_q[gk] == WAIT_RCL_FULL) && pos_cred[gk];
     end
     for (gp = 0; gp < MAX_PARTS; gp = gp + 1) begin : g_part_oh
       for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_pos
@@ -479,6 +512,7 @@ module dsy_hnq (
 
   wire [DEPTH-1:0] hnq_ms_wake_oh;
   wire [DEPTH-1:0] hnq_wb_wake_oh;
+  wire [DEPTH-1:0] hnq_rcl_wake_oh;
 
   dsy_hnq_wake #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -516,6 +550,70 @@ module dsy_hnq (
       .wake_oh(hnq_wb_wake_oh)
   );
 
+  // Room for a new recall is one resource for all partitions, so one waiter is woken at a
+  // time. A woken waiter that finds the room taken parks again and waits for the level.
+  dsy_hnq_wake #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .HNQ_DEPTH(HNQ_DEPTH),
+      .SHARED(1)
+  ) u_wake_rcl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wait_vec(pos_wait_rcl),
+      .part_oh(pos_part_flat),
+      .pos_id(pos_id_flat),
+      .avail({MAX_PARTS{hnq_rcl_room_q}}),
+      .cm_queue(hnq_cm_queue),
+      .cm_idx(hnq_cm_idx_q),
+      .wake_oh(hnq_rcl_wake_oh)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Way wake-ups
+
+  // Candidates are the way waiters of the set whose partition holds the way, parked or
+  // being sent back now. The free and the pass each wake the oldest, never the same one.
+  wire [DEPTH-1:0] pos_way_free;
+  wire [DEPTH-1:0] pos_way_pass;
+  generate
+    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_way_cand
+      wire [SET_W-1:0] entry_set = hnq_line_q[gk*LINE_W+:SET_W];
+      wire waiter = ((hnq_st_q[gk] == ST_PARK) && (hnq_reason_q[gk] == WAIT_WAY)) ||
+          (pos_sback[gk] && (hnq_cm_reason_q == WAIT_WAY));
+      assign pos_way_free[gk] = hnq_vld_q[gk] && waiter && hnq_ev_msf_valid_q &&
+          hnq_ev_msf_parts_q[hnq_part_q[gk]] && (hnq_ev_msf_set_q == entry_set);
+      assign pos_way_pass[gk] = hnq_vld_q[gk] && waiter && hnq_pass_valid_q &&
+          hnq_pass_parts_q[hnq_part_q[gk]] && (hnq_pass_set_q == entry_set);
+    end
+  endgenerate
+
+  wire [DEPTH-1:0] hnq_way_free_oh = first_one(pos_way_free);
+  wire [DEPTH-1:0] hnq_way_pass_oh = first_one(pos_way_pass & ~hnq_way_free_oh);
+  wire [DEPTH-1:0] hnq_way_wake_oh = hnq_way_free_oh | hnq_way_pass_oh;
+
+  // A woken way waiter that commits, or goes back for any reason but WAIT_WAY, may have
+  // left the way free, so the way is passed to the next waiter. WAIT_WAY again means
+  // every way of its mask, the freed one too, is held by an MSHR whose free will come.
+  wire [DEPTH-1:0] hnq_pass_oh = hnq_wkh_q &
+      (pos_free | (pos_sback & {DEPTH{hnq_cm_reason_q != WAIT_WAY}}));
+  reg [SET_W-1:0] hnq_pass_set_or;
+  reg [WAY_W-1:0] hnq_pass_way_or;
+  always @(*) begin : pass_gather
+    integer i;
+    hnq_pass_set_or = {SET_W{1'b0}};
+    hnq_pass_way_or = {WAY_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hnq_pass_set_or = hnq_pass_set_or | ({SET_W{hnq_pass_oh[i]}} & hnq_line_q[i*LINE_W+:SET_W]);
+      hnq_pass_way_or = hnq_pass_way_or | ({WAY_W{hnq_pass_oh[i]}} & hnq_wkway_q[i]);
+    end
+  end
+  assign hnq_pass_go  = |hnq_pass_oh;
+  assign hnq_pass_set = hnq_pass_set_or;
+  assign hnq_pass_way = hnq_pass_way_or;
+
   // ---------------------------------------------------------------------------
   // Per-position update, shift and load
 
@@ -533,6 +631,8 @@ module dsy_hnq (
   wire [1:0] upd_fetch[0:DEPTH];
   wire [DEPTH:0] upd_ferr;
   wire [DEPTH:0] upd_pool;
+  wire [DEPTH:0] upd_wkh;
+  wire [WAY_W-1:0] upd_wkway[0:DEPTH];
   wire [DEPTH-1:0] pos_pool_enter;
   wire hnq_pool_room;
 
@@ -552,8 +652,7 @@ module dsy_hnq (
           (hnq_reason_q[gk] == WAIT_MSHR) && (|(hnq_ev_msf_err_q & hnq_fetch_q[gk]));
       wire fetch_failed_sback = ms_sback && (hnq_cm_reason_q == WAIT_MSHR) &&
           (|(hnq_ev_msf_err_q & hnq_cm_fetch_q));
-      wire set_free = (hnq_ev_msf_valid_q && hnq_ev_msf_parts_q[hnq_part_q[gk]] &&
-          (hnq_ev_msf_set_q == hnq_line_q[gk*LINE_W+:SET_W])) || hnq_mask_chg_q[hnq_part_q[gk]];
+      wire way_wake = hnq_way_wake_oh[gk] || hnq_mask_chg_q[hnq_part_q[gk]];
 
       reg park_event;
       reg sback_ready;
@@ -565,7 +664,8 @@ module dsy_hnq (
           WAIT_HSEQ: park_event = seq_hit;
           WAIT_MSHR_RES: park_event = hnq_ms_wake_oh[gk];
           WAIT_WBB_RES: park_event = hnq_wb_wake_oh[gk];
-          WAIT_WAY: park_event = set_free;
+          WAIT_WAY: park_event = way_wake;
+          WAIT_RCL_FULL: park_event = hnq_rcl_wake_oh[gk];
           default: park_event = 1'b1;
         endcase
         case (hnq_cm_reason_q)
@@ -575,7 +675,8 @@ module dsy_hnq (
           WAIT_HSEQ: sback_ready = seq_hit;
           WAIT_MSHR_RES: sback_ready = 1'b0;
           WAIT_WBB_RES: sback_ready = 1'b0;
-          WAIT_WAY: sback_ready = set_free;
+          WAIT_WAY: sback_ready = way_wake;
+          WAIT_RCL_FULL: sback_ready = 1'b0;
           default: sback_ready = 1'b1;
         endcase
       end
@@ -596,11 +697,18 @@ module dsy_hnq (
       assign upd_fetch[gk] = pos_sback[gk] ? hnq_cm_fetch_q : hnq_fetch_q[gk];
       assign upd_ferr[gk] = hnq_ferr_q[gk] || (pos_sback[gk] ? fetch_failed_sback : fetch_failed_park);
 
-      // A recall waiter leaves its partition's quota for the pool, and stays there until it
-      // leaves the queue so that the quota count only grows by admission
-      assign pos_pool_enter[gk] = pos_sback[gk] && (hnq_cm_reason_q == WAIT_RECALL) &&
+      // A recall waiter, or a waiter for recall room, leaves its partition's quota for the
+      // pool, and stays there until it leaves the queue so that the quota count only grows
+      // by admission
+      assign pos_pool_enter[gk] = pos_sback[gk] &&
+          ((hnq_cm_reason_q == WAIT_RECALL) || (hnq_cm_reason_q == WAIT_RCL_FULL)) &&
           !sback_ready && !hnq_pool_q[gk] && hnq_pool_room;
       assign upd_pool[gk] = hnq_pool_q[gk] || pos_pool_enter[gk];
+
+      assign upd_wkh[gk] = hnq_way_wake_oh[gk] ||
+          (hnq_wkh_q[gk] && !pos_free[gk] && !pos_sback[gk]);
+      assign upd_wkway[gk] = hnq_way_free_oh[gk] ? hnq_ev_msf_way_q :
+          hnq_way_pass_oh[gk] ? hnq_pass_way_q : hnq_wkway_q[gk];
     end
   endgenerate
 
@@ -615,6 +723,8 @@ module dsy_hnq (
   assign upd_fetch[DEPTH] = 2'b00;
   assign upd_ferr[DEPTH] = 1'b0;
   assign upd_pool[DEPTH] = 1'b0;
+  assign upd_wkh[DEPTH] = 1'b0;
+  assign upd_wkway[DEPTH] = {WAY_W{1'b0}};
 
   // Control state
   always @(posedge clk or negedge rst_n) begin : ctrl_seq
@@ -626,6 +736,7 @@ module dsy_hnq (
       hnq_retry_q <= {DEPTH{1'b0}};
       hnq_ferr_q <= {DEPTH{1'b0}};
       hnq_pool_q <= {DEPTH{1'b0}};
+      hnq_wkh_q <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         hnq_fetch_q[i] <= 2'b00;
         hnq_st_q[i] <= ST_READY;
@@ -645,6 +756,7 @@ module dsy_hnq (
           hnq_fetch_q[i] <= 2'b00;
           hnq_ferr_q[i] <= 1'b0;
           hnq_pool_q[i] <= 1'b0;
+          hnq_wkh_q[i] <= 1'b0;
         end else if (hnq_shift[i]) begin
           hnq_vld_q[i] <= upd_vld[i+1];
           hnq_st_q[i] <= upd_st[i+1];
@@ -656,6 +768,7 @@ module dsy_hnq (
           hnq_fetch_q[i] <= upd_fetch[i+1];
           hnq_ferr_q[i] <= upd_ferr[i+1];
           hnq_pool_q[i] <= upd_pool[i+1];
+          hnq_wkh_q[i] <= upd_wkh[i+1];
         end else begin
           hnq_vld_q[i] <= upd_vld[i];
           hnq_st_q[i] <= upd_st[i];
@@ -667,6 +780,7 @@ module dsy_hnq (
           hnq_fetch_q[i] <= upd_fetch[i];
           hnq_ferr_q[i] <= upd_ferr[i];
           hnq_pool_q[i] <= upd_pool[i];
+          hnq_wkh_q[i] <= upd_wkh[i];
         end
       end
     end
@@ -685,8 +799,10 @@ module dsy_hnq (
         hnq_src_q[i] <= adm_src;
         hnq_hwr_q[i] <= adm_hwr;
         hnq_hseq_q[i] <= adm_hseq;
+        hnq_wkway_q[i] <= {WAY_W{1'b0}};
       end else if (hnq_shift[i] && (i < DEPTH - 1)) begin
         hnq_mshr_q[i] <= upd_mshr[i+1];
+        hnq_wkway_q[i] <= upd_wkway[i+1];
         hnq_pred_id_q[i] <= hnq_pred_id_q[i+1];
         hnq_id_q[i] <= hnq_id_q[i+1];
         hnq_line_q[i*LINE_W+:LINE_W] <= hnq_line_q[(i+1)*LINE_W+:LINE_W];
@@ -695,7 +811,8 @@ module dsy_hnq (
         hnq_hwr_q[i] <= hnq_hwr_q[i+1];
         hnq_hseq_q[i] <= hnq_hseq_q[i+1];
       end else if (!hnq_shift[i]) begin
-        hnq_mshr_q[i] <= upd_mshr[i];
+        hnq_mshr_q[i]  <= upd_mshr[i];
+        hnq_wkway_q[i] <= upd_wkway[i];
       end
     end
   end

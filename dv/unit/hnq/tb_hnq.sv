@@ -70,6 +70,7 @@ module tb_hnq;
   logic [HSEQ_W-1:0] ev_hseq_next;
   logic [MAX_PARTS-1:0] ms_part_avail;
   logic [MAX_PARTS-1:0] wb_part_avail;
+  logic rcl_room;
 
   dsy_hnq #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -122,7 +123,8 @@ module tb_hnq;
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail)
+      .wb_part_avail(wb_part_avail),
+      .rcl_room(rcl_room)
   );
 
   // ---------------------------------------------------------------------------
@@ -138,7 +140,8 @@ module tb_hnq;
   int mnt_pct;
   int lat_spread;  // extra commit delay, kept in order
   // Outcome weights of a queue commit
-  int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres, w_way;
+  int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres, w_way, w_rclf;
+  int rcl_mode;  // recall room: 0 always, 1 short gaps, 2 long phases without room
   int ev_near_pct;  // events scheduled 0 to 3 cycles after their send-back
   int credit_cap;
   int drain_pct;
@@ -159,6 +162,7 @@ module tb_hnq;
   bit random_masks;  // a random way mask per partition instead of all ways
   int decoy_pct;  // frees in a way waiter's set, mostly of ways its partition lacks
   int mask_chg_pm;  // way-mask changes per thousand cycles
+  bit one_set;  // every line in one set, and at most one way free pending in it
 
   // ---------------------------------------------------------------------------
   // Model of the queue
@@ -182,6 +186,8 @@ module tb_hnq;
     bit wake_ok;
     longint pred_done_cyc;
     bit woken_res;
+    bit woken_rcl;
+    bit way_woken;
     int fetch;
     bit ferr;
   endclass
@@ -239,7 +245,7 @@ module tb_hnq;
   longint window_cycles;
   longint window_issues;
   int ev_offset_hits[4];
-  int wait_seen[8];
+  int wait_seen[16];
   int dr3_woken_success;
   int starved_done;
   int others_done;
@@ -300,6 +306,9 @@ module tb_hnq;
     w_msres = 5;
     w_wbres = 5;
     w_way = 0;
+    w_rclf = 0;
+    rcl_mode = 0;
+    one_set = 0;
     ev_near_pct = 50;
     credit_cap = 8;
     drain_pct = 60;
@@ -380,6 +389,41 @@ module tb_hnq;
         mnt_pct = 3;
         lat_spread = 2;
         w_way = 5;
+        w_rclf = 3;
+        rcl_mode = 1;
+      end
+      "way_one": begin
+        n_ops = 3000;
+        n_parts_used = 2;
+        n_lines = 16;
+        one_set = 1;
+        w_done = 35;
+        w_none = 5;
+        w_mshr = 5;
+        w_wb = 0;
+        w_rcl = 0;
+        w_msres = 0;
+        w_wbres = 0;
+        w_way = 55;
+        ev_near_pct = 10;
+        avail_mode = 0;
+      end
+      "rcl_full": begin
+        n_ops = 3000;
+        n_parts_used = 4;
+        w_done = 40;
+        w_none = 0;
+        w_mshr = 0;
+        w_wb = 0;
+        w_rcl = 10;
+        w_msres = 0;
+        w_wbres = 0;
+        w_rclf = 50;
+        rcl_mode = 2;
+        avail_mode = 0;
+        credit_cap = 32;
+        drain_pct = 100;
+        msrsv_pct = 0;
       end
       "same_line": begin
         n_ops = 2500;
@@ -586,6 +630,22 @@ module tb_hnq;
       r.woken_res = 0;
     end
 
+    r.way_woken = (r.state == M_PARKED && r.reason == WAIT_WAY);
+    if (r.way_woken) way_woken_issues++;
+
+    // One woken recall-room waiter at a time over all partitions
+    if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
+      foreach (ops[s]) begin
+        if (s != serial && ops[s].woken_rcl && ops[s].state == M_FLIGHT)
+          fail($sformatf("recall-room waiters %0d and %0d woken together", s, serial));
+      end
+      r.woken_rcl = 1;
+      rcl_woken_issues++;
+      rcl_stall = 0;
+    end else begin
+      r.woken_rcl = 0;
+    end
+
     // Oldest ready first within the partition, where the model can tell
     if (check_oldest) begin
       foreach (ops[s]) begin
@@ -694,11 +754,13 @@ module tb_hnq;
     // Events driven in this cycle
     if (ev_ms_free_valid) model_event(WAIT_MSHR, longint'(ev_ms_free_idx));
     if (ev_ms_free_valid) model_event(WAIT_WAY, longint'(ev_ms_free_set));
+    if (ev_ms_free_valid) way_frees++;
     if (ev_wb_done_valid) model_event(WAIT_WB, longint'(ev_wb_done_line));
     if (ev_rcl_done_valid) model_event(WAIT_RECALL, longint'(ev_rcl_done_line));
     if (ev_hseq_valid) model_event(WAIT_HSEQ, longint'(ev_hseq_next));
     model_mask_change();
     if (res_parked > 0) model_avail();
+    model_rcl_room();
 
     // Admission
     if (adm_valid) model_admit();
@@ -773,6 +835,7 @@ module tb_hnq;
           void'(host_live.pop_front());
         end
         if (r.woken_res && cmt_done) dr3_woken_success++;
+        if (r.way_woken) way_pass(r);
         if (starve_src >= 0 && cyc >= starve_from + 100 && cyc < starve_to) begin
           if (r.src == starve_src) starved_done++;
           else others_done++;
@@ -789,7 +852,18 @@ module tb_hnq;
         r.park_cyc = cyc;
         r.wake_ok = (cmt_reason == WAIT_NONE);
         r.woken_res = 0;
+        r.woken_rcl = 0;
         if (cmt_reason == WAIT_MSHR_RES || cmt_reason == WAIT_WBB_RES) res_parked++;
+        if (cmt_reason == WAIT_WAY && r.way_woken) way_reparks++;
+        if (cmt_reason == WAIT_WAY && way_pass_cyc.exists(r.line % NUM_SETS) &&
+            way_pass_cyc[r.line%NUM_SETS] >= cyc - 1)
+          r.wake_ok = 1;
+        if (cmt_reason != WAIT_WAY && r.way_woken) way_pass(r);
+        if (cmt_reason == WAIT_WAY) begin
+          int n = 0;
+          foreach (ops[s]) if (ops[s].state == M_PARKED && ops[s].reason == WAIT_WAY) n++;
+          if (n > way_parked_max) way_parked_max = n;
+        end
         wait_seen[cmt_reason]++;
       end
     end
@@ -853,6 +927,45 @@ module tb_hnq;
     do w = urand(NUM_WAYS); while (!m[w]);
     return w;
   endfunction
+
+  // Recall room is a level: every recall-room waiter may go once room has been seen. A
+  // waiter parked with room seen for a long time and no woken waiter issued means a lost
+  // wake-up.
+  int rcl_woken_issues;
+  longint rcl_stall;
+  task automatic model_rcl_room();
+    bit waiting = 0;
+    foreach (ops[s]) begin
+      OpRec r = ops[s];
+      if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
+        waiting = 1;
+        if (rcl_room) r.wake_ok = 1;
+      end
+    end
+    if (waiting && rcl_room) rcl_stall++;
+    else rcl_stall = 0;
+    if (rcl_stall > 400) fail("recall-room waiters parked for 400 cycles with room");
+  endtask
+
+  // A free wakes one way waiter, and a woken waiter that parks on WAIT_WAY again ends the
+  // wake-up, so such re-parks never outnumber the frees
+  int way_frees;
+  int way_woken_issues;
+  int way_reparks;
+  int way_parked_max;
+
+  // A woken way waiter that leaves without parking on WAIT_WAY again passes its way on. The
+  // queue applies the pass a cycle after the commit, so it also reaches a waiter sent back
+  // in the next cycle.
+  longint way_pass_cyc[longint];
+  task automatic way_pass(OpRec w);
+    way_pass_cyc[w.line % NUM_SETS] = cyc;
+    foreach (ops[s]) begin
+      OpRec r = ops[s];
+      if (r.state == M_PARKED && r.reason == WAIT_WAY && (r.line % NUM_SETS) == (w.line % NUM_SETS))
+        r.wake_ok = 1;
+    end
+  endtask
 
   int res_parked;
   task automatic model_avail();
@@ -950,11 +1063,14 @@ module tb_hnq;
         cmt_mshr   <= '0;
         return;
       end
-      total = w_done + w_none + w_mshr + w_wb + w_rcl + w_msres + w_wbres + w_way;
+      total = w_done + w_none + w_mshr + w_wb + w_rcl + w_msres + w_wbres + w_way + w_rclf;
       pick  = urand(total);
       // A resource waiter that was woken mostly succeeds, sometimes without the resource
       if (r.retried && (r.reason == WAIT_MSHR_RES || r.reason == WAIT_WBB_RES) && chance(70))
         pick = 0;
+      // A woken recall-room waiter needs its recall again
+      if (r.retried && r.reason == WAIT_RCL_FULL && chance(80))
+        pick = w_done + w_none + w_mshr + w_wb + w_rcl + w_way;
       if (pick < w_done) begin
         commit_done(r, t);
         return;
@@ -1004,8 +1120,13 @@ module tb_hnq;
       if (pick < w_way) begin
         // An idle MSHR above the ones used for WAIT_MSHR frees with the op's set
         int m = -1;
+        bit pending = 0;
+        for (int k = 16; k < 32; k++) if (mshr_busy_until.exists(k)) pending = 1;
         for (int k = 16; k < 32 && m < 0; k++) if (!mshr_busy_until.exists(k)) m = k;
-        if (m >= 0) begin
+        if (one_set && pending) begin
+          // The set's one pending free will wake a waiter
+          cmt_reason <= WAIT_WAY;
+        end else if (m >= 0) begin
           mshr_busy_until[m] = 1;
           free_set[m] = r.line % NUM_SETS;
           free_way[m] = way_in(way_mask[r.part]);
@@ -1018,6 +1139,18 @@ module tb_hnq;
         return;
       end
       pick -= w_way;
+      if (pick < w_rclf) begin
+        // Needs a new recall: parks without room, and a retry with room takes it
+        if (!rcl_room) begin
+          cmt_reason <= WAIT_RCL_FULL;
+          release_credit(r.src);
+        end else begin
+          commit_done(r, t);
+          if (rcl_mode != 0 && chance(30)) rcl_low_until = t + 5 + urand(40);
+        end
+        return;
+      end
+      pick -= w_rclf;
       if (pick < w_msres) begin
         if (ms_part_avail[r.part]) begin
           // The miss takes the partition's last MSHR
@@ -1220,7 +1353,17 @@ module tb_hnq;
     end
     ms_part_avail <= ms;
     wb_part_avail <= wb;
+    case (rcl_mode)
+      0: rcl_room <= 1'b1;
+      1: begin
+        rcl_room <= (admitted >= n_ops) || (t >= rcl_low_until);
+        if (admitted < n_ops && chance(1)) rcl_low_until = t + urand(40);
+      end
+      default: rcl_room <= (admitted >= n_ops) || (((t / 600) % 2) == 1 && t >= rcl_low_until);
+    endcase
   endtask
+
+  longint rcl_low_until;
 
   // Ports drain their responses, and the MSHR file takes credit now and then
   task automatic drive_credit(longint t);
@@ -1331,6 +1474,8 @@ module tb_hnq;
       ms_low_until[p]   = 0;
       wb_low_until[p]   = 0;
     end
+    rcl_low_until = 0;
+    rcl_stall = 0;
   endtask
 
   task automatic reset_in_traffic();
@@ -1422,6 +1567,7 @@ module tb_hnq;
     if (n_parts_used > NUM_PARTS) n_parts_used = NUM_PARTS;
     line_pool = new[n_lines];
     foreach (line_pool[k]) line_pool[k] = {$urandom, $urandom} & ((64'd1 << LINE_W) - 1);
+    if (one_set) foreach (line_pool[k]) line_pool[k] = (line_pool[k] << SET_W) | 5;
     for (int p = 0; p < MAX_PARTS; p++) begin
       cfg_ing_weight[p*WEIGHT_W+:WEIGHT_W] = WEIGHT_W'(weights[p]);
       ms_low_until[p] = 0;
@@ -1468,6 +1614,8 @@ module tb_hnq;
     ev_hseq_next = '0;
     ms_part_avail = '1;
     wb_part_avail = '1;
+    rcl_room = 1'b1;
+    rcl_low_until = 0;
     for (int s = 0; s < NUM_SRCS; s++)
     rsp_credit[s*RSP_CREDIT_W+:RSP_CREDIT_W] = RSP_CREDIT_W'(cap[s]);
     cyc = 0;
@@ -1499,6 +1647,15 @@ module tb_hnq;
              wait_seen[WAIT_NONE], wait_seen[WAIT_MSHR], wait_seen[WAIT_RECALL], wait_seen[WAIT_WB],
              wait_seen[WAIT_HSEQ], wait_seen[WAIT_MSHR_RES], wait_seen[WAIT_WBB_RES],
              wait_seen[WAIT_WAY]);
+    $display("recall-room waits %0d, woken issues %0d", wait_seen[WAIT_RCL_FULL], rcl_woken_issues);
+    $display("way frees %0d, woken way waiters issued %0d, parked again on WAIT_WAY %0d, most parked %0d",
+             way_frees, way_woken_issues, way_reparks, way_parked_max);
+    if (one_set) begin
+      if (way_reparks > way_frees) fail("more way waiters parked again than ways were freed");
+      if (way_parked_max < 4 || way_reparks < 100) fail("way_one: too few waiters to measure");
+    end
+    if (w_rclf > 0 && (wait_seen[WAIT_RCL_FULL] == 0 || rcl_woken_issues == 0))
+      fail("no recall-room wait was parked and woken");
     $display("event offsets after send-back: +0 %0d, +1 %0d, +2 %0d, +3 %0d", ev_offset_hits[0],
              ev_offset_hits[1], ev_offset_hits[2], ev_offset_hits[3]);
     $display("woken resource waiters that committed: %0d", dr3_woken_success);
