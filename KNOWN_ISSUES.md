@@ -17,7 +17,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `rtl/data/dsy_data_bank_scrub.v:98`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
 - `rtl/miss/dsy_wbb.v:381`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
-- The covergroups have not yet counted a bin in a finished simulation. top/fcov_maint_states and top/fcov_dir_access have not been run, and the cost of sampling on top/fair_share (with and without +fcov_off) has not been measured. The bins listed below as unreachable were found from the specification, not from a run.
+- The covergroups have been measured on the small build only, compiled at -O0, over top/fcov_dir_access, top/fcov_maint_states and the top_small lines of the test list. top/fcov_maint_states and top/fcov_dir_access passed there (122 s and 17 s of wall time on a loaded machine) and have not been run on the default build they are listed for. The cost of sampling on top/fair_share (with and without +fcov_off) has not been measured. On the small build top/random_mix@21 took 136 s of wall time with sampling and 106 s with +fcov_off, on a loaded machine and beside other runs, so the figure is rough. The bins listed below as unreachable were found from the specification, not from a run.
 - Functional coverage bins that no test can reach, each named in backquotes so that `make coverage` accepts them as missed:
   - Only reads commit as MISS. An atomic or host request that fetches is recorded as a send-back, so `cg_operation.x_op_result.write_*_x_miss`, `cg_operation.x_op_result.write_*_x_merge`, `cg_operation.x_op_result.atomic_x_miss`, `cg_operation.x_op_result.atomic_x_merge`, `cg_operation.x_op_result.ce_write_x_miss`, `cg_operation.x_op_result.ce_write_x_merge`, `cg_operation.x_op_result.hio_write_x_miss`, `cg_operation.x_op_result.hio_write_x_merge`, `cg_operation.x_op_result.host_r?_x_miss`, `cg_operation.x_op_result.host_r?_x_merge`, `cg_operation.x_op_result.wb_*_x_miss`, `cg_operation.x_op_result.wb_*_x_merge`, `cg_operation.x_op_result.maint_x_miss` and `cg_operation.x_op_result.maint_x_merge` stay empty.
   - The specification gives host requests, write-back channel messages and maintenance steps no ERROR outcome (`cg_operation.x_op_result.host_r?_x_error`, `cg_operation.x_op_result.wb_*_x_error`, `cg_operation.x_op_result.maint_x_error`).
