@@ -995,7 +995,7 @@ task automatic t_config_under_traffic();
         end
         1:
         reg_write(reg_part(p, 2), {
-                  8'b0, 8'($urandom % 4), 8'($urandom % (NUM_MSHRS / 2 + 1)), 8'(1 + $urandom % 32)
+                  8'b0, 8'(p == 0 ? 1 + $urandom % 3 : $urandom % 4), 8'($urandom % (NUM_MSHRS / 2 + 1)), 8'(1 + $urandom % 32)
                   });
         default: reg_write(reg_part(p, 3), {16'b0, 8'(1 + $urandom % 255), 8'(1 + $urandom % 255)});
       endcase

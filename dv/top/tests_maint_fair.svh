@@ -480,8 +480,8 @@ task automatic t_part_quota_churn();
     wait_cycles(300 + $urandom % 700);
     case (round % 4)
       0: begin
-        // Every quota to its least, held, then back
-        reg_write(reg_part(p, 2), {8'b0, 8'd0, 8'd0, 8'd1});
+        // Every quota to its least, held, then back. Partition 0 keeps one write-back entry.
+        reg_write(reg_part(p, 2), {8'b0, 8'(p == 0), 8'd0, 8'd1});
         wait_cycles(800);
         reg_write(reg_part(p, 2), {8'b0, 8'(16 / NUM_PARTS > 0 ? 16 / NUM_PARTS : 1), 8'(
                   NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
@@ -490,8 +490,8 @@ task automatic t_part_quota_churn();
                    1 + $urandom % 32)});
       2: reg_write(reg_part(p, 3), {16'b0, 8'(1 + $urandom % 255), 8'(1 + $urandom % 255)});
       default: begin
-        // The write-back quota at zero while the partition evicts dirty lines
-        reg_write(reg_part(p, 2), {8'b0, 8'd0, 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
+        // The write-back quota at its least while the partition evicts dirty lines
+        reg_write(reg_part(p, 2), {8'b0, 8'(p == 0), 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
         wait_cycles(1500);
         reg_write(reg_part(p, 2), {8'b0, 8'd2, 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
       end

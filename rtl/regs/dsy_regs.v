@@ -212,6 +212,7 @@ module dsy_regs (
   endfunction
 
   // APB decode
+  reg reg_slverr_q;
   wire reg_setup = apb_psel & ~apb_penable;
   wire reg_write = apb_psel & apb_penable & apb_pwrite;
   wire [3:0] reg_page = apb_paddr[11:8];
@@ -224,7 +225,13 @@ module dsy_regs (
   wire reg_stat_hit = reg_aligned & (reg_page == PAGE_STAT) & ({1'b0, reg_stat_part} < PARTS_BUILT) &
       (reg_stat_field < STATS_BUILT);
   wire reg_wr_global = reg_write & reg_aligned & (apb_paddr[11:8] == 4'h0);
-  wire reg_wr_part = reg_write & reg_part_hit;
+  wire reg_wr_part = reg_write & reg_part_hit & ~reg_slverr_q;
+
+  // Partition 0 holds the host's write-back data, so a write that would leave it with no
+  // way or no write-back entry is refused with PSLVERR and changes nothing
+  wire reg_part0_refuse = apb_pwrite & reg_part_hit & (reg_part == 3'd0) &
+      (((reg_part_field == PART_WAY_MASK) & ~|apb_pwdata[NUM_WAYS-1:0]) |
+      ((reg_part_field == PART_QUOTA) & ~|apb_pwdata[16+:QUOTA_W]));
   wire reg_wr_err_clear = reg_wr_global & (apb_paddr == REG_ERR_CTRL) & apb_pwdata[0];
   wire reg_wr_stat_clear = reg_wr_global & (apb_paddr == REG_STAT_CTRL) & apb_pwdata[0];
 
@@ -560,14 +567,13 @@ module dsy_regs (
   end
 
   reg [31:0] reg_prdata_q;
-  reg reg_slverr_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reg_prdata_q <= 32'd0;
       reg_slverr_q <= 1'b0;
     end else if (reg_setup) begin
       reg_prdata_q <= (reg_rd_hit && !apb_pwrite) ? reg_rd_data : 32'd0;
-      reg_slverr_q <= ~reg_rd_hit;
+      reg_slverr_q <= ~reg_rd_hit | reg_part0_refuse;
     end
   end
 

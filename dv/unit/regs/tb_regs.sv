@@ -252,9 +252,16 @@ module tb_regs;
     endcase
   endfunction
 
+  // Partition 0 must keep a way and a write-back entry
+  function automatic bit part0_refused(int unsigned addr, int unsigned data);
+    if (addr == 'h104) return (data & way_all()) == 0;
+    if (addr == 'h108) return data[23:16] == 0;
+    return 0;
+  endfunction
+
   task automatic model_write(int unsigned addr, int unsigned data);
     int p;
-    if (addr[1:0] != 0) return;
+    if (addr[1:0] != 0 || part0_refused(addr, data)) return;
     if (addr >= 'h100 && addr < 'h180) begin
       p = (addr - 'h100) / 16;
       if (p >= NUM_PARTS) return;
@@ -308,7 +315,10 @@ module tb_regs;
 
       if (psel && !penable) begin
         expect_data = pwrite ? 0 : model_read(paddr, expect_err);
-        if (pwrite) void'(model_read(paddr, expect_err));
+        if (pwrite) begin
+          void'(model_read(paddr, expect_err));
+          if (part0_refused(paddr, pwdata)) expect_err = 1;
+        end
       end
 
       stat_clear = psel && penable && pwrite && paddr == 'h050 && pwdata[0];
@@ -383,7 +393,8 @@ module tb_regs;
       bit wr;
       bit ways;
       wr = psel && penable && pwrite && paddr[1:0] == 0;
-      ways = wr && paddr >= 'h100 && paddr < 'h100 + 16 * NUM_PARTS && paddr[3:2] == 1;
+      ways = wr && paddr >= 'h100 && paddr < 'h100 + 16 * NUM_PARTS && paddr[3:2] == 1 &&
+          !part0_refused(paddr, pwdata);
       if (mnt_cmd_wr !== (wr && paddr == 'h060)) $fatal(1, "mnt_cmd_wr %b", mnt_cmd_wr);
       if (mnt_cmd_wr && mnt_cmd_data !== pwdata) $fatal(1, "mnt_cmd_data %h", mnt_cmd_data);
       if (mnt_ways_wr !== ways) $fatal(1, "mnt_ways_wr %b at %h", mnt_ways_wr, paddr);
@@ -604,6 +615,32 @@ module tb_regs;
         @(negedge clk);
         rst_n = 1;
         apb_read('h104, 1);
+        read_all();
+      end
+
+      // Partition 0 refuses an empty way mask and a zero write-back quota, other
+      // partitions take both, and the other quota fields of partition 0 may be zero
+      "part0_floor": begin
+        events_on = 1;
+        apb_write('h104, 32'h0);
+        apb_write('h108, 32'h0000_0000);
+        apb_write('h108, 32'hff00_0000);
+        apb_write('h104, 32'h1);
+        apb_write('h104, way_all() + 1);
+        apb_write('h108, 32'h0001_0000);
+        apb_write('h108, 32'h0000_0000);
+        apb_write('h104, 32'h0);
+        if (NUM_PARTS > 1) begin
+          apb_write('h114, 32'h0);
+          apb_write('h118, 32'h0);
+        end
+        repeat (300) begin
+          automatic int unsigned a = 'h100 + 16 * $urandom_range(NUM_PARTS - 1) + 4 * $urandom_range(1, 2);
+          automatic int unsigned d = $urandom_range(1) ? $urandom & 32'h0000_ffff : $urandom & 32'hff00_ffff;
+          apb_write(a, d);
+          apb_read(a);
+        end
+        events_on = 0;
         read_all();
       end
 
