@@ -193,10 +193,11 @@ task automatic t_prog_recall_flood();
   restore_partitions();
 endtask
 
-// Hot-set writer: full-half writes to lines of one set, most of them allocating, so
-// some operation in flight may rewrite any way of the set
+// Hot-set writer: full-half writes that hit lines already in one set, so the set
+// is written in every cycle and some write in flight may rewrite each of its lines
 bit prog_hot_on;
 longint prog_hot_writes;
+int prog_hot_set = -1;
 
 task automatic prog_hot_feed(int port, int set, int nlines);
   fork
@@ -211,14 +212,33 @@ task automatic prog_hot_feed(int port, int set, int nlines);
   join_none
 endtask
 
+// Hot-set slots on the commit stream: client writes, and the steps of the walk
+longint prog_hot_write_slots;
+longint prog_hot_step_none;
+longint prog_hot_step_wbb;
+longint prog_hot_step_commits;
+
+always @(posedge clk)
+  if (!in_reset && prog_hot_set >= 0 &&
+      (u_dut.u_tag_pipe.cs_valid || u_dut.u_tag_pipe.cs_sb_valid) &&
+      int'(u_dut.u_tag_pipe.cs_line % SETS) == prog_hot_set) begin
+    if (int'(u_dut.u_tag_pipe.cs_src) < NUM_PORTS) prog_hot_write_slots++;
+    else if (int'(u_dut.u_tag_pipe.cs_src) == SRC_MAINT_TB && u_dut.u_tag_pipe.cs_rid[0] == 1'b0) begin
+      if (!u_dut.u_tag_pipe.cs_sb_valid) prog_hot_step_commits++;
+      else if (u_dut.u_tag_pipe.cs_sb_reason == WAIT_NONE) prog_hot_step_none++;
+      else if (u_dut.u_tag_pipe.cs_sb_reason == WAIT_WBB_RES) prog_hot_step_wbb++;
+    end
+  end
+
 // A whole-cache clean-invalidate while one set is written in every cycle
 task automatic t_prog_maint_hot_set();
   localparam int INTERVAL = 2;
-  localparam int HOT_LINES = 48;
-  localparam int REPEATS = 2;
+  localparam int HOLD_AFTER = 2;
+  int hot_lines = NUM_WAYS / 2;
   int hot_set = SETS / 2 + 3;
   int others = 64;
-  longint bound, t_done, base_time;
+  longint bound, t_done, base_time, t0, slots0;
+  real write_rate;
   bit [47:0] written[$];
   bit [31:0] st;
   mnt_setup(INTERVAL);
@@ -228,27 +248,40 @@ task automatic t_prog_maint_hot_set();
   mnt_wait();
   base_time = mnt_done_cycle - mnt_accept;
 
-  // Dirty lines in sets across the cache
+  // Dirty lines in sets across the cache, and the hot lines, all resident
   for (int i = 0; i < others; i++) begin
     bit [47:0] a = line_addr(7100, (i * 7) % SETS);
+    if ((i * 7) % SETS == hot_set) continue;
     written.push_back(a);
     mnt_write_line(i % NUM_PORTS, a, 0);
   end
-  for (int k = 0; k < HOT_LINES; k++) written.push_back(line_addr(7000 + k, hot_set));
+  for (int k = 0; k < hot_lines; k++) begin
+    written.push_back(line_addr(7000 + k, hot_set));
+    mnt_write_line(k % NUM_PORTS, line_addr(7000 + k, hot_set), 0);
+  end
   drain();
 
-  // Writes to the hot set from every port
+  // Hit writes to the hot set from every port
+  prog_hot_set = hot_set;
+  prog_hot_write_slots = 0;
+  prog_hot_step_none = 0;
+  prog_hot_step_wbb = 0;
+  prog_hot_step_commits = 0;
   prog_hot_on = 1'b1;
   prog_hot_writes = 0;
-  for (int p = 0; p < NUM_PORTS; p++) prog_hot_feed(p, hot_set, HOT_LINES);
+  for (int p = 0; p < NUM_PORTS; p++) prog_hot_feed(p, hot_set, hot_lines);
   wait_cycles(100);
+  slots0 = prog_hot_write_slots;
+  t0 = cycle;
+  wait_cycles(400);
+  write_rate = real'(prog_hot_write_slots - slots0) / real'(cycle - t0);
   mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
 
-  // The walk holds a set at the REPEATS-th idle repeat of its step, so the hot set
-  // takes at most REPEATS + NUM_WAYS slots, and each line written before the command
-  // one more. Send-backs for bank credits and write-back room are covered by the
-  // factor of two, and the last write-backs need a memory round trip.
-  bound = 2 * base_time + 2 * (REPEATS + NUM_WAYS + others) * INTERVAL + 2 * mem_latency;
+  // The hot set's step takes at most NUM_WAYS commits and HOLD_AFTER send-backs before
+  // the hold, and each line written before the command one more step. Send-backs
+  // for bank credits and write-back room are covered by the factor of two, and the
+  // last write-backs need a memory round trip.
+  bound = 2 * base_time + 2 * (HOLD_AFTER + NUM_WAYS + others) * INTERVAL + 2 * mem_latency;
   do begin
     wait_cycles(16);
     reg_read(REG_MNT_STATUS, st);
@@ -258,9 +291,16 @@ task automatic t_prog_maint_hot_set();
   wait_cycles(2);
   mnt_wait();
   drain();
-  $display("hot set %0d: clean-invalidate of the whole cache %0s %0d cycles after acceptance (bound %0d, %0d with no traffic), %0d hot writes",
-           hot_set, (st & MNT_DONE) ? "done" : "still running", t_done, bound, base_time,
-           prog_hot_writes);
+  prog_hot_set = -1;
+  $display("hot set %0d: %0.2f hot writes per cycle before the command, %0d hot writes in all",
+           hot_set, write_rate, prog_hot_writes);
+  $display("hot set %0d: step commits %0d, sent back NONE %0d, WBB_RES %0d", hot_set,
+           prog_hot_step_commits, prog_hot_step_none, prog_hot_step_wbb);
+  $display("hot set %0d: clean-invalidate of the whole cache %0s %0d cycles after acceptance (bound %0d, %0d with no traffic)",
+           hot_set, (st & MNT_DONE) ? "done" : "still running", t_done, bound, base_time);
+  if (prog_hot_step_none < HOLD_AFTER)
+    sb_fail($sformatf("the hot set's step was sent back NONE only %0d times, so the set was never held",
+                      prog_hot_step_none));
   if (!(st & MNT_DONE) || t_done > bound)
     sb_fail($sformatf("whole-cache clean-invalidate took %0d cycles under a hot set, bound %0d",
                       t_done, bound));
