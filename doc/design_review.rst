@@ -344,7 +344,8 @@ wake-ups of way waiters, the recall record and the wait for recall room, the
 set passes and held sets of maintenance walks with the turns of way-mask
 walks, poison on the host channels and the logging of scrubs. The cases below
 were worked through those documents only, not run. None of the fixes is in
-the design yet, and the tests named are still to be written.
+the design yet. The tests in the last column are described in the test plan
+(section Review cases).
 
 .. list-table::
    :header-rows: 1
@@ -393,10 +394,10 @@ the design yet, and the tests named are still to be written.
        never a word of a half whose fetch returned OKAY. A new fetch follows
        only a replacement by another operation, so the retries stay bounded
        by those commits.
-     - Top-level ``r3_1_fetch_err_evict``: the case above, and the same with
-       a set step of a clean-invalidate dropping A between the repair and the
-       grant. The grant must carry memory's half 1, and only words of half 0
-       with an invalid byte may be poisoned.
+     - top/r3_1_fetch_err_evict: the case above, and the same with a range
+       clean-invalidate dropping A between the repair and the grant. The
+       grant must carry memory's half 1 with no word of it poisoned, and
+       memory must get no poison in half 1 after the host's DirtyEvict.
    * - R3-2
      - Partition 1 uses client port 1 and partition 2 client port 2. The host
        holds lines L0 to L16 and M exclusive and answers each recall 2,000
@@ -427,9 +428,10 @@ the design yet, and the tests named are still to be written.
        line and its set are not blocked. A woken waiter that loses this
        before it issues goes back to waiting, and the wake-up passes to the
        next waiter.
-     - Top-level ``r3_2_rcl_room_stall``: the case above with the watchdog.
-       The write of M must commit once room is back while port 1 stays
-       stalled. ``r3_2_way_pass_stall`` does the same for the way pass.
+     - top/r3_2_rcl_room_stall: the case above. The write of M must commit
+       within 12,000 cycles while port 1 stays stalled.
+       top/r3_2_way_pass_stall does the same for the way pass, with a port 2
+       waiter of partition 2 behind a woken port 1 waiter.
    * - R3-3
      - Partitions 0 and 1 both have way 3 of set S, and partition 2 has
        way 5.
@@ -453,9 +455,10 @@ the design yet, and the tests named are still to be written.
        the passed way is in its partition's mask at its commit and an MSHR
        holds it. Otherwise the pass goes on to the next waiter of the set
        whose partition holds that way.
-     - Top-level ``r3_3_way_pass_mask``: the case above with the PART_WAYS
-       write swept over every cycle from the free to R's commit, with the
-       watchdog. Q must allocate way 3.
+     - top/r3_3_way_pass_mask: the case above, with the PART_WAYS write
+       placed 0 to 23 cycles after m0's fill reaches the port, one round per
+       cycle. Q must be answered within 8,000 cycles, which it can do only by
+       allocating way 3.
    * - R3-4
      - A CLEAN_INVALIDATE of scope ALL is running. Partition 1 uses client
        port 1 and partition 2 client port 2.
@@ -482,10 +485,10 @@ the design yet, and the tests named are still to be written.
        to act on, parks WAIT_MSHR on that MSHR as a line step does. That
        send-back does not count toward the hold, and a step that holds its
        set gives the hold up before it parks this way.
-     - Top-level ``r3_4_mnt_hold_stall``: the case above. Hits of port 2 in
-       set S and the host I/O writes must keep their unloaded latency while
-       port 1 is stalled, and the command must finish once port 1's client
-       takes its responses.
+     - top/r3_4_mnt_hold_stall: the case above. Writes and reads of port 2 in
+       set S and the host I/O writes must finish within twice their unloaded
+       latency plus a few cycles while port 1 is stalled, and the command
+       must finish once port 1's client takes its responses.
    * - R3-5
      - Software gives partition 0's ways to the other partitions and writes
        its PART_WAYS to zero, which no rule forbids. Host requests and
@@ -518,11 +521,10 @@ the design yet, and the tests named are still to be written.
        allocating, after the B of any earlier write-back of the line. The
        specification states that host requests need ways and quotas in
        partition 0.
-     - Top-level ``r3_5_host_part0_empty``: partition 0's mask written to
-       zero, and in a second run its write-back quota, while the host holds
-       dirty lines, then DirtyEvicts and recalls of those lines with the
-       watchdog. Every answer must commit, and memory must hold the host's
-       data.
+     - top/r3_5_host_part0_empty: partition 0's mask written to zero, and
+       in a second round its write-back quota, while the host holds dirty
+       lines, then DirtyEvicts and recalls of those lines. Every answer must
+       commit within 20,000 cycles, and memory must hold the host's data.
 
 Three lesser points were found on the way and are not counted above:
 

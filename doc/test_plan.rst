@@ -71,8 +71,9 @@ Features
        mshr/quota, wbb/wb_quota
      - ``c_wait_mshr_res``, ``c_wait_wbb_res``
    * - Way masks and locked ways
-     - top/part_locked_ways, top/config_under_traffic, tag_pipe/way_wait,
-       tag_pipe/way_inflight, tag_pipe/way_retry, hnq/way_wake, hnq/way_one
+     - top/part_locked_ways, top/config_under_traffic, top/r3_2_way_pass_stall,
+       top/r3_3_way_pass_mask, tag_pipe/way_wait, tag_pipe/way_inflight,
+       tag_pipe/way_retry, hnq/way_wake, hnq/way_one
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,
@@ -92,9 +93,10 @@ Features
        maint/shrink
      - ``c_shrink_dirty_line``
    * - Set steps under a hot set, and the set hold
-     - maint/hot_set (four sets written in every cycle, at most two
-       send-backs and NUM_WAYS commits per set step), hnq/set_hold, and
-       the assertions of the maintenance and hold checkers
+     - top/prog_maint_hot_set, top/r3_4_mnt_hold_stall, maint/hot_set (four
+       sets written in every cycle, at most two send-backs and NUM_WAYS
+       commits per set step), hnq/set_hold, and the assertions of the
+       maintenance and hold checkers
      - none, the bound is checked on every set step
    * - Way-mask walks against a waiting command
      - maint/order_cmd, maint/order_walk, maint/shrink
@@ -113,7 +115,7 @@ Features
    * - Backlogs behind a slow host: the request limit, the recall queue, the
        recall-wait pool and the whole ordering queue
      - top/cov_recall_backlog, top/r2_5_recall_pool, top/prog_recall_flood,
-       hnq/rcl_full
+       top/r3_2_rcl_room_stall, top/r3_5_host_part0_empty, hnq/rcl_full
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
@@ -127,7 +129,7 @@ Features
    * - Poison on the host channels: write-back halves stored as poison, grants
        of poisoned words and of words a failed fetch left undefined
      - top/host_poison_grant, top/host_poison_writeback, top/host_fetch_persistent,
-       data_array/host_poison, data_array/grant_poison, data_array/random,
+       top/r3_1_fetch_err_evict, data_array/host_poison, data_array/grant_poison, data_array/random,
        hod/grants, hod/writebacks
      - none, every injected error is checked by the test
    * - Memory errors and AXI errors
@@ -329,12 +331,15 @@ its bound.
        slots per write could take in the 1,500-cycle window.
    * - top/prog_maint_hot_set
      - A whole-cache clean-invalidate while every port writes full halves
-       to 48 lines of one set, so that most writes allocate, over 64 dirty
-       lines in other sets.
-     - The command is done within twice its time with no traffic plus two
-       maintenance intervals for each extra step the set bound allows.
-       Memory holds every byte in scope at DONE, and every written line reads
-       back as the reference model has it.
+       of NUM_WAYS/2 lines that are already in one set, so the writes hit and
+       the set is written in nearly every cycle, over 64 dirty lines in other
+       sets.
+     - The set's step is sent back NONE at least twice, so the set is held.
+       The command is done within twice its time with no traffic plus two
+       maintenance intervals for each step the held-set bound allows
+       (NUM_WAYS commits and two send-backs). Memory holds every byte in scope
+       at DONE, and every written line reads back as the reference model has
+       it.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives, the same while software keeps removing ways, and a mask write
@@ -359,6 +364,73 @@ its bound.
        scrub.
      - ERR_CORR and ERR_UNCORR are both 1, the last error is an uncorrectable
        DATA error in the line, and a later read answers poison.
+
+Review cases
+------------
+
+Each finding of the review of the later rules has a top-level test that
+works its failing case at the ports and checks the outcome of the row's fix
+(design review record, Review of the later rules). A wait that the old rule
+left without end is given a cycle limit in the test, below the bench's
+watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - top/r3_1_fetch_err_evict
+     - Partition 0 has way 2 alone and directory set D one free entry. A
+       ReadUnique of A fetches with half 0 answered SLVERR, a ReadShared of a
+       cached line B takes the last entry, and the ReadUnique waits 2,000
+       cycles for a recall. Meanwhile A leaves way 2, through a partition 0
+       miss (first round) or a clean-invalidate step of A's line (second
+       round). The host then stores into A and evicts it.
+     - The grant marks no word of half 1, and its half 1 is memory's data.
+       After the DirtyEvict and an eviction from the cache, memory holds the
+       image and half 1 carries no poison.
+   * - top/r3_2_rcl_room_stall
+     - The host holds 18 lines exclusive and answers recalls 2,000 cycles
+       late. Port 2 fills the recall record, port 1 parks a write on
+       WAIT_RCL_FULL, port 1's client stops taking responses and fills its
+       response space with 48 reads, and port 2 writes M.
+     - The write of M commits within 12,000 cycles while port 1 stays
+       stalled.
+   * - top/r3_2_way_pass_stall
+     - Partitions 1 and 2 share way 3 alone. A partition 1 miss from port 0
+       holds way 3 for 1,500 cycles, and reads of ports 1 and 2 park on the
+       way. Port 1's client then stops taking responses and fills its
+       response space.
+     - The port 2 read takes way 3 and is answered within 6,000 cycles while
+       port 1 stays stalled.
+   * - top/r3_3_way_pass_mask
+     - Partitions 0 and 1 have way 3 and partition 2 way 5. Misses m0 (way
+       3) and m2 (way 5, longer memory latency) are outstanding, and R of
+       partition 0 and the younger Q of partition 1 park on way 3. Partition
+       0's PART_WAYS is written to way 5 alone 0 to 23 cycles after m0's fill
+       reaches the port, one round per offset.
+     - Q, R and m2 are answered within 8,000 cycles in every round, with no
+       other traffic to the set.
+   * - top/r3_4_mnt_hold_stall
+     - A whole-cache clean-invalidate runs. Port 1 misses on X in set S and
+       its client stops taking responses and fills its response space. Once
+       the walk has reached S, port 2 writes and reads lines of S, and host
+       I/O writes a line of S followed by a line of another set.
+     - Each write, read and host I/O pair finishes within twice its unloaded
+       latency plus 16 cycles (32 for the host I/O pair), and the command
+       finishes once port 1's client takes its responses.
+   * - top/r3_5_host_part0_empty
+     - The host holds 8 dirty and 20 clean lines exclusive. Partition 0's
+       PART_WAYS is written to zero (first round), or its write-back quota
+       to zero over sets full of its dirty lines (second round). Then the
+       host evicts half of the dirty lines, and partition 1 writes the others
+       and the clean lines, so each needs a recall.
+     - Every DirtyEvict and recall answer commits and every write finishes
+       within 20,000 cycles. Memory holds the host's data of every line sent
+       back by DirtyEvict, and every line reads back as the reference model
+       has it.
 
 Cover points
 ------------
