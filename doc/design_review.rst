@@ -513,18 +513,22 @@ the design yet. The tests in the last column are described in the test plan
        victim is dirty in the same way. The recall-room rule holds that room
        depends only on the host answering its recalls, which fails here.
      - High
-     - Write-back channel data never waits on a partition's configuration.
-       The write-back buffer keeps one entry for the host channel outside
-       every quota, and a DirtyEvict or RecallAckData whose line is absent
-       and can take no way of partition 0 (empty mask, or no write-back entry
-       under its quota) is written to memory from that entry without
-       allocating, after the B of any earlier write-back of the line. The
+     - Write-back channel data never waits on a partition's configuration,
+       because the configuration cannot take partition 0's last way or
+       write-back entry. A write of zero to partition 0's way mask, or of a
+       zero write-back quota to partition 0, gets PSLVERR and changes nothing
+       (register specification, Partition configuration). This replaces the
+       bypass first proposed (a write-back entry outside every quota and a
+       write of host data to memory past the cache), which needed a second
+       data path into the write-back buffer for the same case. The
        specification states that host requests need ways and quotas in
        partition 0.
-     - top/r3_5_host_part0_empty: partition 0's mask written to zero, and
-       in a second round its write-back quota, while the host holds dirty
-       lines, then DirtyEvicts and recalls of those lines. Every answer must
-       commit within 20,000 cycles, and memory must hold the host's data.
+     - regs/part0_floor and the register checker's assertion that partition
+       0 keeps a way and a write-back entry. top/r3_5_host_part0_empty was
+       written for the bypass and expects both zero writes to be taken, so
+       it fails at the first refused write until it is rewritten to the rule
+       (both writes refused, then DirtyEvicts and recalls with partition 0
+       at one way and one write-back entry).
 
 Three lesser points were found on the way and are not counted above:
 

@@ -401,7 +401,10 @@ commit.
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
 allocated in partition 0's ways under its MSHR and write-back quotas.
-Completions use partition 0's ways and write-back quota. At most 8 host
+Completions use partition 0's ways and write-back quota. For this reason
+partition 0 always keeps at least one way and a write-back quota of at least
+one, and a register write that would take either away is refused (register
+specification, Partition configuration). At most 8 host
 requests are in the ordering queue at a time. ``ho_req_ready`` is high when
 the slice can take a request in that cycle. Grant data are held in 4 line
 buffers, reserved when a request issues into the tag pipeline, so a request
@@ -421,8 +424,12 @@ messages that never waits for a request, and ``ho_wb_ready`` is high while it
 has room (one entry per message, both beats). They issue ahead of queue
 operations, one at a time and in channel order. A data message allocates the
 line if it is absent and may therefore wait for a victim way, a write-back
-entry of partition 0 or a write-back of the same line. The buffer always
-drains, because none of these waits depends on the host.
+entry of partition 0 or a write-back of the same line. Partition 0 always
+has a way and a write-back entry to wait for, so the buffer always drains,
+because none of these waits depends on the host or on the partition
+configuration. A way of partition 0 held by an MSHR is freed only once the
+MSHR's reads are answered, so a client port that holds its response channel
+can hold a data message back while that MSHR lasts.
 
 Poisoned words
 ~~~~~~~~~~~~~~
@@ -576,7 +583,8 @@ Configuration
 
 The APB slave is 32 bits wide with a 12-bit address. PREADY is always high,
 and an access to an unmapped address gets PSLVERR (a read returns zero, a
-write has no effect). ``irq`` is the OR of the enabled interrupt status bits.
+write has no effect), as does a write that would leave partition 0 without a
+way or a write-back entry. ``irq`` is the OR of the enabled interrupt status bits.
 The register map is in the register specification (``doc/registers.rst``).
 Configuration writes take effect in the next cycle, under traffic.
 
@@ -596,6 +604,12 @@ occupancy falls, at the ordering queue, the MSHRs and the write-back buffer
 alike, and nothing already held is taken away. A way-mask change takes effect
 for allocation at once, and removed ways are cleaned and invalidated as
 described under Maintenance.
+
+Partition 0 is also the host's partition (see Host ownership channels). Its
+way mask never becomes empty and its write-back quota never becomes zero: a
+write that asks for either gets PSLVERR and leaves the register as it was, so
+software that wants partition 0 out of the way gives it one way and one
+write-back entry.
 
 Maintenance
 -----------

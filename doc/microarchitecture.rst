@@ -674,6 +674,12 @@ it takes the operation. One operation is in flight at a time. Its fields are
 named event itself (``ev_wb_done`` of the line, ``ev_ms_free`` of the MSHR,
 or ``wb_part_avail[0]``) before offering it again.
 
+These waits end without the host only because partition 0 always has a way
+and a write-back entry, which the registers enforce. Writing host data to
+memory past the cache would have needed a write-back entry outside every quota
+and a data path from the commit stage into the write-back buffer, so we
+refuse the configuration instead.
+
 The slice's ``init_done`` is the tag pipeline's walk and the directory walk
 together (2,048 cycles, one set of every way per cycle).
 
@@ -788,9 +794,12 @@ maintenance class of the ordering queue, and the tag pipeline carries it out
 at commit like any other operation.
 
 The registers pass on the raw command write (``mnt_cmd_wr``,
-``mnt_cmd_data``) and every PART_WAYS write (``mnt_ways_wr``,
+``mnt_cmd_data``) and every accepted PART_WAYS write (``mnt_ways_wr``,
 ``mnt_ways_part``, ``mnt_ways_data``) in the APB access cycle, while
-``cfg_way_mask`` still holds the old mask. The engine decides whether a
+``cfg_way_mask`` still holds the old mask. A write that would leave partition
+0 with no way or no write-back entry is found in the setup phase from
+``apb_pwdata`` and kept in ``reg_slverr_q``, which gives PSLVERR and blocks
+the write in the access phase, so the engine sees no strobe for it. The engine decides whether a
 command is accepted and returns the status words that the registers read.
 
 Step operations

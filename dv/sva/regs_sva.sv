@@ -109,6 +109,15 @@ module dsy_regs_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) irq == |(irq_status & irq_enable))
   else $error("regs: irq is not the OR of the enabled status bits");
 
+  // Partition 0 always keeps a way and a write-back entry
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      cfg_way_mask[NUM_WAYS-1:0] != '0 && cfg_wb_quota[QUOTA_W-1:0] != '0)
+  else $error("regs: partition 0 has no way or no write-back entry");
+
+  // A refused write starts no way-mask walk
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) mnt_ways_wr |-> !apb_pslverr)
+  else $error("regs: way-mask strobe of a refused write");
+
   // Partitions that are not built stay off
   for (genvar gp = NUM_PARTS; gp < MAX_PARTS; gp++) begin : g_absent
     assert property (@(posedge clk) disable iff (!rst_n || !armed)

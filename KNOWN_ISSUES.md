@@ -74,5 +74,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - After a host request's own fetch fails, its grant reads under the valid bytes of the whole line and poisons every word with a byte that is not valid, whichever half failed. A half whose fetch returned OKAY is whole at the grant unless the line was replaced or dropped in between, and then its words are poisoned too, where the request should rather fetch again. The failed-fetch mark names neither the failed half nor a replacement of the line. No test drives it.
-- Host write-back data allocate in partition 0's ways under its write-back quota. With that way mask or quota at zero, a DirtyEvict or RecallAckData cannot allocate, the write-back channel buffer stops, and recall answers behind it no longer free their recall slots. This has not been reproduced in a test.
+- `top/r3_5_host_part0_empty@306` fails at its first register write: it writes partition 0's way mask, and then its write-back quota, to zero, which the register specification now refuses with PSLVERR (Partition configuration). The test was written for a bypass of host data past the cache and must be rewritten to the register rule.
+- A host DirtyEvict or RecallAckData whose line is absent waits for a way of partition 0 in its set. If MSHRs hold every such way, it waits until they are freed, and an MSHR is freed only once its reads are answered, so a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition. The fewer ways partition 0 keeps, the more likely this is. No test drives it.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
