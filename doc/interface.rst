@@ -401,10 +401,8 @@ commit.
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
 allocated in partition 0's ways under its MSHR and write-back quotas.
-Completions use partition 0's ways and write-back quota. For this reason
-partition 0 always keeps at least one way and a write-back quota of at least
-one, and a register write that would take either away is refused (register
-specification, Partition configuration). At most 8 host
+Completions use partition 0's ways and write-back quota, and software can
+take neither away completely (see Partitions). At most 8 host
 requests are in the ordering queue at a time. ``ho_req_ready`` is high when
 the slice can take a request in that cycle. Grant data are held in 4 line
 buffers, reserved when a request issues into the tag pipeline, so a request
@@ -583,8 +581,7 @@ Configuration
 
 The APB slave is 32 bits wide with a 12-bit address. PREADY is always high,
 and an access to an unmapped address gets PSLVERR (a read returns zero, a
-write has no effect), as does a write that would leave partition 0 without a
-way or a write-back entry. ``irq`` is the OR of the enabled interrupt status bits.
+write has no effect). ``irq`` is the OR of the enabled interrupt status bits.
 The register map is in the register specification (``doc/registers.rst``).
 Configuration writes take effect in the next cycle, under traffic.
 

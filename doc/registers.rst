@@ -143,11 +143,10 @@ allocating, because it closes the same case with a few gates in the register
 block and no second write path to memory. With a way and an entry the host's
 write-back data wait only for the write-back buffer, which drains to memory
 without help from the host, and for the fills and commits that free partition
-0's ways. For
-example, to give every way to partitions 1 to 7, software keeps one way for
-partition 0 (``PART_WAYS`` of 0x0001) and gives the other fifteen away. Host
-requests also need MSHR and ordering-queue quota in partition 0, and a zero
-quota there stops only the host's own requests.
+0's ways. For example, to give every way to partitions 1 to 7, software keeps
+one way for partition 0 (``PART_WAYS`` of 0x0001) and gives the other fifteen
+away. Host requests also need MSHR and ordering-queue quota in partition 0,
+and a zero quota there stops only the host's own requests.
 
 ``ING`` weights the partition at ingress admission and at ordering-queue issue,
 and ``MEM`` weights it at the memory port. Weights run from 1 to 255, and a
