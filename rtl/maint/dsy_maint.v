@@ -3,7 +3,7 @@
 // maintenance issue class of the ordering queue. Up to four steps are live: they issue in
 // order, and a step that the commit stage sends back, or that must repeat on its set, is
 // issued again from its slot. A set step sent back twice gets its set held in the
-// ordering queue until it finishes. Once every step has committed, the walk waits for the
+// ordering queue until it finishes, or until it must wait for an MSHR or for write-back room. Once every step has committed, the walk waits for the
 // B of every write-back then outstanding, and only then reports done.
 module dsy_maint (
     clk,
@@ -32,6 +32,7 @@ module dsy_maint (
     cm_mnt_ways,
     ev_ms_free_valid,
     ev_ms_free_idx,
+    ev_ms_free_set,
     wb_slot_busy,
     wb_slot_next,
     b_valid,
@@ -61,6 +62,7 @@ module dsy_maint (
   localparam REPEATS = 2;
   localparam REP_W = 2;
   localparam [REP_W-1:0] REP_LAST = REPEATS - 1;
+  localparam [REP_W-1:0] REP_FULL = REPEATS;
   localparam LEFT_W = SET_W + 1;
   localparam SPAN_W = LINE_W + 1;
   localparam [SPAN_W-1:0] SPAN_TOP = {1'b1, {LINE_W{1'b0}}};
@@ -132,6 +134,7 @@ module dsy_maint (
   // MSHR and write-back events
   input ev_ms_free_valid;
   input [MSHR_W-1:0] ev_ms_free_idx;
+  input [SET_W-1:0] ev_ms_free_set;
   input [WBB_IFT_ENTRIES-1:0] wb_slot_busy;
   input [WBB_IFT_W-1:0] wb_slot_next;
   input b_valid;
@@ -252,6 +255,7 @@ module dsy_maint (
   reg [ST_W-1:0] mn_st_q[0:SLOTS-1];
   reg [LINE_W-1:0] mn_st_line_q[0:SLOTS-1];
   reg [MSHR_W-1:0] mn_st_mshr_q[0:SLOTS-1];
+  reg [SLOTS-1:0] mn_st_way_q;
   reg [NUM_WAYS-1:0] mn_st_done_q[0:SLOTS-1];
   reg mn_pres_q;
   reg [SLOT_W-1:0] mn_pres_slot_q;
@@ -275,6 +279,7 @@ module dsy_maint (
   reg [WBB_IFT_W-1:0] mn_fb_slot_q;
   reg mn_msf_valid_q;
   reg [MSHR_W-1:0] mn_msf_idx_q;
+  reg [SET_W-1:0] mn_msf_set_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,6 +294,7 @@ module dsy_maint (
       mn_fb_slot_q <= {WBB_IFT_W{1'b0}};
       mn_msf_valid_q <= 1'b0;
       mn_msf_idx_q <= {MSHR_W{1'b0}};
+      mn_msf_set_q <= {SET_W{1'b0}};
     end else begin
       mn_fb_valid_q <= cmt_valid & (cmt_cls == CLS_MAINT);
       mn_fb_done_q <= cmt_done;
@@ -301,6 +307,7 @@ module dsy_maint (
       mn_fb_slot_q <= wb_slot_next;
       mn_msf_valid_q <= ev_ms_free_valid;
       mn_msf_idx_q <= ev_ms_free_idx;
+      mn_msf_set_q <= ev_ms_free_set;
     end
   end
 
@@ -368,20 +375,49 @@ module dsy_maint (
   wire mn_walk_end = mn_walking & ~mn_left_any & (&mn_free_vec) & ~mn_pres_q & mn_order_empty &
       ~mn_fb_valid_q;
 
-  // Commit feedback for the oldest issued step
+  // Commit feedback for the oldest issued step. A set step that found only ways held by
+  // MSHRs parks until an MSHR of its set is freed, and a free in the feedback cycle
+  // makes it ready at once, as for a line step.
+  wire [SET_W-1:0] mn_fb_set = mn_st_line_q[mn_fb_slot][SET_W-1:0];
+  wire mn_fb_on_mshr = mn_fb_reason_q == WAIT_MSHR;
+  wire mn_fb_on_way = mn_fb_reason_q == WAIT_WAY;
+  wire mn_fb_freed = mn_msf_valid_q &
+      (mn_fb_on_way ? (mn_msf_set_q == mn_fb_set) : (mn_msf_idx_q == mn_fb_mshr_q));
   wire mn_fb_final = mn_fb_valid_q & mn_fb_done_q & ~mn_fb_more_q;
-  wire mn_fb_wait = mn_fb_valid_q & ~mn_fb_done_q & (mn_fb_reason_q == WAIT_MSHR) &
-      ~(mn_msf_valid_q & (mn_msf_idx_q == mn_fb_mshr_q));
+  wire mn_fb_park = mn_fb_valid_q & ~mn_fb_done_q & (mn_fb_on_mshr | mn_fb_on_way);
+  wire mn_fb_wait = mn_fb_park & ~mn_fb_freed;
   wire [ST_W-1:0] mn_fb_state = mn_fb_final ? ST_FREE : (mn_fb_wait ? ST_WAIT : ST_READY);
 
   // A set step sent back without acting counts a repeat, unless its set is already held.
   // The slot that reaches the limit waits until no other slot holds a set, so a step
-  // issues no more while it waits.
+  // issues no more while it waits. The count stays at the limit, so a step that gave its
+  // hold up takes it again before its next issue after an MSHR wait, and at its next
+  // send-back without acting after a write-back room wait.
   wire mn_fb_owner = mn_hold_q & (mn_hold_slot_q == mn_fb_slot);
   wire mn_fb_idle = mn_fb_valid_q & ~mn_fb_done_q & (mn_fb_reason_q == WAIT_NONE) &
       mn_set_walk_q & ~mn_fb_owner;
-  wire mn_fb_limit = mn_fb_idle & (mn_st_rep_q[mn_fb_slot] == REP_LAST);
+  wire mn_fb_full = mn_st_rep_q[mn_fb_slot] == REP_FULL;
+  wire mn_fb_limit = mn_fb_idle & (mn_st_rep_q[mn_fb_slot] >= REP_LAST);
+  wire mn_fb_rehold = mn_fb_park & mn_fb_on_way & mn_fb_freed & mn_fb_full;
   wire mn_grant = ~mn_hold_q & (|mn_st_held_q);
+
+  // The owner gives the hold up when it must wait for an MSHR of its set or for write-back
+  // room, because neither ends sooner for the set's traffic being held
+  wire mn_fb_release = mn_fb_owner & mn_fb_valid_q & ~mn_fb_done_q &
+      (mn_fb_on_way | (mn_fb_reason_q == WAIT_WBB_RES));
+
+  // MSHR frees that end a slot's wait, and the parked set steps that retake the hold
+  reg [SLOTS-1:0] mn_wake_vec;
+  reg [SLOTS-1:0] mn_rehold_vec;
+
+  always @(*) begin
+    for (i = 0; i < SLOTS; i = i + 1) begin
+      mn_wake_vec[i] = (mn_st_q[i] == ST_WAIT) & ~mn_st_held_q[i] & mn_msf_valid_q &
+          (mn_st_way_q[i] ? (mn_msf_set_q == mn_st_line_q[i][SET_W-1:0]) :
+          (mn_msf_idx_q == mn_st_mshr_q[i]));
+      mn_rehold_vec[i] = mn_wake_vec[i] & mn_st_way_q[i] & (mn_st_rep_q[i] == REP_FULL);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,18 +425,19 @@ module dsy_maint (
         mn_st_q[i] <= ST_FREE;
         mn_st_mshr_q[i] <= {MSHR_W{1'b0}};
       end
+      mn_st_way_q <= {SLOTS{1'b0}};
       mn_pres_q <= 1'b0;
       mn_pres_slot_q <= {SLOT_W{1'b0}};
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if ((mn_st_q[i] == ST_WAIT) && !mn_st_held_q[i] && mn_msf_valid_q &&
-            (mn_msf_idx_q == mn_st_mshr_q[i])) begin
+        if (mn_wake_vec[i] && !mn_rehold_vec[i]) begin
           mn_st_q[i] <= ST_READY;
         end
       end
       if (mn_fb_valid_q) begin
-        mn_st_q[mn_fb_slot] <= mn_fb_limit ? ST_WAIT : mn_fb_state;
+        mn_st_q[mn_fb_slot] <= (mn_fb_limit || mn_fb_rehold) ? ST_WAIT : mn_fb_state;
         mn_st_mshr_q[mn_fb_slot] <= mn_fb_mshr_q;
+        mn_st_way_q[mn_fb_slot] <= mn_fb_on_way;
       end
       if (mn_grant) begin
         mn_st_q[mn_grant_slot] <= ST_READY;
@@ -433,18 +470,17 @@ module dsy_maint (
         mn_st_rep_q[i] <= {REP_W{1'b0}};
       end
     end else begin
-      if (mn_fb_idle) begin
+      if (mn_fb_idle && !mn_fb_full) begin
         mn_st_rep_q[mn_fb_slot] <= mn_st_rep_q[mn_fb_slot] + 1'b1;
       end
-      if (mn_fb_limit) begin
-        mn_st_held_q[mn_fb_slot] <= 1'b1;
-      end
+      mn_st_held_q <= (mn_st_held_q | mn_rehold_vec |
+          ({{(SLOTS - 1) {1'b0}}, mn_fb_limit | mn_fb_rehold} << mn_fb_slot)) &
+          ~({{(SLOTS - 1) {1'b0}}, mn_grant} << mn_grant_slot);
       if (mn_grant) begin
-        mn_st_held_q[mn_grant_slot] <= 1'b0;
         mn_hold_q <= 1'b1;
         mn_hold_slot_q <= mn_grant_slot;
         mn_hold_set_q <= mn_st_line_q[mn_grant_slot][SET_W-1:0];
-      end else if (mn_fb_final && mn_fb_owner) begin
+      end else if ((mn_fb_final && mn_fb_owner) || mn_fb_release) begin
         mn_hold_q <= 1'b0;
       end
       if (mn_pick_new) begin

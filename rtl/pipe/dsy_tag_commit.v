@@ -35,6 +35,7 @@ module dsy_tag_commit (
     late_fill_half_s3,
     depend_s3,
     mnt_more_s3,
+    mnt_locked_s3,
     plru_s3,
     sectors_s3,
     bank_lsb_s3,
@@ -230,6 +231,7 @@ module dsy_tag_commit (
   input late_fill_half_s3;
   input depend_s3;
   input mnt_more_s3;
+  input mnt_locked_s3;
   input [PLRU_W-1:0] plru_s3;
   input [3:0] sectors_s3;
   input bank_lsb_s3;
@@ -427,6 +429,7 @@ module dsy_tag_commit (
   reg tp_late_fill_half_s4;
   reg tp_dep_fail_s4;
   reg tp_mnt_more_s4;
+  reg tp_mnt_locked_s4;
   reg tp_quiet_s4;
   reg [PLRU_W-1:0] tp_plru_s4;
   reg [3:0] tp_sectors_s4;
@@ -507,6 +510,7 @@ module dsy_tag_commit (
     tp_late_fill_s4 <= late_fill_s3;
     tp_late_fill_half_s4 <= late_fill_half_s3;
     tp_mnt_more_s4 <= mnt_more_s3;
+    tp_mnt_locked_s4 <= mnt_locked_s3;
     tp_quiet_s4 <= tp_quiet_s3;
     tp_plru_s4 <= (tp_fire & tp_touch & (tp_set_s3 == set_s4)) ? plru_new_s4 : plru_s3;
     tp_sectors_s4 <= sectors_s3;
@@ -737,12 +741,14 @@ module dsy_tag_commit (
       end
     end else if (tp_is_mnt) begin
       // A line step waits for any MSHR of its line. A set step that found no way it
-      // could trust, while some may still need work, goes back to try again.
+      // could trust, while some may still need work, goes back to try again, or waits for
+      // an MSHR of the set when MSHRs hold every such way.
       if (~tp_mnt_set & tp_ms_hit) begin
         tp_pre_sb = 1'b1;
         tp_pre_reason = WAIT_MSHR;
       end else if (tp_mnt_set & ~tp_present_s4 & tp_mnt_more_s4) begin
         tp_pre_sb = 1'b1;
+        tp_pre_reason = (tp_mnt_locked_s4 & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
       end else begin
         tp_act_mnt = tp_present_s4 & (tp_mnt_drop | (|tp_dirty));
       end

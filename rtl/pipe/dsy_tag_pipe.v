@@ -806,6 +806,11 @@ module dsy_tag_pipe (
   wire tp_mnt_act_s3 = |tp_mnt_avail_s3;
   wire tp_mnt_more_s3 = tp_mnt_set_s3 & ((|(tp_mnt_avail_s3 & ~tp_mnt_pick_s3)) |
       (|tp_mnt_unknown_s3));
+
+  // Ways left for later only because an MSHR holds them, with none that an operation in
+  // flight may rewrite
+  wire tp_mnt_locked_s3 = ~|(tp_twr_eff_s3 & tp_op_s3[MNT_WAYS_LO+:NUM_WAYS]) &
+      (|(tp_way_lock_s3 & tp_op_s3[MNT_WAYS_LO+:NUM_WAYS]));
   reg [WAY_W-1:0] tp_mnt_way_s3;
 
   // Ways this step settles for the rest of the set pass
@@ -986,6 +991,7 @@ module dsy_tag_pipe (
       .late_fill_half_s3(tp_late_fill_half_s3),
       .depend_s3(tp_evict_tent_s3 & ~tp_mnt_set_s3),
       .mnt_more_s3(tp_mnt_more_s3),
+      .mnt_locked_s3(tp_mnt_locked_s3),
       .plru_s3(tp_plru_s3),
       .sectors_s3(tp_sectors_s3),
       .bank_lsb_s3(tp_bank_lsb_s3),

@@ -1493,6 +1493,7 @@ module dsy_l2_slice (
       .cm_mnt_ways(cm_mnt_ways),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .wb_slot_busy(wb_slot_busy),
       .wb_slot_next(wb_slot_next),
       .b_valid(b_valid),
