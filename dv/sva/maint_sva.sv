@@ -30,6 +30,8 @@ module dsy_maint_sva #(
     input logic [IFT-1:0] watch,
     input logic ev_done,
     input logic fb_final,
+    input logic fb_done,
+    input logic [3:0] fb_reason,
     input logic fb_blank,
     input logic [SLOT_W-1:0] fb_slot,
     input logic hold,
@@ -46,6 +48,9 @@ module dsy_maint_sva #(
 
   localparam logic [1:0] ST_FREE = 2'd0;
   localparam logic [1:0] ST_ISSUED = 2'd2;
+  localparam logic [1:0] ST_WAIT = 2'd3;
+  localparam logic [3:0] WAIT_WBB_RES = 4'd6;
+  localparam logic [3:0] WAIT_WAY = 4'd7;
 
   function automatic int live_slots(logic [2*SLOTS-1:0] st);
     int n = 0;
@@ -94,25 +99,49 @@ module dsy_maint_sva #(
   else $error("maint: done without its interrupt event");
 
   // Set hold. A set step that does not hold its set is sent back without acting at most
-  // REPEATS times, and once at the limit it issues only while it holds the set.
+  // REPEATS times, then waits for the hold. The owner gives the hold up only at its final
+  // commit or when it must wait for an MSHR of the set or for write-back room.
+  wire fb_owner = hold && hold_slot == fb_slot;
+  wire fb_release = fb_valid && !fb_done && (fb_reason == WAIT_WAY || fb_reason == WAIT_WBB_RES);
+  logic [SLOT_W-1:0] fb_slot_prev;
+  always_ff @(posedge clk) fb_slot_prev <= fb_slot;
+
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      fb_blank && !(hold && hold_slot == fb_slot) |-> int'(repeats[REP_W*fb_slot+:REP_W]) < REPEATS)
-  else $error("maint: set step sent back past the limit without its set held");
+      fb_blank && !fb_owner && int'(repeats[REP_W*fb_slot+:REP_W]) >= REPEATS - 1 |=>
+      held[fb_slot_prev] && slot_state[2*fb_slot_prev+:2] == ST_WAIT)
+  else $error("maint: set step at the repeat limit did not wait for the hold");
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      mnt_valid && mnt_ready && int'(repeats[REP_W*pres_slot+:REP_W]) >= REPEATS |->
-      hold && hold_slot == pres_slot)
-  else $error("maint: step at the repeat limit issued without its set held");
+      hold |-> slot_state[2*hold_slot+:2] != ST_FREE && slot_state[2*hold_slot+:2] != ST_WAIT &&
+      !held[hold_slot])
+  else $error("maint: hold owned by a free, parked or waiting slot");
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      hold |-> slot_state[2*hold_slot+:2] != ST_FREE && !held[hold_slot])
-  else $error("maint: hold owned by a free or waiting slot");
-  assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      $fell(hold) |-> $past(fb_final && fb_slot == hold_slot))
-  else $error("maint: hold dropped before its step finished");
+      $fell(hold) |-> $past((fb_final || fb_release) && fb_owner))
+  else $error("maint: hold dropped before its step finished or parked");
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       hold && $past(hold) |-> $stable(hold_set) && $stable(hold_slot))
   else $error("maint: hold moved to another set without dropping");
   assert property (@(posedge clk) disable iff (!rst_n || !armed) idle |-> !hold && held == '0)
   else $error("maint: hold outside a walk");
+
+  // A step at the limit issues without its hold only after it gave the hold up for
+  // write-back room, and until it waits for the hold again
+  logic [SLOTS-1:0] room_wait;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_wait <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (held[i] || slot_state[2*i+:2] == ST_FREE) room_wait[i] <= 1'b0;
+      end
+      if (fb_valid && fb_owner && !fb_done && fb_reason == WAIT_WBB_RES)
+        room_wait[fb_slot] <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      mnt_valid && mnt_ready && int'(repeats[REP_W*pres_slot+:REP_W]) >= REPEATS |->
+      (hold && hold_slot == pres_slot) || room_wait[pres_slot])
+  else $error("maint: step at the repeat limit issued without its set held");
 
   // A command is taken only when none is busy
   assert property (@(posedge clk) disable iff (!rst_n || !armed) accept |-> cmd_wr && !busy)
@@ -153,6 +182,8 @@ bind dsy_maint dsy_maint_sva #(
     .watch(mn_watch_q),
     .ev_done(mn_ev_done_q),
     .fb_final(mn_fb_final),
+    .fb_done(mn_fb_done_q),
+    .fb_reason(mn_fb_reason_q),
     .fb_blank(mn_fb_valid_q && !mn_fb_done_q && mn_fb_reason_q == WAIT_NONE && mn_set_walk_q),
     .fb_slot(mn_fb_slot),
     .hold(mn_hold_q),

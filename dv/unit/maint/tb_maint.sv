@@ -43,6 +43,7 @@ module tb_maint;
   logic [NUM_WAYS-1:0] cm_mnt_ways;
   logic ev_ms_free_valid;
   logic [MSHR_W-1:0] ev_ms_free_idx;
+  logic [SET_W-1:0] ev_ms_free_set;
   logic [WBB_IFT_ENTRIES-1:0] wb_slot_busy;
   logic [WBB_IFT_W-1:0] wb_slot_next;
   logic b_valid;
@@ -89,6 +90,7 @@ module tb_maint;
       .cm_mnt_ways(cm_mnt_ways),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
+      .ev_ms_free_set(ev_ms_free_set),
       .wb_slot_busy(wb_slot_busy),
       .wb_slot_next(wb_slot_next),
       .b_valid(b_valid),
@@ -168,9 +170,23 @@ module tb_maint;
   string walk_log[$];
   string last_walk;
 
-  // Lines that wait for an MSHR: issuing one again before the free is an error
+  // Lines that wait for an MSHR, and sets whose step waits for any MSHR of the set:
+  // issuing one again before the free is an error
   longint wait_line[$];
   int wait_mshr[$];
+  int wait_set[$];
+
+  // A held set whose step must wait is given up within a few cycles
+  longint release_due;
+
+  // Send-backs without acting allowed past REPEATS, one per hold given up for room
+  int step_allow[int];
+
+  // MSHR stall test: the stalled MSHR's set, its first park, and what happened after it
+  int stall_set;
+  longint stall_park_at;
+  int stall_issues;
+  int stall_held_cycles;
 
   function automatic longint line_of(int set, int way);
     return longint'(c_tag[set][way]) * NUM_SETS + set;
@@ -359,20 +375,27 @@ module tb_maint;
     end else begin
       bit [NUM_WAYS-1:0] work = '0;
       bit [NUM_WAYS-1:0] unknown = '0;
+      bit [NUM_WAYS-1:0] rewrite = '0;
+      bit [NUM_WAYS-1:0] locked = '0;
       bit [NUM_WAYS-1:0] avail;
       if (line >= NUM_SETS) $fatal(1, "set step with a tag: %h", line);
       for (int w = 0; w < NUM_WAYS; w++) begin
         work[w] = op_ways[w] && c_valid[set][w] && in_scope(set, w) &&
             (x_drop || c_dirty[set][w] != 0);
-        unknown[w] = op_ways[w] && ($urandom_range(99) < unknown_pct || way_locked(set, w) ||
-            hot[w]);
+        rewrite[w] = op_ways[w] && ($urandom_range(99) < unknown_pct || hot[w]);
+        locked[w] = op_ways[w] && way_locked(set, w);
+        unknown[w] = rewrite[w] || locked[w];
       end
       avail = work & ~unknown;
       for (int w = NUM_WAYS - 1; w >= 0; w--) if (avail[w]) way = w;
       r.ways = op_ways & ~work & ~unknown;
       if (way >= 0) r.ways[way] = 1'b1;
       r.more = (unknown != 0) || ($countones(avail) > 1);
-      if (way < 0 && r.more) return r;
+      // Nothing to act on: wait for an MSHR of the set when only MSHRs hold ways back
+      if (way < 0 && r.more) begin
+        if (rewrite == 0) r.reason = WAIT_WAY;
+        return r;
+      end
       if ($urandom_range(99) < sb_pct) begin
         r.reason = WAIT_WBB_RES;
         return r;
@@ -430,6 +453,10 @@ module tb_maint;
             $sformatf("W%0d", mnt_op[OP_PART_LO+:PART_W]) : "C";
         foreach (wait_line[k])
         if (wait_line[k] == line) $fatal(1, "line %h issued before its MSHR freed", line);
+        if (mnt_op[MNT_SET])
+          foreach (wait_set[k])
+          if (wait_set[k] == set) $fatal(1, "set %0d step issued before an MSHR of it freed", set);
+        if (mnt_op[MNT_SET] && set == stall_set && ms_line[0] != 0) stall_issues++;
         st.at = cycle + PIPE_DELAY;
         st.op = mnt_op;
         st.hot = '0;
@@ -449,6 +476,12 @@ module tb_maint;
           $fatal(1, "hold on set %0d, which has no traffic", mnt_hold_set);
       end
       if (!mnt_hold_valid) hold_from = -1;
+      if (!mnt_hold_valid) release_due = -1;
+      if (release_due >= 0 && cycle >= release_due)
+        $fatal(1, "set %0d still held after its step had to wait", mnt_hold_set);
+      if (mnt_hold_valid && int'(mnt_hold_set) == stall_set && stall_park_at >= 0 &&
+          cycle > stall_park_at + 4 && ms_line[0] != 0)
+        stall_held_cycles++;
       if (hot_on) begin
         foreach (hot_sets[k]) begin
           automatic int hs = hot_sets[k];
@@ -494,23 +527,35 @@ module tb_maint;
           wait_line.push_back(longint'(st.op[OP_LINE_LO+:LINE_W]));
           wait_mshr.push_back(r.mshr);
         end
+        if (!r.done && r.reason == WAIT_WAY) begin
+          wait_set.push_back(set);
+          if (set == stall_set && stall_park_at < 0) stall_park_at = cycle;
+        end
+        if (!r.done && (r.reason == WAIT_WAY || r.reason == WAIT_WBB_RES) && mnt_hold_valid &&
+            int'(mnt_hold_set) == set && st.op[MNT_SET])
+          release_due = cycle + 4;
 
         // Issues of one set step, and the bound when nothing but traffic leaves ways unknown
         if (st.op[MNT_SET]) begin
           if (!step_sb.exists(set)) begin
             step_sb[set] = 0;
             step_commits[set] = 0;
+            step_allow[set] = 0;
           end
           if (!r.done && r.reason == WAIT_NONE) step_sb[set]++;
+          if (!r.done && r.reason == WAIT_WBB_RES && mnt_hold_valid && int'(mnt_hold_set) == set)
+            step_allow[set]++;
           if (r.done) step_commits[set]++;
           if (r.done && !r.more) begin
             if (step_sb[set] > max_sb_seen) max_sb_seen = step_sb[set];
             if (step_commits[set] > max_commits_seen) max_commits_seen = step_commits[set];
-            if (hot_on && (step_sb[set] > REPEATS || step_commits[set] > NUM_WAYS))
+            if (hot_on && (step_sb[set] > REPEATS + step_allow[set] ||
+                           step_commits[set] > NUM_WAYS))
               $fatal(1, "set %0d step: %0d send-backs and %0d commits", set, step_sb[set],
                      step_commits[set]);
             step_sb.delete(set);
             step_commits.delete(set);
+            step_allow.delete(set);
           end
         end
       end else if ($urandom_range(3) == 0) begin
@@ -551,9 +596,12 @@ module tb_maint;
               wait_line.delete(k);
             end
           end
-          ms_line[m] = 0;
+          for (int k = wait_set.size() - 1; k >= 0; k--)
+          if (wait_set[k] == int'((ms_line[m] - 1) % NUM_SETS)) wait_set.delete(k);
           ev_ms_free_valid <= 1;
           ev_ms_free_idx   <= MSHR_W'(m);
+          ev_ms_free_set   <= SET_W'((ms_line[m] - 1) % NUM_SETS);
+          ms_line[m] = 0;
           break;
         end
       end
@@ -593,6 +641,7 @@ module tb_maint;
     cm_mnt_ways = '0;
     ev_ms_free_valid = 0;
     ev_ms_free_idx = '0;
+    ev_ms_free_set = '0;
     wb_slot_busy = '0;
     wb_slot_next = '0;
     b_valid = 0;
@@ -601,6 +650,13 @@ module tb_maint;
     cycle = 0;
     wait_line.delete();
     wait_mshr.delete();
+    wait_set.delete();
+    release_due = -1;
+    step_allow.delete();
+    stall_set = -1;
+    stall_park_at = -1;
+    stall_issues = 0;
+    stall_held_cycles = 0;
     foreach (slot_busy[i]) slot_busy[i] = 0;
     foreach (ms_line[m]) ms_line[m] = 0;
     x_active = 0;
@@ -978,6 +1034,40 @@ module tb_maint;
         $display("holds %0d, most send-backs of one set step %0d, most commits %0d", holds_seen,
                  max_sb_seen, max_commits_seen);
         if (holds_seen == 0 || max_sb_seen != REPEATS) $fatal(1, "the hot sets were never held");
+      end
+
+      // A set step blocked only by an MSHR that stays allocated (its client does not take
+      // the response) parks on the MSHRs of its set and gives the set's hold up, so the
+      // traffic of the set goes on until the MSHR frees
+      "mshr_stall": begin
+        longint done_at;
+        unknown_pct = 0;
+        sb_pct = 0;
+        traffic_wb_pct = 2;
+        ready_pct = 70;
+        stall_set = 5;
+        c_valid[stall_set][3] = 1;
+        c_dirty[stall_set][3] = 4'b0101;
+        ms_line[0] = line_of(stall_set, 3) + 1;
+        ms_free_at[0] = 30_000;
+        hot_sets = '{stall_set, 6};
+        hot_on = 1;
+        expect_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        write_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        repeat (20_000) @(posedge clk);
+        hot_on = 0;
+        wait_done(done_at);
+        check_result(done_at, 0);
+        $display("stalled set: parked at %0d, %0d issues and %0d held cycles during the stall",
+                 stall_park_at, stall_issues, stall_held_cycles);
+        if (stall_park_at < 0) $fatal(1, "the step of the stalled set never parked");
+        if (done_at < 30_000) $fatal(1, "done at %0d before the MSHR freed", done_at);
+        if (stall_issues > NUM_WAYS + REPEATS + 1)
+          $fatal(1, "%0d issues of the stalled set's step before the MSHR freed", stall_issues);
+        if (stall_held_cycles != 0)
+          $fatal(1, "stalled set held %0d cycles after its step parked", stall_held_cycles);
+        if (hot_last_wr[stall_set] < stall_park_at + 1000)
+          $fatal(1, "traffic of the stalled set stopped at %0d", hot_last_wr[stall_set]);
       end
 
       // A command written during a way-mask walk starts after that walk, although software
