@@ -481,14 +481,18 @@ the design yet. The tests in the last column are described in the test plan
           after every read waiting on it has been answered.
      - High
      - A set is held only for ways that operations in flight may rewrite. A
-       set step that finds a way with work held by an MSHR, and no other way
-       to act on, parks WAIT_MSHR on that MSHR as a line step does. That
-       send-back does not count toward the hold, and a step that holds its
-       set gives the hold up before it parks this way.
+       set step whose remaining ways are all held by MSHRs, with none that an
+       operation in flight may rewrite, is sent back WAIT_WAY and waits until
+       an MSHR of its set is freed. That send-back does not count toward the
+       hold, and a step that holds its set gives the hold up when it parks
+       this way, and also when it is sent back for write-back room. The step
+       waits on the set rather than on one MSHR, because the pipeline has the
+       held ways of the set but not the index of the MSHR that holds each.
      - top/r3_4_mnt_hold_stall: the case above. Writes and reads of port 2 in
        set S and the host I/O writes must finish within twice their unloaded
        latency plus a few cycles while port 1 is stalled, and the command
-       must finish once port 1's client takes its responses.
+       must finish once port 1's client takes its responses. maint/mshr_stall:
+       the same at the engine, with the set also written in every cycle.
    * - R3-5
      - Software gives partition 0's ways to the other partitions and writes
        its PART_WAYS to zero, which no rule forbids. Host requests and

@@ -664,18 +664,33 @@ Held sets
 
 A set step leaves for a repeat every way that an older operation still in the
 pipeline may rewrite, and every way that an MSHR holds. If it finds no other
-way to act on, it is sent back with reason NONE. A set that is written in
-every cycle could keep its step there for as long as the writes go on, so the
-engine bounds it. At the second such send-back of one set step, the engine
-holds the set in the ordering queue. From then on no queue operation of that
-set issues until the step commits with nothing left to do, and the step
-issues again only once every queue operation of the set that issued before the
-hold has committed or been sent back. Queue operations of other sets are not
-held, and neither are completions (host write-back and recall data, and the
-repairs of failed fetches).
+way to act on, it is sent back. The reason is WAY when MSHRs hold every way it
+left and no older operation in flight may rewrite any of them, and NONE
+otherwise. A step sent back WAY is issued again only after an MSHR of its set
+is freed (an MSHR freed while the step was in the pipeline makes the
+send-back NONE instead). An MSHR stays allocated until its waiting reads have
+been answered, which can take as long as a client holds its response channel,
+and the step waits for it without taking maintenance slots.
 
-One set is held at a time. A step that reaches its second send-back while
-another set is held waits without issuing until that hold ends.
+A set that is written in every cycle could keep its step at NONE for as long
+as the writes go on, so the engine bounds it. At the second NONE send-back of
+one set step, the engine holds the set in the ordering queue. While the set is
+held, no queue operation of that set issues, and the step issues again only
+once every queue operation of the set that issued before the hold has
+committed or been sent back. Queue operations of other sets are not held, and
+neither are completions (host write-back and recall data, and the repairs of
+failed fetches).
+
+The hold ends when the step commits with nothing left to do, or when it is
+sent back WAY or WBB_RES, because holding the set's traffic makes neither an
+MSHR nor a write-back entry free sooner. A step that has given its hold up
+takes it again without further NONE send-backs. After a WAY send-back it takes
+the hold before it is issued again. After a WBB_RES send-back it is issued
+without the hold and takes the hold at its next NONE send-back. WAY
+send-backs never count toward the hold.
+
+One set is held at a time. A step that is to take the hold while another set
+is held waits without issuing until that hold ends.
 
 The records of one set step in one set pass are therefore bounded as follows.
 
@@ -684,23 +699,26 @@ Record                                 Bound
 =====================================  ==================================================
 Commit (MAINT record)                  NUM_WAYS, because every commit handles at least
                                        one more way
-Send-back with reason NONE, before     2
-the hold
+Send-back with reason NONE, without    2, plus one after each WBB_RES send-back that
+the hold                               ended the hold
 Send-back with reason NONE, while the  only while a completion of the set is ahead of the
-set is held                            step in the pipeline, an MSHR holds a way of the
-                                       set that still needs work, or a data bank that
-                                       the write-back reads has no credit
+set is held                            step in the pipeline, an MSHR of the set was freed
+                                       while the step was in the pipeline, or a data bank
+                                       that the write-back reads has no credit
+Send-back with reason WAY              one, plus one for each MSHR of the set freed while
+                                       the step waits
 Send-back with reason WBB_RES          only while the write-back buffer has no entry for
                                        the line's owner
 =====================================  ==================================================
 
-No MSHR of a held set can be allocated, so the send-backs for MSHRs end once
-the fills already in flight are in. For example, under a client stream that
-writes one set in every cycle, with no miss of that set outstanding and no host
-traffic, the step of that set takes at most NUM_WAYS + 2 maintenance slots,
-apart from the send-backs for bank credits or write-back room, which end as
-the banks and the write-back buffer drain. Every issue of a step is at least
-MNT_INTERVAL cycles after the previous maintenance issue.
+For example, under a client stream that writes one set in every cycle, with
+no miss of that set outstanding and no host traffic, the step of that set
+takes at most NUM_WAYS + 2 maintenance slots, apart from the send-backs for
+bank credits or write-back room. If a read of that set misses and its client
+then holds its response channel, the step is sent back WAY once the other
+ways are done, and the stream to the set goes on until the client takes its
+response. Every issue of a step is at least MNT_INTERVAL cycles after the
+previous maintenance issue.
 
 A hold also delays two kinds of work on other sets, because they keep their
 own order. Host-port writes issue in arrival order, so a host-port write to
@@ -947,6 +965,11 @@ any run the RCL_FULL records are at most the number of operations that were
 sent back RCL_FULL plus the number of recalls sent. RCL_FULL waits count
 toward the recall-wait pool as RECALL waits do (see Recall waits and queue
 quotas).
+
+A maintenance set step is also sent back WAY, when MSHRs hold every way it
+still has to visit (see Held sets). It waits outside the ordering queue and is
+issued again after any MSHR of its set is freed, so the rules below do not
+apply to it.
 
 A freed way wakes one WAY waiter, the oldest one of the set whose partition's
 mask holds that way. If that operation commits, or is sent back for any reason

@@ -827,7 +827,11 @@ it drops). In the mask stage the ways that may be rewritten, and those that an
 MSHR holds, are treated as unknown. The step acts on the lowest known way
 that needs work and reports ``mnt_more`` if another such way or any unknown
 way is left. With no known way to act on and some unknown, it goes back with
-``WAIT_NONE``.
+``WAIT_NONE``, or with ``WAIT_WAY`` when every unknown way is one that an MSHR
+holds and none is in ``twr_s4``. The ``WAIT_WAY`` choice uses the same
+freed-since-lookup flag as an allocation: if an MSHR of the set was freed
+between the lookup and commit, the step goes back ``WAIT_NONE`` instead, because
+the free it would wait for has already happened.
 
 A line step uses the ordinary line lookup. An MSHR on the line sends it back
 with ``WAIT_MSHR``.
@@ -861,6 +865,10 @@ Feedback                          Slot becomes
 done, no ``mnt_more``             free, one more line or set finished
 done with ``mnt_more``            ready, the same set is issued again
 sent back ``WAIT_MSHR``           waiting for ``ev_ms_free`` of ``cmt_mshr``,
+                                  or ready if that event came in the same
+                                  cycle
+sent back ``WAIT_WAY``            waiting for ``ev_ms_free`` with
+                                  ``ev_ms_free_set`` equal to the slot's set,
                                   or ready if that event came in the same
                                   cycle
 sent back ``WAIT_NONE`` by a set  waiting for the set hold, if this is the
@@ -902,6 +910,17 @@ and the slot becomes ready. The hold drops in the cycle after the owner's
 final commit, and the next owner can take it one cycle later, so the ordering
 queue sees it low for at least one cycle between two holds. The count clears
 when the slot takes a new set.
+
+The owner also gives the hold up when it is sent back ``WAIT_WAY`` or
+``WAIT_WBB_RES``, in the same way as after its final commit. Neither wait ends
+sooner for the set being held, and a stalled client can keep an MSHR allocated
+indefinitely, so holding the set there would stop its traffic for as long as
+that client stalls. The count stops at two and is not cleared by a give-up. A
+slot that wakes from ``WAIT_WAY`` with the count at two goes back to waiting
+for the hold instead of ready, so it takes the hold before it issues again.
+After ``WAIT_WBB_RES`` the slot is ready and issues without the hold, and its
+next ``WAIT_NONE`` send-back sends it straight back to waiting for the hold.
+``WAIT_WAY`` send-backs never count.
 
 The ordering queue keeps the hold in its completion table, the small table
 that already blocks queue entries of a completion's or a step's line. A hold

@@ -95,8 +95,11 @@ Features
    * - Set steps under a hot set, and the set hold
      - top/prog_maint_hot_set, top/r3_4_mnt_hold_stall, maint/hot_set (four
        sets written in every cycle, at most two send-backs and NUM_WAYS
-       commits per set step), hnq/set_hold, and the assertions of the
-       maintenance and hold checkers
+       commits per set step, plus one send-back per hold given up for
+       write-back room), maint/mshr_stall (a set step blocked by an MSHR that
+       stays allocated for 30,000 cycles waits without issuing or holding its
+       set, and the set's traffic goes on), hnq/set_hold, and the assertions
+       of the maintenance and hold checkers
      - none, the bound is checked on every set step
    * - Way-mask walks against a waiting command
      - maint/order_cmd, maint/order_walk, maint/shrink
