@@ -68,8 +68,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
 - top/prog_maint_hot_set does not reach a held set. Most of its writes allocate and wait for write-back room, so the hot set gets 489 writes during a 2,345-cycle walk instead of one in every cycle, and the test also passes on RTL that never holds a set. The held-set bound is not checked at the top level.
 - `top/prog_mask_walk_order@203` fails on RTL that starts a waiting way-mask walk before a waiting command: the walk written after the command ran first. The alternation of way-mask walks and commands (interface specification, Way-mask changes) should pass it, but the test has not been run on RTL that alternates them.
-- While the maintenance engine holds a set, its step still repeats while an MSHR holds a way of the set, one maintenance slot each time, for as long as the fill takes. No new MSHR of the set can be taken, so this ends, but the step does not park on the MSHR as a line step does.
-- A held set stays held while its step waits for write-back room. If the owner of a dirty line in that set has a write-back quota of zero, the step never finishes and the set stays held for every partition. A walk over such a line already never finished before the hold.
+- A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
+- If the owner of a dirty line has a write-back quota of zero, the set step that must write that line back never finishes, so the walk never finishes, as before the hold. The step gives the hold up at each WBB_RES send-back, so the set is no longer held throughout, but under traffic that sends the step back NONE it takes the hold again each time, and the set is held for one step round trip in each such turn.
 - On the RTL with the set hold and the turns of way-mask walks and commands, all of the maint and hnq unit benches pass, and so do the twelve maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top), each on its listed seed. The small and mixed builds, the rest of the suite, the ordering-queue proofs and `make synth` have not been run on it, so the timing of the hold's capture compare and of the step's eligibility is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
