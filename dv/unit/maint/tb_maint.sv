@@ -178,6 +178,8 @@ module tb_maint;
 
   // A held set whose step must wait is given up within a few cycles
   longint release_due;
+  int set_parks_seen;
+  int releases_seen;
 
   // Send-backs without acting allowed past REPEATS, one per hold given up for room
   int step_allow[int];
@@ -528,12 +530,15 @@ module tb_maint;
           wait_mshr.push_back(r.mshr);
         end
         if (!r.done && r.reason == WAIT_WAY) begin
+          set_parks_seen++;
           wait_set.push_back(set);
           if (set == stall_set && stall_park_at < 0) stall_park_at = cycle;
         end
         if (!r.done && (r.reason == WAIT_WAY || r.reason == WAIT_WBB_RES) && mnt_hold_valid &&
-            int'(mnt_hold_set) == set && st.op[MNT_SET])
+            int'(mnt_hold_set) == set && st.op[MNT_SET]) begin
           release_due = cycle + 4;
+          releases_seen++;
+        end
 
         // Issues of one set step, and the bound when nothing but traffic leaves ways unknown
         if (st.op[MNT_SET]) begin
@@ -1141,6 +1146,8 @@ module tb_maint;
       default: $fatal(1, "unknown test %s", test);
     endcase
 
+    $display("set steps parked on MSHRs %0d, holds %0d, holds given up %0d", set_parks_seen,
+             holds_seen, releases_seen);
     $display("PASS %s", test);
     $finish;
   end
