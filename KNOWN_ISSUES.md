@@ -70,6 +70,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/prog_mask_walk_order@203` fails on RTL that starts a waiting way-mask walk before a waiting command: the walk written after the command ran first. The alternation of way-mask walks and commands (interface specification, Way-mask changes) should pass it, but the test has not been run on RTL that alternates them.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
 - If the owner of a dirty line has a write-back quota of zero, the set step that must write that line back never finishes, so the walk never finishes, as before the hold. The step gives the hold up at each WBB_RES send-back, so the set is no longer held throughout, but under traffic that sends the step back NONE it takes the hold again each time, and the set is held for one step round trip in each such turn.
+- A set step sent back WAY, and the hold given up for WAY or WBB_RES, are checked by the maint unit bench (all 16 tests pass, maint/mshr_stall among them) and its checker. The tag pipeline's choice of WAY for a set step is driven at the top level only, and no top-level test has run on the RTL with this change (top/r3_4_mnt_hold_stall, top/mnt_clean_all, top/host_maint_random and top/prog_maint_hot_set are still to run), so the commit-stage side of it has not been simulated.
 - On the RTL with the set hold and the turns of way-mask walks and commands, all of the maint and hnq unit benches pass, and so do the twelve maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top), each on its listed seed. The small and mixed builds, the rest of the suite, the ordering-queue proofs and `make synth` have not been run on it, so the timing of the hold's capture compare and of the step's eligibility is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
