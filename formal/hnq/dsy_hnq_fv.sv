@@ -31,6 +31,8 @@ module dsy_hnq_fv #(
     input logic [1:0] ev_rcl_done_line,
     input logic ev_hseq_valid,
     input logic [2:0] ev_hseq_lo,
+    input logic ev_rp_valid,
+    input logic [1:0] ev_rp_line,
     input logic [7:0] ms_part_avail,
     input logic [7:0] wb_part_avail,
     input logic rcl_room
@@ -74,8 +76,13 @@ module dsy_hnq_fv #(
   endfunction
 
 `ifdef HNQ_FV_PROGRESS
-  // Progress is stated for ports with room for responses
-  always_comb assume (credit_lo == '1);
+  // Every port but source 1 has room for responses. Source 1 may stall once, at any
+  // cycle, and then keeps its credit.
+  logic [1:0] stall_credit_q;
+  always_ff @(posedge clk) stall_credit_q <= credit_lo[3:2];
+  always_comb assume ({credit_lo[13:4], credit_lo[1:0]} == '1);
+  always_comb if (init) assume (credit_lo[3:2] == 2'd3);
+  always_comb if (!init && stall_credit_q != 2'd3) assume (credit_lo[3:2] == stall_credit_q);
 `endif
 
   // Narrow stimulus: credits 0 to 3 cover both issue thresholds, and four MSHRs and
@@ -102,7 +109,7 @@ module dsy_hnq_fv #(
   logic [6:0] iss_idx;
   logic [OP_W-1:0] iss_op;
   logic iss_retry;
-  logic iss_fetch_err;
+  logic [1:0] iss_fetch_err;
   logic [63:0] hnq_occ;
   logic adm_valid;
   logic [OP_W-1:0] adm_op;
@@ -167,6 +174,8 @@ module dsy_hnq_fv #(
       .ev_rcl_done_line(full_line(ev_rcl_done_line)),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
+      .ev_rp_valid(ev_rp_valid),
+      .ev_rp_line(full_line(ev_rp_line)),
       .ms_part_avail(ms_part_avail),
       .wb_part_avail(wb_part_avail),
       .rcl_room(rcl_room)
@@ -367,6 +376,49 @@ module dsy_hnq_fv #(
     else rcl_idle_q <= rcl_idle;
   end
   always_comb if (rst_n && !init) assert (!(rcl_idle_q && rcl_idle));
+
+  // A waiter woken by a single wake-up that cannot issue gives it back. A resource waiter
+  // stays woken and not ready for at most three cycles in a row. Way waiters give their
+  // ways back one a cycle, so one of them that has been stuck for three cycles sees a way
+  // given back in this cycle.
+  logic [DEPTH-1:0] stuck_res;
+  logic [DEPTH-1:0] stuck_way;
+  logic [2:0] res_run[DEPTH];
+  logic [2:0] way_run[DEPTH];
+  always_comb begin
+    stuck_res = '0;
+    stuck_way = '0;
+    for (int p = 0; p < DEPTH; p++) begin
+      if ((u_dut.pos_woken_ms[p] || u_dut.pos_woken_wb[p] || u_dut.pos_woken_rcl[p]) &&
+          !u_dut.pos_ready[p])
+        stuck_res[u_dut.hnq_id_q[p][2:0]] = 1'b1;
+      if (u_dut.pos_woken_way[p] && !u_dut.pos_ready[p]) stuck_way[u_dut.hnq_id_q[p][2:0]] = 1'b1;
+    end
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        res_run[k] <= '0;
+        way_run[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < DEPTH; k++) begin
+        res_run[k] <= !stuck_res[k] ? 3'd0 : (res_run[k] == 3'd7) ? 3'd7 : res_run[k] + 1'b1;
+        way_run[k] <= !stuck_way[k] ? 3'd0 : (way_run[k] == 3'd7) ? 3'd7 : way_run[k] + 1'b1;
+      end
+    end
+  end
+  always_comb begin
+    if (rst_n && !init) begin
+      for (int k = 0; k < DEPTH; k++) begin
+        assert (res_run[k] <= 3'd3);
+        if (stuck_way[k] && way_run[k] >= 3'd3) assert (|u_dut.hnq_leave_oh);
+      end
+    end
+  end
+
+  // Reached within the depth: a woken waiter of the stalled port
+  always_comb if (rst_n && !init) cover (|stuck_res);
 `endif
 
 endmodule

@@ -49,6 +49,8 @@ module dsy_hnq (
     ev_rcl_done_line,
     ev_hseq_valid,
     ev_hseq_next,
+    ev_rp_valid,
+    ev_rp_line,
     ms_part_avail,
     wb_part_avail,
     rcl_room
@@ -130,7 +132,7 @@ module dsy_hnq (
   output [OP_W-1:0] iss_op;
   output [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   output iss_retry;
-  output iss_fetch_err;
+  output [1:0] iss_fetch_err;
 
   // Commit feedback
   input cmt_valid;
@@ -156,6 +158,8 @@ module dsy_hnq (
   /* verilator lint_on UNUSEDSIGNAL */
   input ev_hseq_valid;
   input [HSEQ_W-1:0] ev_hseq_next;
+  input ev_rp_valid;
+  input [LINE_W-1:0] ev_rp_line;
   input [MAX_PARTS-1:0] ms_part_avail;
   input [MAX_PARTS-1:0] wb_part_avail;
   input rcl_room;
@@ -218,9 +222,13 @@ module dsy_hnq (
   reg hnq_ev_hseq_valid_q;
   reg [HSEQ_W-1:0] hnq_ev_hseq_next_q;
   reg hnq_rcl_room_q;
+  reg hnq_ev_rp_valid_q;
+  reg [LINE_W-1:0] hnq_ev_rp_line_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hnq_ev_rp_valid_q <= 1'b0;
+      hnq_ev_rp_line_q <= {LINE_W{1'b0}};
       hnq_cm_valid_q <= 1'b0;
       hnq_cm_cls_q <= CLS_QUEUE;
       hnq_cm_idx_q <= {HNQ_W{1'b0}};
@@ -258,6 +266,8 @@ module dsy_hnq (
       hnq_ev_hseq_valid_q <= ev_hseq_valid;
       hnq_ev_hseq_next_q <= ev_hseq_next;
       hnq_rcl_room_q <= rcl_room;
+      hnq_ev_rp_valid_q <= ev_rp_valid;
+      hnq_ev_rp_line_q <= ev_rp_line;
     end
   end
 
@@ -327,7 +337,8 @@ module dsy_hnq (
   reg [DEPTH-1:0] hnq_retry_q;
   // Halves of the entry's own fetch, and whether that fetch failed
   reg [1:0] hnq_fetch_q[0:DEPTH-1];
-  reg [DEPTH-1:0] hnq_ferr_q;
+  reg [1:0] hnq_ferr_q[0:DEPTH-1];
+  reg [DEPTH-1:0] hnq_hreq_q;
   reg [DEPTH-1:0] hnq_pool_q;
   // Woken for a freed way, and which way
   reg [DEPTH-1:0] hnq_wkh_q;
@@ -349,6 +360,8 @@ module dsy_hnq (
   wire [PART_W-1:0] adm_part = adm_op[OP_PART_LO+:PART_W];
   wire [SRC_W-1:0] adm_src = adm_op[OP_SRC_LO+:SRC_W];
   wire adm_hwr = adm_op[OP_HWR];
+  wire adm_hreq = (adm_op[OP_CODE_LO+:OPC_W] == OPC_HOST_RS) ||
+      (adm_op[OP_CODE_LO+:OPC_W] == OPC_HOST_RU);
   wire [HSEQ_W-1:0] adm_hseq = adm_op[OP_HSEQ_LO+:HSEQ_W];
 
   // Response space for an issue in the next cycle
@@ -364,6 +377,17 @@ module dsy_hnq (
   // Source codes past the last port never carry a response
   localparam SRC_CODES = 1 << SRC_W;
   wire [SRC_CODES-1:0] hnq_cred_by_src = {{(SRC_CODES - NUM_SRCS) {1'b1}}, hnq_cred_ok};
+
+  // Response space one cycle late, for taking a wake-up back off the issue path
+  reg [NUM_SRCS-1:0] hnq_cred_ok_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_cred_ok_q <= {NUM_SRCS{1'b0}};
+    end else begin
+      hnq_cred_ok_q <= hnq_cred_ok;
+    end
+  end
+  wire [SRC_CODES-1:0] hnq_cred_q_by_src = {{(SRC_CODES - NUM_SRCS) {1'b1}}, hnq_cred_ok_q};
 
   // Host-write issue pointer
   reg [HSEQ_W-1:0] hnq_hptr_q;
@@ -389,6 +413,13 @@ module dsy_hnq (
   wire [DEPTH-1:0] pos_cap_match;
   wire [DEPTH-1:0] pos_base_ready;
   wire [DEPTH-1:0] pos_cred;
+  wire [DEPTH-1:0] pos_clear;
+  wire [DEPTH-1:0] pos_can;
+  wire [DEPTH-1:0] pos_can_q;
+  wire [DEPTH-1:0] pos_woken_ms;
+  wire [DEPTH-1:0] pos_woken_wb;
+  wire [DEPTH-1:0] pos_woken_rcl;
+  wire [DEPTH-1:0] pos_woken_way;
   wire [DEPTH-1:0] pos_hptr;
   wire [DEPTH-1:0] pos_hnext;
   wire [DEPTH-1:0] pos_issued;
@@ -415,12 +446,26 @@ module dsy_hnq (
       assign pos_cred[gk] = hnq_cred_by_src[hnq_src_q[gk]];
       assign pos_hptr[gk] = !hnq_hwr_q[gk] || (hnq_hseq_q[gk] == hnq_hptr_q);
       assign pos_hnext[gk] = hnq_hwr_q[gk] && (hnq_hseq_q[gk] == hnq_hptr_inc);
+
+      // Able to issue once woken: response space, line and set not blocked, and a host
+      // write at the pointer. The late copy takes a wake-up back.
+      assign pos_clear[gk] = !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]) && pos_hptr[gk];
+      assign pos_can[gk] = pos_cred[gk] && pos_clear[gk];
+      assign pos_can_q[gk] = hnq_cred_q_by_src[hnq_src_q[gk]] && pos_clear[gk];
+
       assign pos_wait_ms[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
-          (hnq_reason_q[gk] == WAIT_MSHR_RES) && pos_cred[gk];
+          (hnq_reason_q[gk] == WAIT_MSHR_RES) && pos_can[gk];
       assign pos_wait_wb[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
-          (hnq_reason_q[gk] == WAIT_WBB_RES) && pos_cred[gk];
+          (hnq_reason_q[gk] == WAIT_WBB_RES) && pos_can[gk];
       assign pos_wait_rcl[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_PARK) &&
-          (hnq_reason_q[gk] == WAIT_RCL_FULL) && pos_cred[gk];
+          (hnq_reason_q[gk] == WAIT_RCL_FULL) && pos_can[gk];
+
+      // Woken by a single wake-up and not yet issued
+      wire woken = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_READY);
+      assign pos_woken_ms[gk] = woken && (hnq_reason_q[gk] == WAIT_MSHR_RES);
+      assign pos_woken_wb[gk] = woken && (hnq_reason_q[gk] == WAIT_WBB_RES);
+      assign pos_woken_rcl[gk] = woken && (hnq_reason_q[gk] == WAIT_RCL_FULL);
+      assign pos_woken_way[gk] = woken && (hnq_reason_q[gk] == WAIT_WAY) && hnq_wkh_q[gk];
     end
     for (gp = 0; gp < MAX_PARTS; gp = gp + 1) begin : g_part_oh
       for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_pos
@@ -459,20 +504,20 @@ module dsy_hnq (
   reg [SRC_W-1:0] hnq_pick_src;
   reg hnq_pick_hwr;
   reg hnq_pick_retry;
-  reg hnq_pick_ferr;
+  reg [1:0] hnq_pick_ferr;
   always @(*) begin : pick_gather
     integer i;
     hnq_pick_id = {ID_W{1'b0}};
     hnq_pick_src = {SRC_W{1'b0}};
     hnq_pick_hwr = 1'b0;
     hnq_pick_retry = 1'b0;
-    hnq_pick_ferr = 1'b0;
+    hnq_pick_ferr = 2'b00;
     for (i = 0; i < DEPTH; i = i + 1) begin
       hnq_pick_id = hnq_pick_id | ({ID_W{hnq_pick_oh[i]}} & hnq_id_q[i]);
       hnq_pick_src = hnq_pick_src | ({SRC_W{hnq_pick_oh[i]}} & hnq_src_q[i]);
       hnq_pick_hwr = hnq_pick_hwr | (hnq_pick_oh[i] & hnq_hwr_q[i]);
       hnq_pick_retry = hnq_pick_retry | (hnq_pick_oh[i] & hnq_retry_q[i]);
-      hnq_pick_ferr = hnq_pick_ferr | (hnq_pick_oh[i] & hnq_ferr_q[i]);
+      hnq_pick_ferr = hnq_pick_ferr | ({2{hnq_pick_oh[i]}} & hnq_ferr_q[i]);
     end
   end
 
@@ -522,6 +567,24 @@ module dsy_hnq (
   wire [DEPTH-1:0] hnq_wb_wake_oh;
   wire [DEPTH-1:0] hnq_rcl_wake_oh;
 
+  // A woken waiter that could not issue last cycle and cannot now parks again with its
+  // reason, and its wake-up goes to another waiter. The check is a cycle late to keep it
+  // off the issue select, and one that regains its space is simply woken again.
+  wire [DEPTH-1:0] pos_lose = ~pos_can_q & ~pos_ready;
+  wire [DEPTH-1:0] hnq_lose_ms = pos_woken_ms & pos_lose;
+  wire [DEPTH-1:0] hnq_lose_wb = pos_woken_wb & pos_lose;
+  wire [DEPTH-1:0] hnq_lose_rcl = pos_woken_rcl & pos_lose;
+  wire [MAX_PARTS-1:0] hnq_drop_ms;
+  wire [MAX_PARTS-1:0] hnq_drop_wb;
+  wire [MAX_PARTS-1:0] hnq_drop_rcl;
+  generate
+    for (gp = 0; gp < MAX_PARTS; gp = gp + 1) begin : g_drop
+      assign hnq_drop_ms[gp]  = |(hnq_lose_ms & pos_part_oh[gp]);
+      assign hnq_drop_wb[gp]  = |(hnq_lose_wb & pos_part_oh[gp]);
+      assign hnq_drop_rcl[gp] = |(hnq_lose_rcl & pos_part_oh[gp]);
+    end
+  endgenerate
+
   dsy_hnq_wake #(
       .CAPACITY_KIB(CAPACITY_KIB),
       .NUM_WAYS(NUM_WAYS),
@@ -537,6 +600,7 @@ module dsy_hnq (
       .avail(ms_part_avail),
       .cm_queue(hnq_cm_queue),
       .cm_idx(hnq_cm_idx_q),
+      .drop_part(hnq_drop_ms),
       .wake_oh(hnq_ms_wake_oh)
   );
 
@@ -555,6 +619,7 @@ module dsy_hnq (
       .avail(wb_part_avail),
       .cm_queue(hnq_cm_queue),
       .cm_idx(hnq_cm_idx_q),
+      .drop_part(hnq_drop_wb),
       .wake_oh(hnq_wb_wake_oh)
   );
 
@@ -576,6 +641,7 @@ module dsy_hnq (
       .avail({MAX_PARTS{hnq_rcl_room_q}}),
       .cm_queue(hnq_cm_queue),
       .cm_idx(hnq_cm_idx_q),
+      .drop_part(hnq_drop_rcl),
       .wake_oh(hnq_rcl_wake_oh)
   );
 
@@ -598,15 +664,28 @@ module dsy_hnq (
     end
   endgenerate
 
-  wire [ DEPTH-1:0] hnq_way_free_oh = first_one(pos_way_free);
-  wire [ DEPTH-1:0] hnq_way_pass_oh = first_one(pos_way_pass & ~hnq_way_free_oh);
-  wire [ DEPTH-1:0] hnq_way_wake_oh = hnq_way_free_oh | hnq_way_pass_oh;
+  // The oldest waiter that can issue is preferred. With none, the oldest is woken anyway
+  // and soon gives the way back, so the pass keeps going round until one can issue and
+  // is never dropped.
+  wire [DEPTH-1:0] pos_way_free_can = pos_way_free & pos_can;
+  wire [DEPTH-1:0] hnq_way_free_oh = first_one((|pos_way_free_can) ? pos_way_free_can : pos_way_free);
+  wire [DEPTH-1:0] pos_way_pass_left = pos_way_pass & ~hnq_way_free_oh;
+  wire [DEPTH-1:0] pos_way_pass_can = pos_way_pass_left & pos_can;
+  wire [DEPTH-1:0] hnq_way_pass_oh = first_one((|pos_way_pass_can) ? pos_way_pass_can :
+      pos_way_pass_left);
+  wire [DEPTH-1:0] hnq_way_wake_oh = hnq_way_free_oh | hnq_way_pass_oh;
 
   // A woken way waiter that commits, or goes back for any reason but WAIT_WAY, may have
   // left the way free, so the way is passed to the next waiter. WAIT_WAY again means
   // every way of its mask is held by an MSHR whose free will come, but that covers the
   // passed way only if its mask still holds it, so a mask change keeps the pass going.
-  wire [ DEPTH-1:0] hnq_leave_oh = hnq_wkh_q & (pos_free | pos_sback);
+  // A woken way waiter that cannot issue gives the way back too, one a cycle and never
+  // beside a commit that passes a way.
+  wire [DEPTH-1:0] hnq_cm_leave_oh = hnq_wkh_q & (pos_free | pos_sback);
+  wire hnq_cm_leave = |hnq_cm_leave_oh;
+  wire [DEPTH-1:0] hnq_lose_way_oh = first_one(pos_woken_way & pos_lose) &
+      {DEPTH{!hnq_cm_leave}};
+  wire [DEPTH-1:0] hnq_leave_oh = hnq_cm_leave_oh | hnq_lose_way_oh;
   reg  [ SET_W-1:0] hnq_pass_set_or;
   reg  [ WAY_W-1:0] hnq_pass_way_or;
   reg  [PART_W-1:0] hnq_pass_part;
@@ -622,7 +701,7 @@ module dsy_hnq (
     end
   end
   wire [NUM_WAYS-1:0] hnq_leave_mask = hnq_way_mask_q[hnq_pass_part*NUM_WAYS+:NUM_WAYS];
-  wire hnq_leave_end = hnq_cm_done_q ? 1'b0 : (hnq_cm_reason_q == WAIT_WAY) &&
+  wire hnq_leave_end = (hnq_cm_done_q || !hnq_cm_leave) ? 1'b0 : (hnq_cm_reason_q == WAIT_WAY) &&
       hnq_leave_mask[hnq_pass_way_or] && !hnq_mask_chg_q[hnq_pass_part] &&
       !hnq_mask_chg[hnq_pass_part];
   assign hnq_pass_go  = (|hnq_leave_oh) && !hnq_leave_end;
@@ -644,7 +723,7 @@ module dsy_hnq (
   wire [XT_SLOTS-1:0] upd_blk[0:DEPTH];
   wire [DEPTH:0] upd_retry;
   wire [1:0] upd_fetch[0:DEPTH];
-  wire [DEPTH:0] upd_ferr;
+  wire [1:0] upd_ferr[0:DEPTH];
   wire [DEPTH:0] upd_pool;
   wire [DEPTH:0] upd_wkh;
   wire [WAY_W-1:0] upd_wkway[0:DEPTH];
@@ -662,11 +741,14 @@ module dsy_hnq (
       wire ms_park = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_mshr_q[gk]);
       wire ms_sback = hnq_ev_msf_valid_q && (hnq_ev_msf_idx_q == hnq_cm_mshr_q);
 
-      // The free of the entry's own MSHR with an error on a half it fetched
-      wire fetch_failed_park = ms_park && (hnq_st_q[gk] == ST_PARK) &&
-          (hnq_reason_q[gk] == WAIT_MSHR) && (|(hnq_ev_msf_err_q & hnq_fetch_q[gk]));
-      wire fetch_failed_sback = ms_sback && (hnq_cm_reason_q == WAIT_MSHR) &&
-          (|(hnq_ev_msf_err_q & hnq_cm_fetch_q));
+      // The free of the entry's own MSHR with an error on a half it fetched marks those
+      // halves. A replacement of a host request's line clears its marks.
+      wire [1:0] fetch_failed_park = hnq_ev_msf_err_q & hnq_fetch_q[gk] &
+          {2{ms_park && (hnq_st_q[gk] == ST_PARK) && (hnq_reason_q[gk] == WAIT_MSHR)}};
+      wire [1:0] fetch_failed_sback = hnq_ev_msf_err_q & hnq_cm_fetch_q &
+          {2{ms_sback && (hnq_cm_reason_q == WAIT_MSHR)}};
+      wire line_rp = hnq_ev_rp_valid_q && hnq_hreq_q[gk] &&
+          (hnq_ev_rp_line_q == hnq_line_q[gk*LINE_W+:LINE_W]);
       wire way_wake = hnq_way_wake_oh[gk] || hnq_mask_chg_q[hnq_part_q[gk]];
 
       reg park_event;
@@ -702,7 +784,9 @@ module dsy_hnq (
       assign upd_vld[gk] = hnq_vld_q[gk];
       assign upd_st[gk] = hnq_pick_oh[gk] ? ST_ISSUED :
           pos_sback[gk] ? (sback_ready ? ST_READY : ST_PARK) :
-          ((hnq_st_q[gk] == ST_PARK) && park_event) ? ST_READY : hnq_st_q[gk];
+          ((hnq_st_q[gk] == ST_PARK) && park_event) ? ST_READY :
+          (hnq_lose_ms[gk] || hnq_lose_wb[gk] || hnq_lose_rcl[gk] || hnq_lose_way_oh[gk]) ?
+          ST_PARK : hnq_st_q[gk];
       assign upd_reason[gk] = pos_sback[gk] ? hnq_cm_reason_q : hnq_reason_q[gk];
       assign upd_mshr[gk] = pos_sback[gk] ? hnq_cm_mshr_q : hnq_mshr_q[gk];
       assign upd_pred_vld[gk] = hnq_pred_vld_q[gk] && !pred_done;
@@ -710,7 +794,8 @@ module dsy_hnq (
       assign upd_blk[gk] = (hnq_blk_q[gk] & ~hnq_xt_free_oh) | blk_set;
       assign upd_retry[gk] = hnq_retry_q[gk] || pos_sback[gk];
       assign upd_fetch[gk] = pos_sback[gk] ? hnq_cm_fetch_q : hnq_fetch_q[gk];
-      assign upd_ferr[gk] = hnq_ferr_q[gk] || (pos_sback[gk] ? fetch_failed_sback : fetch_failed_park);
+      assign upd_ferr[gk] = (hnq_ferr_q[gk] & {2{!line_rp}}) |
+          (pos_sback[gk] ? fetch_failed_sback : fetch_failed_park);
 
       // A recall waiter, or a waiter for recall room, leaves its partition's quota for the
       // pool, and stays there until it leaves the queue so that the quota count only grows
@@ -721,7 +806,7 @@ module dsy_hnq (
       assign upd_pool[gk] = hnq_pool_q[gk] || pos_pool_enter[gk];
 
       assign upd_wkh[gk] = hnq_way_wake_oh[gk] ||
-          (hnq_wkh_q[gk] && !pos_free[gk] && !pos_sback[gk]);
+          (hnq_wkh_q[gk] && !pos_free[gk] && !pos_sback[gk] && !hnq_lose_way_oh[gk]);
       assign upd_wkway[gk] = hnq_way_free_oh[gk] ? hnq_ev_msf_way_q :
           hnq_way_pass_oh[gk] ? hnq_pass_way_q : hnq_wkway_q[gk];
     end
@@ -736,7 +821,7 @@ module dsy_hnq (
   assign upd_blk[DEPTH] = {XT_SLOTS{1'b0}};
   assign upd_retry[DEPTH] = 1'b0;
   assign upd_fetch[DEPTH] = 2'b00;
-  assign upd_ferr[DEPTH] = 1'b0;
+  assign upd_ferr[DEPTH] = 2'b00;
   assign upd_pool[DEPTH] = 1'b0;
   assign upd_wkh[DEPTH] = 1'b0;
   assign upd_wkway[DEPTH] = {WAY_W{1'b0}};
@@ -749,11 +834,11 @@ module dsy_hnq (
       hnq_pred_vld_q <= {DEPTH{1'b0}};
       hnq_tail_q <= {DEPTH{1'b0}};
       hnq_retry_q <= {DEPTH{1'b0}};
-      hnq_ferr_q <= {DEPTH{1'b0}};
       hnq_pool_q <= {DEPTH{1'b0}};
       hnq_wkh_q <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         hnq_fetch_q[i] <= 2'b00;
+        hnq_ferr_q[i] <= 2'b00;
         hnq_st_q[i] <= ST_READY;
         hnq_reason_q[i] <= WAIT_NONE;
         hnq_blk_q[i] <= {XT_SLOTS{1'b0}};
@@ -769,7 +854,7 @@ module dsy_hnq (
           hnq_blk_q[i] <= hnq_new_blk;
           hnq_retry_q[i] <= 1'b0;
           hnq_fetch_q[i] <= 2'b00;
-          hnq_ferr_q[i] <= 1'b0;
+          hnq_ferr_q[i] <= 2'b00;
           hnq_pool_q[i] <= 1'b0;
           hnq_wkh_q[i] <= 1'b0;
         end else if (hnq_shift[i]) begin
@@ -813,6 +898,7 @@ module dsy_hnq (
         hnq_part_q[i] <= adm_part;
         hnq_src_q[i] <= adm_src;
         hnq_hwr_q[i] <= adm_hwr;
+        hnq_hreq_q[i] <= adm_hreq;
         hnq_hseq_q[i] <= adm_hseq;
         hnq_wkway_q[i] <= {WAY_W{1'b0}};
       end else if (hnq_shift[i] && (i < DEPTH - 1)) begin
@@ -824,6 +910,7 @@ module dsy_hnq (
         hnq_part_q[i] <= hnq_part_q[i+1];
         hnq_src_q[i] <= hnq_src_q[i+1];
         hnq_hwr_q[i] <= hnq_hwr_q[i+1];
+        hnq_hreq_q[i] <= hnq_hreq_q[i+1];
         hnq_hseq_q[i] <= hnq_hseq_q[i+1];
       end else if (!hnq_shift[i]) begin
         hnq_mshr_q[i]  <= upd_mshr[i];
@@ -1051,7 +1138,7 @@ module dsy_hnq (
   reg [CLS_W-1:0] hnq_iss_cls_q;
   reg [HNQ_W-1:0] hnq_iss_idx_q;
   reg hnq_iss_retry_q;
-  reg hnq_iss_ferr_q;
+  reg [1:0] hnq_iss_ferr_q;
   reg hnq_iss_ram_q;
   reg [OP_W-1:0] hnq_iss_op_q;
 
@@ -1064,7 +1151,7 @@ module dsy_hnq (
       hnq_iss_cls_q   <= CLS_QUEUE;
       hnq_iss_idx_q   <= {HNQ_W{1'b0}};
       hnq_iss_retry_q <= 1'b0;
-      hnq_iss_ferr_q  <= 1'b0;
+      hnq_iss_ferr_q  <= 2'b00;
       hnq_iss_ram_q   <= 1'b0;
       hnq_iss_rsv_q   <= {NUM_SRCS{1'b0}};
     end else begin
@@ -1074,7 +1161,7 @@ module dsy_hnq (
           hnq_mnt_go ? {{(HNQ_W - XT_W) {1'b0}}, hnq_mnt_slot} :
           hnq_pick_go ? hnq_pick_id : hnq_new_id;
       hnq_iss_retry_q <= hnq_pick_go && hnq_pick_retry;
-      hnq_iss_ferr_q <= hnq_pick_go && hnq_pick_ferr;
+      hnq_iss_ferr_q <= hnq_pick_ferr & {2{hnq_pick_go}};
       hnq_iss_ram_q <= hnq_pick_go;
       hnq_iss_rsv_q <= hnq_pick_go ? hnq_pick_rsv : hnq_byp_go ? hnq_byp_rsv : {NUM_SRCS{1'b0}};
     end

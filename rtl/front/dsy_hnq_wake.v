@@ -8,6 +8,7 @@ module dsy_hnq_wake (
     avail,
     cm_queue,
     cm_idx,
+    drop_part,
     wake_oh
 );
 
@@ -40,6 +41,9 @@ module dsy_hnq_wake (
   // Commit feedback as the queue applies it
   input cm_queue;
   input [HNQ_W-1:0] cm_idx;
+
+  // Partitions whose woken waiter went back to waiting without issuing
+  input [MAX_PARTS-1:0] drop_part;
 
   // Waiter woken this cycle
   output [DEPTH-1:0] wake_oh;
@@ -123,12 +127,15 @@ module dsy_hnq_wake (
         wk_part_q <= wk_choice;
       end
 
-      // The woken waiter stays outstanding until it commits or is sent back
+      // The woken waiter stays outstanding until it commits, is sent back or loses its
+      // chance to issue
       for (i = 0; i < MAX_PARTS; i = i + 1) begin
         if (wk_woken && (wk_part_q == i[PART_W-1:0])) begin
           wk_out_q[i] <= 1'b1;
           wk_out_id_q[i] <= wk_id;
         end else if (cm_queue && (wk_out_id_q[i] == cm_idx)) begin
+          wk_out_q[i] <= 1'b0;
+        end else if (drop_part[i]) begin
           wk_out_q[i] <= 1'b0;
         end
       end

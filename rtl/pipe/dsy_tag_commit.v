@@ -103,6 +103,8 @@ module dsy_tag_commit (
     mnt_more,
     mnt_wb,
     mnt_drop,
+    rp_valid,
+    rp_line,
     cm_rsp_valid,
     cm_rsp_src,
     cm_rsp_rid,
@@ -204,7 +206,7 @@ module dsy_tag_commit (
   input [CLS_W-1:0] cls_s3;
   input [HNQ_W-1:0] idx_s3;
   input [OP_W-1:0] op_s3;
-  input fetch_err_s3;
+  input [1:0] fetch_err_s3;
   input present_s3;
   input alloc_s3;
   input [WAY_W-1:0] way_s3;
@@ -310,6 +312,10 @@ module dsy_tag_commit (
   output mnt_more;
   output mnt_wb;
   output mnt_drop;
+
+  // Replacement of a valid line
+  output rp_valid;
+  output [LINE_W-1:0] rp_line;
   output cm_rsp_valid;
   output [SRC_W-1:0] cm_rsp_src;
   output [RID_W-1:0] cm_rsp_rid;
@@ -401,7 +407,7 @@ module dsy_tag_commit (
   reg [CLS_W-1:0] tp_cls_s4;
   reg [HNQ_W-1:0] tp_idx_s4;
   reg [OP_W-1:0] tp_op_s4;
-  reg tp_fetch_err_s4;
+  reg [1:0] tp_fetch_err_s4;
   reg tp_present_s4;
   reg tp_alloc_s4;
   reg [WAY_W-1:0] tp_way_s4;
@@ -544,14 +550,18 @@ module dsy_tag_commit (
 
   // An atomic or host request whose own fetch failed is not fetched again. The atomic
   // commits as an error, and the host request is granted with the line as it stands.
-  wire tp_at_err = tp_queue & (tp_opc == OPC_ATOMIC) & tp_fetch_err_s4;
-  wire tp_is_atomic = tp_queue & (tp_opc == OPC_ATOMIC) & ~tp_fetch_err_s4;
+  wire tp_at_err = tp_queue & (tp_opc == OPC_ATOMIC) & (|tp_fetch_err_s4);
+  wire tp_is_atomic = tp_queue & (tp_opc == OPC_ATOMIC) & ~(|tp_fetch_err_s4);
   wire tp_is_repair = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_REPAIR);
   wire tp_is_mnt = (tp_cls_s4 == CLS_MAINT) & (tp_opc == OPC_MAINT);
   wire tp_is_hreq = tp_queue & ((tp_opc == OPC_HOST_RS) | (tp_opc == OPC_HOST_RU));
   wire tp_is_cpl = (tp_cls_s4 == CLS_AUX) & (tp_opc == OPC_COMPL);
   wire tp_is_chunk = tp_is_read | tp_is_write | tp_is_atomic;
-  wire tp_hreq_err = tp_is_hreq & tp_fetch_err_s4;
+  // The failed-fetch mark names the failed halves, and a replacement of the line since
+  // the mark was read clears it, so the request fetches again
+  wire tp_rp_seen;
+  wire [1:0] tp_hreq_mark = tp_fetch_err_s4 & {2{~tp_rp_seen}};
+  wire tp_hreq_err = tp_is_hreq & (|tp_hreq_mark);
 
   // Neither kind takes the way planned for it
   wire tp_alloc = tp_alloc_s4 & ~tp_at_err & ~tp_hreq_err;
@@ -949,6 +959,39 @@ module dsy_tag_commit (
   // Dirty victim
   wire [LINE_W-1:0] tp_vic_line = {tp_vic_tag_s4, tp_set};
 
+  // Replacement of a valid line, by a victim choice or a dropping step. The queue clears
+  // the failed-fetch marks of the line, and the marks read before that reached it are
+  // checked here against the last RP_HIST replacements.
+  localparam RP_HIST = 8;
+  assign rp_valid = tp_fire & ((tp_alloc & (|tp_vic_states_s4)) | (tp_act_mnt & tp_mnt_drop));
+  assign rp_line = tp_vic_line;
+
+  reg [RP_HIST-1:0] tp_rp_valid_q;
+  reg [RP_HIST*LINE_W-1:0] tp_rp_line_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_rp_valid_q <= {RP_HIST{1'b0}};
+    end else begin
+      tp_rp_valid_q <= {tp_rp_valid_q[RP_HIST-2:0], rp_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    tp_rp_line_q <= {tp_rp_line_q[(RP_HIST-1)*LINE_W-1:0], rp_line};
+  end
+
+  reg tp_rp_match;
+  always @(*) begin : rp_match
+    integer k;
+    tp_rp_match = 1'b0;
+    for (k = 0; k < RP_HIST; k = k + 1) begin
+      if (tp_rp_valid_q[k] && (tp_rp_line_q[k*LINE_W+:LINE_W] == tp_line)) begin
+        tp_rp_match = 1'b1;
+      end
+    end
+  end
+  assign tp_rp_seen = tp_rp_match;
+
   assign wa_valid = tp_fire & tp_need_wb;
   assign wa_idx = wb_free_idx;
   assign wa_line = tp_vic_line;
@@ -984,7 +1027,8 @@ module dsy_tag_commit (
   assign dop_vic_sectors = tp_act_grant ? 4'b1111 : tp_vic_dirty_s4;
   // Only the bytes the line holds are checked in a grant after a failed fetch, because
   // the rest of the way may never have been written
-  assign dop_vic_vmask = tp_act_grant ? (tp_hreq_err ? tp_line_bytes : {128{1'b1}}) : tp_vic_bytes;
+  assign dop_vic_vmask = tp_act_grant ? (tp_hreq_err ? (tp_line_bytes |
+      {{64{~tp_hreq_mark[1]}}, {64{~tp_hreq_mark[0]}}}) : {128{1'b1}}) : tp_vic_bytes;
 
   // Host agent
   wire tp_host_fx = tp_valid_s4 & tp_host_sb;

@@ -30,6 +30,8 @@ module dsy_tag_pipe (
     mnt_more,
     mnt_wb,
     mnt_drop,
+    rp_valid,
+    rp_line,
     mnt_ways,
     cm_rsp_valid,
     cm_rsp_src,
@@ -179,7 +181,7 @@ module dsy_tag_pipe (
   /* verilator lint_off UNUSEDSIGNAL */
   input iss_retry;
   /* verilator lint_on UNUSEDSIGNAL */
-  input iss_fetch_err;
+  input [1:0] iss_fetch_err;
 
   // Commit feedback
   output cmt_valid;
@@ -199,6 +201,10 @@ module dsy_tag_pipe (
   output mnt_more;
   output mnt_wb;
   output mnt_drop;
+
+  // Replacement of a valid line
+  output rp_valid;
+  output [LINE_W-1:0] rp_line;
   output [NUM_WAYS-1:0] mnt_ways;
 
   // Commit responses
@@ -413,7 +419,7 @@ module dsy_tag_pipe (
   reg tp_valid_s1;
   reg [CLS_W-1:0] tp_cls_s1;
   reg [HNQ_W-1:0] tp_idx_s1;
-  reg tp_fetch_err_s1;
+  reg [1:0] tp_fetch_err_s1;
   reg [OP_W-1:0] tp_op_s1;
   reg [NUM_WAYS-1:0] tp_excl_s1;
   reg [NUM_WAYS-1:0] tp_repl_s1;
@@ -550,7 +556,7 @@ module dsy_tag_pipe (
   reg tp_valid_s2;
   reg [CLS_W-1:0] tp_cls_s2;
   reg [HNQ_W-1:0] tp_idx_s2;
-  reg tp_fetch_err_s2;
+  reg [1:0] tp_fetch_err_s2;
   reg [OP_W-1:0] tp_op_s2;
   reg [NUM_WAYS-1:0] tp_excl_s2;
   reg [NUM_WAYS-1:0] tp_repl_s2;
@@ -671,7 +677,7 @@ module dsy_tag_pipe (
   reg tp_valid_s3;
   reg [CLS_W-1:0] tp_cls_s3;
   reg [HNQ_W-1:0] tp_idx_s3;
-  reg tp_fetch_err_s3;
+  reg [1:0] tp_fetch_err_s3;
   reg [OP_W-1:0] tp_op_s3;
   reg [NUM_WAYS-1:0] tp_excl_s3;
   reg [NUM_WAYS-1:0] tp_repl_s3;
@@ -1054,6 +1060,8 @@ module dsy_tag_pipe (
       .mnt_more(mnt_more),
       .mnt_wb(mnt_wb),
       .mnt_drop(mnt_drop),
+      .rp_valid(rp_valid),
+      .rp_line(rp_line),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_src(cm_rsp_src),
       .cm_rsp_rid(cm_rsp_rid),

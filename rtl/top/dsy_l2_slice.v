@@ -410,7 +410,9 @@ module dsy_l2_slice (
   wire [OP_W-1:0] iss_op;
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
-  wire iss_fetch_err;
+  wire [1:0] iss_fetch_err;
+  wire rp_valid;
+  wire [LINE_W-1:0] rp_line;
   wire cmt_valid;
   wire [CLS_W-1:0] cmt_cls;
   wire [HNQ_W-1:0] cmt_idx;
@@ -938,6 +940,8 @@ module dsy_l2_slice (
       .ev_rcl_done_line(ev_rcl_done_line),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
+      .ev_rp_valid(rp_valid),
+      .ev_rp_line(rp_line),
       .ms_part_avail(ms_part_avail),
       .wb_part_avail(wb_part_avail),
       .rcl_room(rcl_room)
@@ -977,6 +981,8 @@ module dsy_l2_slice (
       .mnt_more(cm_mnt_more),
       .mnt_wb(cm_mnt_wb),
       .mnt_drop(cm_mnt_drop),
+      .rp_valid(rp_valid),
+      .rp_line(rp_line),
       .mnt_ways(cm_mnt_ways),
       .cm_rsp_valid(cm_rsp_valid),
       .cm_rsp_src(cm_rsp_src),

@@ -51,7 +51,7 @@ module tb_hnq;
   wire [OP_W-1:0] iss_op;
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
-  wire iss_fetch_err;
+  wire [1:0] iss_fetch_err;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
   logic [HNQ_W-1:0] cmt_idx;
@@ -70,6 +70,8 @@ module tb_hnq;
   logic [LINE_W-1:0] ev_rcl_done_line;
   logic ev_hseq_valid;
   logic [HSEQ_W-1:0] ev_hseq_next;
+  logic ev_rp_valid;
+  logic [LINE_W-1:0] ev_rp_line;
   logic [MAX_PARTS-1:0] ms_part_avail;
   logic [MAX_PARTS-1:0] wb_part_avail;
   logic rcl_room;
@@ -126,6 +128,8 @@ module tb_hnq;
       .ev_rcl_done_line(ev_rcl_done_line),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
+      .ev_rp_valid(ev_rp_valid),
+      .ev_rp_line(ev_rp_line),
       .ms_part_avail(ms_part_avail),
       .wb_part_avail(wb_part_avail),
       .rcl_room(rcl_room)
@@ -164,6 +168,8 @@ module tb_hnq;
   longint reset_at;  // cycle of a reset in mid-traffic, or 0
   int weights[MAX_PARTS];
   int fetch_pct;  // WAIT_MSHR send-backs that name the op's own fetch
+  int hreq_pct;  // host requests among port ops
+  int rp_pct;  // line replacements per cycle
   int err_pct;  // MSHR frees that report failed halves
   bit random_masks;  // a random way mask per partition instead of all ways
   int decoy_pct;  // frees in a way waiter's set, mostly of ways its partition lacks
@@ -195,7 +201,12 @@ module tb_hnq;
     bit woken_rcl;
     bit way_woken;
     int fetch;
-    bit ferr;
+    bit [1:0] ferr;
+    bit hreq;
+    // Marks as they were before the last replacement of the line, which the queue
+    // applies two cycles later
+    bit [1:0] ferr_before_rp;
+    longint rp_cyc;
   endclass
 
   OpRec ops[int];  // by serial, live ops only
@@ -338,6 +349,8 @@ module tb_hnq;
     for (int p = 0; p < MAX_PARTS; p++) weights[p] = 16;
     fetch_pct = 0;
     err_pct = 0;
+    hreq_pct = 0;
+    rp_pct = 0;
     random_masks = 0;
     decoy_pct = 0;
     mask_chg_pm = 0;
@@ -420,6 +433,26 @@ module tb_hnq;
         w_way = 55;
         ev_near_pct = 10;
         avail_mode = 0;
+      end
+      "wake_stall": begin
+        n_ops = 3000;
+        n_lines = 64;
+        w_done = 40;
+        w_none = 0;
+        w_mshr = 0;
+        w_wb = 0;
+        w_rcl = 5;
+        w_msres = 15;
+        w_wbres = 15;
+        w_way = 5;
+        w_rclf = 25;
+        rcl_mode = 1;
+        avail_mode = 1;
+        starve_src = 0;
+        starve_from = 200;
+        starve_to = 2600;
+        credit_cap = 4;
+        msrsv_pct = 10;
       end
       "rcl_full": begin
         n_ops = 3000;
@@ -552,6 +585,8 @@ module tb_hnq;
         w_mshr = 40;
         fetch_pct = 60;
         err_pct = 40;
+        hreq_pct = 40;
+        rp_pct = 10;
         ev_near_pct = 70;
         aux_pct = 3;
       end
@@ -598,9 +633,10 @@ module tb_hnq;
     if (r.state == M_PARKED && !r.wake_ok)
       fail($sformatf("op %0d issued while parked on reason %0d", serial, r.reason));
     if (iss_retry !== r.retried) fail($sformatf("op %0d iss_retry %0b", serial, iss_retry));
-    if (iss_fetch_err !== r.ferr)
-      fail($sformatf("op %0d iss_fetch_err %0b, model %0b", serial, iss_fetch_err, r.ferr));
-    if (r.ferr) ferr_issues++;
+    if (iss_fetch_err !== r.ferr && !(cyc - r.rp_cyc <= 2 && iss_fetch_err === r.ferr_before_rp))
+      fail($sformatf("op %0d iss_fetch_err %b, model %b", serial, iss_fetch_err, r.ferr));
+    if (r.ferr != 0) ferr_issues++;
+    if (r.hreq && r.ferr == 0 && r.ferr_before_rp != 0 && cyc - r.rp_cyc > 2) ferr_cleared++;
 
     // Queue index stays with the op and is unique among live ops
     if (r.idx < 0) begin
@@ -652,6 +688,7 @@ module tb_hnq;
           fail($sformatf("waiter %0d woken ahead of older waiter %0d", serial, s));
       end
       r.woken_res = 1;
+      res_stall[r.part][(r.reason == WAIT_MSHR_RES) ? 0 : 1] = 0;
     end else begin
       r.woken_res = 0;
     end
@@ -785,6 +822,7 @@ module tb_hnq;
     for (int p = 0; p < MAX_PARTS; p++) way_mask[p] = cfg_way_mask[p*NUM_WAYS+:NUM_WAYS];
 
     // Events driven in this cycle
+    if (ev_rp_valid) model_replace(longint'(ev_rp_line));
     if (ev_ms_free_valid) model_event(WAIT_MSHR, longint'(ev_ms_free_idx));
     if (ev_ms_free_valid) model_event(WAIT_WAY, longint'(ev_ms_free_set));
     if (ev_ms_free_valid) way_frees++;
@@ -794,6 +832,7 @@ module tb_hnq;
     model_mask_change();
     if (res_parked > 0) model_avail();
     model_rcl_room();
+    model_res_stall();
 
     // Admission
     if (adm_valid) model_admit();
@@ -835,6 +874,9 @@ module tb_hnq;
     r.woken_res = 0;
     r.fetch = 0;
     r.ferr = 0;
+    r.hreq = (r.op[OP_CODE_LO+:OPC_W] == OPC_HOST_RS) || (r.op[OP_CODE_LO+:OPC_W] == OPC_HOST_RU);
+    r.ferr_before_rp = 0;
+    r.rp_cyc = -100;
     r.pred_done_cyc = (line_last_done.exists(r.line)) ? line_last_done[r.line] : -100;
     ops[r.serial] = r;
     line_list[r.line].push_back(r.serial);
@@ -917,7 +959,7 @@ module tb_hnq;
           if (r.mshr == key) begin
             r.wake_ok = 1;
             // A failed half that the op fetched itself marks its next issue
-            if ((int'(ev_ms_free_err) & r.fetch) != 0) r.ferr = 1;
+            r.ferr |= 2'(int'(ev_ms_free_err) & r.fetch);
           end
           WAIT_WB: if (r.line == key) r.wake_ok = 1;
           // A recall event wakes every recall waiter of its directory set
@@ -937,6 +979,19 @@ module tb_hnq;
   logic [NUM_WAYS-1:0] way_mask[MAX_PARTS];
   logic [NUM_WAYS-1:0] way_mask_prev[MAX_PARTS];
   int ferr_issues;
+  int ferr_cleared;
+
+  // A replacement of a line clears the marks of its host requests
+  task automatic model_replace(longint line);
+    foreach (ops[s]) begin
+      OpRec r = ops[s];
+      if (r.hreq && r.line == line) begin
+        r.ferr_before_rp = r.ferr;
+        r.rp_cyc = cyc;
+        r.ferr = 0;
+      end
+    end
+  endtask
   int decoys_sent;
   int mask_changes;
   task automatic model_mask_change();
@@ -976,13 +1031,42 @@ module tb_hnq;
     foreach (ops[s]) begin
       OpRec r = ops[s];
       if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
-        waiting = 1;
+        if (has_space(r.src)) waiting = 1;
         if (rcl_room) r.wake_ok = 1;
       end
     end
     if (waiting && rcl_room) rcl_stall++;
     else rcl_stall = 0;
     if (rcl_stall > 400) fail("recall-room waiters parked for 400 cycles with room");
+  endtask
+
+  // A waiter of a port without response space cannot take a wake-up, so it is left out
+  // of the stall counts
+  function automatic bit has_space(int s);
+    return is_axi_src(s) || prev_credit[s] >= 3;
+  endfunction
+
+  // The same for the resource waiters of each partition: one of them with response space
+  // parked for 400 cycles while its resource is free, with no woken waiter issued, means
+  // the wake-up is stuck
+  longint res_stall[MAX_PARTS][2];
+  task automatic model_res_stall();
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        bit waiting = 0;
+        bit avail = (k == 0) ? ms_part_avail[p] : wb_part_avail[p];
+        foreach (ops[s]) begin
+          OpRec r = ops[s];
+          if (r.state == M_PARKED && r.part == p && has_space(r.src) &&
+              r.reason == ((k == 0) ? WAIT_MSHR_RES : WAIT_WBB_RES))
+            waiting = 1;
+        end
+        if (waiting && avail) res_stall[p][k]++;
+        else res_stall[p][k] = 0;
+        if (res_stall[p][k] > 400)
+          fail($sformatf("partition %0d resource %0d waiters parked for 400 cycles while free", p, k));
+      end
+    end
   endtask
 
   // A free wakes one way waiter, and a woken waiter that parks on WAIT_WAY again ends the
@@ -1060,6 +1144,7 @@ module tb_hnq;
     cmt_fetch <= 2'b00;
     ev_ms_free_valid <= 1'b0;
     ev_ms_free_err <= 2'b00;
+    ev_rp_valid <= 1'b0;
     ev_wb_done_valid <= 1'b0;
     ev_rcl_done_valid <= 1'b0;
     ev_hseq_valid <= 1'b0;
@@ -1267,6 +1352,14 @@ module tb_hnq;
         decoys_sent++;
       end
     end
+    // Replacement of a line, mostly one that a host request with a failed fetch waits on
+    if (chance(rp_pct)) begin
+      int picks[$];
+      foreach (ops[s]) if (ops[s].hreq && ops[s].ferr != 0) picks.push_back(s);
+      ev_rp_valid <= 1'b1;
+      ev_rp_line <= (picks.size() > 0 && chance(70)) ? LINE_W'(ops[picks[urand(picks.size())]].line) :
+          LINE_W'(line_pool[urand(n_lines)]);
+    end
     if (random_masks && urand(1000) < mask_chg_pm) begin
       int p = urand(n_parts_used);
       cfg_way_mask[p*NUM_WAYS+:NUM_WAYS] <= random_mask();
@@ -1332,6 +1425,7 @@ module tb_hnq;
       // A port holds a bounded number of requests outstanding
       if (src == starve_src && src_live(src) >= 16) src = (src + 1) % (NUM_SRCS - 1);
       code = urand(3);
+      if (chance(hreq_pct)) code = chance(50) ? OPC_HOST_RS : OPC_HOST_RU;
     end
     // A stalled port works on lines of its own
     if (check_rate || check_share || check_b2b || check_bypass) begin
@@ -1533,6 +1627,10 @@ module tb_hnq;
     end
     rcl_low_until = 0;
     rcl_stall = 0;
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      res_stall[p][0] = 0;
+      res_stall[p][1] = 0;
+    end
   endtask
 
   task automatic reset_in_traffic();
@@ -1549,6 +1647,7 @@ module tb_hnq;
     ev_wb_done_valid = 1'b0;
     ev_rcl_done_valid = 1'b0;
     ev_hseq_valid = 1'b0;
+    ev_rp_valid = 1'b0;
     model_reset();
     repeat (3) @(posedge clk);
     #1;
@@ -1674,6 +1773,7 @@ module tb_hnq;
     ev_rcl_done_valid = 1'b0;
     ev_rcl_done_line = '0;
     ev_hseq_valid = 1'b0;
+    ev_rp_valid = 1'b0;
     ev_hseq_next = '0;
     ms_part_avail = '1;
     wb_part_avail = '1;
@@ -1725,6 +1825,8 @@ module tb_hnq;
     $display("issues after a failed own fetch: %0d, decoy frees: %0d, mask changes: %0d",
              ferr_issues, decoys_sent, mask_changes);
     if (fetch_pct > 0 && err_pct > 0 && ferr_issues < 20) fail("too few issues after a failed fetch");
+    $display("host request issues with a mark cleared by a replacement: %0d", ferr_cleared);
+    if (rp_pct > 0 && ferr_cleared < 5) fail("too few marks cleared by a replacement");
     if (decoy_pct > 0 && decoys_sent < 50) fail("too few decoy frees");
     if (mask_chg_pm > 0 && mask_changes < 3) fail("too few way-mask changes");
     $display("PASS %s: %0d ops in %0d cycles", test_name, completed, cyc);

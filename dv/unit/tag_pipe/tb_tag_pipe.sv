@@ -49,7 +49,9 @@ module tb_tag_pipe;
   logic [OP_W-1:0] iss_op;
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set = {(NUM_WAYS + 1) {iss_op[OP_LINE_LO+:SET_W]}};
   logic iss_retry;
-  logic iss_fetch_err;
+  logic [1:0] iss_fetch_err;
+  logic rp_valid;
+  logic [LINE_W-1:0] rp_line;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
   logic [HNQ_W-1:0] cmt_idx;
@@ -166,6 +168,8 @@ module tb_tag_pipe;
       .cmt_done(cmt_done),
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
+      .rp_valid(rp_valid),
+      .rp_line(rp_line),
       .cmt_fetch(cmt_fetch),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
@@ -322,7 +326,7 @@ module tb_tag_pipe;
     int mshr_entry;
     int qidx;
     logic [1:0] fetch;
-    bit ferr;
+    bit [1:0] ferr;
     int none_count;
   } op_t;
 
@@ -626,7 +630,7 @@ module tb_tag_pipe;
     iss_idx = '0;
     iss_op = '0;
     iss_retry = 1'b0;
-    iss_fetch_err = 1'b0;
+    iss_fetch_err = 2'b00;
     if (id >= 0) begin
       iss_cls = ops[id].cls;
       iss_idx = ops[id].qidx[HNQ_W-1:0];
@@ -799,7 +803,7 @@ module tb_tag_pipe;
       return x;
     end
     // An atomic whose own fetch failed is answered with an error and changes nothing
-    if (ops[id].opc == OPC_ATOMIC && ops[id].ferr) begin
+    if (ops[id].opc == OPC_ATOMIC && ops[id].ferr != 0) begin
       x.kind = E_ERROR;
       return x;
     end
@@ -1241,7 +1245,7 @@ module tb_tag_pipe;
         if (ma_valid || wa_valid || dop_valid) fail("malformed operation changed state");
         if (dut.tp_tag_we_s4 || dut.tp_mask_we_s4 || st_hit || st_miss)
           fail("error commit wrote the tags or counted");
-        if (ops[id].ferr) n_ferr_commit++;
+        if (ops[id].ferr != 0) n_ferr_commit++;
         ops[id].outcome = CS_ERROR;
       end
       E_REPAIR: begin
@@ -1395,7 +1399,7 @@ module tb_tag_pipe;
           if (ev_ms_free_valid && ev_ms_free_idx == ops[id].wmshr[MSHR_W-1:0]) begin
             ops[id].st = ST_READY;
             // The ordering queue marks an operation whose own fetch failed
-            if ((m_err_half[ops[id].wmshr] & ops[id].fetch) != 0) ops[id].ferr = 1;
+            ops[id].ferr |= 2'(m_err_half[ops[id].wmshr] & ops[id].fetch);
           end
           WAIT_WB: if (ev_wb_done_valid && ev_wb_done_line == ops[id].line) ops[id].st = ST_READY;
           WAIT_HSEQ: if (ops[id].hseq == hseq_exp) ops[id].st = ST_READY;
@@ -1591,7 +1595,7 @@ module tb_tag_pipe;
     iss_idx = '0;
     iss_op = '0;
     iss_retry = 0;
-    iss_fetch_err = 0;
+    iss_fetch_err = 2'b00;
     err_half = -1;
     ev_ms_fill_valid = 0;
     ev_ms_fill_idx = '0;
