@@ -343,8 +343,8 @@ and the register specification: the outcomes of memory read errors, the
 wake-ups of way waiters, the recall record and the wait for recall room, the
 set passes and held sets of maintenance walks with the turns of way-mask
 walks, poison on the host channels and the logging of scrubs. The cases below
-were worked through those documents only, not run. None of the fixes is in
-the design yet. The tests in the last column are described in the test plan
+were worked through those documents only, not run. The fixes of R3-1, R3-2
+and R3-3 are in the design. The tests in the last column are described in the test plan
 (section Review cases).
 
 .. list-table::
@@ -398,6 +398,7 @@ the design yet. The tests in the last column are described in the test plan
        clean-invalidate dropping A between the repair and the grant. The
        grant must carry memory's half 1 with no word of it poisoned, and
        memory must get no poison in half 1 after the host's DirtyEvict.
+       hnq/fetch_err checks the marks by half and their clearing.
    * - R3-2
      - Partition 1 uses client port 1 and partition 2 client port 2. The host
        holds lines L0 to L16 and M exclusive and answers each recall 2,000
@@ -427,11 +428,15 @@ the design yet. The tests in the last column are described in the test plan
        to a waiter that can issue: its source has response space, and its
        line and its set are not blocked. A woken waiter that loses this
        before it issues goes back to waiting, and the wake-up passes to the
-       next waiter.
+       next waiter. The queue checks this a cycle late, so such a waiter
+       waits again within three cycles. A freed or passed way with no
+       waiter that can issue goes to the oldest waiter, which gives it back,
+       so the pass goes round until one can issue and is never dropped.
      - top/r3_2_rcl_room_stall: the case above. The write of M must commit
        within 12,000 cycles while port 1 stays stalled.
        top/r3_2_way_pass_stall does the same for the way pass, with a port 2
-       waiter of partition 2 behind a woken port 1 waiter.
+       waiter of partition 2 behind a woken port 1 waiter. hnq/wake_stall
+       and the ordering-queue progress proof, which lets one port stall.
    * - R3-3
      - Partitions 0 and 1 both have way 3 of set S, and partition 2 has
        way 5.

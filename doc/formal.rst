@@ -35,10 +35,13 @@ Proof                      Unit and size                     Kind         Proper
 ``hnq_count_bmc12``        as above, four-cycle pipeline,    depth 12     no entry issued twice; free count follows admissions and
                            queue quotas 8 and 4                           done commits; each partition's entries are in its
                                                                           occupancy or in the recall-wait pool, within its pool share
-``hnq_progress_bmc13``     as the order proof, every port    depth 13     while any entry is ready, an issue follows within six cycles;
-                           with response space                            waiters for recall room never spend two cycles in a row
-                                                                          with room and neither a wake-up in progress nor a woken
-                                                                          waiter outstanding
+``hnq_progress_bmc13``     as the order proof, one port      depth 13     while any entry is ready, an issue follows within six cycles;
+                           may stall once, the others keep                waiters for recall room that can issue never spend two cycles
+                           response space                                 in a row with room and neither a wake-up in progress nor a
+                                                                          woken waiter outstanding; a woken resource waiter is never
+                                                                          woken and not ready for more than three cycles in a row, and
+                                                                          a way waiter in that state for three cycles sees a way given
+                                                                          back
 ``mshr_bmc16``             MSHR file, 4 entries,             depth 16     one MSHR per line; allocation, fill and free name the right
                            2 partitions, 4 lines                          entries; every waiting read answered once and never lost
                                                                           with its entry; MSHR quota never exceeded
@@ -146,7 +149,11 @@ run took 255 s. The two directory rows are from a later run of the directory
 proofs alone, two at a time at a load average of about 16, after the recall
 record was added. The three ordering-queue rows were run again alone, one at
 a time, after the recall-room wake-up and the way pass were added, and were
-proved at the same depths in 22 s, 26 s and 12 s of process time.
+proved at the same depths in 22 s, 26 s and 12 s of process time. After the taking back of single wake-ups and the
+failed-fetch marks by half were added, and the progress proof was given a
+port that may stall, the three were proved again at the same depths, one at a
+time at a load average near 17, in 109 s (count), 136 s (order) and 167 s
+(progress) of wall time.
 
 =========================  ===========  ==========================================  =======
 Proof                      Kind         Result                                      Time

@@ -448,10 +448,11 @@ A grant sets the poison bit of a word in two cases:
 * The grant's read of the line finds the word uncorrectable or holding the
   poison codeword. The grant is sent as usual, and the read logs one
   uncorrectable DATA event for every sector in which it finds such a word.
-* The request's own fetch failed (see Memory read errors), and the word has a
-  byte that is not valid in the cache at the request's HOST record. These
-  words log nothing more, because the failed fetch was logged from source
-  MEMRD.
+* The request's own fetch of the word's half failed (see Memory read errors),
+  and the word has a byte that is not valid in the cache at the request's HOST
+  record. A word of a half whose fetch returned OKAY, or that was not fetched,
+  never gets poison this way. These words log nothing more, because the failed
+  fetch was logged from source MEMRD.
 
 The data of a poisoned grant word are undefined. The host is expected to keep
 the poison with its copy and to return it on ``ho_wb_poison`` when it writes
@@ -827,10 +828,12 @@ Operation                           Outcome
 ==================================  =================================================
 Atomic that fetched its own half    ERR, one response beat, no state change. Its
                                     record is ERROR with ``cs_opc`` ATOMIC.
-Host request that brought its line  Granted without another fetch. Every word with
-in                                  a byte that is not valid at its HOST record is
-                                    poisoned in the grant (see Poisoned words). The
-                                    directory records the grant as usual.
+Host request that brought its line  Granted without another fetch, while its line
+in                                  stays as the repair left it. Only words of the
+                                    halves whose fetch failed that have a byte not
+                                    valid at its HOST record are poisoned (see
+                                    Poisoned words). The directory records the
+                                    grant as usual.
 Atomic or host request that waited  Issued again after the repair. If it still
 for a fetch of another operation    misses, it fetches itself and ends as in the
                                     rows above when that fetch fails too.
@@ -846,6 +849,25 @@ fetched without error. For example, a read of half 1 misses and fetches it, an
 atomic to half 0 of the same line adds the fetch of half 0, and only the read
 of half 1 fails: the read gets ERR, the repair restores sectors 2 and 3, and
 the atomic then runs on the filled half 0.
+
+The mark of a host request's failed fetch holds only while its line stays in
+the way in which the repair left it. If another operation's victim choice
+takes that way, or a dropping maintenance step (INVALIDATE or
+CLEAN_INVALIDATE) removes the line, before the request is granted, the mark is
+cleared and the request is handled as a new one. It then fetches again, and a
+failure of that fetch marks it again. A new fetch follows only such a
+replacement by another operation, so the retries are bounded by those
+commits. When both halves failed and the repair left no valid byte, the line
+is not in the cache and cannot be replaced, so the request is granted with all
+16 words poisoned.
+
+For example, a ReadUnique of an absent line A fetches both halves. Half 1
+returns OKAY and half 0 fails, so the repair leaves A with sectors 2 and 3
+valid. The request then waits for a recall of a directory victim. If a read of
+another line takes A's way meanwhile, the ReadUnique finds A absent when it is
+issued again, fetches both halves again and, if both return OKAY, is granted
+with no poison. Without that read it is granted with ``ho_gnt_poison``
+``8'hff`` on the first beat and ``8'h00`` on the second.
 
 The host learns of its failed fetch only from the poisoned words of its
 grant, because the host channels have no error response. Software sees the
@@ -930,8 +952,9 @@ WB (3)         a write-back of the line is not yet              after its B
                acknowledged
 HSEQ (4)       a host I/O write is not the next in sequence     after the write before it commits
 MSHR_RES (5)   its partition has no MSHR under its quota        once the partition has one, oldest first
+                                                                among those that can issue
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
-               its quota
+               its quota                                        among those that can issue
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask is written
 RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its
@@ -956,6 +979,24 @@ then held by another MSHR, unless its partition's way mask no longer holds
 that way or was written while it was in flight. Each freed way therefore leads to at most one WAY
 record of an operation issued again for it. A way-mask write wakes every WAY
 waiter of its partition.
+
+The wake-ups that go to one operation at a time (MSHR_RES and WBB_RES within a
+partition, RCL_FULL over all partitions, and the freed or passed way of WAY)
+are given only to an operation that can issue. Its port must have response
+space, no completion or maintenance operation of its line may be in flight, its
+set may not be held by a maintenance walk, and a host I/O write must be next
+in sequence. An operation that loses this after its wake-up and before its
+issue, for example because its client holds ``cp_rsp_ready`` low, waits again
+within three cycles and records nothing in the commit stream, and the wake-up
+goes to the next operation that can issue. It is woken again when it can
+issue and the resource is still free. A freed or passed way with no waiter
+that can issue goes to the oldest waiter, which gives it back in the same way,
+so the way keeps passing among the waiters of the set until one of them can
+issue. A port that does not drain its responses therefore holds back only its
+own operations. For example, with 16 recalls outstanding, a write of port 1
+and a later write of port 2 wait RCL_FULL while port 1's client holds
+``cp_rsp_ready`` low. When a recall answer commits, the write of port 2 is
+issued again, and the write of port 1 waits until its port has space.
 
 An allocation whose own ways in the set are all held, some of them by older
 operations still between issue and commit rather than by MSHRs, is sent back

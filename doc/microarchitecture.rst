@@ -186,6 +186,26 @@ partition while that partition's resource is available, and keeps one woken
 waiter per partition and resource until it has committed or been sent back.
 A wake-up is therefore never lost, and a retry storm cannot start.
 
+Every single wake-up (``WAIT_MSHR_RES``, ``WAIT_WBB_RES``, ``WAIT_RCL_FULL``
+and the way of a free or pass) goes only to a waiter that can issue. It must
+have response space at its source, no completion or maintenance slot may block
+it (its line in flight or its set held), and a host write must be at the
+issue pointer. A woken waiter that loses this is parked again with the same
+reason. We check it a cycle late, on a registered copy of the credit compare
+(``hnq_cred_ok_q``) and only when the entry is not ready now, to keep it off
+the issue select. The parking clears the outstanding waiter of its wake
+module (``drop_part``), so the level wake-up picks the next waiter that can
+issue, and the entry itself is woken again once it can issue. A parked way
+waiter gives its way back through the pass, one per cycle and never in a cycle
+in which a commit passes a way. The free and the pass prefer the oldest
+candidate that can issue and fall back to the oldest candidate, which gives
+the way straight back, so the pass goes round the waiters of the set every
+two cycles until one of them can issue. A pass is never dropped for want of
+an eligible waiter, which keeps the argument below intact. The progress proof
+of the queue lets one port stall at any cycle and checks that no woken
+resource waiter stays woken and not ready for more than three cycles, and that
+a way waiter in that state sees a way given back.
+
 An allocation whose partition has every way of the set held by MSHRs parks
 with ``WAIT_WAY`` (code 7). Only the free of an MSHR in one of the
 partition's ways can release such a way, or a write that changes the
@@ -275,14 +295,29 @@ that only an admission raises it (the ingress checker asserts this).
 An atomic or host request that fetched its own halves parks ``WAIT_MSHR`` with
 ``cmt_fetch`` naming those halves, and the entry keeps them. When the MSHR it
 waits on frees, ``ev_ms_free_err`` names the halves whose memory read failed.
-If one of them is a half the entry fetched, the entry is marked, and every
-later issue of it raises ``iss_fetch_err`` with ``iss_valid``. The tag
-pipeline carries that flag to commit, where a marked atomic commits as ERROR
-and a marked host request is granted from the line as it stands, without
-another fetch (interface specification, Memory read errors). Neither takes its
-planned victim way, touches the PLRU or is forwarded as a replacement. The
-flag leaves the payload RAM's read path alone, because it comes from the issue
+The entry marks those of them that it fetched itself, one bit per half, and
+every later issue of it carries the marks on ``iss_fetch_err`` with
+``iss_valid``. The tag pipeline carries them to commit, where a marked atomic
+commits as ERROR and a marked host request is granted from the line as it
+stands, without another fetch (interface specification, Memory read errors).
+The grant read gets ``dop_vic_vmask`` full in the halves that are not marked,
+so only words of a failed half can be poisoned. Neither takes its planned
+victim way, touches the PLRU or is forwarded as a replacement. The marks
+leave the payload RAM's read path alone, because they come from the issue
 register.
+
+The mark of a host request holds only while its line stays where the repair
+left it. The commit stage pulses ``rp_valid`` with ``rp_line`` whenever a
+victim choice evicts a valid line or a dropping maintenance step removes one,
+and the queue clears the marks of the host requests of that line a cycle
+later. An entry picked before that still issues with its marks, so the commit
+stage also keeps the last eight replaced lines and ignores the marks of a host
+request whose line is among them. Eight is enough, because a request picked with
+the old marks commits at most six cycles after the replacement. Per-line order keeps
+every other operation of the line out of the pipeline while the request
+waits, so nothing but such a replacement can change the line in the
+meantime. Atomics keep their marks, and the queue tells host requests apart
+by the operation code it captures at admission.
 
 The host-write sequence is kept at commit. A host write commits only when
 its sequence number equals the next one expected, and each such commit pulses
@@ -411,7 +446,7 @@ Victim data goes to the write-back buffer on ``vd_*`` one sector per cycle,
 with a poison bit per word. A grant read (``dop_vic_idx`` top bit set) also
 marks poisoned every word with a byte that ``dop_vic_vmask`` does not cover.
 The commit stage passes a mask that is not full only for a grant after a
-failed fetch, where it holds the line's valid bytes.
+failed fetch, where it holds the line's valid bytes in the failed halves.
 MSHR work is kept in arrival order in eight slots, and each bank is offered
 its two oldest sectors, so a bank can take MSHR work in every cycle. The
 oldest entry counts the cycles it has been waiting with a sector not yet

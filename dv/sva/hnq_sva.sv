@@ -55,7 +55,11 @@ module dsy_hnq_sva #(
     input logic [HNQ_W-1:0] hnq_id_q[DEPTH],
     input logic rcl_waiting,
     input logic rcl_room_q,
-    input logic rcl_wake_busy
+    input logic rcl_wake_busy,
+    input logic [DEPTH-1:0] woken_res,
+    input logic [DEPTH-1:0] woken_way,
+    input logic [DEPTH-1:0] way_given_back,
+    input logic [DEPTH-1:0] way_lose
 );
 
   localparam int CLS_QUEUE = 0;
@@ -302,6 +306,41 @@ module dsy_hnq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rcl_idle |=> !rcl_idle)
   else $error("hnq: recall-room waiters left parked with room and no wake-up");
 
+  // A waiter woken by a single wake-up that cannot issue gives it back, tracked by
+  // entry identifier because positions shift
+  logic [DEPTH-1:0] stuck_res;
+  logic [DEPTH-1:0] stuck_way;
+  always_comb begin
+    stuck_res = '0;
+    stuck_way = '0;
+    for (int p = 0; p < DEPTH; p++) begin
+      if (woken_res[p] && !pos_ready[p]) stuck_res[hnq_id_q[p]] = 1'b1;
+      if (woken_way[p] && !pos_ready[p]) stuck_way[hnq_id_q[p]] = 1'b1;
+    end
+  end
+  for (genvar k = 0; k < DEPTH; k++) begin : g_stuck
+    assert property (@(posedge clk) disable iff (!rst_n) stuck_res[k] [* 3] |=> !stuck_res[k])
+    else $error("hnq: woken resource waiter %0d kept its wake-up without being able to issue", k);
+  end
+
+  // Way waiters give their ways back one a cycle, so a long run is allowed when many are
+  // stuck together, and every cycle with one that should give its way back gives one back
+  logic [6:0] way_run[DEPTH];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < DEPTH; k++) way_run[k] <= '0;
+    end else begin
+      for (int k = 0; k < DEPTH; k++)
+        way_run[k] <= !stuck_way[k] ? 7'd0 : (way_run[k] == 7'h7f) ? 7'h7f : way_run[k] + 1'b1;
+    end
+  end
+  for (genvar k = 0; k < DEPTH; k++) begin : g_way_run
+    assert property (@(posedge clk) disable iff (!rst_n) way_run[k] < 7'd64)
+    else $error("hnq: woken way waiter %0d kept its way for 64 cycles without issuing", k);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) (|way_lose) |-> (|way_given_back))
+  else $error("hnq: a woken way waiter that cannot issue did not give its way back");
+
 endmodule
 
 bind dsy_hnq dsy_hnq_sva #(
@@ -359,5 +398,9 @@ bind dsy_hnq dsy_hnq_sva #(
     .hnq_id_q(hnq_id_q),
     .rcl_waiting(|pos_wait_rcl),
     .rcl_room_q(hnq_rcl_room_q),
-    .rcl_wake_busy(u_wake_rcl.wk_go_q || (|u_wake_rcl.wk_out_q))
+    .rcl_wake_busy(u_wake_rcl.wk_go_q || (|u_wake_rcl.wk_out_q)),
+    .woken_res(pos_woken_ms | pos_woken_wb | pos_woken_rcl),
+    .woken_way(pos_woken_way),
+    .way_given_back(hnq_leave_oh),
+    .way_lose(pos_woken_way & pos_lose)
 );

@@ -44,7 +44,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Synthesis and timing
 - Timing at 333 MHz is met before placement only (`make synth`, 1 MiB, slow corner, +391.9 ps on the landed RTL). The netlist has no buffering of high-fanout nets and no placement, and `make pnr` has not been run, so hold, the reset tree, wires and both corners after layout are unknown.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
-- The 128 KiB figures (`make synth SYNTH_KIB=128`) are of the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups. The ordering queue's recall-room wake-up and way pass have not been synthesized or timed at either size.
+- The 128 KiB figures (`make synth SYNTH_KIB=128`) are of the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, and the commit stage's history of replaced lines, have not been synthesized or timed at either size.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, on the landed RTL, the tag pipeline meets 3.0 ns with +395.1 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +629.6 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
@@ -76,3 +76,5 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - After a host request's own fetch fails, its grant reads under the valid bytes of the whole line and poisons every word with a byte that is not valid, whichever half failed. A half whose fetch returned OKAY is whole at the grant unless the line was replaced or dropped in between, and then its words are poisoned too, where the request should rather fetch again. The failed-fetch mark names neither the failed half nor a replacement of the line. No test drives it.
 - Host write-back data allocate in partition 0's ways under its write-back quota. With that way mask or quota at zero, a DirtyEvict or RecallAckData cannot allocate, the write-back channel buffer stops, and recall answers behind it no longer free their recall slots. This has not been reproduced in a test.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
+- The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
+- The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
