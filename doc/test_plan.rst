@@ -115,7 +115,8 @@ Features
    * - Backlogs behind a slow host: the request limit, the recall queue, the
        recall-wait pool and the whole ordering queue
      - top/cov_recall_backlog, top/r2_5_recall_pool, top/prog_recall_flood,
-       top/r3_2_rcl_room_stall, top/r3_5_host_part0_empty, hnq/rcl_full
+       top/r3_2_rcl_room_stall, top/r3_5_host_part0_empty, hnq/rcl_full,
+       hnq/wake_stall
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison

@@ -57,7 +57,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Design weaknesses found and not yet fixed
 - An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
-- A single wake-up (recall room, or the way pass) can go to a waiter whose port then has no response space, and no other waiter of that resource is woken while that port stalls (design review finding R3-2). This is not fixed, and the top-level tests written for it (r3_2_rcl_room_stall, r3_2_way_pass_stall) have not been run on this RTL.
+- Single wake-ups now go only to waiters that can issue, and a woken waiter that loses this gives its wake-up back (design review finding R3-2). hnq/wake_stall and the ordering-queue progress proof with a stalling port pass, but the top-level tests written for it (`top/r3_2_rcl_room_stall@302`, `top/r3_2_way_pass_stall@303`) have not been run on this RTL, because its top-level build did not finish in time.
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
 - The recall-room wait and the way pass have run in the unit benches hnq, tag_pipe and tag_host and in the ordering-queue proofs only. No top-level test has run on this RTL (top/r2_5_recall_pool, top/host_random and top/target_isolation among them).
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
@@ -73,8 +73,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The set hold and the turns of way-mask walks and commands have run in the unit benches only (all of maint and hnq pass). The top-level maintenance tests (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top) and the ordering-queue proofs have not been run on this RTL, and neither has `make synth`, so the timing of the hold's capture compare and of the step's eligibility is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
-- After a host request's own fetch fails, its grant reads under the valid bytes of the whole line and poisons every word with a byte that is not valid, whichever half failed. A half whose fetch returned OKAY is whole at the grant unless the line was replaced or dropped in between, and then its words are poisoned too, where the request should rather fetch again. The failed-fetch mark names neither the failed half nor a replacement of the line. No test drives it.
+- The failed-fetch mark of a host request now names its failed halves and is cleared by a replacement of its line (design review finding R3-1). hnq/fetch_err and the whole tag_pipe bench pass, but `top/r3_1_fetch_err_evict@301`, the only test that drives a grant after a replacement, has not been run on this RTL.
 - Host write-back data allocate in partition 0's ways under its write-back quota. With that way mask or quota at zero, a DirtyEvict or RecallAckData cannot allocate, the write-back channel buffer stops, and recall answers behind it no longer free their recall slots. This has not been reproduced in a test.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
+- The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. That path has not been timed. If it misses 333 MHz, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
 - The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
