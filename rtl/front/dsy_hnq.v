@@ -379,7 +379,7 @@ module dsy_hnq (
   wire [SRC_CODES-1:0] hnq_cred_by_src = {{(SRC_CODES - NUM_SRCS) {1'b1}}, hnq_cred_ok};
 
   // Response space one cycle late, for taking a wake-up back off the issue path
-  reg [NUM_SRCS-1:0] hnq_cred_ok_q;
+  reg  [ NUM_SRCS-1:0] hnq_cred_ok_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hnq_cred_ok_q <= {NUM_SRCS{1'b0}};
@@ -462,8 +462,8 @@ module dsy_hnq (
 
       // Woken by a single wake-up and not yet issued
       wire woken = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_READY);
-      assign pos_woken_ms[gk] = woken && (hnq_reason_q[gk] == WAIT_MSHR_RES);
-      assign pos_woken_wb[gk] = woken && (hnq_reason_q[gk] == WAIT_WBB_RES);
+      assign pos_woken_ms[gk]  = woken && (hnq_reason_q[gk] == WAIT_MSHR_RES);
+      assign pos_woken_wb[gk]  = woken && (hnq_reason_q[gk] == WAIT_WBB_RES);
       assign pos_woken_rcl[gk] = woken && (hnq_reason_q[gk] == WAIT_RCL_FULL);
       assign pos_woken_way[gk] = woken && (hnq_reason_q[gk] == WAIT_WAY) && hnq_wkh_q[gk];
     end
@@ -668,11 +668,14 @@ module dsy_hnq (
   // and soon gives the way back, so the pass keeps going round until one can issue and
   // is never dropped.
   wire [DEPTH-1:0] pos_way_free_can = pos_way_free & pos_can;
-  wire [DEPTH-1:0] hnq_way_free_oh = first_one((|pos_way_free_can) ? pos_way_free_can : pos_way_free);
+  wire [DEPTH-1:0] hnq_way_free_oh = first_one(
+      (|pos_way_free_can) ? pos_way_free_can : pos_way_free
+  );
   wire [DEPTH-1:0] pos_way_pass_left = pos_way_pass & ~hnq_way_free_oh;
   wire [DEPTH-1:0] pos_way_pass_can = pos_way_pass_left & pos_can;
-  wire [DEPTH-1:0] hnq_way_pass_oh = first_one((|pos_way_pass_can) ? pos_way_pass_can :
-      pos_way_pass_left);
+  wire [DEPTH-1:0] hnq_way_pass_oh = first_one(
+      (|pos_way_pass_can) ? pos_way_pass_can : pos_way_pass_left
+  );
   wire [DEPTH-1:0] hnq_way_wake_oh = hnq_way_free_oh | hnq_way_pass_oh;
 
   // A woken way waiter that commits, or goes back for any reason but WAIT_WAY, may have
@@ -683,12 +686,11 @@ module dsy_hnq (
   // beside a commit that passes a way.
   wire [DEPTH-1:0] hnq_cm_leave_oh = hnq_wkh_q & (pos_free | pos_sback);
   wire hnq_cm_leave = |hnq_cm_leave_oh;
-  wire [DEPTH-1:0] hnq_lose_way_oh = first_one(pos_woken_way & pos_lose) &
-      {DEPTH{!hnq_cm_leave}};
+  wire [DEPTH-1:0] hnq_lose_way_oh = first_one(pos_woken_way & pos_lose) & {DEPTH{!hnq_cm_leave}};
   wire [DEPTH-1:0] hnq_leave_oh = hnq_cm_leave_oh | hnq_lose_way_oh;
-  reg  [ SET_W-1:0] hnq_pass_set_or;
-  reg  [ WAY_W-1:0] hnq_pass_way_or;
-  reg  [PART_W-1:0] hnq_pass_part;
+  reg [SET_W-1:0] hnq_pass_set_or;
+  reg [WAY_W-1:0] hnq_pass_way_or;
+  reg [PART_W-1:0] hnq_pass_part;
   always @(*) begin : pass_gather
     integer i;
     hnq_pass_set_or = {SET_W{1'b0}};

@@ -964,7 +964,7 @@ module dsy_tag_commit (
   // checked here against the last RP_HIST replacements.
   localparam RP_HIST = 8;
   assign rp_valid = tp_fire & ((tp_alloc & (|tp_vic_states_s4)) | (tp_act_mnt & tp_mnt_drop));
-  assign rp_line = tp_vic_line;
+  assign rp_line  = tp_vic_line;
 
   reg [RP_HIST-1:0] tp_rp_valid_q;
   reg [RP_HIST*LINE_W-1:0] tp_rp_line_q;
