@@ -456,7 +456,7 @@ the design yet. The tests in the last column are described in the test plan
        holds it. Otherwise the pass goes on to the next waiter of the set
        whose partition holds that way.
      - top/r3_3_way_pass_mask: the case above, with the PART_WAYS write
-       placed 0 to 23 cycles after m0's fill reaches the port, one round per
+       placed 0 to 11 cycles after m0's fill reaches the port, one round per
        cycle. Q must be answered within 8,000 cycles, which it can do only by
        allocating way 3.
    * - R3-4

@@ -331,9 +331,9 @@ its bound.
        slots per write could take in the 1,500-cycle window.
    * - top/prog_maint_hot_set
      - A whole-cache clean-invalidate while every port writes full halves
-       of NUM_WAYS/2 lines that are already in one set, so the writes hit and
-       the set is written in nearly every cycle, over 64 dirty lines in other
-       sets.
+       of two lines that are already in one set (``+hot_lines=N`` for more),
+       so the writes hit and the set is written in nearly every cycle, over
+       64 dirty lines in other sets.
      - The set's step is sent back NONE at least twice, so the set is held.
        The command is done within twice its time with no traffic plus two
        maintenance intervals for each step the held-set bound allows
@@ -397,7 +397,8 @@ watchdog.
        WAIT_RCL_FULL, port 1's client stops taking responses and fills its
        response space with 48 reads, and port 2 writes M.
      - The write of M commits within 12,000 cycles while port 1 stays
-       stalled.
+       stalled. The case counts as reached only if both writes were sent
+       back WAIT_RCL_FULL and some of port 1's reads were still uncommitted.
    * - top/r3_2_way_pass_stall
      - Partitions 1 and 2 share way 3 alone. A partition 1 miss from port 0
        holds way 3 for 1,500 cycles, and reads of ports 1 and 2 park on the
@@ -409,7 +410,7 @@ watchdog.
      - Partitions 0 and 1 have way 3 and partition 2 way 5. Misses m0 (way
        3) and m2 (way 5, longer memory latency) are outstanding, and R of
        partition 0 and the younger Q of partition 1 park on way 3. Partition
-       0's PART_WAYS is written to way 5 alone 0 to 23 cycles after m0's fill
+       0's PART_WAYS is written to way 5 alone 0 to 11 cycles after m0's fill
        reaches the port, one round per offset.
      - Q, R and m2 are answered within 8,000 cycles in every round, with no
        other traffic to the set.

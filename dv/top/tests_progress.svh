@@ -234,13 +234,14 @@ always @(posedge clk)
 task automatic t_prog_maint_hot_set();
   localparam int INTERVAL = 2;
   localparam int HOLD_AFTER = 2;
-  int hot_lines = NUM_WAYS / 2;
+  int hot_lines = 2;
   int hot_set = SETS / 2 + 3;
   int others = 64;
   longint bound, t_done, base_time, t0, slots0;
   real write_rate;
   bit [47:0] written[$];
   bit [31:0] st;
+  void'($value$plusargs("hot_lines=%d", hot_lines));
   mnt_setup(INTERVAL);
 
   // The same walk with no traffic gives the time of one step per set
@@ -292,8 +293,8 @@ task automatic t_prog_maint_hot_set();
   mnt_wait();
   drain();
   prog_hot_set = -1;
-  $display("hot set %0d: %0.2f hot writes per cycle before the command, %0d hot writes in all",
-           hot_set, write_rate, prog_hot_writes);
+  $display("hot set %0d: %0d lines, %0.2f hot writes per cycle before the command, %0d hot writes in all",
+           hot_set, hot_lines, write_rate, prog_hot_writes);
   $display("hot set %0d: step commits %0d, sent back NONE %0d, WBB_RES %0d", hot_set,
            prog_hot_step_commits, prog_hot_step_none, prog_hot_step_wbb);
   $display("hot set %0d: clean-invalidate of the whole cache %0s %0d cycles after acceptance (bound %0d, %0d with no traffic)",

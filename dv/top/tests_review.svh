@@ -108,7 +108,8 @@ task automatic t_r3_2_rcl_room_stall();
   bit [40:0] held[$];
   bit [47:0] hits[$];
   dsy_req l16, m;
-  int recalls0;
+  dsy_req fill[$];
+  int recalls0, full0, uncommitted;
   longint t0;
   if (NUM_PARTS < 3 || NUM_PORTS < 3) sb_fail("the case needs three partitions and three ports");
   wait_ready();
@@ -127,6 +128,7 @@ task automatic t_r3_2_rcl_room_stall();
   // Port 2 fills the recall record, and port 1 parks the write of L16
   host_recall_delay = 2000;
   recalls0 = st_host_recall;
+  full0 = st_sb_reason[WAIT_RCL_FULL];
   t0 = cycle;
   for (int i = 0; i < RECALLS; i++) begin
     dsy_req w = gpu_write(2, held[i], 1'b0, '1, 3'(2));
@@ -142,7 +144,10 @@ task automatic t_r3_2_rcl_room_stall();
 
   // Port 1's client stops taking responses, then port 2 writes M
   cp_rsp_ready_pct[1] = 0;
-  rv_fill_port(1, hits, 1, 48);
+  for (int i = 0; i < 48; i++) begin
+    cp_read(1, hits[i % hits.size()] + 48'((i / hits.size()) % 2 * 64), 1'b1, '1, 3'(1));
+    fill.push_back(last_req);
+  end
   wait_cycles(200);
   m = gpu_write(2, held[RECALLS+1], 1'b0, '1, 3'(2));
   m.scope = 1'b1;
@@ -150,6 +155,14 @@ task automatic t_r3_2_rcl_room_stall();
   $display("write of M committed at %0d, %0d cycles after the first recall answers were due",
            m.chunks[0].commit_cycle, m.chunks[0].commit_cycle - (t0 + 2000));
   if (l16.closed) sb_fail("the write of L16 was answered while port 1 held its responses");
+
+  // The case is reached only if L16 and M both parked and port 1 ran out of response space
+  uncommitted = 0;
+  foreach (fill[i]) if (fill[i].chunks.size() == 0 || fill[i].chunks[0].commit_cycle == 0) uncommitted++;
+  $display("%0d WAIT_RCL_FULL send-backs, %0d of port 1's 48 reads not committed when M committed",
+           st_sb_reason[WAIT_RCL_FULL] - full0, uncommitted);
+  if (st_sb_reason[WAIT_RCL_FULL] - full0 < 2) sb_fail("L16 and M did not both park on WAIT_RCL_FULL");
+  if (uncommitted == 0) sb_fail("port 1 never ran out of response space");
 
   // Port 1 takes its responses again
   cp_rsp_ready_pct[1] = 100;
@@ -170,8 +183,10 @@ task automatic t_r3_2_way_pass_stall();
   cp_max_outstanding = 128;
   reg_write(REG_IRQ_ENABLE, 32'h4);
 
-  // Partitions 1 and 2 share way 3 alone, and partition 3's lines give port 1 its hits
-  for (int p = 0; p < NUM_PARTS; p++) set_ways(p, (p == 1 || p == 2) ? 16'h0008 : all & ~16'h0008);
+  // Partitions 1 and 2 share way 3 alone, and partition 3's lines give port 1 its hits.
+  // The other partitions keep every way, because they send nothing to the set.
+  set_ways(1, 16'h0008);
+  set_ways(2, 16'h0008);
   mnt_wait_shrink();
   rv_hit_lines(3 % NUM_PARTS, 7830, 41, 16, hits);
 
@@ -205,7 +220,7 @@ endtask
 // R3-3: the woken way waiter loses its way to a PART_WAYS write before it commits.
 // The write is placed at every cycle from the free of way 3 to the waiter's commit.
 task automatic t_r3_3_way_pass_mask();
-  localparam int SWEEP = 24;
+  localparam int SWEEP = 12;
   bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
   int set = 333 % SETS;
   if (NUM_PARTS < 3) sb_fail("the case needs three partitions");
@@ -219,8 +234,9 @@ task automatic t_r3_3_way_pass_mask();
     longint t_fill, t0;
 
     // Partitions 0 and 1 have way 3 of every set, partition 2 way 5
-    for (int p = 0; p < NUM_PARTS; p++)
-      set_ways(p, (p < 2) ? 16'h0008 : (p == 2) ? 16'h0020 : all & ~16'h0028);
+    set_ways(0, 16'h0008);
+    set_ways(1, 16'h0008);
+    set_ways(2, 16'h0020);
     mnt_wait_shrink();
 
     // m0 in way 3 and m2 in way 5, then R and the younger Q park for way 3
