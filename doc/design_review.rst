@@ -533,11 +533,12 @@ and R3-3 are in the design. The tests in the last column are described in the te
        specification states that host requests need ways and quotas in
        partition 0.
      - regs/part0_floor and the register checker's assertion that partition
-       0 keeps a way and a write-back entry. top/r3_5_host_part0_empty was
-       written for the bypass and expects both zero writes to be taken, so
-       it fails at the first refused write until it is rewritten to the rule
-       (both writes refused, then DirtyEvicts and recalls with partition 0
-       at one way and one write-back entry).
+       0 keeps a way and a write-back entry. top/r3_5_host_part0_empty: both
+       zero writes must get PSLVERR and leave the register as it was. Then,
+       with partition 0 at one way (first round) or at one write-back entry
+       over sets full of its dirty lines (second round), DirtyEvicts and
+       recalls of host-held dirty lines must commit within 20,000 cycles, and
+       the lines must read back and reach memory with the host's data.
 
 Three lesser points were found on the way and are not counted above:
 

@@ -422,19 +422,22 @@ watchdog.
        its client stops taking responses and fills its response space. Once
        the walk has reached S, port 2 writes and reads lines of S, and host
        I/O writes a line of S followed by a line of another set.
-     - Each write, read and host I/O pair finishes within twice its unloaded
-       latency plus 16 cycles (32 for the host I/O pair), and the command
-       finishes once port 1's client takes its responses.
+     - The command is still running when the probes start, so the walk has
+       met the MSHR of X. Each write, read and host I/O pair finishes within
+       twice its unloaded latency plus 16 cycles (32 for the host I/O pair),
+       and the command finishes once port 1's client takes its responses.
    * - top/r3_5_host_part0_empty
-     - The host holds 8 dirty and 20 clean lines exclusive. Partition 0's
-       PART_WAYS is written to zero (first round), or its write-back quota
-       to zero over sets full of its dirty lines (second round). Then the
-       host evicts half of the dirty lines, and partition 1 writes the others
-       and the clean lines, so each needs a recall.
-     - Every DirtyEvict and recall answer commits and every write finishes
-       within 20,000 cycles. Memory holds the host's data of every line sent
-       back by DirtyEvict, and every line reads back as the reference model
-       has it.
+     - The host holds 8 dirty and 20 clean lines exclusive. Software writes
+       partition 0's PART_WAYS to zero and then to way 0 alone (first
+       round), or its write-back quota to zero and then to one over sets
+       full of its dirty lines (second round). Then the host evicts half of
+       the dirty lines, and partition 1 writes the others and the clean
+       lines, so each needs a recall.
+     - Each zero write gets PSLVERR and leaves the register as it was. Every
+       DirtyEvict and recall answer commits and every write finishes within
+       20,000 cycles. Every line reads back as the reference model has it,
+       and the evicted lines reach memory with the host's data once the
+       cache lets them go.
 
 Cover points
 ------------

@@ -315,11 +315,17 @@ task automatic t_r3_4_mnt_hold_stall();
   end
   drain();
 
-  // The command starts, port 1 misses on X, and its client stops taking responses
+  // The command starts, port 1 misses on X, and its client stops taking responses.
+  // X's fill is made slow and partition 1's queue quota large, so the hits use up
+  // the port's response space before the MSHR needs some for X.
+  reg_write(reg_part(1, 2), {8'b0, 8'(16 / NUM_PARTS), 8'(NUM_MSHRS / NUM_PARTS), 8'd80});
   mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
+  mem_latency = 1000;
   cp_read(1, x, 1'b0, 64'hFFFF_FFFF, 3'(1));
+  wait_cycles(4);
+  mem_latency = 200;
   cp_rsp_ready_pct[1] = 0;
-  rv_fill_port(1, hits, 1, 48);
+  rv_fill_port(1, hits, 1, 64);
 
   // Wait for the walk to reach set S
   t0 = cycle;
@@ -329,6 +335,8 @@ task automatic t_r3_4_mnt_hold_stall();
   end while (progress < 32'(set) && cycle - t0 < 20 * SETS * INTERVAL);
   wait_cycles(200);
   $display("walk progress %0d at %0d, set S is %0d", progress, cycle, set);
+  if (mnt_finished == mnt_accepted)
+    sb_fail("the walk finished while port 1 was stalled, so set S never met the MSHR of X");
 
   // Writes, reads and host I/O writes of set S while port 1 is stalled
   worst_wr = 0;
@@ -362,21 +370,26 @@ task automatic t_r3_4_mnt_hold_stall();
   cp_rsp_ready_pct[1] = 100;
   mnt_wait();
   drain();
+  restore_partitions();
 endtask
 
-// R3-5: host write-back data while partition 0 has no way (round 0) or no
-// write-back entry (round 1)
+// R3-5: partition 0 can lose neither its last way (round 0) nor its last
+// write-back entry (round 1), and host write-back data commit with one of each
 task automatic t_r3_5_host_part0_empty();
   localparam int LINES = 8;
   localparam int EXTRA = 20;
   bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
+  bit [31:0] quota = {8'b0, 8'(16 / NUM_PARTS > 0 ? 16 / NUM_PARTS : 1), 8'(NUM_MSHRS / NUM_PARTS),
+                      8'(128 / NUM_PARTS)};
   if (NUM_PARTS < 2) sb_fail("the case needs two partitions");
   mnt_setup(1);
   for (int round = 0; round < 2; round++) begin
     bit [40:0] held[$];
     bit [40:0] extra[$];
     dsy_req writes[$];
-    string what = round ? "no write-back entry" : "no way";
+    bit [31:0] old_value, new_value;
+    bit err;
+    string what = round ? "one write-back entry" : "one way";
 
     // The host holds dirty lines, and in round 1 partition 0's dirty lines fill their sets
     for (int i = 0; i < LINES; i++) begin
@@ -389,6 +402,7 @@ task automatic t_r3_5_host_part0_empty();
       host_cmd(HCMD_RU, extra[i]);
     end
     host_quiesce();
+
     // Only the sets of the lines that the host evicts are filled, so that the
     // recalling writes of partition 1 find a clean victim
     if (round == 1)
@@ -397,13 +411,21 @@ task automatic t_r3_5_host_part0_empty();
           mnt_write_line(k % NUM_PORTS, line_addr(7980 + k, int'(held[i] % SETS)), 0);
     drain();
 
-    // Partition 0 loses its ways or its write-back quota
+    // The zero write is refused and changes nothing, then partition 0 is left one
+    reg_read(reg_part(0, round ? 2 : 1), old_value);
+    if (round == 0) apb_write(reg_part(0, 1), 32'h0, err);
+    else apb_write(reg_part(0, 2), quota & 32'hFF00_FFFF, err);
+    reg_read(reg_part(0, round ? 2 : 1), new_value);
+    $display("%s: zero write %s, register %h before and %h after", what, err ? "refused" : "taken",
+             old_value, new_value);
+    if (!err || new_value != old_value)
+      sb_fail($sformatf("%s: the zero write to partition 0 got PSLVERR %0d and left %h (was %h)", what,
+                        err, new_value, old_value));
     if (round == 0) begin
-      for (int p = 1; p < NUM_PARTS; p++) set_ways(p, all);
-      set_ways(0, 16'h0);
+      set_ways(0, 16'h0001);
       mnt_wait_shrink();
     end else begin
-      reg_write(reg_part(0, 2), {8'b0, 8'd0, 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
+      reg_write(reg_part(0, 2), (quota & 32'hFF00_FFFF) | 32'h0001_0000);
     end
 
     // DirtyEvicts of half the lines, recalls of the other half, then more recalls
@@ -414,25 +436,19 @@ task automatic t_r3_5_host_part0_empty();
     foreach (extra[i]) writes.push_back(gpu_write(i % NUM_PORTS, extra[i], 1'b0, 64'hFF00, 3'(1)));
     foreach (writes[i]) wait_closed(writes[i], 20000);
     host_quiesce(20000);
-    $display("%s: %0d DirtyEvicts and %0d recalls committed", what, LINES / 2,
-             LINES / 2 + EXTRA);
-
-    // Memory holds the host's data of every line sent back by DirtyEvict, which
-    // found its line absent and had no way to take
     drain();
-    wait_cycles(1000);
-    for (int i = 0; i < LINES; i += 2)
-      for (int hf = 0; hf < 2; hf++)
-        if (mem_compare({held[i], 1'(hf)}) != 0)
-          sb_fail($sformatf("%s: line %h half %0d differs in memory from the host's data", what,
-                            held[i], hf));
-    restore_partitions();
-    mnt_wait_shrink();
+    $display("%s: %0d DirtyEvicts and %0d recalls committed", what, LINES / 2, LINES / 2 + EXTRA);
+
+    // Every line reads back as the reference model has it, and the evicted
+    // lines reach memory with the host's data once the cache lets them go
     foreach (held[i]) begin
       cp_read(i % NUM_PORTS, {held[i], 7'b0}, 1'b1, '1, 3'(1));
       cp_read((i + 1) % NUM_PORTS, {held[i], 7'h40}, 1'b1, '1, 3'(1));
     end
     drain();
+    for (int i = 0; i < LINES; i += 2) poison_flush(held[i], 16'h0);
+    restore_partitions();
+    mnt_wait_shrink();
   end
 endtask
 
