@@ -66,7 +66,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
-- top/prog_maint_hot_set does not reach a held set. Most of its writes allocate and wait for write-back room, so the hot set gets 489 writes during a 2,345-cycle walk instead of one in every cycle, and the test also passes on RTL that never holds a set. The held-set bound is not checked at the top level.
 - `top/prog_mask_walk_order@203` fails on RTL that starts a waiting way-mask walk before a waiting command: the walk written after the command ran first. The alternation of way-mask walks and commands (interface specification, Way-mask changes) should pass it, but the test has not been run on RTL that alternates them.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
 - If the owner of a dirty line has a write-back quota of zero, the set step that must write that line back never finishes, so the walk never finishes, as before the hold. The step gives the hold up at each WBB_RES send-back, so the set is no longer held throughout, but under traffic that sends the step back NONE it takes the hold again each time, and the set is held for one step round trip in each such turn.
@@ -74,7 +73,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - After a host request's own fetch fails, its grant reads under the valid bytes of the whole line and poisons every word with a byte that is not valid, whichever half failed. A half whose fetch returned OKAY is whole at the grant unless the line was replaced or dropped in between, and then its words are poisoned too, where the request should rather fetch again. The failed-fetch mark names neither the failed half nor a replacement of the line. No test drives it.
-- `top/r3_5_host_part0_empty@306` fails at its first register write: it writes partition 0's way mask, and then its write-back quota, to zero, which the register specification now refuses with PSLVERR (Partition configuration). The test was written for a bypass of host data past the cache and must be rewritten to the register rule.
+- `top/r3_5_host_part0_empty@306` has been rewritten to the register rule (zero writes to partition 0's way mask and write-back quota refused, then host write-back data with one way or one write-back entry) and has not been run. Its first version, which wrote both to zero, hung on the RTL before the partition 0 floor (a DirtyEvict sent back WAIT_NONE 2,499 times, and host work still in flight after 20,000 cycles).
+- `top/r3_1_fetch_err_evict@301` fails on the RTL before the failed-fetch mark by half: after the ReadUnique's line left way 2 through a partition 0 miss, its grant marked word 8 poisoned, a word of half 1, whose fetch returned OKAY (design review finding R3-1). It has not been run on the merged fix.
+- `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
+- top/r3_2_rcl_room_stall passed on the RTL before the R3-2 fix without showing that it reached the case, so checks were added that both writes park on WAIT_RCL_FULL and that port 1 runs out of response space. top/r3_4_mnt_hold_stall passed there too, but its walk finished while port 1 was stalled, so it never met the held MSHR. It now gives X a slow fill and partition 1 a larger queue quota and fails when the walk finishes during the stall. Neither new version has been run.
+- top/prog_maint_hot_set now writes two lines already in the hot set (``+hot_lines=N`` for more). The version with NUM_WAYS/2 lines got 0.71 hot writes per cycle, and the set's step committed 8 times and was never sent back NONE, so it failed its new check that the set is held. The two-line version has not been run, on this RTL or on the RTL before held sets.
 - A host DirtyEvict or RecallAckData whose line is absent waits for a way of partition 0 in its set. If MSHRs hold every such way, it waits until they are freed, and an MSHR is freed only once its reads are answered, so a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition. The fewer ways partition 0 keeps, the more likely this is. No test drives it.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
