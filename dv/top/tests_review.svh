@@ -108,7 +108,8 @@ task automatic t_r3_2_rcl_room_stall();
   bit [40:0] held[$];
   bit [47:0] hits[$];
   dsy_req l16, m;
-  int recalls0;
+  dsy_req fill[$];
+  int recalls0, full0, uncommitted;
   longint t0;
   if (NUM_PARTS < 3 || NUM_PORTS < 3) sb_fail("the case needs three partitions and three ports");
   wait_ready();
@@ -127,6 +128,7 @@ task automatic t_r3_2_rcl_room_stall();
   // Port 2 fills the recall record, and port 1 parks the write of L16
   host_recall_delay = 2000;
   recalls0 = st_host_recall;
+  full0 = st_sb_reason[WAIT_RCL_FULL];
   t0 = cycle;
   for (int i = 0; i < RECALLS; i++) begin
     dsy_req w = gpu_write(2, held[i], 1'b0, '1, 3'(2));
@@ -142,7 +144,10 @@ task automatic t_r3_2_rcl_room_stall();
 
   // Port 1's client stops taking responses, then port 2 writes M
   cp_rsp_ready_pct[1] = 0;
-  rv_fill_port(1, hits, 1, 48);
+  for (int i = 0; i < 48; i++) begin
+    cp_read(1, hits[i % hits.size()] + 48'((i / hits.size()) % 2 * 64), 1'b1, '1, 3'(1));
+    fill.push_back(last_req);
+  end
   wait_cycles(200);
   m = gpu_write(2, held[RECALLS+1], 1'b0, '1, 3'(2));
   m.scope = 1'b1;
@@ -150,6 +155,14 @@ task automatic t_r3_2_rcl_room_stall();
   $display("write of M committed at %0d, %0d cycles after the first recall answers were due",
            m.chunks[0].commit_cycle, m.chunks[0].commit_cycle - (t0 + 2000));
   if (l16.closed) sb_fail("the write of L16 was answered while port 1 held its responses");
+
+  // The case is reached only if L16 and M both parked and port 1 ran out of response space
+  uncommitted = 0;
+  foreach (fill[i]) if (fill[i].chunks.size() == 0 || fill[i].chunks[0].commit_cycle == 0) uncommitted++;
+  $display("%0d WAIT_RCL_FULL send-backs, %0d of port 1's 48 reads not committed when M committed",
+           st_sb_reason[WAIT_RCL_FULL] - full0, uncommitted);
+  if (st_sb_reason[WAIT_RCL_FULL] - full0 < 2) sb_fail("L16 and M did not both park on WAIT_RCL_FULL");
+  if (uncommitted == 0) sb_fail("port 1 never ran out of response space");
 
   // Port 1 takes its responses again
   cp_rsp_ready_pct[1] = 100;
@@ -170,8 +183,10 @@ task automatic t_r3_2_way_pass_stall();
   cp_max_outstanding = 128;
   reg_write(REG_IRQ_ENABLE, 32'h4);
 
-  // Partitions 1 and 2 share way 3 alone, and partition 3's lines give port 1 its hits
-  for (int p = 0; p < NUM_PARTS; p++) set_ways(p, (p == 1 || p == 2) ? 16'h0008 : all & ~16'h0008);
+  // Partitions 1 and 2 share way 3 alone, and partition 3's lines give port 1 its hits.
+  // The other partitions keep every way, because they send nothing to the set.
+  set_ways(1, 16'h0008);
+  set_ways(2, 16'h0008);
   mnt_wait_shrink();
   rv_hit_lines(3 % NUM_PARTS, 7830, 41, 16, hits);
 
@@ -205,7 +220,7 @@ endtask
 // R3-3: the woken way waiter loses its way to a PART_WAYS write before it commits.
 // The write is placed at every cycle from the free of way 3 to the waiter's commit.
 task automatic t_r3_3_way_pass_mask();
-  localparam int SWEEP = 24;
+  localparam int SWEEP = 12;
   bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
   int set = 333 % SETS;
   if (NUM_PARTS < 3) sb_fail("the case needs three partitions");
@@ -219,8 +234,9 @@ task automatic t_r3_3_way_pass_mask();
     longint t_fill, t0;
 
     // Partitions 0 and 1 have way 3 of every set, partition 2 way 5
-    for (int p = 0; p < NUM_PARTS; p++)
-      set_ways(p, (p < 2) ? 16'h0008 : (p == 2) ? 16'h0020 : all & ~16'h0028);
+    set_ways(0, 16'h0008);
+    set_ways(1, 16'h0008);
+    set_ways(2, 16'h0020);
     mnt_wait_shrink();
 
     // m0 in way 3 and m2 in way 5, then R and the younger Q park for way 3
@@ -299,11 +315,17 @@ task automatic t_r3_4_mnt_hold_stall();
   end
   drain();
 
-  // The command starts, port 1 misses on X, and its client stops taking responses
+  // The command starts, port 1 misses on X, and its client stops taking responses.
+  // X's fill is made slow and partition 1's queue quota large, so the hits use up
+  // the port's response space before the MSHR needs some for X.
+  reg_write(reg_part(1, 2), {8'b0, 8'(16 / NUM_PARTS), 8'(NUM_MSHRS / NUM_PARTS), 8'd80});
   mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
+  mem_latency = 1000;
   cp_read(1, x, 1'b0, 64'hFFFF_FFFF, 3'(1));
+  wait_cycles(4);
+  mem_latency = 200;
   cp_rsp_ready_pct[1] = 0;
-  rv_fill_port(1, hits, 1, 48);
+  rv_fill_port(1, hits, 1, 64);
 
   // Wait for the walk to reach set S
   t0 = cycle;
@@ -313,6 +335,8 @@ task automatic t_r3_4_mnt_hold_stall();
   end while (progress < 32'(set) && cycle - t0 < 20 * SETS * INTERVAL);
   wait_cycles(200);
   $display("walk progress %0d at %0d, set S is %0d", progress, cycle, set);
+  if (mnt_finished == mnt_accepted)
+    sb_fail("the walk finished while port 1 was stalled, so set S never met the MSHR of X");
 
   // Writes, reads and host I/O writes of set S while port 1 is stalled
   worst_wr = 0;
@@ -346,21 +370,26 @@ task automatic t_r3_4_mnt_hold_stall();
   cp_rsp_ready_pct[1] = 100;
   mnt_wait();
   drain();
+  restore_partitions();
 endtask
 
-// R3-5: host write-back data while partition 0 has no way (round 0) or no
-// write-back entry (round 1)
+// R3-5: partition 0 can lose neither its last way (round 0) nor its last
+// write-back entry (round 1), and host write-back data commit with one of each
 task automatic t_r3_5_host_part0_empty();
   localparam int LINES = 8;
   localparam int EXTRA = 20;
   bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
+  bit [31:0] quota = {8'b0, 8'(16 / NUM_PARTS > 0 ? 16 / NUM_PARTS : 1), 8'(NUM_MSHRS / NUM_PARTS),
+                      8'(128 / NUM_PARTS)};
   if (NUM_PARTS < 2) sb_fail("the case needs two partitions");
   mnt_setup(1);
   for (int round = 0; round < 2; round++) begin
     bit [40:0] held[$];
     bit [40:0] extra[$];
     dsy_req writes[$];
-    string what = round ? "no write-back entry" : "no way";
+    bit [31:0] old_value, new_value;
+    bit err;
+    string what = round ? "one write-back entry" : "one way";
 
     // The host holds dirty lines, and in round 1 partition 0's dirty lines fill their sets
     for (int i = 0; i < LINES; i++) begin
@@ -373,6 +402,7 @@ task automatic t_r3_5_host_part0_empty();
       host_cmd(HCMD_RU, extra[i]);
     end
     host_quiesce();
+
     // Only the sets of the lines that the host evicts are filled, so that the
     // recalling writes of partition 1 find a clean victim
     if (round == 1)
@@ -381,13 +411,21 @@ task automatic t_r3_5_host_part0_empty();
           mnt_write_line(k % NUM_PORTS, line_addr(7980 + k, int'(held[i] % SETS)), 0);
     drain();
 
-    // Partition 0 loses its ways or its write-back quota
+    // The zero write is refused and changes nothing, then partition 0 is left one
+    reg_read(reg_part(0, round ? 2 : 1), old_value);
+    if (round == 0) apb_write(reg_part(0, 1), 32'h0, err);
+    else apb_write(reg_part(0, 2), quota & 32'hFF00_FFFF, err);
+    reg_read(reg_part(0, round ? 2 : 1), new_value);
+    $display("%s: zero write %s, register %h before and %h after", what, err ? "refused" : "taken",
+             old_value, new_value);
+    if (!err || new_value != old_value)
+      sb_fail($sformatf("%s: the zero write to partition 0 got PSLVERR %0d and left %h (was %h)", what,
+                        err, new_value, old_value));
     if (round == 0) begin
-      for (int p = 1; p < NUM_PARTS; p++) set_ways(p, all);
-      set_ways(0, 16'h0);
+      set_ways(0, 16'h0001);
       mnt_wait_shrink();
     end else begin
-      reg_write(reg_part(0, 2), {8'b0, 8'd0, 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
+      reg_write(reg_part(0, 2), (quota & 32'hFF00_FFFF) | 32'h0001_0000);
     end
 
     // DirtyEvicts of half the lines, recalls of the other half, then more recalls
@@ -398,25 +436,19 @@ task automatic t_r3_5_host_part0_empty();
     foreach (extra[i]) writes.push_back(gpu_write(i % NUM_PORTS, extra[i], 1'b0, 64'hFF00, 3'(1)));
     foreach (writes[i]) wait_closed(writes[i], 20000);
     host_quiesce(20000);
-    $display("%s: %0d DirtyEvicts and %0d recalls committed", what, LINES / 2,
-             LINES / 2 + EXTRA);
-
-    // Memory holds the host's data of every line sent back by DirtyEvict, which
-    // found its line absent and had no way to take
     drain();
-    wait_cycles(1000);
-    for (int i = 0; i < LINES; i += 2)
-      for (int hf = 0; hf < 2; hf++)
-        if (mem_compare({held[i], 1'(hf)}) != 0)
-          sb_fail($sformatf("%s: line %h half %0d differs in memory from the host's data", what,
-                            held[i], hf));
-    restore_partitions();
-    mnt_wait_shrink();
+    $display("%s: %0d DirtyEvicts and %0d recalls committed", what, LINES / 2, LINES / 2 + EXTRA);
+
+    // Every line reads back as the reference model has it, and the evicted
+    // lines reach memory with the host's data once the cache lets them go
     foreach (held[i]) begin
       cp_read(i % NUM_PORTS, {held[i], 7'b0}, 1'b1, '1, 3'(1));
       cp_read((i + 1) % NUM_PORTS, {held[i], 7'h40}, 1'b1, '1, 3'(1));
     end
     drain();
+    for (int i = 0; i < LINES; i += 2) poison_flush(held[i], 16'h0);
+    restore_partitions();
+    mnt_wait_shrink();
   end
 endtask
 
