@@ -18,7 +18,7 @@ BUILDS := default small
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 SLANG := slang --top $(TOP) -f $(RTL_F) --error-limit=50
 
-.PHONY: all lint test coverage elab formal model synth pnr synth_unit time_unit mutants clean
+.PHONY: all lint test coverage elab formal model synth pnr pnr_unit synth_unit time_unit mutants clean
 
 all: lint test elab
 
@@ -53,6 +53,10 @@ synth:
 
 pnr:
 	scripts/run_flow.sh pnr $(BUILD)/pnr
+
+# One hardened tile through route and the router's DRC check: make pnr_unit UNIT=tag_pipe
+pnr_unit:
+	scripts/run_flow.sh unit $(BUILD)/pnr_$(UNIT) $(UNIT)
 
 # One unit alone, through synthesis and floorplan timing: make synth_unit UNIT=atomic_alu
 UNIT ?= atomic_alu

@@ -1,21 +1,28 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow on the slice: synth (1 MiB unless a size is given) or pnr (128 KiB)
+# Run the OpenROAD flow: synth of the slice (1 MiB unless a size is given), pnr of the
+# slice at 128 KiB, or unit, one hardened tile from syn/<unit> through route
 set -u
-target=${1:?synth or pnr}
+target=${1:?synth, pnr or unit}
 out=$(realpath -m "${2:-build/$target}")
 root=${DSY_ROOT:?}
 : "${FLOW_HOME:?the OpenROAD flow is not installed}"
 export TMPDIR=/tmp
+config=$root/syn/config.mk
 case $target in
-  synth) kib=${3:-1024}; steps=synth ;;
-  pnr) kib=128; steps=finish ;;
+  synth) kib=${3:-1024}; steps=synth; name=${target}_${kib}k ;;
+  pnr) kib=128; steps=finish; name=${target}_${kib}k ;;
+  unit)
+    kib=128; steps=finish; name=${3:?unit name}
+    config=$root/syn/$name/config.mk
+    [ -f "$config" ] || { echo "unit: no $config"; exit 2; }
+    ;;
   *) echo "unknown target $target"; exit 2 ;;
 esac
 export DSY_CAPACITY_KIB=$kib
-work=${DSY_FLOW_DIR:-/tmp/dsy_flow}/${target}_${kib}k
+work=${DSY_FLOW_DIR:-/tmp/dsy_flow}/$name
 mkdir -p "$work" "$out"
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
-  NUM_CORES="${DSY_FLOW_CORES:-2}")
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
+  NUM_CORES="${DSY_FLOW_CORES:-3}")
 
 flow_var() {
   "${flow[@]}" -s "print-$1" | sed -n "s/^$1: //p"
