@@ -55,8 +55,10 @@ pnr:
 	scripts/run_flow.sh pnr $(BUILD)/pnr
 
 # One hardened tile through route and the router's DRC check: make pnr_unit UNIT=tag_pipe
+UNIT_KIB ?= 128
+
 pnr_unit:
-	scripts/run_flow.sh unit $(BUILD)/pnr_$(UNIT) $(UNIT)
+	scripts/run_flow.sh unit $(BUILD)/pnr_$(UNIT)_$(UNIT_KIB)k $(UNIT) $(UNIT_KIB)
 
 # One unit alone, through synthesis and floorplan timing: make synth_unit UNIT=atomic_alu
 UNIT ?= atomic_alu

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Run the OpenROAD flow: synth of the slice (1 MiB unless a size is given), pnr of the
-# slice at 128 KiB, or unit, one hardened tile from syn/<unit> through route
+# slice at 128 KiB, or unit, one hardened tile from syn/<unit> through route (128 KiB
+# unless a size is given)
 set -u
 target=${1:?synth, pnr or unit}
 out=$(realpath -m "${2:-build/$target}")
@@ -12,8 +13,8 @@ case $target in
   synth) kib=${3:-1024}; steps=synth; name=${target}_${kib}k ;;
   pnr) kib=128; steps=finish; name=${target}_${kib}k ;;
   unit)
-    kib=128; steps=finish; name=${3:?unit name}
-    config=$root/syn/$name/config.mk
+    unit=${3:?unit name}; kib=${4:-128}; steps=finish; name=${unit}_${kib}k
+    config=$root/syn/$unit/config.mk
     [ -f "$config" ] || { echo "unit: no $config"; exit 2; }
     ;;
   *) echo "unknown target $target"; exit 2 ;;

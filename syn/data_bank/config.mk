@@ -1,4 +1,4 @@
-# One data bank with its atomic ALU at 128 KiB, with its RAMs on the platform's macros
+# One data bank with its atomic ALU, 1 MiB unless DSY_CAPACITY_KIB is given, with its RAMs on the platform's macros
 export PLATFORM = asap7
 export DESIGN_NAME = dsy_data_bank
 export DESIGN_NICKNAME = dsy_data_bank
@@ -11,7 +11,7 @@ BANK_FILES = common/dsy_fifo.v common/dsy_ram_1p.v data/dsy_secded_enc.v data/ds
 export VERILOG_FILES = $(addprefix $(DSY_ROOT)/rtl/,$(BANK_FILES))
 export VERILOG_INCLUDE_DIRS = $(DSY_ROOT)/rtl/include
 export VERILOG_DEFINES = -D DSY_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = CAPACITY_KIB 128
+export VERILOG_TOP_PARAMS = CAPACITY_KIB $(or $(DSY_CAPACITY_KIB),1024)
 export SDC_FILE = $(DSY_ROOT)/syn/data_bank/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -20,7 +20,7 @@ export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 
-MACROS = fakeram_512x8
+MACROS = fakeram_512x8 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

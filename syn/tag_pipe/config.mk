@@ -1,4 +1,4 @@
-# Tag pipeline alone at 1 MiB, with its RAMs on the platform's macros
+# Tag pipeline alone, 1 MiB unless DSY_CAPACITY_KIB is given, with its RAMs on the platform's macros
 export PLATFORM = asap7
 export DESIGN_NAME = dsy_tag_pipe
 export DESIGN_NICKNAME = dsy_tag_pipe
@@ -7,6 +7,7 @@ export VERILOG_FILES = $(DSY_ROOT)/rtl/common/dsy_ram_1r1w.v \
   $(wildcard $(DSY_ROOT)/rtl/pipe/*.v)
 export VERILOG_INCLUDE_DIRS = $(DSY_ROOT)/rtl/include
 export VERILOG_DEFINES = -D DSY_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = CAPACITY_KIB $(or $(DSY_CAPACITY_KIB),1024)
 export SDC_FILE = $(DSY_ROOT)/syn/tag_pipe/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -15,7 +16,7 @@ export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 
-MACROS = fakeregfile_128x64
+MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
