@@ -18,7 +18,7 @@ BUILDS := default small
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 SLANG := slang --top $(TOP) -f $(RTL_F) --error-limit=50
 
-.PHONY: all lint test coverage elab formal model synth pnr pnr_unit synth_unit time_unit mutants clean
+.PHONY: all lint test coverage elab formal model synth pnr pnr_unit gls synth_unit time_unit mutants clean
 
 all: lint test elab
 
@@ -59,6 +59,10 @@ UNIT_KIB ?= 128
 
 pnr_unit:
 	scripts/run_flow.sh unit $(BUILD)/pnr_$(UNIT)_$(UNIT_KIB)k $(UNIT) $(UNIT_KIB)
+
+# Data-array bench with every bank from the routed data-bank tile: make pnr_unit UNIT=data_bank first
+gls:
+	scripts/run_gls.sh $(BUILD)/gls
 
 # One unit alone, through synthesis and floorplan timing: make synth_unit UNIT=atomic_alu
 UNIT ?= atomic_alu

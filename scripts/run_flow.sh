@@ -11,7 +11,7 @@ export TMPDIR=/tmp
 config=$root/syn/config.mk
 case $target in
   synth) kib=${3:-1024}; steps=synth; name=${target}_${kib}k ;;
-  pnr) kib=128; steps=finish; name=${target}_${kib}k ;;
+  pnr) kib=128; steps=finish; name=${target}_small; export DSY_BUILD=small ;;
   unit)
     unit=${3:?unit name}; kib=${4:-128}; steps=finish; name=${unit}_${kib}k
     config=$root/syn/$unit/config.mk
@@ -43,19 +43,39 @@ cd "$work" || exit 1
 rc=$?
 reports=$(flow_var REPORTS_DIR)
 results=$(flow_var RESULTS_DIR)
+mkdir -p "$out/logs"
 cp "$reports"/*.txt "$reports"/*.rpt "$out/" 2>/dev/null
+cp "$(flow_var LOG_DIR)"/*.log "$out/logs/" 2>/dev/null
 if [ $rc -ne 0 ]; then
   echo "$target: flow failed with exit $rc (log $out/flow.log)"
-  exit $rc
+  [ "$target" = synth ] && exit $rc
 fi
 
-if [ "$target" = synth ]; then
-  DSY_STA_LIBS=$(flow_var WC_LIB_FILES) DSY_STA_NETLIST="$results/1_2_yosys.v" DSY_STA_OUT="$out" \
-    sta -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
-    echo "synth: timing analysis failed (log $out/sta.log)"
+# Layout runs report the last step reached, whether the flow finished or not
+if [ "$target" != synth ]; then
+  last=
+  for step in 6_final 5_route 5_1_grt 4_cts 3_place 2_floorplan; do
+    if [ -f "$results/$step.odb" ]; then
+      last=$step
+      break
+    fi
+  done
+  if [ -z "$last" ]; then
+    echo "$target: no step past synthesis finished"
     exit 1
-  }
-  "$root/scripts/timing_report.py" "$out" | tee "$out/summary.txt"
-  exit "${PIPESTATUS[0]}"
+  fi
+  DSY_PNR_STEP=$last DSY_PNR_OUT=$out/pnr_sta.rpt \
+    "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_sta.tcl" > "$out/pnr_sta.log" 2>&1
+  "$root/scripts/pnr_report.py" "$out" | tee "$out/summary.txt"
+  report_rc=${PIPESTATUS[0]}
+  [ $rc -ne 0 ] && exit $rc
+  exit "$report_rc"
 fi
-echo "$target: flow done (log $out/flow.log, reports in $out)"
+
+DSY_STA_LIBS=$(flow_var WC_LIB_FILES) DSY_STA_NETLIST="$results/1_2_yosys.v" DSY_STA_OUT="$out" \
+  sta -no_splash -exit "$root/syn/sta.tcl" > "$out/sta.log" 2>&1 || {
+  echo "synth: timing analysis failed (log $out/sta.log)"
+  exit 1
+}
+"$root/scripts/timing_report.py" "$out" | tee "$out/summary.txt"
+exit "${PIPESTATUS[0]}"

@@ -367,6 +367,8 @@ bind dsy_data_array dsy_data_array_sva #(
     .err_valid(err_valid)
 );
 
+// The gate-level run has no bank internals to bind to
+`ifndef DSY_GLS
 bind dsy_data_bank dsy_data_bank_sva #(
     .ROW_W(BANK_ROW_W)
 ) u_sva (
@@ -428,6 +430,7 @@ bind dsy_data_bank_queue dsy_data_bank_queue_sva u_sva (
     .head_valid(head_valid),
     .issue(issue)
 );
+`endif
 
 bind dsy_data_mop dsy_data_mop_sva #(
     .SLOTS(SLOTS),

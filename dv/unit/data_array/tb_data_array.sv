@@ -739,6 +739,9 @@ module tb_data_array;
   endfunction
 
   // RAM access for error injection and the final audit
+`ifdef DSY_GLS
+  `include "ram_access.svh"
+`else
   function automatic logic [71:0] ram_get(int b, int w, int row);
     case (b * 4 + w)
       0: return `DSY_RAM(0, 0)[row];
@@ -812,6 +815,7 @@ module tb_data_array;
       default: `DSY_RAM(7, 3)[row] ^= flip;
     endcase
   endtask
+`endif
 
   // Stored word of the model's word mw (0 to 15) of a way
   function automatic logic [71:0] stored_word(int set, int way, int mw);
