@@ -31,13 +31,14 @@ yosys -q -l "$out/yosys.log" -p "$reads
   read_verilog -lib $root/dv/gls/asap7_macros.v;
   read_verilog $netlist;
   hierarchy -top dsy_data_bank;
+  setattr -mod -unset keep_hierarchy *;
   flatten;
   opt_clean;
   rename dsy_data_bank dsy_data_bank_netlist;
   write_verilog -noattr $out/bank_netlist.raw.v" || { echo "gls: yosys failed"; exit 1; }
 
 # Short macro names, so that the bench can reach their contents
-sed -E 's/\\[^ ]*gen_word\[([0-3])\]\.u_ram[./]g_macro\.g_row\[0\]\.g_col\[([0-8])\]\.u_macro /ram_w\1_c\2 /' \
+sed -E 's/\\[^ ]*gen_word\[([0-3])\]\.u_ram[./]g_macro\.g_row\[0\]\.g_col\[([0-8])\]\.g_512x8\.u_macro /ram_w\1_c\2 /' \
   "$out/bank_netlist.raw.v" > "$out/bank_netlist.v"
 macros=$(grep -cE '^\s*fakeram_512x8 ram_w[0-3]_c[0-8] ' "$out/bank_netlist.v")
 if [ "$macros" != 36 ]; then
