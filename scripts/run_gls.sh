@@ -38,11 +38,11 @@ yosys -q -l "$out/yosys.log" -p "$reads
   write_verilog -noattr $out/bank_netlist.raw.v" || { echo "gls: yosys failed"; exit 1; }
 
 # Short macro names, so that the bench can reach their contents
-sed -E 's/\\[^ ]*gen_word\[([0-3])\]\.u_ram[./]g_macro\.g_row\[0\]\.g_col\[([0-8])\]\.g_512x8\.u_macro /ram_w\1_c\2 /' \
+sed -E 's/\\[^ ]*gen_word\[([0-3])\]\.u_ram[./]g_macro\.g_row\[([01])\]\.g_col\[([0-2])\]\.g_256x32\.u_macro /ram_w\1_r\2_c\3 /' \
   "$out/bank_netlist.raw.v" > "$out/bank_netlist.v"
-macros=$(grep -cE '^\s*fakeram_512x8 ram_w[0-3]_c[0-8] ' "$out/bank_netlist.v")
-if [ "$macros" != 36 ]; then
-  echo "gls: expected 36 fakeram_512x8 instances named by word and column, found $macros"
+macros=$(grep -cE '^\s*fakeram7_256x32 ram_w[0-3]_r[01]_c[0-2] ' "$out/bank_netlist.v")
+if [ "$macros" != 24 ]; then
+  echo "gls: expected 24 fakeram7_256x32 instances named by word, row and column, found $macros"
   exit 1
 fi
 

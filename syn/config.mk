@@ -26,7 +26,7 @@ export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 
 # Memory macros used by the RAM wrappers
-MACROS = fakeram7_2048x39 fakeram_512x8 fakeram7_256x256 fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACROS = fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

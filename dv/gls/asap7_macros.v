@@ -147,8 +147,7 @@ module name ( \
 endmodule
 
 `DSY_FAKERAM(fakeram7_2048x39, 2048, 39)
-`DSY_FAKERAM(fakeram_512x8, 512, 8)
-`DSY_FAKERAM(fakeram7_256x256, 256, 256)
+`DSY_FAKERAM(fakeram7_256x32, 256, 32)
 `DSY_FAKERAM(fakeram7_128x64, 128, 64)
 `DSY_FAKERAM(fakeram7_64x256, 64, 256)
 `DSY_FAKEREGFILE(fakeregfile_128x64, 128, 64)

@@ -21,14 +21,15 @@ module dsy_ram_1p (
 
 `ifdef DSY_ASAP7_MACROS
   // Arrays over 4,096 bits become tiles of the platform's one-port macros; the
-  // tile shape follows the depth so that few rows are wasted. From 512 to 2,047 rows
-  // we use the 8-bit macro, so that a 72-bit codeword fills nine columns exactly
-  // where a 256-bit macro would leave most of its columns empty.
+  // tile shape follows the depth so that few rows are wasted. From 256 to 2,047 rows
+  // we use the 32-bit macro, so that a 72-bit codeword takes three narrow columns
+  // where a 256-bit macro would leave most of its columns empty. The 8-bit macro of
+  // 512 rows would waste none, but it is narrower than the power-strap pitch and the
+  // power grid fails on it.
   localparam BITS = DEPTH * WIDTH;
   localparam USE_MACRO = (BITS > 4096);
-  localparam TILE_DEPTH = (DEPTH >= 2048) ? 2048 : (DEPTH >= 512) ? 512 :
-      (DEPTH >= 256) ? 256 : (DEPTH >= 128) ? 128 : 64;
-  localparam TILE_WIDTH = (TILE_DEPTH == 2048) ? 39 : (TILE_DEPTH == 512) ? 8 :
+  localparam TILE_DEPTH = (DEPTH >= 2048) ? 2048 : (DEPTH >= 256) ? 256 : (DEPTH >= 128) ? 128 : 64;
+  localparam TILE_WIDTH = (TILE_DEPTH == 2048) ? 39 : (TILE_DEPTH == 256) ? 32 :
       (TILE_DEPTH == 128) ? 64 : 256;
   localparam TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
@@ -71,17 +72,8 @@ module dsy_ram_1p (
                 .wd_in(wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out(rdata_tiles[(row*COLS+col)*TILE_WIDTH+:TILE_WIDTH])
             );
-          end else if (TILE_DEPTH == 512) begin : g_512x8
-            fakeram_512x8 u_macro (
-                .clk(clk),
-                .ce_in(en && (tile_row == row)),
-                .we_in(we),
-                .addr_in(tile_addr),
-                .wd_in(wdata_pad[col*TILE_WIDTH+:TILE_WIDTH]),
-                .rd_out(rdata_tiles[(row*COLS+col)*TILE_WIDTH+:TILE_WIDTH])
-            );
-          end else if (TILE_DEPTH == 256) begin : g_256x256
-            fakeram7_256x256 u_macro (
+          end else if (TILE_DEPTH == 256) begin : g_256x32
+            fakeram7_256x32 u_macro (
                 .clk(clk),
                 .ce_in(en && (tile_row == row)),
                 .we_in(we),

@@ -20,7 +20,7 @@ export ADDER_MAP_FILE =
 export SYNTH_HIERARCHICAL = 1
 export ABC_AREA = 1
 
-MACROS = fakeram_512x8 fakeram7_2048x39
+MACROS = fakeram7_256x32 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 
