@@ -61,7 +61,10 @@ $root/dv/gls/dsy_data_bank_gl.v
 $out/bank_netlist.v
 $root/dv/unit/data_array/tb_data_array.sv
 FILES
+# The netlist's evaluation is one function of several megabytes, which the C++ compiler
+# takes over half an hour to optimize, so it is compiled without optimization
 vflags="--binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -O1"
+vflags="$vflags -MAKEFLAGS OPT_FAST=-O0"
 start=$(date +%s)
 if ! verilator $vflags -j 2 -f "$out/tb.f" --top-module tb_data_array -GCAPACITY_KIB=128 \
   -Mdir "$out/obj" > "$out/build.log" 2>&1; then
