@@ -145,9 +145,9 @@ What works in this release, each covered by the tests named in the test lists:
 
 `make synth` runs the OpenROAD flow's Yosys synthesis on the full 1 MiB build
 with the configuration and constraints in `syn/`, and `make synth SYNTH_KIB=128`
-runs the size that `make pnr` places. RAM wrappers over 4,096 bits, and 1R1W
-wrappers of 16 rows or more from 2,048 bits, are built from the platform's
-fakeram7 and fakeregfile macros. The target fails when a macro view is missing,
+runs the 128 KiB build with the other parameters at their defaults. RAM wrappers
+over 4,096 bits, and 1R1W wrappers of 16 rows or more from 2,048 bits, are built
+from the platform's fakeram7 and fakeregfile macros. The target fails when a macro view is missing,
 when the flow infers any other array over 4,096 bits, or when the flow stops.
 OpenSTA then times the netlist at the slow corner (`syn/sta.tcl`). This is done
 before placement, so only data pins are timed, and the reset tree and the
@@ -166,6 +166,111 @@ its issue cycle, straight from the ordering queue's payload RAM, so the queue
 sends the set in one copy per way, each behind its own select register. `make time_unit UNIT=tag_pipe` (or
 `hod`) synthesizes one unit with its files in `syn/<unit>/` and times it the
 same way, with every port given the slice's 30% share of the period.
+
+### Cells and area by unit
+
+The table gives every unit of the small build (128 KiB, 8 ways, 4 client ports,
+32 MSHRs, 1 partition) as `scripts/timing_report.py` prints it. The netlist is
+the synthesis step of `make pnr` on commit 565fbee, before the data RAMs moved
+to 256x32 macros, so the data array holds 64 fakeram7_256x256 (176,120 um2)
+where the current RTL has 192 fakeram7_256x32 (66,045 um2). Its other macros
+are 206 fakeregfile_128x64, 135 fakeregfile_32x46 and one fakeregfile_64x64,
+and its worst setup slack before placement is +391.9 ps at the slow corner. A
+breakdown by unit at 1 MiB has not been measured on this RTL.
+
+| Unit | Cells | Area (um2) |
+| --- | ---: | ---: |
+| data array, 8 banks (`u_data_array`) | 423,892 | 229,658.9 |
+| host directory (`u_hod.u_dir`) | 16,849 | 37,101.0 |
+| ordering queue (`u_hnq`) | 147,566 | 22,305.1 |
+| 4 client ports (`g_client[*].u_port`) | 49,649 | 15,471.4 |
+| MSHR file (`u_mshr`) | 76,225 | 11,583.6 |
+| tag pipeline (`u_tag_pipe`) | 24,434 | 10,408.1 |
+| copy-engine port (`u_ce_port`) | 23,093 | 8,119.6 |
+| host I/O port (`u_hio_port`) | 23,141 | 8,118.0 |
+| memory scheduler (`u_mem_sched`) | 41,674 | 5,559.4 |
+| write-back buffer (`u_wbb`) | 20,179 | 4,685.8 |
+| host write-back channel (`u_hod.u_wb`) | 24,117 | 3,254.3 |
+| host grant channel (`u_hod.u_gnt`) | 20,505 | 3,165.3 |
+| host recall channel (`u_hod.u_rcl`) | 7,132 | 1,040.9 |
+| ingress (`u_ingress`) | 5,322 | 815.8 |
+| maintenance (`u_maint`) | 5,221 | 664.3 |
+| registers (`u_regs`) | 5,222 | 655.3 |
+| top level and reset synchronizer | 2,331 | 223.3 |
+| total | 916,552 | 362,830.1 |
+
+## Place and route
+
+The slice is too large to lay out whole here. Its small build synthesizes to
+916,552 cells, and the flow routes about 30,000 cells an hour on these machines.
+We therefore harden two tiles through the whole flow and take the slice itself
+as far as the machine allows.
+
+| Make target | Laid out | Configuration |
+| --- | --- | --- |
+| `make pnr_unit UNIT=data_bank` | one data bank with its atomic ALU and its data RAMs | `syn/data_bank/` |
+| `make pnr_unit UNIT=tag_pipe` | the tag pipeline with its tag, mask and PLRU RAMs | `syn/tag_pipe/` |
+| `make pnr` | the small build (128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition) | `syn/` |
+
+The tile targets run the stock flow to detailed route, the router's DRC check
+and the final report, at 128 KiB unless `UNIT_KIB=1024` is given. The clock is
+333 MHz at the slow (WC) and fast (BC) corners. Every port gets the slice's 30%
+share of the period as its maximum delay and 5% as its minimum delay. These
+delays are taken from the clock's arrival at one of the tile's own registers,
+because the neighbouring units hang off the same clock tree. Taken from the
+clock port, every input would have to make up the whole insertion delay with
+hold buffers, and the first data-bank run stopped at the resizer's buffer limit
+that way.
+
+After the flow, `syn/pnr_sta.tcl` loads the last step reached and
+`scripts/pnr_report.py` prints its figures: cells, macros, area, utilization,
+worst setup and hold slack and TNS at each corner, wire length and the router's
+DRC count. Timing uses extracted parasitics after route and placement estimates
+before. The script fails on a missing or unparsed report and exits with 2 when
+the layout misses sign-off (not routed, a DRC violation or negative slack).
+
+@@TILES@@
+
+### Data RAM macros
+
+Each 72-bit codeword of a bank sits in a RAM of its own, so that a word is
+written without a read, because the platform's one-port macros have no write
+mask. The wrapper picks the macro by depth. At 1 MiB a bank has 4,096 rows and
+at 128 KiB it has 512.
+
+| Build | Macro | Macros a word (rows by columns) | Macros in the slice | Macro area | Macro bits holding data |
+| --- | --- | --- | --- | --- | --- |
+| 1 MiB | fakeram7_2048x39 | 2 by 2 | 128 | 429,294 um2 | 92% |
+| 128 KiB | fakeram7_256x32 | 2 by 3 | 192 | 66,045 um2 | 75% |
+
+Areas are the macros' Liberty areas. The counts are those of `make synth`
+(1 MiB) and of the data-bank tile (24 macros, 8,255.6 um2, `make pnr_unit
+UNIT=data_bank`). The 128 KiB build used two 256-bit macros a word before,
+176,120 um2 for the same data. The 8-bit macro of 512 rows would fit the data
+exactly, but at 4.18 um it is narrower than the 5.4 um pitch of the power
+straps, and the power grid generator fails on it.
+
+### Gate-level simulation
+
+`make gls` runs the data-array unit bench with all eight banks taken from the
+data-bank tile's routed netlist (the flow's `6_final.v`, or the netlist given
+in `DSY_GLS_NETLIST`). Yosys reads the netlist with the cell functions from the
+slow-corner Liberty files, flattens it and writes it out for Verilator. The
+shim `dv/gls/dsy_data_bank_gl.v` puts each bank's number into the two
+event-address bits that the tile, laid out as bank 0, holds at zero. The macros
+are the models in `dv/gls/asap7_macros.v`, whose read data is unknown after a
+write, so a bank that relied on a held read word would fail. The bench injects
+its ECC errors into those models and checks every result against the same
+reference model as at RTL. The 15 tests of `dv/gls/tests.list` cover reads,
+writes, victims, fill merges, single and double errors, poison, reset in
+traffic and atomics.
+
+The run has no timing (cells without delays and no SDF), and the bank's bound
+assertions are left out because the netlist has none of their signals (the
+array's own assertions still run). It covers the 128 KiB tile only, and not the
+scrub and throughput tests.
+
+@@GLSRESULT@@
 
 ## Measured results
 
