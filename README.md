@@ -229,7 +229,30 @@ DRC count. Timing uses extracted parasitics after route and placement estimates
 before. The script fails on a missing or unparsed report and exits with 2 when
 the layout misses sign-off (not routed, a DRC violation or negative slack).
 
-@@TILES@@
+The data-bank tile below was laid out from commit 479e890 and the slice from
+565fbee. Figures are those of `scripts/pnr_report.py` for the last step each
+run had reached when this was written.
+
+| Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
+| --- | --- | --- | --- |
+| Last step reached | global route (detailed route running) | synthesis (waits for the data bank) | synthesis (floorplan running) |
+| Standard cells, macros | 40,101 cells and 24 fakeram7_256x32 | 33,027 cells and 48 fakeregfile_64x64 after synthesis | 916,146 cells and 406 macros after synthesis |
+| Cell and macro area, core area, utilization | 13,695 um2, 33,343 um2, 41% | - | core 922,401 um2 at 40% (floorplan log) |
+| Worst setup slack, TNS, WC and BC | +450.7 ps and 0 ps at WC, +840.8 ps and 0 ps at BC | - | - |
+| Worst hold slack, TNS, WC and BC | +62.8 ps and 0 ps at WC, +0.1 ps and 0 ps at BC | - | - |
+| Wire length | 361,282 um (global route) | - | - |
+| Router DRC violations | not yet routed | - | - |
+| Worst setup path (WC) | `in_wr` to `mop_take`, a path through the bank from input to output | - | - |
+
+Before detailed route the timing uses placement estimates of the wires. The
+data bank's hold repair after the clock tree inserted 135 buffers on 124
+endpoints, and 21 more after global route. The first data-bank run, with port
+delays taken from the clock port, stopped in the clock-tree step (hold WNS
+-285.8 ps on 2,662 endpoints, then -100.5 ps after 8,582 buffers). The tag
+pipeline at 1 MiB is 55,296 cells and 196 fakeregfile_128x64 after synthesis,
+more than this machine can route beside the other work on it, so the tile is
+laid out at 128 KiB. The slice's floorplan skips timing repair, because on the
+unbuffered netlist with wire-load estimates it had not finished in 45 minutes.
 
 ### Data RAM macros
 
@@ -270,7 +293,11 @@ assertions are left out because the netlist has none of their signals (the
 array's own assertions still run). It covers the 128 KiB tile only, and not the
 scrub and throughput tests.
 
-@@GLSRESULT@@
+On the netlist of the data-bank tile's synthesis step (`1_2_yosys.v`, the same
+bank RTL as the routed tile), all 15 tests passed. That build took 37 minutes
+with optimized C++, which is why the netlist's C++ is now compiled without
+optimization. The run on the routed netlist had not finished when this was
+written.
 
 ## Measured results
 
@@ -289,9 +316,12 @@ scrub and throughput tests.
 | Synthesis at 1 MiB, cells and area | none | 1,187,503 cells, 706,904 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +391.9 ps, no failing endpoint; the worst paths run from the tag pipeline's directory line register into the directory's RAM-stage register | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
-| Synthesis at 128 KiB, cells and area, on the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
+| Synthesis at 128 KiB, cells and area, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +395.1 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
+| Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates | at least 0 ps | setup +450.7 ps (WC), hold +0.1 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
+| Data array with all eight banks from the data-bank tile's synthesized netlist, gate level | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
+| Slice, small build, through the layout flow | routed, no DRC violation, no negative slack | synthesis done, floorplan running | `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,706 statement blocks), 99.8% of branches (1,225 of 1,228), no exclusion | `make coverage` |
