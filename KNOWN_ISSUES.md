@@ -42,7 +42,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
 ## Synthesis and timing
-- The whole slice has not been laid out. `make pnr` on the small build has reached the end of synthesis, with its floorplan still running when this was written, so hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles. Timing at 333 MHz before placement is met at 1 MiB (`make synth`, +391.9 ps).
+- The whole slice has not been laid out. `make pnr` on the small build has reached its floorplan without macro placement, with macro placement still running when this was written, so hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles. Timing at 333 MHz before placement is met at 1 MiB (`make synth`, +391.9 ps).
 - The slice run was started from commit 565fbee, when each 72-bit data word took two fakeram7_256x256 at 128 KiB (64 in the slice, 176,120 um2). Its figures are of that netlist, not of the 256x32 mapping in the RTL now.
 - The slice constraints still take port delays from the clock port. The tile constraints take them from a register's clock pin, because from the port the first data-bank run needed hold buffers on 2,662 inputs and stopped at the resizer's buffer limit. The slice will meet the same problem at its clock tree step.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.

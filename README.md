@@ -235,10 +235,10 @@ run had reached when this was written.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
-| Last step reached | global route (detailed route running) | synthesis (waits for the data bank) | synthesis (floorplan running) |
+| Last step reached | global route (detailed route running) | synthesis (waits for the data bank) | floorplan without macro placement (macro placement running) |
 | Standard cells, macros | 40,101 cells and 24 fakeram7_256x32 | 33,027 cells and 48 fakeregfile_64x64 after synthesis | 916,146 cells and 406 macros after synthesis |
-| Cell and macro area, core area, utilization | 13,695 um2, 33,343 um2, 41% | - | core 922,401 um2 at 40% (floorplan log) |
-| Worst setup slack, TNS, WC and BC | +450.7 ps and 0 ps at WC, +840.8 ps and 0 ps at BC | - | - |
+| Cell and macro area, core area, utilization | 13,695 um2, 33,343 um2, 41% | - | 364,055 um2, core 922,401 um2, 39% (floorplan log) |
+| Worst setup slack, TNS, WC and BC | +450.7 ps and 0 ps at WC, +840.8 ps and 0 ps at BC | - | -64,383.5 ps, TNS -1.55e9 ps, from wire-load estimates on the unbuffered netlist (floorplan report) |
 | Worst hold slack, TNS, WC and BC | +62.8 ps and 0 ps at WC, +0.1 ps and 0 ps at BC | - | - |
 | Wire length | 361,282 um (global route) | - | - |
 | Router DRC violations | not yet routed | - | - |
@@ -253,6 +253,8 @@ pipeline at 1 MiB is 55,296 cells and 196 fakeregfile_128x64 after synthesis,
 more than this machine can route beside the other work on it, so the tile is
 laid out at 128 KiB. The slice's floorplan skips timing repair, because on the
 unbuffered netlist with wire-load estimates it had not finished in 45 minutes.
+Without it the floorplan took 56 minutes and 5.1 GB and removed 89,237
+synthesis buffers, so its slack figure only says that no net is buffered yet.
 
 ### Data RAM macros
 
@@ -321,7 +323,7 @@ written.
 | Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates | at least 0 ps | setup +450.7 ps (WC), hold +0.1 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
 | Data array with all eight banks from the data-bank tile's synthesized netlist, gate level | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
-| Slice, small build, through the layout flow | routed, no DRC violation, no negative slack | synthesis done, floorplan running | `make pnr` |
+| Slice, small build, through the layout flow | routed, no DRC violation, no negative slack | floorplan without macro placement, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,706 statement blocks), 99.8% of branches (1,225 of 1,228), no exclusion | `make coverage` |
