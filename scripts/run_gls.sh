@@ -26,7 +26,7 @@ for lib in $libs; do
   reads="$reads read_liberty -ignore_miss_func $plain;"
 done
 
-# Flat netlist of generic gates; the macros stay instances of their models
+# Flat netlist of generic gates, with the macros left as instances of their models
 yosys -q -l "$out/yosys.log" -p "$reads
   read_verilog -lib $root/dv/gls/asap7_macros.v;
   read_verilog $netlist;
