@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Run the OpenROAD flow: synth of the slice (1 MiB unless a size is given), pnr of the
-# slice at 128 KiB, or unit, one hardened tile from syn/<unit> through route (128 KiB
+# slice's small build, or unit, one hardened tile from syn/<unit> through route (128 KiB
 # unless a size is given)
 set -u
 target=${1:?synth, pnr or unit}
