@@ -230,8 +230,9 @@ before. The script fails on a missing or unparsed report and exits with 2 when
 the layout misses sign-off (not routed, a DRC violation or negative slack).
 
 The data-bank tile below was laid out from commit 479e890 and the slice from
-565fbee. Figures are those of `scripts/pnr_report.py` for the last step each
-run had reached when this was written.
+565fbee. The data bank's figures are those of `scripts/pnr_report.py` for the
+last step it had reached when this was written, and the slice's are from the
+flow's own floorplan log and report.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
