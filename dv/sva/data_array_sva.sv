@@ -405,6 +405,8 @@ bind dsy_data_array dsy_data_array_sva #(
     .err_valid(err_valid)
 );
 
+// The gate-level run has no bank internals to bind to
+`ifndef DSY_GLS
 bind dsy_data_bank dsy_data_bank_sva #(
     .ROW_W(BANK_ROW_W)
 ) u_sva (
@@ -482,6 +484,7 @@ bind dsy_data_bank_queue dsy_data_bank_queue_sva u_sva (
     .in_poison(in_poison),
     .in_vic_poison(in_vic_poison)
 );
+`endif
 
 bind dsy_data_mop dsy_data_mop_sva #(
     .SLOTS(SLOTS),

@@ -164,9 +164,9 @@ What works in this release, each covered by the tests named in the test lists:
 
 `make synth` runs the OpenROAD flow's Yosys synthesis on the full 1 MiB build
 with the configuration and constraints in `syn/`, and `make synth SYNTH_KIB=128`
-runs the size that `make pnr` places. RAM wrappers over 4,096 bits, and 1R1W
-wrappers of 16 rows or more from 2,048 bits, are built from the platform's
-fakeram7 and fakeregfile macros. The target fails when a macro view is missing,
+runs the 128 KiB build with the other parameters at their defaults. RAM wrappers
+over 4,096 bits, and 1R1W wrappers of 16 rows or more from 2,048 bits, are built
+from the platform's fakeram7 and fakeregfile macros. The target fails when a macro view is missing,
 when the flow infers any other array over 4,096 bits, or when the flow stops.
 OpenSTA then times the netlist at the slow corner (`syn/sta.tcl`). This is done
 before placement, so only data pins are timed, and the reset tree and the
@@ -186,6 +186,141 @@ sends the set in one copy per way, each behind its own select register. `make ti
 `hod`) synthesizes one unit with its files in `syn/<unit>/` and times it the
 same way, with every port given the slice's 30% share of the period.
 
+### Cells and area by unit
+
+The table gives every unit of the small build (128 KiB, 8 ways, 4 client ports,
+32 MSHRs, 1 partition) as `scripts/timing_report.py` prints it. The netlist is
+the synthesis step of `make pnr` on commit 565fbee, before the data RAMs moved
+to 256x32 macros, so the data array holds 64 fakeram7_256x256 (176,120 um2)
+where the current RTL has 192 fakeram7_256x32 (66,045 um2). Its other macros
+are 206 fakeregfile_128x64, 135 fakeregfile_32x46 and one fakeregfile_64x64,
+and its worst setup slack before placement is +391.9 ps at the slow corner. A
+breakdown by unit at 1 MiB has not been measured on this RTL.
+
+| Unit | Cells | Area (um2) |
+| --- | ---: | ---: |
+| data array, 8 banks (`u_data_array`) | 423,892 | 229,658.9 |
+| host directory (`u_hod.u_dir`) | 16,849 | 37,101.0 |
+| ordering queue (`u_hnq`) | 147,566 | 22,305.1 |
+| 4 client ports (`g_client[*].u_port`) | 49,649 | 15,471.4 |
+| MSHR file (`u_mshr`) | 76,225 | 11,583.6 |
+| tag pipeline (`u_tag_pipe`) | 24,434 | 10,408.1 |
+| copy-engine port (`u_ce_port`) | 23,093 | 8,119.6 |
+| host I/O port (`u_hio_port`) | 23,141 | 8,118.0 |
+| memory scheduler (`u_mem_sched`) | 41,674 | 5,559.4 |
+| write-back buffer (`u_wbb`) | 20,179 | 4,685.8 |
+| host write-back channel (`u_hod.u_wb`) | 24,117 | 3,254.3 |
+| host grant channel (`u_hod.u_gnt`) | 20,505 | 3,165.3 |
+| host recall channel (`u_hod.u_rcl`) | 7,132 | 1,040.9 |
+| ingress (`u_ingress`) | 5,322 | 815.8 |
+| maintenance (`u_maint`) | 5,221 | 664.3 |
+| registers (`u_regs`) | 5,222 | 655.3 |
+| top level and reset synchronizer | 2,331 | 223.3 |
+| total | 916,552 | 362,830.1 |
+
+## Place and route
+
+The slice is too large to lay out whole here. Its small build synthesizes to
+916,552 cells, and the flow routes about 30,000 cells an hour on these machines.
+We therefore harden two tiles through the whole flow and take the slice itself
+as far as the machine allows.
+
+| Make target | Laid out | Configuration |
+| --- | --- | --- |
+| `make pnr_unit UNIT=data_bank` | one data bank with its atomic ALU and its data RAMs | `syn/data_bank/` |
+| `make pnr_unit UNIT=tag_pipe` | the tag pipeline with its tag, mask and PLRU RAMs | `syn/tag_pipe/` |
+| `make pnr` | the small build (128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition) | `syn/` |
+
+The tile targets run the stock flow to detailed route, the router's DRC check
+and the final report, at 128 KiB unless `UNIT_KIB=1024` is given. The clock is
+333 MHz at the slow (WC) and fast (BC) corners. Every port gets the slice's 30%
+share of the period as its maximum delay and 5% as its minimum delay. These
+delays are taken from the clock's arrival at one of the tile's own registers,
+because the neighbouring units hang off the same clock tree. Taken from the
+clock port, every input would have to make up the whole insertion delay with
+hold buffers, and the first data-bank run stopped at the resizer's buffer limit
+that way.
+
+After the flow, `syn/pnr_sta.tcl` loads the last step reached and
+`scripts/pnr_report.py` prints its figures: cells, macros, area, utilization,
+worst setup and hold slack and TNS at each corner, wire length and the router's
+DRC count. Timing uses extracted parasitics after route and placement estimates
+before. The script fails on a missing or unparsed report and exits with 2 when
+the layout misses sign-off (not routed, a DRC violation or negative slack).
+
+The data-bank tile below was laid out from commit 479e890 and the slice from
+565fbee. The data bank's figures are those of `scripts/pnr_report.py` for the
+last step it had reached when this was written, and the slice's are from the
+flow's own floorplan log and report.
+
+| Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
+| --- | --- | --- | --- |
+| Last step reached | global route (detailed route running) | synthesis (waits for the data bank) | floorplan without macro placement (macro placement running) |
+| Standard cells, macros | 40,101 cells and 24 fakeram7_256x32 | 33,027 cells and 48 fakeregfile_64x64 after synthesis | 916,146 cells and 406 macros after synthesis |
+| Cell and macro area, core area, utilization | 13,695 um2, 33,343 um2, 41% | - | 364,055 um2, core 922,401 um2, 39% (floorplan log) |
+| Worst setup slack, TNS, WC and BC | +450.7 ps and 0 ps at WC, +840.8 ps and 0 ps at BC | - | -64,383.5 ps, TNS -1.55e9 ps, from wire-load estimates on the unbuffered netlist (floorplan report) |
+| Worst hold slack, TNS, WC and BC | +62.8 ps and 0 ps at WC, +0.1 ps and 0 ps at BC | - | - |
+| Wire length | 361,282 um (global route) | - | - |
+| Router DRC violations | not yet routed | - | - |
+| Worst setup path (WC) | `in_wr` to `mop_take`, a path through the bank from input to output | - | - |
+
+Before detailed route the timing uses placement estimates of the wires. The
+data bank's hold repair after the clock tree inserted 135 buffers on 124
+endpoints, and 21 more after global route. The first data-bank run, with port
+delays taken from the clock port, stopped in the clock-tree step (hold WNS
+-285.8 ps on 2,662 endpoints, then -100.5 ps after 8,582 buffers). The tag
+pipeline at 1 MiB is 55,296 cells and 196 fakeregfile_128x64 after synthesis,
+more than this machine can route beside the other work on it, so the tile is
+laid out at 128 KiB. The slice's floorplan skips timing repair, because on the
+unbuffered netlist with wire-load estimates it had not finished in 45 minutes.
+Without it the floorplan took 56 minutes and 5.1 GB and removed 89,237
+synthesis buffers, so its slack figure only says that no net is buffered yet.
+
+### Data RAM macros
+
+Each 72-bit codeword of a bank sits in a RAM of its own, so that a word is
+written without a read, because the platform's one-port macros have no write
+mask. The wrapper picks the macro by depth. At 1 MiB a bank has 4,096 rows and
+at 128 KiB it has 512.
+
+| Build | Macro | Macros a word (rows by columns) | Macros in the slice | Macro area | Macro bits holding data |
+| --- | --- | --- | --- | --- | --- |
+| 1 MiB | fakeram7_2048x39 | 2 by 2 | 128 | 429,294 um2 | 92% |
+| 128 KiB | fakeram7_256x32 | 2 by 3 | 192 | 66,045 um2 | 75% |
+
+Areas are the macros' Liberty areas. The counts are those of `make synth`
+(1 MiB) and of the data-bank tile (24 macros, 8,255.6 um2, `make pnr_unit
+UNIT=data_bank`). The 128 KiB build used two 256-bit macros a word before,
+176,120 um2 for the same data. The 8-bit macro of 512 rows would fit the data
+exactly, but at 4.18 um it is narrower than the 5.4 um pitch of the power
+straps, and the power grid generator fails on it.
+
+### Gate-level simulation
+
+`make gls` runs the data-array unit bench with all eight banks taken from the
+data-bank tile's routed netlist (the flow's `6_final.v`, or the netlist given
+in `DSY_GLS_NETLIST`). Yosys reads the netlist with the cell functions from the
+slow-corner Liberty files, flattens it and writes it out for Verilator. The
+shim `dv/gls/dsy_data_bank_gl.v` puts each bank's number into the two
+event-address bits that the tile, laid out as bank 0, holds at zero. The macros
+are the models in `dv/gls/asap7_macros.v`, whose read data is unknown after a
+write, so a bank that relied on a held read word would fail. The bench injects
+its ECC errors into those models and checks every result against the same
+reference model as at RTL. The 15 tests of `dv/gls/tests.list` cover reads,
+writes, victims, fill merges, single and double errors, poison, reset in
+traffic and atomics.
+
+The run has no timing (cells without delays and no SDF), and the bank's bound
+assertions are left out because the netlist has none of their signals (the
+array's own assertions still run). It covers the 128 KiB tile only, and not the
+scrub and throughput tests.
+
+On the netlist of the data-bank tile's synthesis step (`1_2_yosys.v`, the same
+bank RTL as the routed tile), all 15 tests passed. That build took 37 minutes
+with optimized C++, which is why the netlist's C++ is now compiled without
+optimization. The run on the routed netlist had not finished when this was
+written.
+
 ## Measured results
 
 | Figure | Target | Measured | Make target |
@@ -203,9 +338,12 @@ same way, with every port given the slice's 30% share of the period.
 | Synthesis at 1 MiB, cells and area | none | 1,187,503 cells, 706,904 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +391.9 ps, no failing endpoint; the worst paths run from the tag pipeline's directory line register into the directory's RAM-stage register | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
-| Synthesis at 128 KiB, cells and area, on the RTL before the recall record, the failed-fetch outcomes and the exact way wake-ups | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
+| Synthesis at 128 KiB, cells and area, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +395.1 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
+| Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates | at least 0 ps | setup +450.7 ps (WC), hold +0.1 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
+| Data array with all eight banks from the data-bank tile's synthesized netlist, gate level | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
+| Slice, small build, through the layout flow | routed, no DRC violation, no negative slack | floorplan without macro placement, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,706 statement blocks), 99.8% of branches (1,225 of 1,228), no exclusion | `make coverage` |
