@@ -53,7 +53,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` took 2296 s on a clean clone here, with an empty HOME, on eight cores that also ran one synthesis: lint and elaboration, 256 tests, coverage, 9 proofs and the 30 mutant rows (748 s of it). This is over the half-hour aim. Most of the test time is the three top-level builds and the longest tests on one core each (top/fair_idle_return, top/fair_share, top/fair_reweight), so a machine with two cores will take well over an hour. It has not been timed on two cores.
+- `.ci/run` has not been timed to the end on two cores. A run on a clean clone with an empty HOME (`taskset -c 0,1 bash .ci/run`), while other jobs kept all eight cores of the machine loaded (load average 12 to 30), took 145 s for lint and 170 s for elaboration beside it. After 69 minutes of its test step it had built 10 of the 13 unit benches and the default top-level build, and had run no test yet.
+- The Verilator builds are the largest cost measured. With an empty compiler cache the default top-level build took 2,043 CPU seconds, and the unit benches took mshr 822, data_array 275, ingress 208, hnq 180, maint 120, ports 72, atomic_alu 46, hod 37, regs 32 and tag_host 7. That is 3,842 CPU seconds for 11 of the 16 builds, before the small and mixed top-level builds, whose cost was not measured. If those two cost about as much as the default one, the builds alone fill about an hour of two cores. The wfq bench took 73 CPU seconds to build with an empty cache and 32 with the runtime library already in it.
+- The costs of the small and mixed top-level builds, of the tests, of coverage and of most mutant rows were not recorded, so `dv/costs.txt` is not committed and the schedulers start every job in list order. A mutant row that builds a unit bench took 96 to 297 CPU seconds in a partial run on the same loaded machine (M02 234, M03 297, M05 96), and the eqy row M04 took 91.
+- The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
 
 ## Design weaknesses found and not yet fixed
 - An entry parked on a locked way (WAIT_WAY) wakes only on the free of an MSHR in its set whose way is in its partition's mask, or on a change of that mask. All waiters of one partition and set still wake together, so n of them can spend up to n tag slots per such free, though only one can take the way.

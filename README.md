@@ -204,6 +204,7 @@ same way, with every port given the slice's 30% share of the period.
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +395.1 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
+| `.ci/run` on a clean clone, two cores, empty HOME | under 60 minutes | not timed to the end: lint 145 s, elaboration 170 s beside it, and after 69 minutes of the test step 10 of 13 unit benches and the default top-level build (2,043 CPU seconds) were built and no test had run, on a machine that other jobs kept loaded | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,706 statement blocks), 99.8% of branches (1,225 of 1,228), no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
