@@ -69,8 +69,9 @@ run_row() {
   [ "$bench" != "$test" ] && only=${test#*/}
   local top=tb_$bench
   local dir=dv/unit/$bench
-  [ "$bench" = top ] && dir=dv/top
-  (cd "$copy" && DSY_ROOT=$copy verilator $vflags -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
+  local copt="-CFLAGS -O0"
+  [ "$bench" = top ] && dir=dv/top && copt=
+  (cd "$copy" && DSY_ROOT=$copy verilator $vflags $copt -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
       > "$out/$id.build.log" 2>&1)
   if [ ! -x "$copy/obj/V$top" ]; then
     echo "NOBUILD $id $unit"; rm -rf "$copy"; return

@@ -72,7 +72,11 @@ job_time() {
 build_one() {
   local key=$1 dir=$2 top=$3; shift 3
   local mdir="$out/obj_$key"
-  if timed "build:$key" verilator $vflags -f "$dir/tb.f" --top-module "$top" -Mdir "$mdir" "$@" \
+  # Unit benches compile their C++ without optimization: their tests are short, and at -Os
+  # the compile took up to seven times the CPU of the -O0 build and its tests together
+  local copt=
+  case $key in top*) ;; *) copt="-CFLAGS -O0" ;; esac
+  if timed "build:$key" verilator $vflags $copt -f "$dir/tb.f" --top-module "$top" -Mdir "$mdir" "$@" \
       > "$mdir.log" 2>&1; then
     echo "built $key ($(job_time "build:$key"))"
   else
