@@ -72,10 +72,11 @@ job_time() {
 build_one() {
   local key=$1 dir=$2 top=$3; shift 3
   local mdir="$out/obj_$key"
-  # Unit benches compile their C++ without optimization: their tests are short, and at -Os
-  # the compile took up to seven times the CPU of the -O0 build and its tests together
+  # Unit benches with short tests compile their C++ without optimization, because at -Os
+  # the compile alone took up to seven times the CPU of the -O0 build and its tests. The
+  # top-level and ordering-queue benches keep -Os, whose long tests repay it.
   local copt=
-  case $key in top*) ;; *) copt="-CFLAGS -O0" ;; esac
+  case $key in top* | hnq) ;; *) copt="-CFLAGS -O0" ;; esac
   if timed "build:$key" verilator $vflags $copt -f "$dir/tb.f" --top-module "$top" -Mdir "$mdir" "$@" \
       > "$mdir.log" 2>&1; then
     echo "built $key ($(job_time "build:$key"))"
@@ -118,7 +119,7 @@ cost_order() {
 }
 
 # One make runs every job, so each build's compiles and the tests share the
-# same job slots. Top-level builds run one after another to bound memory.
+# same job slots.
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all builds"
@@ -129,16 +130,8 @@ cost_order() {
     order="$order t$n"
     printf 't%d: b_%s\n\t@run_one %q %q %s\n' "$n" "$key" "$id" "$key" "$args"
   done < <(cost_order < "$out/tests.txt")
-  previous_top=
   while read -r key dir top gparams; do
-    after=
-    case $key in
-      top*)
-        [ -n "$previous_top" ] && after="| b_$previous_top"
-        previous_top=$key
-        ;;
-    esac
-    printf 'b_%s: %s\n\t+@build_one %q %q %q %s\n' "$key" "$after" "$key" "$dir" "$top" "$gparams"
+    printf 'b_%s:\n\t+@build_one %q %q %q %s\n' "$key" "$key" "$dir" "$top" "$gparams"
   done < <(sed 's/^/build:/' "$out/builds.txt" | cost_order | sed 's/^build://')
   echo "all:$order builds"
   echo "builds: $(cut -d' ' -f1 "$out/builds.txt" | sed 's/^/b_/' | tr '\n' ' ')"
