@@ -61,9 +61,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` has not been timed to the end on two cores. A run on a clean clone with an empty HOME (`taskset -c 0,1 bash .ci/run`), while other jobs kept all eight cores of the machine loaded (load average 12 to 30), took 145 s for lint and 170 s for elaboration beside it. After 69 minutes of its test step it had built 10 of the 13 unit benches and the default top-level build, and had run no test yet.
-- The Verilator builds are the largest cost measured. With an empty compiler cache the default top-level build took 2,043 CPU seconds, and the unit benches took mshr 822, data_array 275, ingress 208, hnq 180, maint 120, ports 72, atomic_alu 46, hod 37, regs 32 and tag_host 7. That is 3,842 CPU seconds for 11 of the 16 builds, before the small and mixed top-level builds, whose cost was not measured. If those two cost about as much as the default one, the builds alone fill about an hour of two cores. The wfq bench took 73 CPU seconds to build with an empty cache and 32 with the runtime library already in it.
-- The costs of the small and mixed top-level builds, of the tests, of coverage and of most mutant rows were not recorded, so `dv/costs.txt` is not committed and the schedulers start every job in list order. A mutant row that builds a unit bench took 96 to 297 CPU seconds in a partial run on the same loaded machine (M02 234, M03 297, M05 96), and the eqy row M04 took 91.
+- `.ci/run` has not been timed to the end on two cores, and it is not expected to finish within 60 minutes there. The three top-level builds alone take about 6,000 CPU seconds at -Os (the default build took 2,043 with an empty compiler cache), which is 50 minutes of two cores before any top-level test runs.
+- One run on two cores of their own (cores 0 and 1 held for it, every other job on the other six, a clean clone with an empty HOME, `taskset -c 0,1 bash .ci/run`) took 60 s for lint and 20 s for elaboration beside it. In the first 28 minutes of its test step it built the 13 unit benches (673 CPU seconds in all) and passed 38 unit tests, and the default top-level build had not finished. The run was then stopped to free the machine, so no later step was timed on two cores.
+- Unit benches compile their C++ at -O0 and the top-level and ordering-queue benches at -Os. At -O0 the MSHR bench built in 116 CPU seconds against 822 at -Os, and its longest test ran in 88. The ordering-queue bench keeps -Os because its tests ran 50 to 170 CPU seconds each at -O0.
+- The costs of the top-level tests, of coverage and of the mutant rows on the present scripts were not recorded, so `dv/costs.txt` is not committed and the schedulers start every job in list order.
 - The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
 
 ## Design weaknesses found and not yet fixed
@@ -73,7 +74,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The recall-room wait and the way pass have run in the unit benches hnq, tag_pipe and tag_host and in the ordering-queue proofs only. No top-level test has run on this RTL (top/r2_5_recall_pool, top/host_random and top/target_isolation among them).
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
-- The outcomes of memory read errors for atomics and host requests (interface specification, Memory read errors), the exact wake-up of way waiters, the way locks taken since the lookup, the way pass and the recall-room wait have not been through an independent design review, and the design review record does not list them as findings.
+- The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. The three lesser points of that review are not fixed.
 - top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.

@@ -77,10 +77,12 @@ the time of each step.
 `make test`, `make formal` and `make mutants` each hand their jobs to one make
 with as many job slots as the machine has cores (`JOBS`, from `nproc`). The
 C++ compiles of every Verilator build take their slots from that make too, so
-a build never adds its own parallel jobs on top of running tests. Jobs start
-longest first, by the CPU seconds listed in `dv/costs.txt`, and a job that the
-file does not list yet starts before all others, so a new long test cannot be
-left to the end. Every build, test, proof and mutant row prints its wall and
+a build never adds its own parallel jobs on top of running tests. Jobs can
+start longest first, by the CPU seconds listed in `dv/costs.txt`, and a job
+that the file does not list starts before all others, so a new long test
+cannot be left to the end. The file is not committed yet, so every job starts
+in list order. Unit benches compile their C++ at -O0, and the top-level and
+ordering-queue benches at -Os. Every build, test, proof and mutant row prints its wall and
 CPU time, each target writes the CPU seconds of its jobs to
 `build/<target>/costs.txt`, and `make costs` gathers them into `dv/costs.txt`.
 When ccache is installed, the Verilator runtime library and every unchanged
@@ -345,7 +347,7 @@ written.
 | Data array with all eight banks from the data-bank tile's synthesized netlist, gate level | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
 | Slice, small build, through the layout flow | routed, no DRC violation, no negative slack | floorplan without macro placement, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
-| `.ci/run` on a clean clone, two cores, empty HOME | under 60 minutes | not timed to the end: lint 145 s, elaboration 170 s beside it, and after 69 minutes of the test step 10 of 13 unit benches and the default top-level build (2,043 CPU seconds) were built and no test had run, on a machine that other jobs kept loaded | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met and not timed to the end: lint 60 s, elaboration 20 s beside it, then 13 unit benches built and 38 unit tests passed in the first 28 minutes of the test step, with the default top-level build unfinished when the run was stopped; the three top-level builds alone take about 6,000 CPU seconds | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,706 statement blocks), 99.8% of branches (1,225 of 1,228), no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
