@@ -6,7 +6,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A directory parity error can leave the host holding a line untracked. The recall that follows the error cannot wait for a grant of the lost entry, so it can overtake that grant (interface specification, Directory and recalls). The error is reported as uncorrectable for this reason. top/host_parity_grant_overtaken drives this at the top level and checks that the host ends holding the line with no directory entry.
 - A directory parity error forgets the line of the lost entry when the operation that meets it names another line, so the host may keep that line with no entry (interface specification, Directory and recalls). This is specified, and it is why the parity proof and the model's parity run leave such a line out of their exact checks.
 - Each host test has run on its listed seed only. host_random runs on the default and the small build, not on the mixed build.
-- `top/host_parity_recall_open@73` fails on this RTL. A directory parity error met by an operation whose line has a recall outstanding sends a second recall of that line (the tag pipeline's checker fires "second recall ... while one is outstanding"). The rule the test checks is that the older recall stands, the error is logged once, and the operation waits for the older recall's answer (interface specification, Directory and recalls). The test passes on RTL that keeps its own record of outstanding recalls beside the directory. The parity proof (hod/dir_parity) and the model's parity run leave the lost line out of their checks.
 - Before a set pass handled each way at most once, `top/host_maint_random` on the small build did not finish the first command of seed 77 within 400,000 cycles. That run has not been repeated, and host_maint_random has run on the default build only (seeds 72, 74 and 75).
 - By the specification, maintenance acts on the slice's copies only and sends no recall (interface specification, Maintenance), so after DONE a line the host holds exclusive may be newer in the host's cache than in memory. top/host_maint_held checks that every command over held lines finishes without a recall, writes back and drops only the slice's copies, leaves the directory tracking the host's copies, and that the host's data reach memory once they are recalled. top/host_maint_random runs every kind and scope under GPU and host traffic.
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
@@ -78,7 +77,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
-- `top/prog_mask_walk_order@203` fails on RTL that starts a waiting way-mask walk before a waiting command: the walk written after the command ran first. The alternation of way-mask walks and commands (interface specification, Way-mask changes) should pass it, but the test has not been run on RTL that alternates them.
+- `top/prog_mask_walk_order@203` fails on the RTL with the turns of way-mask walks and commands: in the case where software removes a way every 512 cycles while a command waits, the command did not finish while the mask writes went on (cycle 24,770 of seed 203, "the command did not finish while software kept removing ways"). The turn rule (interface specification, Way-mask changes) says the command starts once the running walk is done, so either the rule is not met there or the test misreads a walk, and that has not been found yet.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
 - If the owner of a dirty line has a write-back quota of zero, the set step that must write that line back never finishes, so the walk never finishes, as before the hold. The step gives the hold up at each WBB_RES send-back, so the set is no longer held throughout, but under traffic that sends the step back NONE it takes the hold again each time, and the set is held for one step round trip in each such turn.
 - A set step sent back WAY, and the hold given up for WAY or WBB_RES, are checked by the maint unit bench (all 16 tests pass, maint/mshr_stall among them) and its checker. The tag pipeline's choice of WAY for a set step is driven at the top level only, and no top-level test has run on the RTL with this change (top/r3_4_mnt_hold_stall, top/mnt_clean_all, top/host_maint_random and top/prog_maint_hot_set are still to run), so the commit-stage side of it has not been simulated.
@@ -90,7 +89,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/r3_1_fetch_err_evict@301` fails on the RTL before the failed-fetch mark by half: after the ReadUnique's line left way 2 through a partition 0 miss, its grant marked word 8 poisoned, a word of half 1, whose fetch returned OKAY (design review finding R3-1). It has not been run on the merged fix.
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
 - top/r3_2_rcl_room_stall passed on the RTL before the R3-2 fix without showing that it reached the case, so checks were added that both writes park on WAIT_RCL_FULL and that port 1 runs out of response space. top/r3_4_mnt_hold_stall passed there too, but its walk finished while port 1 was stalled, so it never met the held MSHR. It now gives X a slow fill and partition 1 a larger queue quota and fails when the walk finishes during the stall. Neither new version has been run.
-- top/prog_maint_hot_set now writes two lines already in the hot set (``+hot_lines=N`` for more). The version with NUM_WAYS/2 lines got 0.71 hot writes per cycle, and the set's step committed 8 times and was never sent back NONE, so it failed its new check that the set is held. The two-line version has not been run, on this RTL or on the RTL before held sets.
+- `top/prog_maint_hot_set@202` fails its own reach check on the RTL with held sets: the hot set's step was never sent back NONE, so the set was never held (cycle 13,189 of seed 202). The test does not yet write the hot set in every cycle, so the held-set bound is not checked at the top level. The unit bench maint checks it (maint/hot_set).
 - A host DirtyEvict or RecallAckData whose line is absent waits for a way of partition 0 in its set. If MSHRs hold every such way, it waits until they are freed, and an MSHR is freed only once its reads are answered, so a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition. The fewer ways partition 0 keeps, the more likely this is. No test drives it.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
