@@ -68,9 +68,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Design weaknesses found and not yet fixed
 - An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
-- Single wake-ups now go only to waiters that can issue, and a woken waiter that loses this gives its wake-up back (design review finding R3-2). hnq/wake_stall and the ordering-queue progress proof with a stalling port pass, but the top-level tests written for it (`top/r3_2_rcl_room_stall@302`, `top/r3_2_way_pass_stall@303`) have not been run on this RTL, because its top-level build did not finish in time.
+- On the merged RTL, the default top-level build passes top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201, with 107 of the 113 default-build top-level tests passed and 2 failed (both listed here) when this was written. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added, and `top/r3_3_way_pass_mask@304` had not finished. The small and mixed builds have not run these tests.
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
-- The recall-room wait and the way pass have run in the unit benches hnq, tag_pipe and tag_host and in the ordering-queue proofs only. No top-level test has run on this RTL (top/r2_5_recall_pool, top/host_random and top/target_isolation among them).
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
 - The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. The three lesser points of that review are not fixed.
@@ -80,15 +79,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/prog_mask_walk_order@203` fails on the RTL with the turns of way-mask walks and commands: in the case where software removes a way every 512 cycles while a command waits, the command did not finish while the mask writes went on (cycle 24,770 of seed 203, "the command did not finish while software kept removing ways"). The turn rule (interface specification, Way-mask changes) says the command starts once the running walk is done, so either the rule is not met there or the test misreads a walk, and that has not been found yet.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
 - If the owner of a dirty line has a write-back quota of zero, the set step that must write that line back never finishes, so the walk never finishes, as before the hold. The step gives the hold up at each WBB_RES send-back, so the set is no longer held throughout, but under traffic that sends the step back NONE it takes the hold again each time, and the set is held for one step round trip in each such turn.
-- A set step sent back WAY, and the hold given up for WAY or WBB_RES, are checked by the maint unit bench (all 16 tests pass, maint/mshr_stall among them) and its checker. The tag pipeline's choice of WAY for a set step is driven at the top level only, and no top-level test has run on the RTL with this change (top/r3_4_mnt_hold_stall, top/mnt_clean_all, top/host_maint_random and top/prog_maint_hot_set are still to run), so the commit-stage side of it has not been simulated.
 - On the RTL with the set hold and the turns of way-mask walks and commands, all of the maint and hnq unit benches pass, and so do the twelve maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top), each on its listed seed. The small and mixed builds, the rest of the suite, the ordering-queue proofs and `make synth` have not been run on it, so the timing of the hold's capture compare and of the step's eligibility is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
-- The failed-fetch mark of a host request now names its failed halves and is cleared by a replacement of its line (design review finding R3-1). hnq/fetch_err and the whole tag_pipe bench pass, but `top/r3_1_fetch_err_evict@301`, the only test that drives a grant after a replacement, has not been run on this RTL.
-- `top/r3_5_host_part0_empty@306` has been rewritten to the register rule (zero writes to partition 0's way mask and write-back quota refused, then host write-back data with one way or one write-back entry) and has not been run. Its first version, which wrote both to zero, hung on the RTL before the partition 0 floor (a DirtyEvict sent back WAIT_NONE 2,499 times, and host work still in flight after 20,000 cycles).
-- `top/r3_1_fetch_err_evict@301` fails on the RTL before the failed-fetch mark by half: after the ReadUnique's line left way 2 through a partition 0 miss, its grant marked word 8 poisoned, a word of half 1, whose fetch returned OKAY (design review finding R3-1). It has not been run on the merged fix.
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
-- top/r3_2_rcl_room_stall passed on the RTL before the R3-2 fix without showing that it reached the case, so checks were added that both writes park on WAIT_RCL_FULL and that port 1 runs out of response space. top/r3_4_mnt_hold_stall passed there too, but its walk finished while port 1 was stalled, so it never met the held MSHR. It now gives X a slow fill and partition 1 a larger queue quota and fails when the walk finishes during the stall. Neither new version has been run.
 - `top/prog_maint_hot_set@202` fails its own reach check on the RTL with held sets: the hot set's step was never sent back NONE, so the set was never held (cycle 13,189 of seed 202). The test does not yet write the hot set in every cycle, so the held-set bound is not checked at the top level. The unit bench maint checks it (maint/hot_set).
 - A host DirtyEvict or RecallAckData whose line is absent waits for a way of partition 0 in its set. If MSHRs hold every such way, it waits until they are freed, and an MSHR is freed only once its reads are answered, so a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition. The fewer ways partition 0 keeps, the more likely this is. No test drives it.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
