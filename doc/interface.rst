@@ -248,8 +248,45 @@ Copy-engine and host I/O ports
 
 Both are AXI4 slaves with 256-bit data, 8-bit IDs and a 4-bit AxUSER carrying
 ``{scope, partition[2:0]}``. Signals follow the AXI4 names with the prefixes
-``ce_`` and ``hio_``. There are no lock, cache, protection, QoS or region
-signals.
+``ce_`` and ``hio_``. There are no lock, cache, protection, QoS, region, WUSER,
+BUSER or RUSER signals. The table gives the copy-engine names, and the host
+I/O port has the same signals with ``hio_`` in place of ``ce_``.
+
+==========  =====  ===  ==============================
+Signal      Width  Dir  Meaning
+==========  =====  ===  ==============================
+ce_awvalid  1      in   write address valid
+ce_awready  1      out  write address ready
+ce_awid     8      in   write burst ID
+ce_awaddr   48     in   byte address of the first beat
+ce_awlen    8      in   beats less one
+ce_awsize   3      in   beat size, 5 supported
+ce_awburst  2      in   burst type, INCR (1) supported
+ce_awuser   4      in   ``{scope, partition[2:0]}``
+ce_wvalid   1      in   write data valid
+ce_wready   1      out  write data ready
+ce_wdata    256    in   write data
+ce_wstrb    32     in   byte strobes
+ce_wlast    1      in   last beat of the burst
+ce_bvalid   1      out  write response valid
+ce_bready   1      in   write response ready
+ce_bid      8      out  ID of the burst
+ce_bresp    2      out  OKAY (0) or SLVERR (2)
+ce_arvalid  1      in   read address valid
+ce_arready  1      out  read address ready
+ce_arid     8      in   read burst ID
+ce_araddr   48     in   byte address of the first beat
+ce_arlen    8      in   beats less one
+ce_arsize   3      in   beat size, 5 supported
+ce_arburst  2      in   burst type, INCR (1) supported
+ce_aruser   4      in   ``{scope, partition[2:0]}``
+ce_rvalid   1      out  read data valid
+ce_rready   1      in   read data ready
+ce_rid      8      out  ID of the burst
+ce_rdata    256    out  read data
+ce_rresp    2      out  OKAY (0) or SLVERR (2)
+ce_rlast    1      out  last beat of the burst
+==========  =====  ===  ==============================
 
 Supported bursts are INCR with full-width beats (AxSIZE = 5), a start address
 aligned to 32 bytes, AxLEN up to 255, and no 4 KiB crossing. Every other burst
@@ -260,7 +297,10 @@ returns AxLEN+1 beats with SLVERR.
 
 A burst is cut into chunks at 64-byte boundaries. Write strobes become the
 chunk's byte mask, and a chunk with no strobe set is dropped. The B of a write
-burst is sent only after every chunk of the burst has committed. Read data are
+burst is sent only after every chunk of the burst has committed. A port keeps
+up to 16 write bursts between AW and B, and AW stays not ready while all 16
+are open. B responses are returned in AXI order per ID (this release returns
+all B responses of a port in AW order). Read data are
 returned in AXI order per ID (this release returns all reads of a port in AR
 order), with RRESP SLVERR on a beat whose data is poisoned or whose memory
 read failed. Reorder space is allocated when a chunk is cut and held until its
@@ -275,13 +315,51 @@ Memory port
 -----------
 
 The memory port is an AXI4 master with 512-bit data, 8-bit IDs and an 8-bit
-WUSER and RUSER (prefix ``m_``).
+WUSER and RUSER. It has no AWUSER, ARUSER, lock, cache, protection, QoS or
+region signals.
+
+=========  =====  ===  =============================================================
+Signal     Width  Dir  Meaning
+=========  =====  ===  =============================================================
+m_awvalid  1      out  write address valid
+m_awready  1      in   write address ready
+m_awid     8      out  slot of the write in the table of writes awaiting B (0 to 31)
+m_awaddr   48     out  byte address, aligned to 64 bytes
+m_awlen    8      out  0 for a half line, 1 for a whole line
+m_awsize   3      out  always 6 (64 bytes)
+m_awburst  2      out  always INCR (1)
+m_wvalid   1      out  write data valid
+m_wready   1      in   write data ready
+m_wdata    512    out  write data
+m_wstrb    64     out  byte strobes
+m_wuser    8      out  poison bit per 64-bit word
+m_wlast    1      out  last beat of the write
+m_bvalid   1      in   write response valid
+m_bready   1      out  write response ready
+m_bid      8      in   ID of the write
+m_bresp    2      in   OKAY (0), or an error
+m_arvalid  1      out  read address valid
+m_arready  1      in   read address ready
+m_arid     8      out  ``{MSHR index, half}``, zero-extended
+m_araddr   48     out  byte address of the half line
+m_arlen    8      out  always 0
+m_arsize   3      out  always 6 (64 bytes)
+m_arburst  2      out  always INCR (1)
+m_rvalid   1      in   read data valid
+m_rready   1      out  read data ready
+m_rid      8      in   ID of the read
+m_rdata    512    in   read data
+m_rresp    2      in   OKAY (0), or an error
+m_ruser    8      in   poison bit per 64-bit word
+m_rlast    1      in   not used, because every read is one beat
+=========  =====  ===  =============================================================
 
 * Reads are single 64-byte beats (ARLEN 0, ARSIZE 6, INCR) of a half line, with
   ARID = {MSHR index, half}. Up to 2 x NUM_MSHRS reads are in flight. The
   slice accepts R at one beat per cycle while it has fill buffer space.
 * Writes are one beat for a half line or two beats for a whole line, with
-  WSTRB covering only the bytes to write and AWID naming the write-back slot.
+  WSTRB covering only the bytes to write and AWID naming the slot of the
+  write-back in the table of writes awaiting their B.
   The slice never has two writes of one line outstanding.
 * WUSER and RUSER carry one poison bit per 64-bit word. The memory must store
   it with the data and return it, so that a word that was uncorrectable in the
@@ -583,8 +661,25 @@ Configuration
 The APB slave is 32 bits wide with a 12-bit address. PREADY is always high,
 and an access to an unmapped address gets PSLVERR (a read returns zero, a
 write has no effect). ``irq`` is the OR of the enabled interrupt status bits.
-The register map is in the register specification (``doc/registers.rst``).
+The register map is in the register specification.
 Configuration writes take effect in the next cycle, under traffic.
+
+===========  =====  ===  ==================================================
+Signal       Width  Dir  Meaning
+===========  =====  ===  ==================================================
+clk          1      in   the slice clock
+rst_n        1      in   asynchronous reset, active low
+apb_psel     1      in   the slice is selected
+apb_penable  1      in   access phase
+apb_pwrite   1      in   write (1) or read (0)
+apb_paddr    12     in   byte address
+apb_pwdata   32     in   write data
+apb_prdata   32     out  read data, valid in the access phase
+apb_pready   1      out  always high
+apb_pslverr  1      out  error, valid in the access phase
+irq          1      out  level interrupt, high while an enabled status bit
+                         is set
+===========  =====  ===  ==================================================
 
 Partitions
 ----------
@@ -970,9 +1065,12 @@ issued again only once that has changed. The table gives the rule for each
 =============  ===============================================  =============================================
 Reason         Given when                                       Issued again
 =============  ===============================================  =============================================
-NONE (0)       the operation can go ahead at once (a way or     at once
-               line state changed by an operation just ahead
-               of it, a partition with an empty way mask)
+NONE (0)       the operation can go ahead at once (an           at once
+               operation of its set just ahead of it was sent
+               back, an own way is held by an older operation
+               in flight, a data bank it needs has no credit,
+               a bad directory entry was dropped, or its
+               partition has an empty way mask)
 MSHR (1)       a fill of its sectors is pending, or the         after that MSHR finishes
                MSHR's list of waiting reads is full
 RECALL (2)     the line must be recalled, or its recall or      after a recall answer, GrantAck or evict of
@@ -985,10 +1083,16 @@ MSHR_RES (5)   its partition has no MSHR under its quota        once the partiti
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
                its quota                                        among those that can issue
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
-               is held by an MSHR                               or its partition's way mask is written
+               is held by an MSHR                               or its partition's way mask changes
 RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its
                outstanding or 8 are not taken by the host       answer commits, one operation at a time
 =============  ===============================================  =============================================
+
+When several reasons hold at once, the record names the first that applies
+in this order: HSEQ, NONE for an operation ahead that was sent back, the
+directory's reasons (RECALL, RCL_FULL, or NONE after a dropped entry), the
+line and set state (MSHR, WB or WAY), MSHR_RES, WBB_RES, and last NONE for a
+bank without credit.
 
 A recall is decided only at a RECALL record. RCL_FULL sends no recall and
 changes no directory state, so the operation decides again when it is issued
@@ -1010,8 +1114,8 @@ mask holds that way. If that operation commits, or is sent back for any reason
 but WAY, the next such waiter is issued again, because the way may still be
 free. A waiter that is sent back WAY again ends this, since the freed way is
 then held by another MSHR, unless its partition's way mask no longer holds
-that way or was written while it was in flight. Each freed way therefore leads to at most one WAY
-record of an operation issued again for it. A way-mask write wakes every WAY
+that way or was changed while it was in flight. Each freed way therefore leads to at most one WAY
+record of an operation issued again for it. A way-mask write that changes the mask wakes every WAY
 waiter of its partition.
 
 The wake-ups that go to one operation at a time (MSHR_RES and WBB_RES within a
@@ -1044,15 +1148,21 @@ of that partition back until the stream ends, one send-back per hit.
 Figures
 -------
 
-==========================================  ===========  =======================
-Figure                                      Value        Measured by
-==========================================  ===========  =======================
-Unloaded hit latency, handshake to first    at most 14   ``make test``
-response beat                               cycles
-Lookups per cycle, eight ports of random    at least     ``make test``
-sector reads that hit                       0.95
-Streaming misses, R bandwidth against a     at least     ``make test``
-200-cycle memory                            90 %
-==========================================  ===========  =======================
+==============================================  ==============  ================================
+Figure                                          Target          Measured by
+==============================================  ==============  ================================
+Unloaded hit latency, handshake to first        at most 14      ``make test``
+response beat                                   cycles          (top/target_hit_latency)
+Lookups per cycle, eight ports of random        at least 0.95   ``make test``
+sector reads that hit                                           (top/target_lookups)
+Streaming misses, R bandwidth against a         at least 90 %   ``make test``
+200-cycle memory                                                (top/target_stream)
+Shares of tag slots and of memory beats,        each within     ``make test``
+partitions weighted 4:2:1:1 with quotas in      2 % of its      (top/fair_share)
+proportion, over 100,000 cycles                 share
+Added mean hit latency of a quiet partition     at most 4       ``make test``
+beside one that hammers a line with atomics     cycles          (top/target_isolation)
+and thrashes its own ways
+==============================================  ==============  ================================
 
 The measured values are in the README.
