@@ -171,6 +171,8 @@ alignment is wrong, a read mask is zero or sets bits beyond its size, its
 partition is NUM_PARTS or above or not enabled, or an atomic names an
 operation and type that do not go together. A malformed request is accepted,
 answered with ERR by the port, counted in the error log, and changes no state.
+A malformed 64-byte write still transfers both beats, and its one ERR beat
+follows the second.
 
 Atomic operations
 ~~~~~~~~~~~~~~~~~

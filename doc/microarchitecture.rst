@@ -716,7 +716,10 @@ and a data path from the commit stage into the write-back buffer, so we
 refuse the configuration instead.
 
 The slice's ``init_done`` is the tag pipeline's walk and the directory walk
-together (2,048 cycles, one set of every way per cycle).
+together. The tag walk steps through every set and way, one a cycle
+(NUM_SETS x NUM_WAYS cycles), and the directory walk clears one set of every
+way per cycle (2,048 cycles), so ``init_done`` rises after the longer of the
+two.
 
 Commit stream
 -------------

@@ -236,7 +236,7 @@ that lookup can be for any line of the set. ``ERR_ADDR`` holds the line the way
 held as stored, ``{tag field as read, set, 7'b0}``, and ``SYNDROME`` holds the
 way number. The set bits are exact, and a flipped tag bit shows in the tag
 bits. For example, a flip of tag bit 0 of a line at byte address 0x8FC3C00 in a
-1 MiB slice logs 0x8FD3C00 (address bit 16 differs).
+1 MiB, 16-way slice logs 0x8FD3C00 (address bit 16 differs).
 
 Interrupt
 ---------

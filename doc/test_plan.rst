@@ -11,8 +11,28 @@ when the bench drains. Assertions in the bound checkers of ``dv/sva`` run in
 every test.
 
 Tests are named here as bench/test. Every test in the tables runs in
-``make test`` on the seeds of its bench's ``tests.list``, and a test marked
-with a build (``top_small`` or ``top_mixed``) also runs on that build.
+``make test`` on the seeds of its bench's ``tests.list``. The top-level tests
+run on the default build, and some of them also on the two builds of
+``dv/top/configs.list``, which put every parameter at the other end of its
+range:
+
+==============  ==================================================  ================================
+Build           Parameters                                          Tests
+==============  ==================================================  ================================
+``top``         the defaults (1 MiB, 16 ways, 8 ports, 128 MSHRs,   every top-level test
+                8 partitions)
+``top_small``   128 KiB, 8 ways, 4 ports, 32 MSHRs, 1 partition     smoke, random_mix, partial_fill,
+                                                                    full_sector_write, dirty_evict,
+                                                                    hio_order, axi_bursts,
+                                                                    axi_errors, malformed,
+                                                                    mem_errors, part_locked_ways,
+                                                                    mnt_clean_all, host_random,
+                                                                    host_maint_held
+``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
+                                                                    axi_errors, fair_share,
+                                                                    mnt_scopes, host_random,
+                                                                    host_maint_held
+==============  ==================================================  ================================
 
 Coverage
 --------
@@ -49,44 +69,77 @@ Features
      - Cover points
    * - Hits, misses and fills
      - top/smoke, top/hits_misses, top/random_client, top/random_mix,
-       mshr/merge, mshr/stream, tag_pipe/pending_half
+       mshr/basic, mshr/merge, mshr/random, mshr/fetch_only (reads of single
+       halves joining fetches under a 100 to 200 cycle memory), mshr/inflight
+       (every MSHR with both halves in flight at once), mshr/stream,
+       wbb/rd_inflight (at least 180 reads in flight over 4,000 cycles
+       against a 200-cycle memory),
+       tag_pipe/smoke, tag_pipe/random, tag_pipe/pending_half,
+       data_array/fill_wait (a fill whose banks never go quiet still gets in)
      - ``c_wait_mshr``
    * - Writes allocate without a fill and keep byte-valid masks
      - top/partial_fill, top/full_sector_write, tag_pipe/partial,
        data_array/fill_merge
      - ``c_write_allocate``, ``c_partial_read_fill``
    * - Same-line order and hazard tracking
-     - hnq/same_line, hnq/random, top/random_mix, top/dr4_event_sweep
+     - hnq/smoke, hnq/bypass (an entry admitted to an empty queue issues
+       in the next cycle), hnq/rate (one issue per cycle from a backlogged
+       partition), hnq/same_line, hnq/random, hnq/event_offsets (MSHR, B,
+       recall and way events at every offset around a send-back), hnq/aux_mnt
+       (completion and maintenance operations among queue entries of six
+       lines), tag_pipe/events, top/random_mix, top/dr4_event_sweep
      - ``c_wait_none``
    * - Host I/O writes visible in arrival order
-     - top/hio_order, hnq/host_order, tag_pipe/hseq
+     - top/hio_order, hnq/host_order, hnq/host_b2b (host writes piled up
+       behind a held first one issue back to back once it commits), tag_pipe/hseq
      - ``c_wait_hseq``, ``c_hio_write_behind_miss``
    * - Eviction and masked write-back
      - top/dirty_evict, top/dr1_victim_order, top/dr2_writeback_order,
-       top/r2_evict_exact, top/cov_wb_backpressure, top/cov_miss_behind_wb,
-       top/cov_read_behind_clean, wbb/wb_same_line, wbb/wb_random
+       top/r2_evict_then_read (a read of the victim a few cycles behind the
+       evicting write), top/r2_evict_exact, top/dr1_narrow (a partition of two
+       ways writes over its own dirty lines and reads them back),
+       top/cov_wb_backpressure, top/cov_miss_behind_wb,
+       top/cov_read_behind_clean, tag_pipe/dirty_evict, tag_pipe/evict_race,
+       data_array/victim_order, wbb/wb_basic, wbb/wb_same_line,
+       wbb/wb_one_line (new write-backs of one line meet the B of the one
+       before), wbb/wb_random
      - ``c_wait_wb``
    * - Per-partition quotas of the queue, MSHRs and write-back buffer
      - top/part_quota_churn, top/part_target_full, ingress/queue_full,
-       mshr/quota, wbb/wb_quota
+       ingress/quota_change (quotas rewritten under traffic, also below the
+       count held), hnq/res_dr3 (MSHR and write-back waiters woken by the level of
+       availability, which stays low for long phases), tag_pipe/resources, mshr/quota,
+       wbb/wb_quota
      - ``c_wait_mshr_res``, ``c_wait_wbb_res``
-   * - Way masks and locked ways
+   * - Way masks, locked ways and replacement
      - top/part_locked_ways, top/config_under_traffic, top/r3_2_way_pass_stall,
-       top/r3_3_way_pass_mask, tag_pipe/way_wait, tag_pipe/way_inflight,
-       tag_pipe/way_retry, hnq/way_wake, hnq/way_one
+       top/r3_3_way_pass_mask, tag_pipe/way_mask, tag_pipe/plru (every victim
+       checked against the tree pseudo-LRU), tag_pipe/way_wait,
+       tag_pipe/way_inflight, tag_pipe/way_retry, hnq/way_wake, hnq/way_one
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,
-       ingress/shares, wbb/mem_share
+       ingress/basic, ingress/shares, ingress/scarce (small quotas shared by
+       many sources, none may starve), hnq/wfq_share (issue shares at
+       4:2:1:1), wbb/mem_share, wbb/mem_share_mixed (reads and write-backs of
+       every partition, with writes of one or two beats)
      - none, the shares are measured by the tests
    * - Atomics
      - top/atomic_int_hammer, top/atomic_fp, top/atomic_directed,
-       top/atomic_ecc, atomic_alu/vectors, data_array/atomic_random
+       top/atomic_ecc, atomic_alu/vectors, atomic_alu/vectors_gaps (the
+       vectors shuffled, with idle cycles between them), tag_pipe/atomic,
+       data_array/atomic_forward (atomics to one word at every spacing, with
+       reads and writes of the word and its row), data_array/atomic_vectors
+       (every ALU vector through a bank), data_array/atomic_random,
+       data_array/atomic_conflict (the same on two sets of four ways)
      - ``c_atomic_fetch``, ``c_atomic_fill_in_flight``
    * - Maintenance by range, partition and whole cache
      - top/mnt_clean_all, top/mnt_scopes, top/mnt_range_misses,
        top/mnt_back_to_back, top/cov_mnt_range_top, top/prog_maint_hot_set,
-       top/mnt_miss_behind_clean, top/mnt_atomic_under_walk, ``maint/*``
+       top/mnt_miss_behind_clean, top/mnt_atomic_under_walk,
+       top/mnt_r24_slow_b (lines evicted just before a clean of their range
+       wait behind a slow B, and DONE does not come before that B),
+       ``maint/*``
      - ``c_range_inval_over_miss``
    * - Way-mask shrink
      - top/mnt_shrink_ways, top/mnt_dr1_freed_ways, top/prog_mask_walk_order,
@@ -106,7 +159,13 @@ Features
      - none, the tests check the order of the walks
    * - Host ownership, grants and recalls
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
-       top/host_random, ``hod/*``, ``tag_host/*``
+       top/host_random, top/host_recall_before_grant_ack (no recall is
+       offered before the GrantAck of the line's latest grant),
+       top/host_request_before_grant_ack (an upgrade that overtakes the
+       GrantAck of the previous grant waits for it),
+       top/host_request_under_recall (a request for the victim of a directory
+       eviction waits for its recall), top/host_grant_stall (a host that stops
+       taking grants stops only its own requests), ``hod/*``, ``tag_host/*``
      - ``c_wait_recall``, ``c_recall_to_shared``
    * - Maintenance over lines the host holds
      - top/host_maint_held, top/host_maint_random
@@ -127,8 +186,14 @@ Features
        top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
        top/err_data_axi, top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
        top/host_parity_sources, top/host_parity_grant_overtaken,
-       top/err_scrub_second_flip, data_array/ecc_random,
-       data_array/scrub_double
+       top/err_scrub_second_flip, tag_pipe/parity, data_array/ecc_single,
+       data_array/ecc_double, data_array/ecc_random, data_array/scrub_burst
+       (correctable errors in six rows of one bank read back to back),
+       data_array/scrub_wait (a scrub whose bank never goes quiet),
+       data_array/scrub_double, data_array/dr11_corr_write,
+       data_array/dr11_uncorr_partial, data_array/dr11_atomic,
+       data_array/atomic_ecc, data_array/poison_flip (a poison codeword with
+       one more flipped bit stays uncorrectable), mshr/poison
      - none, every injected error is checked by the test
    * - Poison on the host channels: write-back halves stored as poison, grants
        of poisoned words and of words a failed fetch left undefined
@@ -140,15 +205,71 @@ Features
      - top/mem_errors, top/err_memory, top/axi_errors, top/malformed,
        top/err_fill_sources, top/err_atomic_fetch, top/host_fetch_persistent,
        top/err_mnt_write, top/err_req_apb, top/cov_err_same_cycle, tag_pipe/atomic_err,
-       hnq/fetch_err, mshr/error
+       tag_pipe/repair, hnq/fetch_err, mshr/error, wbb/wb_error
      - none
    * - Reset under traffic and the first access after reset
      - top/reset_mid_traffic, top/host_reset, top/mnt_reset_walk,
-       ports/mixed_reset, hnq/reset_mid
+       ports/mixed_reset, hnq/reset_mid, ingress/reset, mshr/reset,
+       tag_pipe/reset, data_array/reset, wbb/reset_mid, atomic_alu/reset
+       (operations in flight at reset are dropped), and wbb/wb_basic on a
+       second seed with the reset already low at time zero
      - none
    * - Configuration registers
      - top/apb_regs, ``regs/*``
      - none
+   * - Client and AXI port protocol: beats, reorder, response order and
+       malformed requests against a stand-in for the rest of the slice
+     - ports/client_basic, ports/client_random, ports/latency (a response that
+       reaches an idle port leaves in the next cycle), ports/axi_basic, ports/axi_random,
+       top/axi_bursts (random bursts of 16 and 128 beats on both AXI ports
+       beside client traffic), top/r2_axi_miss_then_hits (a long copy-engine
+       read whose first chunk misses and the rest hit), top/part_ce_stream
+       (copy-engine reads of streaming misses, with the port's R rate printed
+       and no bound on it)
+     - none
+   * - Backpressure: a response channel held not ready, and sources out of
+       credit
+     - top/dr9_blocked_port (one port held not ready during its fills, then
+       writes to the same lines), top/random_mix with ``+rsp_ready_pct``,
+       ports/client_stall, ports/axi_stall, hnq/credit_starve, mshr/credit
+     - none
+   * - Isolation of a quiet partition and the data banks
+     - top/dr10_bank_isolation (a busy partition on even ways does not slow a
+       quiet partition's hits), top/target_isolation
+     - none, the tests measure the added latency
+   * - Data-array bank order and throughput
+     - data_array/smoke, data_array/forward (back-to-back read-modify-writes
+       of one word with reads between them), data_array/random,
+       data_array/random_conflict (two sets of four ways), data_array/perf
+       (random read hits at full rate), data_array/perf_mix (mixed traffic at
+       one commit per cycle)
+     - none
+
+Targets
+-------
+
+Each target of the interface specification (Figures) has one top-level test,
+which prints a ``TARGET`` line with the measured value and its bound and
+fails when the bound is missed. The bounds are the specification's.
+
+=========================  =============================================================
+Test                       What it measures
+=========================  =============================================================
+top/target_hit_latency     worst latency of 16 reads that hit, one at a time from every
+                           port, handshake cycle counted as cycle 0 and the first
+                           response beat included, with every response channel ready
+top/target_lookups         hits per cycle over 2,000 cycles while all eight ports issue
+                           random sector reads of 256 cached lines, with no miss allowed
+top/target_stream          memory read beats per cycle over 1,200 cycles of streaming
+                           64-byte read misses from every port against the 200-cycle
+                           memory model
+top/fair_share             tag-slot and memory-beat shares of four partitions weighted
+                           4:2:1:1 over 100,000 cycles, with quotas in proportion and the
+                           memory paced to be the bottleneck for the beat share
+top/target_isolation       added mean hit latency of a quiet partition while another
+                           hammers one line with atomics and thrashes its own ways, and
+                           that the quiet partition's ready never drops under its quota
+=========================  =============================================================
 
 Errors
 ------
