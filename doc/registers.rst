@@ -39,7 +39,7 @@ Register map
 Offset                  Name          Access  Reset        Description
 ======================  ============  ======  ===========  =========================================
 0x000                   ID            RO      0x44534C32   Block identification ("DSL2")
-0x004                   VERSION       RO      0x00010000   Register map version 1.0
+0x004                   VERSION       RO      0x00010000   Release 1.0, major and minor number
 0x008                   BUILD0        RO      build        Capacity, ways and client ports
 0x00C                   BUILD1        RO      build        MSHRs, partitions, write-back entries
 0x010                   BUILD2        RO      build        Ordering-queue entries
@@ -82,12 +82,16 @@ Here p runs from 0 to NUM_PARTS-1.
 Identification and status
 -------------------------
 
-The build registers report the parameters the slice was built with, so one
-driver can serve every build.
+``VERSION`` names the release of the slice and of this register map. The
+major number changes when a register or field changes meaning or moves, and
+the minor number when one is added. The build registers report the parameters
+the slice was built with, so one driver can serve every build.
 
 ========  =======  ============  ====================================
 Register  Bits     Field         Value
 ========  =======  ============  ====================================
+VERSION   15:0     MINOR         0
+VERSION   31:16    MAJOR         1
 BUILD0    15:0     CAPACITY_KIB  capacity in KiB (1024 by default)
 BUILD0    23:16    NUM_WAYS      ways per set
 BUILD0    31:24    NUM_PORTS     client ports

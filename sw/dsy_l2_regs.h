@@ -16,6 +16,9 @@
 #define DSY_ID_VALUE           0x44534C32u
 #define DSY_VERSION_VALUE      0x00010000u
 
+#define DSY_VERSION_MAJOR(v)        (((uint32_t)(v) >> 16) & 0xFFFFu)
+#define DSY_VERSION_MINOR(v)        ((uint32_t)(v) & 0xFFFFu)
+
 #define DSY_BUILD0_CAPACITY_KIB(v)  ((uint32_t)(v) & 0xFFFFu)
 #define DSY_BUILD0_NUM_WAYS(v)      (((uint32_t)(v) >> 16) & 0xFFu)
 #define DSY_BUILD0_NUM_PORTS(v)     (((uint32_t)(v) >> 24) & 0xFFu)
