@@ -132,8 +132,8 @@ of ``iss_op`` once more for every way and once for the PLRU RAM and the
 forwarding compare, because the tag pipeline reads the set on every way's
 macros in the issue cycle. Each copy comes from its own select register after
 the payload RAM, so no gate drives the address pins of more than one way.
-Completion-class operations
-(``aux_*``, today the MSHR repairs) go first, then maintenance at most once in
+Completion-class operations (``aux_*``, the MSHR repairs and the host's
+write-back channel messages) go first, then maintenance at most once in
 ``cfg_mnt_interval`` cycles, then queue entries.
 
 The queue never issues an operation of a line while another operation of that

@@ -106,7 +106,7 @@ Ports stay not ready until INIT_DONE is 1. Configuration registers can be
 written before that.
 
 ``MNT_INTERVAL`` (bits 15:0) is N in the rule that maintenance gets at most one
-issue slot in every N cycles.
+issue slot in every N cycles. A value of 0 acts as 1.
 
 Partition configuration
 -----------------------
