@@ -240,7 +240,9 @@ cp_rsp_order       2      out     memory order of the request
 
 A read gets one beat per 32 bytes (the lower half first), a write one beat
 with zero data, an atomic one beat, and every error one beat. The beats of one
-response are consecutive. Responses of different requests may come in any
+response are consecutive. The status is given per beat: a beat with any
+``cp_rsp_poison`` bit set is POISON, so the two beats of a 64-byte read can
+differ. An atomic whose old word is poisoned sets bit 0. Responses of different requests may come in any
 order. The valid stays high and the beat stable until ``cp_rsp_ready``. A port
 whose client holds ``cp_rsp_ready`` low stops only its own traffic, because an
 operation issues only with response space reserved for it at its port.
