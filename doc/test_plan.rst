@@ -495,7 +495,7 @@ Review cases
 
 Each finding of the review of the later rules has a top-level test that
 works its failing case at the ports and checks the outcome of the row's fix
-(design review record, Review of the later rules). A wait that the old rule
+(Design review findings, section Review of the later rules). A wait that the old rule
 left without end is given a cycle limit in the test, below the bench's
 watchdog.
 
