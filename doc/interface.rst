@@ -238,14 +238,15 @@ cp_rsp_tag         8      out     client tag of the request
 cp_rsp_order       2      out     memory order of the request
 =================  =====  ======  ==========================================================
 
-A read gets one beat per 32 bytes (the lower half first), a write one beat
-with zero data, an atomic one beat, and every error one beat. The beats of one
+A read gets one beat per 32 bytes (the lower half first), a write one beat with
+zero data, an atomic one beat, and every error one beat. The beats of one
 response are consecutive. The status is given per beat: a beat with any
 ``cp_rsp_poison`` bit set is POISON, so the two beats of a 64-byte read can
-differ. An atomic whose old word is poisoned sets bit 0. Responses of different requests may come in any
-order. The valid stays high and the beat stable until ``cp_rsp_ready``. A port
-whose client holds ``cp_rsp_ready`` low stops only its own traffic, because an
-operation issues only with response space reserved for it at its port.
+differ. An atomic whose old word is poisoned sets bit 0. Responses of different
+requests may come in any order. The valid stays high and the beat stable until
+``cp_rsp_ready``. A port whose client holds ``cp_rsp_ready`` low stops only its
+own traffic, because an operation issues only with response space reserved for
+it at its port.
 
 Copy-engine and host I/O ports
 ------------------------------
@@ -302,15 +303,15 @@ returns AxLEN+1 beats with SLVERR.
 A burst is cut into chunks at 64-byte boundaries. Write strobes become the
 chunk's byte mask, and a chunk with no strobe set is dropped. The B of a write
 burst is sent only after every chunk of the burst has committed. A port keeps
-up to 16 write bursts between AW and B, and AW stays not ready while all 16
-are open. B responses are returned in AXI order per ID (this release returns
-all B responses of a port in AW order). Read data are
-returned in AXI order per ID (this release returns all reads of a port in AR
-order), with RRESP SLVERR on a beat whose data is poisoned or whose memory
-read failed. Reorder space is allocated when a chunk is cut and held until its
-data are delivered, so a master that stops taking R data stops only that port.
-Each port has reorder space for 128 chunks (8 KiB), which covers a 256-cycle
-miss round trip at the port's 32 bytes per cycle.
+up to 16 write bursts between AW and B, and AW stays not ready while all 16 are
+open. B responses are returned in AXI order per ID (this release returns all B
+responses of a port in AW order). Read data are returned in AXI order per ID
+(this release returns all reads of a port in AR order), with RRESP SLVERR on a
+beat whose data is poisoned or whose memory read failed. Reorder space is
+allocated when a chunk is cut and held until its data are delivered, so a
+master that stops taking R data stops only that port. Each port has reorder
+space for 128 chunks (8 KiB), which covers a 256-cycle miss round trip at the
+port's 32 bytes per cycle.
 
 The host I/O port makes its writes visible in arrival order: every write chunk
 takes a sequence number when it is admitted and commits only in sequence.
@@ -363,8 +364,8 @@ m_rlast    1      in   not used, because every read is one beat
   slice accepts R at one beat per cycle while it has fill buffer space.
 * Writes are one beat for a half line or two beats for a whole line, with
   WSTRB covering only the bytes to write and AWID naming the slot of the
-  write-back in the table of writes awaiting their B.
-  The slice never has two writes of one line outstanding.
+  write-back in the table of writes awaiting their B. The slice never has two
+  writes of one line outstanding.
 * WUSER and RUSER carry one poison bit per 64-bit word. The memory must store
   it with the data and return it, so that a word that was uncorrectable in the
   cache stays poisoned in memory. A poisoned word read from memory is written
