@@ -50,15 +50,16 @@ while the memory still owes it a response is not allowed.
 
 While ``rst_n`` is low no port is ready, and no output valid is high. After
 ``rst_n`` rises the slice clears its tag, byte-mask and replacement state by
-walking every set and way, one entry per cycle, and clears the 2,048
-directory sets at the same time, one set per cycle. The walk takes the larger
-of NUM_SETS x NUM_WAYS and 2,048 cycles, plus at most 16 (8,192 cycles at the
-default build and 2,048 at 128 KiB with 8 ways), and every port stays not
-ready until it is done, the host ownership channels included. The first
-request may be taken in the first cycle in which a ready rises. Reset discards the cache contents, all
-dirty data, the directory and everything in flight, so the host agent must
-drop every copy it holds when it is reset with the slice. Configuration registers return to their
-reset values.
+walking every set and way, one entry per cycle, and clears the 2,048 directory
+sets at the same time, one set per cycle. The walk takes the larger of NUM_SETS
+x NUM_WAYS and 2,048 cycles, plus at most 16 (8,192 cycles at the default build
+and 2,048 at 128 KiB with 8 ways), and every port that takes requests stays not
+ready until it is done, the host ownership channels included. The first request
+may be taken in the first cycle in which a ready rises. The APB slave is the
+exception, so that configuration can be written during the walk. Reset discards
+the cache contents, all dirty data, the directory and everything in flight, so
+the host agent must drop every copy it holds when it is reset with the slice.
+Configuration registers return to their reset values.
 
 Ordering and visibility
 -----------------------
