@@ -56,9 +56,11 @@ x NUM_WAYS and 2,048 cycles, plus at most 16 (8,192 cycles at the default build
 and 2,048 at 128 KiB with 8 ways), and every port that takes requests stays not
 ready until it is done, the host ownership channels included. The first request
 may be taken in the first cycle in which a ready rises. The APB slave is the
-exception, so that configuration can be written during the walk. Reset discards
-the cache contents, all dirty data, the directory and everything in flight, so
-the host agent must drop every copy it holds when it is reset with the slice.
+exception: it is ready once the synchronized reset is released, two cycles
+after ``rst_n`` rises, so that configuration can be written during the walk.
+Before that, PREADY is low and no APB transfer completes. Reset discards the
+cache contents, all dirty data, the directory and everything in flight, so the
+host agent must drop every copy it holds when it is reset with the slice.
 Configuration registers return to their reset values.
 
 Ordering and visibility
@@ -664,8 +666,8 @@ quota, because they wait for their older chunk and not for the host.
 Configuration
 -------------
 
-The APB slave is 32 bits wide with a 12-bit address. PREADY is always high,
-and an access to an unmapped address gets PSLVERR (a read returns zero, a
+The APB slave is 32 bits wide with a 12-bit address. Out of reset PREADY is
+always high, and an access to an unmapped address gets PSLVERR (a read returns zero, a
 write has no effect). ``irq`` is the OR of the enabled interrupt status bits.
 The register map is in the register specification.
 Configuration writes take effect in the next cycle, under traffic.
@@ -681,7 +683,7 @@ apb_pwrite   1      in   write (1) or read (0)
 apb_paddr    12     in   byte address
 apb_pwdata   32     in   write data
 apb_prdata   32     out  read data, valid in the access phase
-apb_pready   1      out  always high
+apb_pready   1      out  high out of reset
 apb_pslverr  1      out  error, valid in the access phase
 irq          1      out  level interrupt, high while an enabled status bit
                          is set

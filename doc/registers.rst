@@ -9,8 +9,9 @@ map.
 Access rules
 ------------
 
-PREADY is always high, so every transfer takes exactly the setup and the access
-phase. The value returned by a read is the register contents at the end of the
+Out of reset PREADY is always high, so every transfer takes exactly the setup
+and the access phase. While the register block is in reset, which ends two
+cycles after ``rst_n`` rises, PREADY is low and a transfer waits. The value returned by a read is the register contents at the end of the
 setup phase. A write takes effect at the end of its access phase, so the
 configuration outputs show the new value from the next cycle on, also under
 traffic.
