@@ -56,12 +56,12 @@ x NUM_WAYS and 2,048 cycles, plus at most 16 (8,192 cycles at the default build
 and 2,048 at 128 KiB with 8 ways), and every port that takes requests stays not
 ready until it is done, the host ownership channels included. The first request
 may be taken in the first cycle in which a ready rises. The APB slave is the
-exception: it is ready once the synchronized reset is released, two cycles
-after ``rst_n`` rises, so that configuration can be written during the walk.
-Before that, PREADY is low and no APB transfer completes. Reset discards the
-cache contents, all dirty data, the directory and everything in flight, so the
-host agent must drop every copy it holds when it is reset with the slice.
-Configuration registers return to their reset values.
+exception, so that configuration can be written during the walk. Its PREADY
+rises a few cycles after ``rst_n``, and a transfer started before that waits
+(register specification, Access rules). Reset discards the cache contents, all
+dirty data, the directory and everything in flight, so the host agent must drop
+every copy it holds when it is reset with the slice. Configuration registers
+return to their reset values.
 
 Ordering and visibility
 -----------------------

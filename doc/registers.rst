@@ -9,12 +9,18 @@ map.
 Access rules
 ------------
 
-Out of reset PREADY is always high, so every transfer takes exactly the setup
-and the access phase. While the register block is in reset, which ends two
-cycles after ``rst_n`` rises, PREADY is low and a transfer waits. The value returned by a read is the register contents at the end of the
-setup phase. A write takes effect at the end of its access phase, so the
-configuration outputs show the new value from the next cycle on, also under
-traffic.
+PREADY is low while the register block is in reset and for one cycle after,
+and rises at the third rising clock edge after ``rst_n`` rises (two edges in
+the reset synchronizer and one in the register block). From then on it is
+always high, so every transfer takes exactly the setup and the access phase.
+A transfer started earlier waits in its access phase and completes once
+PREADY is high, on the registers out of reset: a read returns their values and
+a write takes effect.
+
+The value returned by a read is the register contents at the end of the setup
+phase, or at the end of the last waiting cycle for a transfer that waited. A
+write takes effect at the end of its access phase, so the configuration
+outputs show the new value from the next cycle on, also under traffic.
 
 An unaligned address, or an offset that is not in the tables below, gets
 PSLVERR. Such a read returns zero and such a write has no effect. The
