@@ -242,6 +242,22 @@ ERR_CTRL  0      CLEAR     write 1 to zero the three counters and VALID
 A clear takes priority over the events of the same cycle, which are not counted.
 The address and syndrome keep their last values until the next event.
 
+The address and syndrome that each source logs are as follows.
+
+======  =========================================  ===================================
+Source  ``ERR_ADDR``                               ``SYNDROME``
+======  =========================================  ===================================
+REQ     address of the request, or AxADDR of the   0
+        burst; the lowest source number wins
+        among ports in one cycle (client ports,
+        then the copy engine, then host I/O)
+DATA    byte address of the logged 64-bit word     SECDED syndrome of that word
+TAG     the line the way held (below)              way number
+DIR     line of the operation that met the entry   directory way of the entry
+MEMRD   the half line of the failed read           0
+MEMWR   the line of the failed write               0
+======  =========================================  ===================================
+
 A TAG event describes the way in error, not the lookup that found it, because
 that lookup can be for any line of the set. ``ERR_ADDR`` holds the line the way
 held as stored, ``{tag field as read, set, 7'b0}``, and ``SYNDROME`` holds the
