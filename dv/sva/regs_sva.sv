@@ -75,10 +75,16 @@ module dsy_regs_sva #(
   };
 
   // APB slave shape
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pready)
-  else $error("regs: PREADY low");
-  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pslverr |-> apb_psel && apb_penable)
-  else $error("regs: PSLVERR outside an access phase");
+  logic out_of_reset_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!armed) apb_pready == (rst_n && out_of_reset_q))
+  else $error("regs: PREADY not high exactly from the cycle after reset");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) apb_pslverr |-> apb_psel && apb_penable && apb_pready)
+  else $error("regs: PSLVERR outside a completing access phase");
 
   // Configuration changes only in the cycle after an APB write
   logic write_q;

@@ -608,8 +608,8 @@ module dsy_mem_sched (
   assign wr_ready = port_open;
 
   // R to the MSHR file
-  assign mr_valid = m_rvalid;
-  assign m_rready = mr_ready;
+  assign mr_valid = m_rvalid & port_open;
+  assign m_rready = mr_ready & port_open;
   assign mr_id = m_rid;
   assign mr_data = m_rdata;
   assign mr_poison = m_ruser;

@@ -211,10 +211,24 @@ module dsy_regs (
     end
   endfunction
 
+  // APB is not ready until the cycle after reset ends. A transfer that waits for it
+  // captures its read data and error again in every waiting cycle, so it completes
+  // with the values of the block out of reset.
+  reg reg_open_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_open_q <= 1'b0;
+    end else begin
+      reg_open_q <= 1'b1;
+    end
+  end
+
+  wire reg_ready = reg_open_q & rst_n;
+
   // APB decode
   reg reg_slverr_q;
-  wire reg_setup = apb_psel & ~apb_penable;
-  wire reg_write = apb_psel & apb_penable & apb_pwrite;
+  wire reg_setup = apb_psel & (~apb_penable | ~reg_ready);
+  wire reg_write = apb_psel & apb_penable & apb_pwrite & reg_ready;
   wire [3:0] reg_page = apb_paddr[11:8];
   wire [2:0] reg_part = apb_paddr[6:4];
   wire [2:0] reg_stat_part = apb_paddr[7:5];
@@ -578,8 +592,8 @@ module dsy_regs (
   end
 
   assign apb_prdata = reg_prdata_q;
-  assign apb_pready = 1'b1;
-  assign apb_pslverr = reg_slverr_q & apb_psel & apb_penable;
+  assign apb_pready = reg_ready;
+  assign apb_pslverr = reg_slverr_q & apb_psel & apb_penable & reg_ready;
   assign irq = |(reg_irq_status_q & reg_irq_enable_q);
   assign cfg_mnt_interval = reg_mnt_interval_q;
 

@@ -313,7 +313,7 @@ module tb_regs;
       cycles++;
       if (cycles > WATCHDOG) $fatal(1, "watchdog");
 
-      if (psel && !penable) begin
+      if (psel && (!penable || !pready)) begin
         expect_data = pwrite ? 0 : model_read(paddr, expect_err);
         if (pwrite) begin
           void'(model_read(paddr, expect_err));
@@ -321,8 +321,8 @@ module tb_regs;
         end
       end
 
-      stat_clear = psel && penable && pwrite && paddr == 'h050 && pwdata[0];
-      err_clear = psel && penable && pwrite && paddr == 'h030 && pwdata[0];
+      stat_clear = psel && penable && pready && pwrite && paddr == 'h050 && pwdata[0];
+      err_clear = psel && penable && pready && pwrite && paddr == 'h030 && pwdata[0];
 
       // Statistics
       if (!stat_clear) begin
@@ -377,7 +377,7 @@ module tb_regs;
       end
 
       // Write of an access phase; a new interrupt event wins over its clear
-      if (psel && penable && pwrite) begin
+      if (psel && penable && pready && pwrite) begin
         model_write(paddr, pwdata);
         if (uncorr_step > 0) m_irq_status |= 1;
         if (corr_step > 0) m_irq_status |= 2;
@@ -392,7 +392,7 @@ module tb_regs;
     if (rst_n) begin
       bit wr;
       bit ways;
-      wr = psel && penable && pwrite && paddr[1:0] == 0;
+      wr = psel && penable && pready && pwrite && paddr[1:0] == 0;
       ways = wr && paddr >= 'h100 && paddr < 'h100 + 16 * NUM_PARTS && paddr[3:2] == 1 &&
           !part0_refused(paddr, pwdata);
       if (mnt_cmd_wr !== (wr && paddr == 'h060)) $fatal(1, "mnt_cmd_wr %b", mnt_cmd_wr);
@@ -486,7 +486,7 @@ module tb_regs;
     @(negedge clk);
     penable = 1;
     @(posedge clk);
-    if (!pready) $fatal(1, "PREADY low");
+    while (!pready) @(posedge clk);
     rdata = prdata;
     err = pslverr;
     if (err !== expect_err) $fatal(1, "addr %h: PSLVERR %b, model %b", addr, err, expect_err);
@@ -615,6 +615,38 @@ module tb_regs;
         @(negedge clk);
         rst_n = 1;
         apb_read('h104, 1);
+        read_all();
+      end
+
+      // A transfer started in reset waits for PREADY and completes on the block out of
+      // reset; a write held there takes effect exactly once
+      "reset_held": begin
+        apb_write('h114, 32'h0000_0003);
+        @(negedge clk);
+        rst_n = 0;
+        model_reset();
+        psel = 1;
+        penable = 0;
+        pwrite = 1;
+        paddr = 12'h114;
+        pwdata = 32'h0000_0005;
+        @(negedge clk);
+        penable = 1;
+        repeat (4) begin
+          @(negedge clk);
+          if (pready) $fatal(1, "PREADY high in reset");
+        end
+        rst_n = 1;
+        #1;
+        if (pready) $fatal(1, "PREADY high in the cycle reset ends");
+        @(negedge clk);
+        if (!pready) $fatal(1, "PREADY low in the cycle after reset");
+        if (pslverr !== expect_err) $fatal(1, "held write: PSLVERR %b, model %b", pslverr, expect_err);
+        @(posedge clk);
+        @(negedge clk);
+        psel = 0;
+        penable = 0;
+        apb_read('h114, 1);
         read_all();
       end
 
