@@ -25,7 +25,7 @@ module dsy_atomic_stage (
 );
 
   parameter ROW_W = 12;
-  parameter [7:0] POISON_CHECK = 8'h03;
+  parameter [7:0] POISON_CHECK = 8'h7f;
 
   `include "dsy_defs.vh"
 
