@@ -609,6 +609,17 @@ write that asks for either gets PSLVERR and leaves the register as it was, so
 software that wants partition 0 out of the way gives it one way and one
 write-back entry.
 
+A write-back caused by maintenance, by a command or by a way-mask walk, is
+charged to the write-back quota of the partition that allocated the line, and
+the memory port schedules it as that partition's write. When that partition's
+write-back quota is zero, the write-back is charged to partition 0 instead and
+scheduled as partition 0's. Partition 0 always has a write-back entry to wait
+for, so every command and every way-mask walk finishes whatever the other
+quotas are. For example, software sets partition 3's write-back quota to zero
+and then removes its ways. The way-mask walk writes partition 3's dirty lines
+back under partition 0's quota, while partition 3's own dirty victims wait
+until its quota is raised again.
+
 Maintenance
 -----------
 
@@ -719,8 +730,8 @@ set is held                            step in the pipeline, an MSHR of the set 
                                        that the write-back reads has no credit
 Send-back with reason WAY              one, plus one for each MSHR of the set freed while
                                        the step waits
-Send-back with reason WBB_RES          only while the write-back buffer has no entry for
-                                       the line's owner
+Send-back with reason WBB_RES          only while the partition charged with the
+                                       write-back (see Partitions) has no entry free
 =====================================  ==================================================
 
 For example, under a client stream that writes one set in every cycle, with

@@ -881,10 +881,10 @@ A line step uses the ordinary line lookup. An MSHR on the line sends it back
 with ``WAIT_MSHR``.
 
 At commit a step that acts writes back the line's dirty sectors through the
-victim path: a write-back entry (charged to the partition that owns the line)
-and victim reads placed in the bank queues with ``dop_kind`` ``DOP_NONE``,
-so a later access to the way cannot reach the bank before the old data is
-read out. It then clears the dirty bits, and for a drop the sector states.
+victim path: a write-back entry and victim reads placed in the bank queues
+with ``dop_kind`` ``DOP_NONE``, so a later access to the way cannot reach the
+bank before the old data is read out. It then clears the dirty bits, and for
+a drop the sector states.
 A dropping step is forwarded as a replacement of its way, so a younger
 access to the line in flight sees it absent and, if it was dirty, in the
 write-back buffer. A step that cleans a line without dropping it is forwarded
@@ -894,6 +894,15 @@ fetches, as it would after the buffer lookup. Every maintenance commit drives ``
 and ``mnt_drop`` with ``cmt_valid``. It also drives ``mnt_ways``, the ways the
 step settled: the way it acted on and every known way of ``MNT_WAYS`` that
 needed no work.
+
+The write-back entry is charged to the partition that owns the line, unless
+that partition's write-back quota is zero, in which case it goes to partition
+0. The write-back buffer registers a zero flag per partition
+(``wb_part_zero``) from ``cfg_wb_quota``, and the commit stage picks the
+partition with it ahead of the ``wb_part_avail`` check, so ``wa_part`` names
+the charged partition and the memory port schedules the write as that
+partition's. The flag lags the register by one cycle, as ``wb_part_avail``
+does.
 
 Walk and completion
 ~~~~~~~~~~~~~~~~~~~

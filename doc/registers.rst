@@ -134,7 +134,8 @@ quota. Nothing that is already held is taken away.
 
 Partition 0 must always keep at least one way and one write-back entry,
 because the host's write-back data (DirtyEvict and RecallAckData) and its
-requests allocate in partition 0. A write of zero to partition 0's
+requests allocate in partition 0, and because it takes the maintenance
+write-backs of partitions whose write-back quota is zero. A write of zero to partition 0's
 ``WAY_MASK``, or a ``PART_QUOTA`` write of partition 0 with ``WBB`` at zero,
 gets PSLVERR and changes nothing, so no way-mask walk starts and the other
 quota fields keep their values too. The other partitions take zero in every

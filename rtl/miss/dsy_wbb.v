@@ -13,6 +13,7 @@ module dsy_wbb (
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
+    wb_part_zero,
     wa_valid,
     wa_idx,
     wa_line,
@@ -75,6 +76,7 @@ module dsy_wbb (
   output wb_free_valid;
   output [WBB_W-1:0] wb_free_idx;
   output [MAX_PARTS-1:0] wb_part_avail;
+  output [MAX_PARTS-1:0] wb_part_zero;
   input wa_valid;
   input [WBB_W-1:0] wa_idx;
   input [LINE_W-1:0] wa_line;
@@ -171,6 +173,7 @@ module dsy_wbb (
   reg [WBB_W-1:0] wb_free_idx_q;
   reg [WBB_IFT_W-1:0] slot_free_idx_q;
   reg [MAX_PARTS-1:0] wb_part_avail_q;
+  reg [MAX_PARTS-1:0] wb_part_zero_q;
   reg [WBB_CNT_W-1:0] data_occ_q[0:MAX_PARTS-1];
   reg [WBB_IFT_W:0] slot_occ_q[0:MAX_PARTS-1];
 
@@ -312,6 +315,17 @@ module dsy_wbb (
     end
   end
 
+  // Partitions without a quota, whose maintenance write-backs partition 0 takes
+  reg [MAX_PARTS-1:0] part_zero;
+
+  always @(*) begin : b_zero
+    integer p;
+
+    for (p = 0; p < MAX_PARTS; p = p + 1) begin
+      part_zero[p] = cfg_wb_quota[p*QUOTA_W+:QUOTA_W] == {QUOTA_W{1'b0}};
+    end
+  end
+
   wire [WBB_ENTRIES-1:0] ent_valid_d = wa_valid ? ent_busy_take : ent_busy_keep;
   wire [WBB_IFT_ENTRIES-1:0] slot_valid_d = wa_valid ? slot_busy_take : slot_busy_keep;
 
@@ -337,6 +351,7 @@ module dsy_wbb (
       wb_free_idx_q <= {WBB_W{1'b0}};
       slot_free_idx_q <= {WBB_IFT_W{1'b0}};
       wb_part_avail_q <= {MAX_PARTS{1'b0}};
+      wb_part_zero_q <= {MAX_PARTS{1'b0}};
       wr_valid_q <= 1'b0;
       wr_ent_q <= {WBB_W{1'b0}};
       rr_q <= {WBB_W{1'b0}};
@@ -395,6 +410,7 @@ module dsy_wbb (
       wb_free_idx_q <= wa_valid ? ent_first_take[WBB_W-1:0] : ent_first_keep[WBB_W-1:0];
       slot_free_idx_q <= wa_valid ? slot_first_take : slot_first_keep;
       wb_part_avail_q <= wa_valid ? avail_take : avail_keep;
+      wb_part_zero_q <= part_zero;
       lk_wb_hit_q <= lk_valid & ((|lk_match) | wa_lk_same);
       ev_valid_q <= b_last_of_line;
       err_valid_q <= b_valid & b_err;
@@ -479,6 +495,7 @@ module dsy_wbb (
   assign wb_free_valid = wb_free_valid_q;
   assign wb_free_idx = wb_free_idx_q;
   assign wb_part_avail = wb_part_avail_q;
+  assign wb_part_zero = wb_part_zero_q;
   assign wr_valid = wr_valid_q;
   assign wr_idx = wr_ent_q;
   assign wr_id = {{(MEM_ID_W - WBB_IFT_W) {1'b0}}, ent_slot_q[wr_ent_q]};

@@ -129,6 +129,7 @@ module dsy_tag_commit (
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
+    wb_part_zero,
     wa_valid,
     wa_idx,
     wa_line,
@@ -345,6 +346,7 @@ module dsy_tag_commit (
   input wb_free_valid;
   input [WBB_W-1:0] wb_free_idx;
   input [MAX_PARTS-1:0] wb_part_avail;
+  input [MAX_PARTS-1:0] wb_part_zero;
   output wa_valid;
   output [WBB_W-1:0] wa_idx;
   output [LINE_W-1:0] wa_line;
@@ -850,8 +852,11 @@ module dsy_tag_commit (
   wire tp_hseq_bad = tp_hwr & (tp_hseq != tp_hseq_exp_q);
   wire tp_ms_ok = ms_free_valid & ms_part_avail[tp_part];
 
-  // Maintenance write-backs count against the quota of the partition that owns the line
-  wire [PART_W-1:0] tp_wb_part = tp_is_mnt ? tp_owner : tp_part;
+  // Maintenance write-backs count against the quota of the partition that owns the line.
+  // An owner whose quota is zero would never get an entry, so partition 0, which always
+  // keeps one, takes its write-backs instead.
+  wire [PART_W-1:0] tp_mnt_part = wb_part_zero[tp_owner] ? {PART_W{1'b0}} : tp_owner;
+  wire [PART_W-1:0] tp_wb_part = tp_is_mnt ? tp_mnt_part : tp_part;
   wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_wb_part];
   // Banks are picked here from the registered way parity, because the way is only known
   // late in the mask-read stage

@@ -106,6 +106,7 @@ module dsy_tag_pipe (
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
+    wb_part_zero,
     wa_valid,
     wa_idx,
     wa_line,
@@ -293,6 +294,7 @@ module dsy_tag_pipe (
   input wb_free_valid;
   input [WBB_W-1:0] wb_free_idx;
   input [MAX_PARTS-1:0] wb_part_avail;
+  input [MAX_PARTS-1:0] wb_part_zero;
   output wa_valid;
   output [WBB_W-1:0] wa_idx;
   output [LINE_W-1:0] wa_line;
@@ -1091,6 +1093,7 @@ module dsy_tag_pipe (
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_part_zero(wb_part_zero),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),

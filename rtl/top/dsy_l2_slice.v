@@ -530,6 +530,7 @@ module dsy_l2_slice (
   wire wb_free_valid;
   wire [WBB_W-1:0] wb_free_idx;
   wire [MAX_PARTS-1:0] wb_part_avail;
+  wire [MAX_PARTS-1:0] wb_part_zero;
   wire wa_valid;
   wire [WBB_W-1:0] wa_idx;
   wire [LINE_W-1:0] wa_line;
@@ -1057,6 +1058,7 @@ module dsy_l2_slice (
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_part_zero(wb_part_zero),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
@@ -1268,6 +1270,7 @@ module dsy_l2_slice (
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_part_zero(wb_part_zero),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),

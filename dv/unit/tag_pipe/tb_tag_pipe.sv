@@ -247,6 +247,8 @@ module tb_tag_pipe;
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      // No maintenance steps here, so no write-back is charged elsewhere
+      .wb_part_zero({MAX_PARTS{1'b0}}),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),

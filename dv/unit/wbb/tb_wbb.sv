@@ -32,6 +32,7 @@ module tb_wbb;
   wire wb_free_valid;
   wire [WBB_W-1:0] wb_free_idx;
   wire [MAX_PARTS-1:0] wb_part_avail;
+  wire [MAX_PARTS-1:0] wb_part_zero;
   logic wa_want;
   wire wa_valid;
   wire [WBB_W-1:0] wa_idx;
@@ -140,6 +141,7 @@ module tb_wbb;
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_part_zero(wb_part_zero),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
@@ -381,6 +383,7 @@ module tb_wbb;
   bit exp_err_valid;
   longint exp_err_line;
   logic [MAX_PARTS-1:0] exp_avail;
+  logic [MAX_PARTS-1:0] exp_zero;
   bit exp_st_r;
   int exp_st_r_part;
   int checks_armed;
@@ -507,6 +510,9 @@ module tb_wbb;
     if (wb_part_avail !== exp_avail) begin
       fail($sformatf("wb_part_avail %b, expected %b", wb_part_avail, exp_avail));
     end
+    if (wb_part_zero !== exp_zero) begin
+      fail($sformatf("wb_part_zero %b, expected %b", wb_part_zero, exp_zero));
+    end
     if (st_rbeat_valid !== exp_st_r) fail("st_rbeat_valid does not follow AR");
     if (exp_st_r && (int'(st_rbeat_part) != exp_st_r_part)) fail("st_rbeat_part is wrong");
   endtask
@@ -601,6 +607,7 @@ module tb_wbb;
       for (int p = 0; p < MAX_PARTS; p++) begin
         exp_avail[p] = (p < NUM_PARTS) && (data_all < WBB_ENTRIES) && (slot_all < WBB_IFT_ENTRIES)
             && (data_occ[p] < quota_of(p)) && (slot_occ[p] < 2 * quota_of(p));
+        exp_zero[p] = quota_of(p) == 0;
       end
     end
   endtask
