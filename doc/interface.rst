@@ -660,7 +660,11 @@ set 0 to set NUM_SETS-1. A set step handles one line of the set, and is
 repeated while the set still holds lines in scope that need work in ways that
 are not yet handled (below). Steps take
 at most one issue slot in every MNT_INTERVAL cycles, so traffic keeps running
-during a walk. A step on a line with a pending fill waits until the MSHR has
+during a walk. The engine offers its next step only once the ordering queue
+has issued the one before, so two steps issue at least max(4, MNT_INTERVAL +
+2) cycles apart. For example, with MNT_INTERVAL 2 and no other traffic, a set
+walk of the default build that has one step per set takes about 4 x 512 =
+2,048 cycles. A step on a line with a pending fill waits until the MSHR has
 finished, so a range invalidate over outstanding misses finishes after them
 and drops the filled lines.
 
@@ -778,20 +782,26 @@ is lost and the next owner of the ways finds them free. MNT_STATUS.SHRINK is
 set from the register write until that walk is done, by the same rule as a
 command.
 
-Removed ways are collected per partition. A second mask write that removes
-more ways while a walk runs adds them to that partition's waiting set, and
-they are walked when the current walk is done. Ways that a later write gives
-back are taken out of the waiting set, but a walk already running covers all
-its ways to the end, which costs only some evictions. A command written while
-a way-mask walk runs is accepted and sets BUSY.
+Removed ways are collected per partition. A way-mask walk takes the whole
+waiting set of its partition when it starts, and its partition and ways stay
+fixed until it is done. A mask write while any walk runs, for its partition or
+another, never extends or restarts that walk. Ways that the write removes
+join their partition's waiting set and are walked in a later turn. Ways that
+a later write gives back are taken out of the waiting set, but a walk already
+running covers all its ways to the end, which costs only some evictions. A
+command written while a way-mask walk runs is accepted and sets BUSY.
 
-When the engine is free and only one kind of walk waits, that one starts.
-When a way-mask walk and a command both wait, the kind that did not run last
-starts (the way-mask walk, if nothing has run since reset). Waiting way-mask
-walks start lowest partition first, one partition per turn. A command that
-waits therefore starts as soon as the way-mask walk that is running when it is
-written is done, however many ways software removes meanwhile, and a
-way-mask walk that waits behind a command starts before any later command.
+The engine is free once the running walk is done, which for every walk is
+the Done rule above: its last step has committed and the write-backs it waits
+for have their B. The next walk is chosen at that point from the walks then
+waiting. When only one kind waits, that one starts. When a way-mask walk and a
+command both wait, the kind that did not run last starts (the way-mask walk,
+if nothing has run since reset). Waiting way-mask walks start lowest
+partition first, one partition per turn. A command that waits therefore
+starts as soon as the way-mask walk that is running when it is written is
+done, however many ways software removes meanwhile, and no way-mask step
+issues between its first step and its DONE. A way-mask walk that waits behind
+a command starts before any later command.
 For example, software removes way 0 of partition 1, writes a CLEAN command
 while that walk runs, and then removes ways of partitions 3 and 2. The walks
 run in this order: partition 1, the command, partition 2, partition 3.
