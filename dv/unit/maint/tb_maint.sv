@@ -168,6 +168,7 @@ module tb_maint;
   // Walks in the order their steps appeared, for the order tests
   bit follow_ops;
   string walk_log[$];
+  bit [NUM_WAYS-1:0] walk_ways_log[$];
   string last_walk;
 
   // Lines that wait for an MSHR, and sets whose step waits for any MSHR of the set:
@@ -466,7 +467,11 @@ module tb_maint;
           for (int w = 0; w < NUM_WAYS; w++)
           st.hot[w] = hot_wr_at[set][w] >= cycle - PIPE_DELAY && hot_wr_at[set][w] < cycle;
         pipe_q.push_back(st);
-        if (walk != last_walk) walk_log.push_back(walk);
+        if (walk != last_walk) begin
+          walk_log.push_back(walk);
+          walk_ways_log.push_back('0);
+        end
+        walk_ways_log[$] |= mnt_op[MNT_WAYS_LO+:NUM_WAYS];
         last_walk = walk;
       end
 
@@ -1091,6 +1096,28 @@ module tb_maint;
         end
         while (!mnt_status[1] || mnt_status[4]) @(posedge clk);
         expect_walks('{"W1", "C", "W2"});
+      end
+
+      // Mask writes every 2 x NUM_SETS cycles, rotating over partitions 3 to 1, while a
+      // command waits behind the walk of partition 3. The running walk keeps the ways it
+      // started with, the command runs next and whole, and the removed ways follow
+      // lowest partition first.
+      "order_rotate": begin
+        follow_ops = 1;
+        write_ways(3, 8'b0111_1111);
+        repeat (100) @(posedge clk);
+        write_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        @(posedge clk);
+        if (!mnt_status[0]) $fatal(1, "command refused during a way-mask walk");
+        for (int k = 0; k < 8; k++) begin
+          repeat (2 * NUM_SETS) @(posedge clk);
+          write_ways(3 - k % 3, ~(8'b0100_0000 >> (k / 3)) & 8'b0111_1111);
+        end
+        while (!mnt_status[1] || mnt_status[4]) @(posedge clk);
+        expect_walks('{"W3", "C", "W1", "W2", "W3"});
+        if (walk_ways_log[0] != 8'b1000_0000)
+          $fatal(1, "the running walk covered ways %b, not only those it started with",
+                 walk_ways_log[0]);
       end
 
       // A way-mask write during a command walks before the next command, and with both

@@ -76,9 +76,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
-- `top/prog_mask_walk_order@203` fails on the RTL with the turns of way-mask walks and commands: in the case where software removes a way every 512 cycles while a command waits, the command did not finish while the mask writes went on (cycle 24,770 of seed 203, "the command did not finish while software kept removing ways"). The turn rule (interface specification, Way-mask changes) says the command starts once the running walk is done, so either the rule is not met there or the test misreads a walk, and that has not been found yet.
+- `top/prog_mask_walk_order@203` fails in its second case on a window that is shorter than the walks it waits for, not on the turn rule. At seed 203 the walk of partition 3 ran from cycle 14,475 to 16,530, the command accepted at 14,529 ran from 16,533 to DONE at 18,589 with no way-mask step in between, and the walks of partitions 1, 2 and 3 followed, as the interface specification (Way-mask changes) orders them. Each walk took 2,055 cycles, because steps issue at least max(4, MNT_INTERVAL + 2) cycles apart (interface specification, Maintenance), while the test allows eight mask writes 512 cycles apart and writes the eighth (cycle 18,653) before it looks again at the command that finished during the wait. The test has not been changed.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
-- If the owner of a dirty line has a write-back quota of zero, the set step that must write that line back never finishes, so the walk never finishes, as before the hold. The step gives the hold up at each WBB_RES send-back, so the set is no longer held throughout, but under traffic that sends the step back NONE it takes the hold again each time, and the set is held for one step round trip in each such turn.
+- A maintenance step sent back WBB_RES is issued again at its next maintenance slot and has no priority over the queue's WBB_RES waiters of the partition it is charged to, so under that partition's own dirty evictions its wait has no bound of its own. A step that holds its set gives the hold up at each WBB_RES send-back and takes it again at its next NONE send-back, so under such traffic the set is held for one step round trip in each turn. No test measures either. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
 - On the RTL with the set hold and the turns of way-mask walks and commands, all of the maint and hnq unit benches pass, and so do the twelve maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top), each on its listed seed. The small and mixed builds, the rest of the suite, the ordering-queue proofs and `make synth` have not been run on it, so the timing of the hold's capture compare and of the step's eligibility is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
