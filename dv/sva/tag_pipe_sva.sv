@@ -36,6 +36,8 @@ module dsy_tag_pipe_sva #(
     input logic [7:0] wb_part_avail,
     input logic wa_valid,
     input logic [2:0] wa_part,
+    input logic wa_direct,
+    input logic wb_host_avail,
     input logic dop_valid,
     input logic [1:0] dop_kind,
     input logic [SET_W-1:0] dop_set,
@@ -158,8 +160,17 @@ module dsy_tag_pipe_sva #(
 
   a_vic_with_wa :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dop_vic_valid == (wa_valid || (dop_vic_grant && dop_vic_sectors == 4'hf && cmt_done)))
+      dop_vic_valid == ((wa_valid && !wa_direct) ||
+                        (dop_vic_grant && dop_vic_sectors == 4'hf && cmt_done)))
   else $error("victim reads and write-back allocation disagree");
+
+  // A host half for memory commits a write-back channel record of partition 0 with no
+  // data-array work
+  a_direct_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wa_valid && wa_direct |-> cmt_done && cmt_cls == 2'd1 && cs_opc == 4'd5 && wa_part == '0 &&
+      wb_host_avail && !dop_valid)
+  else $error("host half for memory outside a completion commit");
 
   a_vic_with_dop :
   assert property (@(posedge clk) disable iff (!rst_n) dop_vic_valid |-> dop_valid)
@@ -251,6 +262,8 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .wb_part_avail(wb_part_avail),
     .wa_valid(wa_valid),
     .wa_part(wa_part),
+    .wa_direct(wa_direct),
+    .wb_host_avail(wb_host_avail),
     .dop_valid(dop_valid),
     .dop_kind(dop_kind),
     .dop_set(dop_set),

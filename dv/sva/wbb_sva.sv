@@ -14,7 +14,9 @@ module dsy_wbb_sva #(
     input logic wb_free_valid,
     input logic [ENTRY_W-1:0] wb_free_idx,
     input logic [PARTS-1:0] wb_part_avail,
+    input logic wb_host_avail,
     input logic wa_valid,
+    input logic wa_direct,
     input logic [ENTRY_W-1:0] wa_idx,
     input logic [PART_W-1:0] wa_part,
     input logic [3:0] wa_sectors,
@@ -38,7 +40,10 @@ module dsy_wbb_sva #(
     input logic err_valid,
     input logic [ENTRIES-1:0] ent_valid,
     input logic [ENTRIES-1:0] ent_offered,
-    input logic [SLOTS-1:0] slot_valid
+    input logic [SLOTS-1:0] slot_valid,
+    input logic [ENTRIES-1:0] ent_host,
+    input logic [1:0] host_busy,
+    input logic host_free_idx
 );
 
   logic [127:0] wa_dirty_bytes;
@@ -58,8 +63,19 @@ module dsy_wbb_sva #(
 
   // Victim data only for entries still filling
   assert property (@(posedge clk) disable iff (!rst_n)
-      vd_valid |-> ent_valid[vd_idx] && !ent_offered[vd_idx])
+      vd_valid |-> ent_valid[vd_idx] && !ent_offered[vd_idx] && !ent_host[vd_idx])
   else $error("wbb: victim data for an entry that is not filling");
+
+  // Host halves take a free host slot under partition 0's room, and the slots in use
+  // match the host entries
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wa_valid && wa_direct |-> wb_host_avail && wb_part_avail[0] && !host_busy[host_free_idx])
+  else $error("wbb: host half without a free host slot");
+  assert property (@(posedge clk) disable iff (!rst_n) wb_host_avail |-> wb_part_avail[0])
+  else $error("wbb: host room without partition 0 room");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(host_busy) == $countones(ent_host & ent_valid))
+  else $error("wbb: host slots and host entries disagree");
 
   // Write offer handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,7 +154,9 @@ bind dsy_wbb dsy_wbb_sva #(
     .wb_free_valid(wb_free_valid),
     .wb_free_idx(wb_free_idx),
     .wb_part_avail(wb_part_avail),
+    .wb_host_avail(wb_host_avail),
     .wa_valid(wa_valid),
+    .wa_direct(wa_direct),
     .wa_idx(wa_idx),
     .wa_part(wa_part),
     .wa_sectors(wa_sectors),
@@ -162,5 +180,8 @@ bind dsy_wbb dsy_wbb_sva #(
     .err_valid(err_valid),
     .ent_valid(ent_valid_q),
     .ent_offered(ent_offered_q),
-    .slot_valid(slot_valid_q)
+    .slot_valid(slot_valid_q),
+    .ent_host(ent_host_q),
+    .host_busy(host_busy_q),
+    .host_free_idx(host_free_idx_q)
 );

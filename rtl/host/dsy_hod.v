@@ -57,7 +57,7 @@ module dsy_hod (
     ev_wb_done_valid,
     ev_wb_done_line,
     ms_part_avail,
-    wb_part_avail,
+    wb_host_avail,
     dir_lk_valid,
     dir_lk_line,
     dir_entries,
@@ -166,7 +166,7 @@ module dsy_hod (
   input ev_wb_done_valid;
   input [LINE_W-1:0] ev_wb_done_line;
   input [MAX_PARTS-1:0] ms_part_avail;
-  input [MAX_PARTS-1:0] wb_part_avail;
+  input wb_host_avail;
 
   // Directory lookup of the tag pipeline
   input dir_lk_valid;
@@ -380,7 +380,7 @@ module dsy_hod (
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .rcl_done_valid(rcl_done_valid),
       .rcl_done_line(rcl_done_line)
   );

@@ -29,7 +29,7 @@ module dsy_hod_wb (
     ev_wb_done_valid,
     ev_wb_done_line,
     ms_part_avail,
-    wb_part_avail,
+    wb_host_avail,
     rcl_done_valid,
     rcl_done_line
 );
@@ -80,11 +80,12 @@ module dsy_hod_wb (
   input [MSHR_W-1:0] ev_ms_free_idx;
   input ev_wb_done_valid;
   input [LINE_W-1:0] ev_wb_done_line;
-  // Completions are charged to partition 0
+  // Completions are charged to partition 0, and a half of an absent line also needs a
+  // host slot of the write-back buffer
   /* verilator lint_off UNUSEDSIGNAL */
   input [MAX_PARTS-1:0] ms_part_avail;
-  input [MAX_PARTS-1:0] wb_part_avail;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wb_host_avail;
 
   // Recall answer committed
   output rcl_done_valid;
@@ -138,7 +139,7 @@ module dsy_hod_wb (
       WAIT_MSHR: hwb_event = ev_ms_free_valid & (ev_ms_free_idx == hwb_mshr_now);
       WAIT_WB: hwb_event = ev_wb_done_valid & (ev_wb_done_line == hwb_head_line);
       WAIT_MSHR_RES: hwb_event = ms_part_avail[0];
-      WAIT_WBB_RES: hwb_event = wb_part_avail[0];
+      WAIT_WBB_RES: hwb_event = wb_host_avail;
       default: hwb_event = 1'b1;
     endcase
   end

@@ -42,6 +42,8 @@ localparam WBB_W = 4;
 localparam WBB_CNT_W = 5;
 localparam WBB_IFT_ENTRIES = 32;
 localparam WBB_IFT_W = 5;
+localparam WBB_HOST_SLOTS = 2;
+localparam WBB_HOST_W = 1;
 
 // Response bookkeeping at the ports
 localparam RSP_CREDIT_W = 8;

@@ -2,7 +2,9 @@
 // table slot for its line, and the slot number is the write's AWID. The data entry frees
 // once the scheduler has read its last W beat, and the slot stays until the B, so the
 // lookup is one CAM over the table. Writes of one line are chained through a tail flag,
-// and a write is offered only after the B of the one before it.
+// and a write is offered only after the B of the one before it. A host half written
+// straight to memory brings its data with the allocation, so it keeps them in one of two
+// host slots of its own instead of waiting for victim reads.
 module dsy_wbb (
     clk,
     rst_n,
@@ -13,12 +15,16 @@ module dsy_wbb (
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
+    wb_host_avail,
     wa_valid,
     wa_idx,
     wa_line,
     wa_part,
     wa_sectors,
     wa_strb,
+    wa_direct,
+    wa_data,
+    wa_poison,
     vd_valid,
     vd_idx,
     vd_sector,
@@ -75,12 +81,16 @@ module dsy_wbb (
   output wb_free_valid;
   output [WBB_W-1:0] wb_free_idx;
   output [MAX_PARTS-1:0] wb_part_avail;
+  output wb_host_avail;
   input wa_valid;
   input [WBB_W-1:0] wa_idx;
   input [LINE_W-1:0] wa_line;
   input [PART_W-1:0] wa_part;
   input [4-1:0] wa_sectors;
   input [128-1:0] wa_strb;
+  input wa_direct;
+  input [HALF_W-1:0] wa_data;
+  input [POISON_W-1:0] wa_poison;
 
   // Victim data
   input vd_valid;
@@ -159,6 +169,13 @@ module dsy_wbb (
   reg [WBB_IFT_W-1:0] ent_dep_slot_q[0:WBB_ENTRIES-1];
   reg [1:0] ent_halves_q[0:WBB_ENTRIES-1];
   reg [PART_W-1:0] ent_part_q[0:WBB_ENTRIES-1];
+  reg [WBB_ENTRIES-1:0] ent_host_q;
+  reg [WBB_HOST_W-1:0] ent_host_slot_q[0:WBB_ENTRIES-1];
+
+  // Host slots
+  reg [WBB_HOST_SLOTS-1:0] host_busy_q;
+  reg [WBB_HOST_W-1:0] host_free_idx_q;
+  reg wb_host_avail_q;
 
   // In-flight table
   reg [WBB_IFT_ENTRIES-1:0] slot_valid_q;
@@ -179,6 +196,7 @@ module dsy_wbb (
   reg [WBB_W-1:0] wr_ent_q;
   reg [WBB_W-1:0] rr_q;
   reg wd_half_q;
+  reg wd_host_q;
   reg lk_wb_hit_q;
   reg ev_valid_q;
   reg [LINE_W-1:0] b_line_q;
@@ -279,6 +297,34 @@ module dsy_wbb (
   wire [WBB_IFT_W-1:0] slot_first_keep = first_set(~slot_busy_keep);
   wire [WBB_IFT_W-1:0] slot_first_take = first_set(~slot_busy_take);
 
+  // Host slots free with the W data of their entry
+  wire wa_host = wa_valid & wa_direct;
+  wire host_done = wd_done_valid & ent_host_q[wd_done_idx];
+  wire [WBB_HOST_SLOTS-1:0] host_done_vec = {{(WBB_HOST_SLOTS - 1) {1'b0}}, host_done} <<
+      ent_host_slot_q[wd_done_idx];
+  wire [WBB_HOST_SLOTS-1:0] host_take_vec = {{(WBB_HOST_SLOTS - 1) {1'b0}}, 1'b1} << host_free_idx_q;
+  wire [WBB_HOST_SLOTS-1:0] host_busy_keep = host_busy_q & ~host_done_vec;
+  wire [WBB_HOST_SLOTS-1:0] host_busy_take = host_busy_keep | host_take_vec;
+  wire host_free_keep = ~(&host_busy_keep);
+  wire host_free_take = ~(&host_busy_take);
+  reg [WBB_HOST_W-1:0] host_first_keep;
+  reg [WBB_HOST_W-1:0] host_first_take;
+
+  always @(*) begin : b_host_first
+    integer i;
+
+    host_first_keep = {WBB_HOST_W{1'b0}};
+    host_first_take = {WBB_HOST_W{1'b0}};
+    for (i = WBB_HOST_SLOTS - 1; i >= 0; i = i - 1) begin
+      if (!host_busy_keep[i]) begin
+        host_first_keep = i[WBB_HOST_W-1:0];
+      end
+      if (!host_busy_take[i]) begin
+        host_first_take = i[WBB_HOST_W-1:0];
+      end
+    end
+  end
+
   // Quota check. A partition may hold its quota in data entries and twice that in table
   // slots, so a partition whose B responses are slow cannot fill the table for the others.
   reg [WBB_CNT_W-1:0] data_base;
@@ -341,6 +387,11 @@ module dsy_wbb (
       wr_ent_q <= {WBB_W{1'b0}};
       rr_q <= {WBB_W{1'b0}};
       wd_half_q <= 1'b0;
+      wd_host_q <= 1'b0;
+      ent_host_q <= {WBB_ENTRIES{1'b0}};
+      host_busy_q <= {WBB_HOST_SLOTS{1'b0}};
+      host_free_idx_q <= {WBB_HOST_W{1'b0}};
+      wb_host_avail_q <= 1'b0;
       lk_wb_hit_q <= 1'b0;
       ev_valid_q <= 1'b0;
       err_valid_q <= 1'b0;
@@ -364,7 +415,8 @@ module dsy_wbb (
       // Allocate, after the B clears above so a new entry keeps its own dependency
       if (wa_valid) begin
         ent_offered_q[wa_idx] <= 1'b0;
-        ent_need_q[wa_idx] <= wa_sectors;
+        ent_need_q[wa_idx] <= wa_direct ? 4'd0 : wa_sectors;
+        ent_host_q[wa_idx] <= wa_direct;
         ent_dep_valid_q[wa_idx] <= pred_hit & ~b_free_vec[pred_slot];
         slot_tail_q[slot_free_idx_q] <= 1'b1;
         if (pred_hit) begin
@@ -389,12 +441,17 @@ module dsy_wbb (
 
       if (wd_rd_valid) begin
         wd_half_q <= wd_rd_half;
+        wd_host_q <= ent_host_q[wd_rd_idx];
       end
 
       wb_free_valid_q <= wa_valid ? free_take : free_keep;
       wb_free_idx_q <= wa_valid ? ent_first_take[WBB_W-1:0] : ent_first_keep[WBB_W-1:0];
       slot_free_idx_q <= wa_valid ? slot_first_take : slot_first_keep;
       wb_part_avail_q <= wa_valid ? avail_take : avail_keep;
+      host_busy_q <= wa_host ? host_busy_take : host_busy_keep;
+      host_free_idx_q <= wa_host ? host_first_take : host_first_keep;
+      wb_host_avail_q <= wa_valid ? (avail_take[0] & (wa_direct ? host_free_take : host_free_keep)) :
+          (avail_keep[0] & host_free_keep);
       lk_wb_hit_q <= lk_valid & ((|lk_match) | wa_lk_same);
       ev_valid_q <= b_last_of_line;
       err_valid_q <= b_valid & b_err;
@@ -408,6 +465,7 @@ module dsy_wbb (
       ent_dep_slot_q[wa_idx] <= pred_slot;
       ent_halves_q[wa_idx] <= wa_halves;
       ent_part_q[wa_idx] <= wa_part;
+      ent_host_slot_q[wa_idx] <= host_free_idx_q;
       slot_line_q[slot_free_idx_q] <= wa_line;
       slot_part_q[slot_free_idx_q] <= wa_part;
     end
@@ -456,6 +514,22 @@ module dsy_wbb (
       .rdata(strb_rdata)
   );
 
+  // Host halves
+  wire [HALF_W+POISON_W-1:0] host_rdata;
+
+  dsy_ram_1r1w #(
+      .DEPTH(WBB_HOST_SLOTS),
+      .WIDTH(HALF_W + POISON_W)
+  ) u_host_ram (
+      .clk(clk),
+      .we(wa_host),
+      .waddr(host_free_idx_q),
+      .wdata({wa_poison, wa_data}),
+      .re(wd_rd_valid && ent_host_q[wd_rd_idx]),
+      .raddr(ent_host_slot_q[wd_rd_idx]),
+      .rdata(host_rdata)
+  );
+
   // W beat of the half read last cycle
   wire [SECTOR_W+WORDS_PER_SECTOR-1:0] beat_low = wd_half_q ? sector_rdata[2] : sector_rdata[0];
   wire [SECTOR_W+WORDS_PER_SECTOR-1:0] beat_high = wd_half_q ? sector_rdata[3] : sector_rdata[1];
@@ -470,15 +544,20 @@ module dsy_wbb (
     end
   end
 
-  assign wd_data = {beat_high[SECTOR_W-1:0], beat_low[SECTOR_W-1:0]};
+  wire [POISON_W-1:0] beat_poison = wd_host_q ? host_rdata[HALF_W+:POISON_W] :
+      {beat_high[SECTOR_W+:WORDS_PER_SECTOR], beat_low[SECTOR_W+:WORDS_PER_SECTOR]};
+
+  assign wd_data = wd_host_q ? host_rdata[HALF_W-1:0] :
+      {beat_high[SECTOR_W-1:0], beat_low[SECTOR_W-1:0]};
   assign wd_strb = beat_strb;
-  assign wd_poison = {beat_high[SECTOR_W+:WORDS_PER_SECTOR], beat_low[SECTOR_W+:WORDS_PER_SECTOR]} & beat_word_strobed;
+  assign wd_poison = beat_poison & beat_word_strobed;
 
   // Outputs
   assign lk_wb_hit = lk_wb_hit_q;
   assign wb_free_valid = wb_free_valid_q;
   assign wb_free_idx = wb_free_idx_q;
   assign wb_part_avail = wb_part_avail_q;
+  assign wb_host_avail = wb_host_avail_q;
   assign wr_valid = wr_valid_q;
   assign wr_idx = wr_ent_q;
   assign wr_id = {{(MEM_ID_W - WBB_IFT_W) {1'b0}}, ent_slot_q[wr_ent_q]};

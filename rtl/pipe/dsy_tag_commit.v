@@ -129,12 +129,16 @@ module dsy_tag_commit (
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
+    wb_host_avail,
     wa_valid,
     wa_idx,
     wa_line,
     wa_part,
     wa_sectors,
     wa_strb,
+    wa_direct,
+    wa_data,
+    wa_poison,
     da_bank_ready,
     dop_valid,
     dop_kind,
@@ -345,12 +349,16 @@ module dsy_tag_commit (
   input wb_free_valid;
   input [WBB_W-1:0] wb_free_idx;
   input [MAX_PARTS-1:0] wb_part_avail;
+  input wb_host_avail;
   output wa_valid;
   output [WBB_W-1:0] wa_idx;
   output [LINE_W-1:0] wa_line;
   output [PART_W-1:0] wa_part;
   output [3:0] wa_sectors;
   output [127:0] wa_strb;
+  output wa_direct;
+  output [HALF_W-1:0] wa_data;
+  output [POISON_W-1:0] wa_poison;
 
   // Data-array operation
   input [NUM_BANKS-1:0] da_bank_ready;
@@ -567,8 +575,10 @@ module dsy_tag_commit (
   wire [1:0] tp_hreq_mark = tp_fetch_err_s4 & {2{~tp_rp_seen}};
   wire tp_hreq_err = tp_is_hreq & (|tp_hreq_mark);
 
-  // Neither kind takes the way planned for it
-  wire tp_alloc = tp_alloc_s4 & ~tp_at_err & ~tp_hreq_err;
+  // Neither kind takes the way planned for it, and nor does a write-back channel half of
+  // an absent line, which goes straight to memory
+  wire tp_cpl_absent = tp_is_cpl & (|tp_mask) & ~tp_present_s4;
+  wire tp_alloc = tp_alloc_s4 & ~tp_at_err & ~tp_hreq_err & ~tp_cpl_absent;
   wire tp_is_error = ~tp_is_read & ~tp_is_write & ~tp_is_atomic & ~tp_is_repair & ~tp_is_mnt &
       ~tp_is_hreq & ~tp_is_cpl;
   wire tp_mnt_set = tp_op_s4[MNT_SET];
@@ -668,6 +678,7 @@ module dsy_tag_commit (
   reg tp_act_mnt;
   reg tp_act_grant;
   reg tp_act_hfetch;
+  reg tp_act_direct;
 
   always @(*) begin
     tp_pre_sb = 1'b0;
@@ -681,6 +692,7 @@ module dsy_tag_commit (
     tp_act_mnt = 1'b0;
     tp_act_grant = 1'b0;
     tp_act_hfetch = 1'b0;
+    tp_act_direct = 1'b0;
 
     if (tp_hreq_err) begin
       if (tp_ms_hit) begin
@@ -694,6 +706,9 @@ module dsy_tag_commit (
       if (tp_ms_hit) begin
         tp_pre_sb = 1'b1;
         tp_pre_reason = WAIT_MSHR;
+      end else if (tp_cpl_absent) begin
+        // The buffer orders it behind any earlier write of the line
+        tp_act_direct = 1'b1;
       end else if (tp_wb_hit_s4) begin
         tp_pre_sb = 1'b1;
         tp_pre_reason = tp_wb_reason;
@@ -853,6 +868,7 @@ module dsy_tag_commit (
   // Maintenance write-backs count against the quota of the partition that owns the line
   wire [PART_W-1:0] tp_wb_part = tp_is_mnt ? tp_owner : tp_part;
   wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_wb_part];
+  wire tp_wb_short = (tp_need_wb & ~tp_wb_ok) | (tp_act_direct & ~(wb_free_valid & wb_host_avail));
   // Banks are picked here from the registered way parity, because the way is only known
   // late in the mask-read stage
   wire [NUM_BANKS-1:0] tp_bank_all = {4{tp_bank_lsb_s4, ~tp_bank_lsb_s4}};
@@ -888,7 +904,7 @@ module dsy_tag_commit (
       cmt_reason = tp_pre_reason;
     end else if (tp_ms_need & ~tp_ms_ok) begin
       cmt_reason = WAIT_MSHR_RES;
-    end else if (tp_need_wb & ~tp_wb_ok) begin
+    end else if (tp_wb_short) begin
       cmt_reason = WAIT_WBB_RES;
     end else if (tp_park & tp_banks_ok) begin
       cmt_reason = WAIT_MSHR;
@@ -898,7 +914,7 @@ module dsy_tag_commit (
   end
 
   wire tp_send_back = tp_early_sb | dh_wait_host | tp_pre_sb | (tp_ms_need & ~tp_ms_ok) |
-      (tp_need_wb & ~tp_wb_ok) | ~tp_banks_ok;
+      tp_wb_short | ~tp_banks_ok;
   wire [MSHR_W-1:0] tp_park_mshr = tp_ms_need ? ms_free_idx : tp_ms_idx_s4;
   wire tp_wait = tp_send_back | tp_park;
 
@@ -998,12 +1014,16 @@ module dsy_tag_commit (
   end
   assign tp_rp_seen = tp_rp_match;
 
-  assign wa_valid = tp_fire & tp_need_wb;
+  // Dirty victim, or a host half for memory with its data and poison
+  assign wa_valid = tp_fire & (tp_need_wb | tp_act_direct);
   assign wa_idx = wb_free_idx;
-  assign wa_line = tp_vic_line;
+  assign wa_line = tp_act_direct ? tp_line : tp_vic_line;
   assign wa_part = tp_wb_part;
-  assign wa_sectors = tp_vic_dirty_s4;
-  assign wa_strb = tp_vic_bytes;
+  assign wa_sectors = tp_act_direct ? tp_half_sectors : tp_vic_dirty_s4;
+  assign wa_strb = tp_act_direct ? (tp_half ? {tp_mask, 64'd0} : {64'd0, tp_mask}) : tp_vic_bytes;
+  assign wa_direct = tp_act_direct;
+  assign wa_data = tp_op_s4[OP_DATA_LO+:OP_DATA_W];
+  assign wa_poison = tp_op_s4[OP_HPOISON_LO+:POISON_W];
 
   // Data-array operation. A miss with a dirty victim sends only the victim reads, and
   // a grant reads its whole line through the victim path into a grant buffer.
@@ -1026,7 +1046,7 @@ module dsy_tag_commit (
   assign dop_atype = tp_op_s4[OP_ATYPE_LO+:ATYPE_W];
   assign dop_cmp = tp_op_s4[OP_CMP_LO+:OP_CMP_W];
   assign dop_part = tp_part;
-  assign dop_vic_valid = wa_valid | tp_gnt_read;
+  assign dop_vic_valid = (tp_fire & tp_need_wb) | tp_gnt_read;
   assign dop_vic_idx = tp_act_grant ? {1'b1, {(WBB_W - GNT_SLOT_W) {1'b0}}, gnt_free_slot} :
       {1'b0, wb_free_idx};
   assign dop_vic_line = tp_act_grant ? tp_line : tp_vic_line;

@@ -106,12 +106,16 @@ module dsy_tag_pipe (
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
+    wb_host_avail,
     wa_valid,
     wa_idx,
     wa_line,
     wa_part,
     wa_sectors,
     wa_strb,
+    wa_direct,
+    wa_data,
+    wa_poison,
     da_bank_ready,
     dop_valid,
     dop_kind,
@@ -293,12 +297,16 @@ module dsy_tag_pipe (
   input wb_free_valid;
   input [WBB_W-1:0] wb_free_idx;
   input [MAX_PARTS-1:0] wb_part_avail;
+  input wb_host_avail;
   output wa_valid;
   output [WBB_W-1:0] wa_idx;
   output [LINE_W-1:0] wa_line;
   output [PART_W-1:0] wa_part;
   output [4-1:0] wa_sectors;
   output [128-1:0] wa_strb;
+  output wa_direct;
+  output [HALF_W-1:0] wa_data;
+  output [POISON_W-1:0] wa_poison;
 
   // Data-array operation
   input [NUM_BANKS-1:0] da_bank_ready;
@@ -1091,12 +1099,16 @@ module dsy_tag_pipe (
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
       .wa_part(wa_part),
       .wa_sectors(wa_sectors),
       .wa_strb(wa_strb),
+      .wa_direct(wa_direct),
+      .wa_data(wa_data),
+      .wa_poison(wa_poison),
       .da_bank_ready(da_bank_ready),
       .dop_valid(dop_valid),
       .dop_kind(dop_kind),

@@ -536,6 +536,10 @@ module dsy_l2_slice (
   wire [PART_W-1:0] wa_part;
   wire [3:0] wa_sectors;
   wire [127:0] wa_strb;
+  wire wa_direct;
+  wire [HALF_W-1:0] wa_data;
+  wire [POISON_W-1:0] wa_poison;
+  wire wb_host_avail;
 
   // Data-array operation from commit
   wire [NUM_BANKS-1:0] da_bank_ready;
@@ -1057,12 +1061,16 @@ module dsy_l2_slice (
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
       .wa_part(wa_part),
       .wa_sectors(wa_sectors),
       .wa_strb(wa_strb),
+      .wa_direct(wa_direct),
+      .wa_data(wa_data),
+      .wa_poison(wa_poison),
       .da_bank_ready(da_bank_ready),
       .dop_valid(dop_valid),
       .dop_kind(dop_kind),
@@ -1268,12 +1276,16 @@ module dsy_l2_slice (
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
       .wa_part(wa_part),
       .wa_sectors(wa_sectors),
       .wa_strb(wa_strb),
+      .wa_direct(wa_direct),
+      .wa_data(wa_data),
+      .wa_poison(wa_poison),
       .vd_valid(vd_valid & ~vd_idx[WBB_W]),
       .vd_idx(vd_idx[WBB_W-1:0]),
       .vd_sector(vd_sector),
@@ -1579,7 +1591,7 @@ module dsy_l2_slice (
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .dir_lk_valid(dir_lk_valid),
       .dir_lk_line(dir_lk_line),
       .dir_entries(dir_entries),

@@ -32,6 +32,7 @@ module tb_wbb;
   wire wb_free_valid;
   wire [WBB_W-1:0] wb_free_idx;
   wire [MAX_PARTS-1:0] wb_part_avail;
+  wire wb_host_avail;
   logic wa_want;
   wire wa_valid;
   wire [WBB_W-1:0] wa_idx;
@@ -39,6 +40,9 @@ module tb_wbb;
   logic [PART_W-1:0] wa_part;
   logic [3:0] wa_sectors;
   logic [127:0] wa_strb;
+  logic wa_direct;
+  logic [HALF_W-1:0] wa_data;
+  logic [POISON_W-1:0] wa_poison;
   logic vd_valid;
   logic [WBB_W-1:0] vd_idx;
   logic [1:0] vd_sector;
@@ -121,7 +125,7 @@ module tb_wbb;
   logic m_rlast;
 
   // The tag pipeline takes the offered entry in the cycle it decides to
-  assign wa_valid = wa_want && wb_free_valid && wb_part_avail[wa_part];
+  assign wa_valid = wa_want && wb_free_valid && (wa_direct ? wb_host_avail : wb_part_avail[wa_part]);
   assign wa_idx   = wb_free_idx;
 
   dsy_wbb #(
@@ -140,12 +144,16 @@ module tb_wbb;
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
       .wa_part(wa_part),
       .wa_sectors(wa_sectors),
       .wa_strb(wa_strb),
+      .wa_direct(wa_direct),
+      .wa_data(wa_data),
+      .wa_poison(wa_poison),
       .vd_valid(vd_valid),
       .vd_idx(vd_idx),
       .vd_sector(vd_sector),
@@ -273,6 +281,8 @@ module tb_wbb;
   int b_err_pct;
   int r_err_pct;
   int poison_pct;
+  int host_pct;  // chance that an allocation is a host half of partition 0 for memory
+  int host_quota;  // partition 0's quota in the host tests, 0 for the default
   int quota_churn;  // change write-back quotas under traffic
   int share_cycles;  // measure memory shares over this many cycles
   int split_beats;  // even partitions write one beat, odd partitions two
@@ -299,6 +309,10 @@ module tb_wbb;
   int wb_written;
   int wb_answered;
   int entry_part[int];
+  bit entry_host[int];
+  int host_used;
+  int host_wait;
+  int host_halves;
   int data_occ[MAX_PARTS];
   int slot_occ[MAX_PARTS];
 
@@ -381,6 +395,7 @@ module tb_wbb;
   bit exp_err_valid;
   longint exp_err_line;
   logic [MAX_PARTS-1:0] exp_avail;
+  bit exp_host_avail;
   bit exp_st_r;
   int exp_st_r_part;
   int checks_armed;
@@ -422,6 +437,9 @@ module tb_wbb;
     wb_by_line.delete();
     wb_outstanding.delete();
     entry_part.delete();
+    entry_host.delete();
+    host_used = 0;
+    host_wait = 0;
     vd_q.delete();
     aw_q.delete();
     w_q.delete();
@@ -459,6 +477,9 @@ module tb_wbb;
     wa_part <= '0;
     wa_sectors <= '0;
     wa_strb <= '0;
+    wa_direct <= 1'b0;
+    wa_data <= '0;
+    wa_poison <= '0;
     vd_valid <= 1'b0;
     vd_idx <= '0;
     vd_sector <= '0;
@@ -507,6 +528,9 @@ module tb_wbb;
     if (wb_part_avail !== exp_avail) begin
       fail($sformatf("wb_part_avail %b, expected %b", wb_part_avail, exp_avail));
     end
+    if (wb_host_avail !== exp_host_avail) begin
+      fail($sformatf("wb_host_avail %b, expected %b", wb_host_avail, exp_host_avail));
+    end
     if (st_rbeat_valid !== exp_st_r) fail("st_rbeat_valid does not follow AR");
     if (exp_st_r && (int'(st_rbeat_part) != exp_st_r_part)) fail("st_rbeat_part is wrong");
   endtask
@@ -534,7 +558,12 @@ module tb_wbb;
         vd_item_t item;
         rec.data[s*256+:256] = rand256();
         for (int w = 0; w < 4; w++) rec.poison[s*4+w] = chance(poison_pct);
-        if (wa_sectors[s]) begin
+        // A host half brings its data and poison with the allocation
+        if (wa_direct) begin
+          rec.data[s*256+:256] = wa_data[(s%2)*256+:256];
+          rec.poison[s*4+:4] = wa_poison[(s%2)*4+:4];
+        end
+        if (wa_sectors[s] && !wa_direct) begin
           item.due = cycle + 1 + $urandom_range(6);
           item.entry = int'(wa_idx);
           item.sector = s;
@@ -548,6 +577,13 @@ module tb_wbb;
       if (!wb_outstanding.exists(rec.line)) wb_outstanding[rec.line] = 0;
       wb_outstanding[rec.line]++;
       entry_part[int'(wa_idx)] = rec.part;
+      entry_host[int'(wa_idx)] = wa_direct;
+      if (wa_direct) begin
+        if (rec.part != 0) fail("host half outside partition 0");
+        host_used++;
+        host_halves++;
+        if (host_used > WBB_HOST_SLOTS) fail("more host halves than host slots");
+      end
       data_occ[rec.part]++;
       slot_occ[rec.part]++;
       if (data_occ[rec.part] > quota_of(rec.part) && !quota_churn) fail("data entries above quota");
@@ -559,6 +595,8 @@ module tb_wbb;
       if (!entry_part.exists(int'(wd_done_idx))) fail("completion of an unknown entry");
       data_occ[entry_part[int'(wd_done_idx)]]--;
       entry_part.delete(int'(wd_done_idx));
+      if (entry_host[int'(wd_done_idx)]) host_used--;
+      entry_host.delete(int'(wd_done_idx));
     end
 
     // B at the buffer
@@ -602,15 +640,23 @@ module tb_wbb;
         exp_avail[p] = (p < NUM_PARTS) && (data_all < WBB_ENTRIES) && (slot_all < WBB_IFT_ENTRIES)
             && (data_occ[p] < quota_of(p)) && (slot_occ[p] < 2 * quota_of(p));
       end
+      exp_host_avail = exp_avail[0] && (host_used < WBB_HOST_SLOTS);
     end
   endtask
 
   task automatic drive_buffer();
-    // Allocation wish for next cycle, on a fresh partition every cycle
-    if (wb_issued < wb_total && chance(wb_pct)) begin
+    // Allocation wish for next cycle, on a fresh partition every cycle. A host half is
+    // offered again until it is taken, as the write-back channel does, and must not wait
+    // for long.
+    if (wa_want && wa_direct && !wa_valid) begin
+      host_wait++;
+      if (host_wait > 5000) fail("host half not taken within 5,000 cycles");
+    end else if (wb_issued < wb_total && chance(wb_pct)) begin
       logic [3:0] sectors;
       logic [127:0] strb;
       int part = $urandom_range(active_parts - 1);
+      bit direct = chance(host_pct);
+      host_wait = 0;
       do sectors = 4'($urandom); while (sectors == 4'd0);
       if (split_beats && part % 2 == 0) begin
         sectors = chance(50) ? {2'b00, sectors[1:0] | 2'b01} : {sectors[3:2] | 2'b01, 2'b00};
@@ -624,12 +670,24 @@ module tb_wbb;
         if (sectors[s] && m == '0) m = 32'h1;
         strb[s*32+:32] = m;
       end
+
+      // A host half of partition 0 writes all 64 bytes of its half
+      if (direct) begin
+        bit half = 1'($urandom);
+        part = 0;
+        sectors = half ? 4'b1100 : 4'b0011;
+        strb = half ? {{64{1'b1}}, 64'd0} : {64'd0, {64{1'b1}}};
+        wa_data <= {rand256(), rand256()};
+        for (int w = 0; w < 8; w++) wa_poison[w] <= chance(poison_pct);
+      end
+      wa_direct <= direct;
       wa_want <= 1'b1;
       wa_part <= PART_W'(part);
       wa_line <= LINE_W'(WRITE_BASE + $urandom_range(line_pool - 1));
       wa_sectors <= sectors;
       wa_strb <= strb;
     end else begin
+      host_wait = 0;
       wa_want <= 1'b0;
     end
 
@@ -951,6 +1009,8 @@ module tb_wbb;
     b_err_pct = 0;
     r_err_pct = 0;
     poison_pct = 0;
+    host_pct = 0;
+    host_quota = 0;
     quota_churn = 0;
     share_cycles = 0;
     split_beats = 0;
@@ -1060,6 +1120,35 @@ module tb_wbb;
         split_beats = 1;
         share_cycles = 40_000;
       end
+      "wb_host": begin
+        // Host halves of partition 0 among victims of every partition, on few lines so
+        // that they meet victims of the same line, with poison and slow B responses
+        wb_total = 3000;
+        wb_pct = 60;
+        host_pct = 40;
+        line_pool = 8;
+        b_lat_min = 1;
+        b_lat_max = 200;
+        awready_pct = 60;
+        wready_pct = 60;
+        poison_pct = 20;
+        rd_total = 1000;
+      end
+      "wb_host_tight": begin
+        // Partition 0 keeps one entry, as the register rule allows, and the other
+        // partitions keep the buffer busy
+        wb_total = 3000;
+        wb_pct = 90;
+        host_pct = 30;
+        host_quota = 1;
+        line_pool = 16;
+        b_lat_min = 20;
+        b_lat_max = 250;
+        awready_pct = 40;
+        wready_pct = 50;
+        poison_pct = 10;
+        rd_total = 500;
+      end
       "reset_mid": begin
         wb_total = 1500;
         wb_pct = 60;
@@ -1110,6 +1199,7 @@ module tb_wbb;
     wb_issued = 0;
     wb_written = 0;
     wb_answered = 0;
+    host_halves = 0;
     rd_issued = 0;
     rd_answered = 0;
     ar_total = 0;
@@ -1134,6 +1224,7 @@ module tb_wbb;
       quota_start[2*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES / 8);
       quota_start[3*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES / 8);
     end
+    if (host_quota > 0) quota_start[0*QUOTA_W+:QUOTA_W] = QUOTA_W'(host_quota);
     if (rd_total == 0) rd_total = 1;
     first_access_pending = 0;
     apply_reset();
@@ -1193,6 +1284,10 @@ module tb_wbb;
       fail($sformatf("%0d writes seen for %0d write-backs", wb_written, wb_issued));
     if (w_beats != st_wbeats) fail("st_wbeat pulses do not match W beats");
     foreach (wb_by_line[line]) if (wb_by_line[line].size() != 0) fail("write-back never written");
+    if (host_pct > 0) begin
+      $display("host halves written to memory: %0d", host_halves);
+      if (host_halves < wb_total * host_pct / 200) fail("too few host halves were taken");
+    end
     if (inflight_cycles > 0) begin
       real avg;
       avg = real'(inflight_sum) / real'(inflight_samples);
