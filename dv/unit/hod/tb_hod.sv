@@ -71,7 +71,7 @@ module tb_hod;
   logic ev_wb_done_valid;
   logic [LINE_W-1:0] ev_wb_done_line;
   logic [MAX_PARTS-1:0] ms_part_avail;
-  logic [MAX_PARTS-1:0] wb_part_avail;
+  logic wb_host_avail;
   logic dir_lk_valid;
   logic [LINE_W-1:0] dir_lk_line;
   wire [DIR_WAYS*DE_W-1:0] dir_entries;
@@ -169,7 +169,7 @@ module tb_hod;
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .ms_part_avail(ms_part_avail),
-      .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .dir_lk_valid(dir_lk_valid),
       .dir_lk_line(dir_lk_line),
       .dir_entries(dir_entries),
@@ -576,7 +576,7 @@ module tb_hod;
       cmt_valid = 1'b0;
       ev_wb_done_valid = 1'b0;
       ev_ms_free_valid = 1'b0;
-      wb_part_avail = 8'hff;
+      wb_host_avail = 1'b1;
       if (waiting) begin
         if (aux_valid) fail("completion offered again before its event");
         if (wait_cycles == 0) begin
@@ -590,7 +590,7 @@ module tb_hod;
           end
         end else begin
           wait_cycles--;
-          if (wait_reason == WAIT_WBB_RES) wb_part_avail = 8'h00;
+          if (wait_reason == WAIT_WBB_RES) wb_host_avail = 1'b0;
           // An unrelated event must not end the wait
           if (wait_reason == WAIT_WB && $urandom_range(0, 1)) begin
             ev_wb_done_valid = 1'b1;
@@ -642,7 +642,7 @@ module tb_hod;
                                $urandom_range(0, 1) ? WAIT_WB : WAIT_WBB_RES);
           wait_reason = cmt_reason;
           waiting = (cmt_reason != WAIT_NONE);
-          if (cmt_reason == WAIT_WBB_RES) wb_part_avail = 8'h00;
+          if (cmt_reason == WAIT_WBB_RES) wb_host_avail = 1'b0;
           wait_cycles = $urandom_range(1, 6);
         end
         checks++;
@@ -944,7 +944,7 @@ module tb_hod;
     ev_wb_done_valid = 1'b0;
     ev_wb_done_line = '0;
     ms_part_avail = 8'hff;
-    wb_part_avail = 8'hff;
+    wb_host_avail = 1'b1;
     dir_lk_valid = 1'b0;
     dir_lk_line = '0;
     dw_valid = 1'b0;

@@ -364,14 +364,15 @@ task automatic test_random();
     if (kind < 50) void'(add_op(OPC_READ, mk_line(t, set), half, mask, part, $urandom_range(7), 0));
     else if (kind < 88)
       void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, $urandom_range(7), 0));
-    else if (kind < 95) void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, SRC_HIO, 0));
+    else if (kind < 92) void'(add_op(OPC_WRITE, mk_line(t, set), half, mask, part, SRC_HIO, 0));
+    else if (kind < 95) void'(add_cpl(mk_line(t, set), half, 8'($urandom)));
     else void'(add_op(OPC_ATOMIC, mk_line(t, set), half, 64'hf, part, SRC_CE, 0));
     if ($urandom_range(3) == 0) @(posedge clk);
   end
   wait_idle(20000);
   wait_units(5000);
   if (n_miss == 0 || n_hit == 0 || n_wait_wb == 0 || n_wait_mshr == 0 || n_atomic == 0 ||
-      n_afetch == 0)
+      n_afetch == 0 || n_direct == 0)
     fail("random run missed a basic case");
 endtask
 
@@ -556,6 +557,67 @@ task automatic test_way_retry();
   wait_units(3000);
 endtask
 
+// Host write-back halves: an absent line goes to memory with its data and poison, also
+// when MSHRs hold every way of partition 0 in the set, and a present line is written in
+// place. Later reads of the line wait for the B before they fetch.
+task automatic test_host_direct();
+  int c[8];
+  int r[4];
+  ms_lat_min = 400;
+  ms_lat_max = 400;
+  wb_lat_min = 60;
+  wb_lat_max = 60;
+  way_mask[0] = 16'h0003;
+
+  // MSHRs hold both own ways of set 60 for a long time
+  r[0] = add_op(OPC_READ, mk_line(10, 60), 1'b0, 64'hff, 0, 0, 0);
+  r[1] = add_op(OPC_READ, mk_line(11, 60), 1'b0, 64'hff, 0, 1, 0);
+  repeat (20) @(posedge clk);
+  r[2] = add_op(OPC_READ, mk_line(12, 60), 1'b0, 64'hff, 0, 2, 0);
+  repeat (20) @(posedge clk);
+  if (ops[r[2]].st != ST_PARKED || ops[r[2]].reason != WAIT_WAY)
+    fail("read did not park with every own way held");
+
+  // A DirtyEvict of another line of the set does not wait for a way
+  c[0] = add_cpl(mk_line(13, 60), 1'b0, 8'h21);
+  c[1] = add_cpl(mk_line(13, 60), 1'b1, 8'h80);
+  repeat (30) @(posedge clk);
+  expect_outcome(c[0], CS_WRITE);
+  expect_outcome(c[1], CS_WRITE);
+  if (ops[r[2]].st != ST_PARKED) fail("test setup: the ways were freed before the host halves");
+
+  // A read of that line waits for the write-back and then fetches
+  r[3] = add_op(OPC_READ, mk_line(13, 60), 1'b1, 64'hff, 1, 3, 0);
+  repeat (20) @(posedge clk);
+  if (ops[r[3]].st != ST_PARKED || ops[r[3]].reason != WAIT_WB)
+    fail("read of a line written to memory did not wait for its B");
+  wait_idle(3000);
+  expect_outcome(r[2], CS_MISS);
+  expect_outcome(r[3], CS_MISS);
+  wait_units(3000);
+
+  // A present line is written in place
+  r[0] = add_op(OPC_WRITE, mk_line(20, 61), 1'b0, 64'h0f, 0, 0, 0);
+  wait_idle(500);
+  c[2] = add_cpl(mk_line(20, 61), 1'b0, 8'h00);
+  c[3] = add_cpl(mk_line(20, 61), 1'b1, 8'h03);
+  wait_idle(500);
+  expect_outcome(c[2], CS_WRITE);
+  expect_outcome(c[3], CS_WRITE);
+  if (n_direct != 2) fail("a host half of a present line went to memory");
+
+  // Two host slots: a third half waits for room and then goes
+  wb_lat_min = 300;
+  wb_lat_max = 300;
+  for (int i = 0; i < 3; i++) c[4+i] = add_cpl(mk_line(30 + i, 62), 1'b0, 8'(i));
+  repeat (40) @(posedge clk);
+  if (ops[c[6]].st != ST_PARKED || ops[c[6]].reason != WAIT_WBB_RES)
+    fail("third host half did not wait for a host slot");
+  wait_idle(3000);
+  for (int i = 0; i < 3; i++) expect_outcome(c[4+i], CS_WRITE);
+  wait_units(3000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -577,6 +639,7 @@ task automatic run_test(string name);
     "way_retry": test_way_retry();
     "reset": test_reset();
     "way_wait": test_way_wait();
+    "host_direct": test_host_direct();
     default: fail({"unknown test ", name});
   endcase
 endtask

@@ -32,6 +32,7 @@ module tb_tag_pipe;
   localparam int E_REPAIR = 7;
   localparam int E_ATOMIC = 8;
   localparam int E_AFETCH = 9;
+  localparam int E_DIRECT = 10;
 
   // Sector states of the reference model
   localparam int SI = 0;
@@ -106,12 +107,16 @@ module tb_tag_pipe;
   logic wb_free_valid;
   logic [WBB_W-1:0] wb_free_idx;
   logic [MAX_PARTS-1:0] wb_part_avail;
+  logic wb_host_avail;
   logic wa_valid;
   logic [WBB_W-1:0] wa_idx;
   logic [LINE_W-1:0] wa_line;
   logic [PART_W-1:0] wa_part;
   logic [3:0] wa_sectors;
   logic [127:0] wa_strb;
+  logic wa_direct;
+  logic [HALF_W-1:0] wa_data;
+  logic [POISON_W-1:0] wa_poison;
   logic [NUM_BANKS-1:0] da_bank_ready;
   logic dop_valid;
   logic [DOP_W-1:0] dop_kind;
@@ -247,12 +252,16 @@ module tb_tag_pipe;
       .wb_free_valid(wb_free_valid),
       .wb_free_idx(wb_free_idx),
       .wb_part_avail(wb_part_avail),
+      .wb_host_avail(wb_host_avail),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
       .wa_part(wa_part),
       .wa_sectors(wa_sectors),
       .wa_strb(wa_strb),
+      .wa_direct(wa_direct),
+      .wa_data(wa_data),
+      .wa_poison(wa_poison),
       .da_bank_ready(da_bank_ready),
       .dop_valid(dop_valid),
       .dop_kind(dop_kind),
@@ -316,6 +325,7 @@ module tb_tag_pipe;
     logic [HSEQ_W-1:0] hseq;
     logic [AOP_W-1:0] aop;
     logic [ATYPE_W-1:0] atype;
+    logic [POISON_W-1:0] poison;
     int st;
     int reason;
     int wmshr;
@@ -341,6 +351,7 @@ module tb_tag_pipe;
   // Statistics of the run
   int n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr, n_err_ev;
   int n_wait_way;
+  int n_direct;
   int set_free_cyc[int];
   int n_atomic, n_afetch;
   int n_ferr_commit;
@@ -365,7 +376,8 @@ module tb_tag_pipe;
     o.half = half;
     o.mask = mask;
     o.part = PART_W'(part % NUM_PARTS);
-    o.src = (src == SRC_CE || src == SRC_HIO || src == SRC_REPAIR) ? src[SRC_W-1:0] : SRC_W'(src % NUM_PORTS);
+    o.src = (src == SRC_CE || src == SRC_HIO || src == SRC_REPAIR || src == SRC_HCPL) ? src[SRC_W-1:0] :
+        SRC_W'(src % NUM_PORTS);
     o.rid = id[RID_W-1:0];
     o.hwr = 1'b0;
     o.hseq = '0;
@@ -376,6 +388,7 @@ module tb_tag_pipe;
     end
     o.aop = AOP_W'($urandom_range(AOP_CAS));
     o.atype = ATYPE_I32;
+    o.poison = '0;
     o.st = ST_READY;
     o.reason = 0;
     o.wmshr = 0;
@@ -399,6 +412,16 @@ module tb_tag_pipe;
     ops[id].cls = CLS_AUX;
     ops[id].rid = entry[RID_W-1:0];
     ops[id].mshr_entry = entry;
+    return id;
+  endfunction
+
+  // One half of a DirtyEvict from the host's write-back channel
+  function automatic int add_cpl(logic [LINE_W-1:0] line, logic half, logic [POISON_W-1:0] poison);
+    int id;
+    id = add_op(OPC_COMPL, line, half, '1, 0, SRC_HCPL, 0);
+    ops[id].cls = CLS_AUX;
+    ops[id].aop = AOP_W'(HWB_DIRTY_EVICT);
+    ops[id].poison = poison;
     return id;
   endfunction
 
@@ -450,6 +473,7 @@ module tb_tag_pipe;
     v[OP_HSEQ_LO+:HSEQ_W] = ops[id].hseq;
     v[OP_AOP_LO+:AOP_W] = ops[id].aop;
     v[OP_ATYPE_LO+:ATYPE_W] = ops[id].atype;
+    if (ops[id].opc == OPC_COMPL) v[OP_HPOISON_LO+:POISON_W] = ops[id].poison;
     for (int b = 0; b < 64; b++) v[OP_DATA_LO+8*b+:8] = 8'(id + b);
     return v;
   endfunction
@@ -505,6 +529,7 @@ module tb_tag_pipe;
 
   // Write-back buffer model
   bit w_valid[WBB_ENTRIES];
+  bit w_host[WBB_ENTRIES];
   logic [LINE_W-1:0] w_line[WBB_ENTRIES];
   int w_part[WBB_ENTRIES];
   int w_b_at[WBB_ENTRIES];
@@ -523,6 +548,13 @@ module tb_tag_pipe;
 
   function automatic bit wb_avail(int p);
     return wb_first_free() >= 0 && w_count[p] < wb_quota[p];
+  endfunction
+
+  // A host half for memory also needs one of the buffer's host slots
+  function automatic bit wb_host_room();
+    int used = 0;
+    for (int e = 0; e < WBB_ENTRIES; e++) if (w_valid[e] && w_host[e]) used++;
+    return wb_avail(0) && used < WBB_HOST_SLOTS;
   endfunction
 
   // Reference tag state
@@ -693,6 +725,7 @@ module tb_tag_pipe;
     wb_free_valid = e >= 0;
     wb_free_idx = (e >= 0) ? e[WBB_W-1:0] : '0;
     for (int p = 0; p < MAX_PARTS; p++) wb_part_avail[p] = wb_avail(p);
+    wb_host_avail = wb_host_room();
     for (int b = 0; b < NUM_BANKS; b++) da_bank_ready[b] = ($urandom_range(99) < bank_ready_pct);
     for (int p = 0; p < MAX_PARTS; p++) cfg_way_mask[p*NUM_WAYS+:NUM_WAYS] = way_mask[p];
   endtask
@@ -794,11 +827,12 @@ module tb_tag_pipe;
       x.reason = WAIT_HSEQ;
       return x;
     end
-    if (ops[id].cls == CLS_AUX) begin
+    if (ops[id].cls == CLS_AUX && ops[id].opc == OPC_REPAIR) begin
       x.kind = E_REPAIR;
       return x;
     end
-    if (ops[id].opc != OPC_READ && ops[id].opc != OPC_WRITE && ops[id].opc != OPC_ATOMIC) begin
+    if (ops[id].opc != OPC_READ && ops[id].opc != OPC_WRITE && ops[id].opc != OPC_ATOMIC &&
+        ops[id].opc != OPC_COMPL) begin
       x.kind = E_ERROR;
       return x;
     end
@@ -852,7 +886,9 @@ module tb_tag_pipe;
         end
       end
     end else begin
+      // A write-back channel half of an absent line goes to memory, whatever the set holds
       if (me >= 0) x.reason = WAIT_MSHR;
+      else if (ops[id].opc == OPC_COMPL) x.kind = E_DIRECT;
       else if (wb_has(ops[id].line)) x.reason = WAIT_WB;
       else begin
         // Victim among the partition's ways, minus MSHR locks and older operations' ways
@@ -1008,6 +1044,9 @@ module tb_tag_pipe;
                  !(wb_free_valid && wb_part_avail[ops[id].part])) begin
       x.kind   = E_SB;
       x.reason = WAIT_WBB_RES;
+    end else if (x.kind == E_DIRECT && !(wb_free_valid && wb_host_avail)) begin
+      x.kind   = E_SB;
+      x.reason = WAIT_WBB_RES;
     end else if (x.kind != E_SB && (x.banks & ~da_bank_ready) != '0) begin
       x.kind   = E_SB;
       x.reason = WAIT_NONE;
@@ -1136,7 +1175,7 @@ module tb_tag_pipe;
       end
       x.kind = alloc_kind(ops[id].opc);
       apply_victim(set, way, id);
-    end else if (wa_valid || dop_vic_valid) begin
+    end else if ((wa_valid && x.kind != E_DIRECT) || dop_vic_valid) begin
       fail("write-back without an allocation");
     end
     rec.way = way;
@@ -1205,8 +1244,14 @@ module tb_tag_pipe;
         if (dop_vmask != vm || dop_mask != ops[id].mask)
           fail($sformatf("write vmask %h expected %h", dop_vmask, vm));
         if (dop_data != pack_op(id) [OP_DATA_LO+:OP_DATA_W]) fail("write data differs");
-        if (!cm_rsp_valid || cm_rsp_err || cm_rsp_src != ops[id].src || cm_rsp_rid != ops[id].rid)
+        if (ops[id].opc == OPC_COMPL) begin
+          if (cm_rsp_valid) fail("write-back channel half got a write acknowledgement");
+          if (dop_cmp[OP_HPOISON_LO-OP_CMP_LO+:POISON_W] != ops[id].poison)
+            fail("write-back channel half lost its poison bits");
+        end else if (!cm_rsp_valid || cm_rsp_err || cm_rsp_src != ops[id].src ||
+                     cm_rsp_rid != ops[id].rid) begin
           fail("write acknowledgement missing");
+        end
         if (ma_valid) fail("write started a fill");
         if (cmt_rel != 0) fail("write must keep its credit for the acknowledgement");
         for (int s = 0; s < 2; s++) begin
@@ -1247,6 +1292,21 @@ module tb_tag_pipe;
           fail("error commit wrote the tags or counted");
         if (ops[id].ferr != 0) n_ferr_commit++;
         ops[id].outcome = CS_ERROR;
+      end
+      E_DIRECT: begin
+        logic [3:0] hsec = h ? 4'b1100 : 4'b0011;
+        n_direct++;
+        if (!wa_valid || !wa_direct || wa_idx != wb_free_idx || wa_line != ops[id].line ||
+            wa_part != '0)
+          fail("host half of an absent line did not take a write-back entry for memory");
+        if (wa_sectors != hsec || wa_strb != (h ? {FULL_HALF, 64'd0} : {64'd0, FULL_HALF}))
+          fail("host half for memory has the wrong sectors or strobes");
+        if (wa_data != pack_op(id) [OP_DATA_LO+:OP_DATA_W] || wa_poison != ops[id].poison)
+          fail("host half for memory has the wrong data or poison");
+        if (dop_valid || dop_vic_valid || ma_valid || cm_rsp_valid || cmt_rel != 0)
+          fail("host half for memory made another request");
+        if (dut.tp_tag_we_s4 || dut.tp_mask_we_s4) fail("host half for memory wrote the tags");
+        ops[id].outcome = CS_WRITE;
       end
       E_REPAIR: begin
         if (x.present) begin
@@ -1374,6 +1434,7 @@ module tb_tag_pipe;
       if (w_valid[e]) fail("write-back entry reused");
       w_valid[e] = 1;
       w_line[e]  = wa_line;
+      w_host[e]  = wa_direct;
       w_part[e]  = int'(wa_part);
       w_b_at[e]  = cyc + $urandom_range(wb_lat_max, wb_lat_min);
       w_count[wa_part]++;
@@ -1404,7 +1465,8 @@ module tb_tag_pipe;
           WAIT_WB: if (ev_wb_done_valid && ev_wb_done_line == ops[id].line) ops[id].st = ST_READY;
           WAIT_HSEQ: if (ops[id].hseq == hseq_exp) ops[id].st = ST_READY;
           WAIT_MSHR_RES: if (ms_avail(ops[id].part)) ops[id].st = ST_READY;
-          WAIT_WBB_RES: if (wb_avail(ops[id].part)) ops[id].st = ST_READY;
+          WAIT_WBB_RES:
+          if (ops[id].opc == OPC_COMPL ? wb_host_room() : wb_avail(ops[id].part)) ops[id].st = ST_READY;
           WAIT_WAY:
           if (ev_ms_free_valid && ev_ms_free_set == ops[id].line[SET_W-1:0]) ops[id].st = ST_READY;
           default: fail("unknown wait reason");
@@ -1413,7 +1475,7 @@ module tb_tag_pipe;
     end
 
     // Repairs free their MSHR once committed
-    if (cmt_valid && cmt_done && pipe_id[4] >= 0 && ops[pipe_id[4]].cls == CLS_AUX) begin
+    if (cmt_valid && cmt_done && pipe_id[4] >= 0 && ops[pipe_id[4]].opc == OPC_REPAIR) begin
       e = ops[pipe_id[4]].mshr_entry;
       m_free_at[e] = cyc + 1;
     end
@@ -1654,9 +1716,9 @@ module tb_tag_pipe;
     run_test(test_name);
 
     $display(
-        "PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d atomics %0d atomic fetches %0d wait_none %0d wait_wb %0d wait_mshr %0d wait_way %0d exact_victims %0d tag_errors %0d",
+        "PASS %s: commits %0d send-backs %0d hits %0d misses %0d writes %0d atomics %0d atomic fetches %0d wait_none %0d wait_wb %0d wait_mshr %0d wait_way %0d exact_victims %0d tag_errors %0d host_to_memory %0d",
         test_name, n_commit, n_sb, n_hit, n_miss, n_write, n_atomic, n_afetch, n_none, n_wait_wb,
-        n_wait_mshr, n_wait_way, n_exact_victim, n_err_ev);
+        n_wait_mshr, n_wait_way, n_exact_victim, n_err_ev, n_direct);
     $finish;
   end
 
