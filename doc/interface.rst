@@ -401,8 +401,9 @@ commit.
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
 allocated in partition 0's ways under its MSHR and write-back quotas.
-Completions use partition 0's ways and write-back quota, and software can
-take neither away completely (see Partitions). At most 8 host
+Completions never allocate a way. A data half of a line that is absent takes
+partition 0's write-back quota (below), which software cannot take away
+completely (see Partitions). At most 8 host
 requests are in the ordering queue at a time. ``ho_req_ready`` is high when
 the slice can take a request in that cycle. Grant data are held in 4 line
 buffers, reserved when a request issues into the tag pipeline, so a request
@@ -420,14 +421,43 @@ the host except on its own line's recall or for a directory entry, below.
 Write-back channel messages are completions. They go into a buffer of 4
 messages that never waits for a request, and ``ho_wb_ready`` is high while it
 has room (one entry per message, both beats). They issue ahead of queue
-operations, one at a time and in channel order. A data message allocates the
-line if it is absent and may therefore wait for a victim way, a write-back
-entry of partition 0 or a write-back of the same line. Partition 0 always
-has a way and a write-back entry to wait for, so the buffer always drains,
-because none of these waits depends on the host or on the partition
-configuration. A way of partition 0 held by an MSHR is freed only once the
-MSHR's reads are answered, so a client port that holds its response channel
-can hold a data message back while that MSHR lasts.
+operations, one at a time and in channel order.
+
+Each half of a DirtyEvict or RecallAckData goes where its line is at the
+half's own WRITE record:
+
+* If the line is in the cache, the half is written into it like a full-half
+  GPU write, and the line becomes dirty there.
+* If the line is absent, the half is written to memory and nothing is
+  allocated. It becomes one write of that half on the memory port (one beat,
+  WSTRB all ones over the half's 64 bytes, WUSER the half's ``ho_wb_poison``
+  bits), through the write-back buffer like an eviction. It takes a
+  write-back entry of partition 0's quota and one of two host slots of the
+  buffer, and waits for them while none is free.
+
+The two halves of one message can take different paths. For example, half 0
+is written into the cached line, an eviction then removes that line, and
+half 1 goes to memory. A half written to memory is visible from its WRITE
+record like any other write. Every operation that commits after that record
+and needs the line from memory (a read, atomic or host request that misses,
+or a write that allocates) waits until the write has its B response, and may
+be sent back with reason WAIT_WB (3) meanwhile, so its fetch returns the
+host's data or a later write's. Writes of one line reach the memory port in
+the order of their records, and each waits for the B of the one before
+(Memory port). EvictAck is sent after the last record and does not wait for
+that B, and the directory, the recall record and the recall answer change at
+the records exactly as for a half written into the cache. The write-back
+buffer of a maintenance command's Done rule includes these writes.
+
+A data half waits only for a fill in flight to its own half of a cached line,
+for a write-back entry and host slot when its line is absent, and for an MSHR
+of an absent line that lost its tag to a parity error. The entry and slot
+free once the memory port has taken the write's W data, which depends on no
+client port and not on the host. Partition 0's other evictions compete for
+the same quota, and a half that finds the entry taken waits for the next
+one. The fill waits depend on an MSHR, which is freed only once its reads are
+answered, so a client port that holds its response channel can hold a data
+half back in those two cases.
 
 Poisoned words
 ~~~~~~~~~~~~~~
@@ -442,9 +472,12 @@ an uncorrectable word of the cache: a GPU read of it answers POISON on a
 client port and SLVERR on an AXI port, a write-back of the line to memory
 sets its WUSER bit, and a later grant sets its ``ho_gnt_poison`` bit. Each of
 these reads logs an uncorrectable DATA event, as for any uncorrectable word.
-The write-back itself logs nothing. A GPU write of all eight bytes of the word
-stores good data again, and a partial write leaves the word poisoned. The
-commit stream does not show poison. Its WRITE records carry the bytes as they
+A half of an absent line goes to memory instead, with the WUSER bit of each
+poisoned word set and that word's data undefined. The memory returns the bit
+on RUSER, so a later fetch brings the word in as poison and the reads above
+see the same outcomes. The write-back itself logs nothing. A GPU write of all
+eight bytes of the word stores good data again, and a partial write leaves
+the word poisoned. The commit stream does not show poison. Its WRITE records carry the bytes as they
 were sent, so a reference model takes the poison from the message, whose
 records follow in channel order.
 
@@ -559,6 +592,19 @@ it with no entry. A recall of the forgotten line that was outstanding is still
 in the record, so operations on that line wait for its answer. Software must
 treat the lines of a directory set with an uncorrectable DIR error as no
 longer coherent with the host.
+
+The error of a bad entry is logged once, when the entry is dropped. An
+operation that meets a bad entry and would have to send a new recall while
+there is no room for one (the last row of the table) is sent back with reason
+WAIT_RCL_FULL and leaves the entry as it is, without a log, so ERR_UNCORR
+counts the error once however often such operations retry.
+
+Write-back channel messages neither drop nor log a bad entry. A bad entry
+never matches a message's line, so a message whose own entry went bad commits
+as usual and changes no directory entry, and the bad entry stays until a
+chunk or host request of the set meets it. An evict or a recall answer then
+has nothing left to clear, and a GrantAck of a lost entry leaves the host
+holding the line untracked, as in the cases above.
 
 Recall waits and queue quotas
 -----------------------------

@@ -374,7 +374,10 @@ status inputs of that cycle, at most one of each of these:
   later write of sector 1 must park until the MSHR finishes, or the read would
   return the younger data.
 * ``wa_*``: allocate a write-back entry (``wb_free_idx`` of the same cycle) for
-  a dirty victim, with its dirty sectors and byte strobes.
+  a dirty victim, with its dirty sectors and byte strobes, or for a
+  write-back channel half of an absent line (``wa_direct``), with the half's
+  two sectors, all 64 strobes of the half, and its data and poison bits on
+  ``wa_data`` and ``wa_poison``. The second kind has no victim read.
 * ``dop_*``: the data-array operation, issued only when every bank it uses,
   victim reads included, has ``da_bank_ready`` in that cycle. Otherwise the
   operation is sent back with ``WAIT_NONE``.
@@ -608,7 +611,14 @@ The write-back buffer receives victim data, offers complete entries on
 ``wr_*`` (never a line whose earlier write still waits for its B), gives W
 data on request (``wd_rd_*``, data the next cycle), frees an entry's data when
 the scheduler reports ``wd_done``, and keeps the line in its in-flight table
-until ``b_*``, when it pulses ``ev_wb_done``.
+until ``b_*``, when it pulses ``ev_wb_done``. A host half (``wa_direct``)
+arrives with its data, so its entry is complete at once. Its 512 data bits
+and 8 poison bits go into one of ``WBB_HOST_SLOTS`` (2) host slots beside the
+sector RAMs, because the sector RAMs' write ports belong to the victim data,
+which cannot be held back. The W read of such an entry takes the beat from
+its slot, and the slot frees with the entry's ``wd_done``.
+``wb_host_avail`` is high when partition 0 has room (as ``wb_part_avail[0]``)
+and a host slot is free, counting the allocation of the cycle.
 
 The memory scheduler keeps per-partition read and write queues, shares the
 AXI port with ``dsy_wfq`` under the memory weights at one unit per 64-byte
@@ -705,15 +715,24 @@ it takes the operation. One operation is in flight at a time. Its fields are
 ``OP_AOP[2:0]`` (the message code), ``OP_CMP[7:0]`` (the host tag),
 ``OP_HALF`` and, for a data message, ``OP_MASK`` all ones, the half in
 ``OP_DATA`` and the half's ``ho_wb_poison`` bits in ``OP_CMP[15:8]``
-(zero for other messages). When the commit stage sends it back, ``dsy_hod`` waits for the
-named event itself (``ev_wb_done`` of the line, ``ev_ms_free`` of the MSHR,
-or ``wb_part_avail[0]``) before offering it again.
+(zero for other messages). When the commit stage sends it back, ``dsy_hod``
+waits for the named event itself (``ev_wb_done`` of the line, ``ev_ms_free``
+of the MSHR, or ``wb_host_avail``) before offering it again.
 
-These waits end without the host only because partition 0 always has a way
-and a write-back entry, which the registers enforce. Writing host data to
-memory past the cache would have needed a write-back entry outside every quota
-and a data path from the commit stage into the write-back buffer, so we
-refuse the configuration instead.
+A data half whose line is present is written into the array like a write. A
+half whose line is absent never allocates: the commit stage drops the victim
+planned for it (no tag, PLRU or replacement forwarding) and hands the half to
+the write-back buffer with ``wa_direct``, under partition 0's quota. We send
+it there, and not into a way, because a way of partition 0 can be held by an
+MSHR for as long as a client holds its response channel, and the write-back
+channel buffer and every recall answer behind it would wait for that client.
+The buffer chains the write behind any earlier write of the line, so the half
+needs no WAIT_WB either. Later operations of the line find it in the
+buffer's lookup (``lk_wb_hit``) and wait for its B before they fetch, as for
+an eviction, and per-line order keeps them out of the pipeline until the half
+has committed. Two cases still wait on an MSHR: a half of a present line whose
+sectors have a fill pending, and a half of an absent line that an MSHR holds
+after a tag parity error.
 
 The slice's ``init_done`` is the tag pipeline's walk and the directory walk
 together (2,048 cycles, one set of every way per cycle).

@@ -133,17 +133,15 @@ partition holds stops its new allocations until the count falls below the new
 quota. Nothing that is already held is taken away.
 
 Partition 0 must always keep at least one way and one write-back entry,
-because the host's write-back data (DirtyEvict and RecallAckData) and its
-requests allocate in partition 0. A write of zero to partition 0's
-``WAY_MASK``, or a ``PART_QUOTA`` write of partition 0 with ``WBB`` at zero,
-gets PSLVERR and changes nothing, so no way-mask walk starts and the other
-quota fields keep their values too. The other partitions take zero in every
-field. We chose this rule over a path that writes host data to memory without
-allocating, because it closes the same case with a few gates in the register
-block and no second write path to memory. With a way and an entry the host's
-write-back data wait only for the write-back buffer, which drains to memory
-without help from the host, and for the fills and commits that free partition
-0's ways. For example, to give every way to partitions 1 to 7, software keeps
+because the host's requests allocate in partition 0's ways and the host's
+write-back data (DirtyEvict and RecallAckData) of lines that are not cached
+go to memory under partition 0's write-back quota. A write of zero to
+partition 0's ``WAY_MASK``, or a ``PART_QUOTA`` write of partition 0 with
+``WBB`` at zero, gets PSLVERR and changes nothing, so no way-mask walk starts
+and the other quota fields keep their values too. The other partitions take
+zero in every field. With an entry the host's write-back data wait only for
+the write-back buffer, which drains to memory without help from the host or
+a client. For example, to give every way to partitions 1 to 7, software keeps
 one way for partition 0 (``PART_WAYS`` of 0x0001) and gives the other fifteen
 away. Host requests also need MSHR and ordering-queue quota in partition 0,
 and a zero quota there stops only the host's own requests.

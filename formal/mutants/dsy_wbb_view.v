@@ -12,6 +12,9 @@ module dsy_wbb_view (
     wa_part,
     wa_sectors,
     wa_strb,
+    wa_direct,
+    wa_data,
+    wa_poison,
     vd_valid,
     vd_idx,
     vd_sector,
@@ -30,6 +33,7 @@ module dsy_wbb_view (
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
+    wb_host_avail,
     wr_valid,
     wr_idx,
     wr_id,
@@ -67,6 +71,9 @@ module dsy_wbb_view (
   input [PART_W-1:0] wa_part;
   input [4-1:0] wa_sectors;
   input [128-1:0] wa_strb;
+  input wa_direct;
+  input [HALF_W-1:0] wa_data;
+  input [POISON_W-1:0] wa_poison;
   input vd_valid;
   input [WBB_W-1:0] vd_idx;
   input [2-1:0] vd_sector;
@@ -85,6 +92,7 @@ module dsy_wbb_view (
   output wb_free_valid;
   output [WBB_W-1:0] wb_free_idx;
   output [MAX_PARTS-1:0] wb_part_avail;
+  output wb_host_avail;
   output wr_valid;
   output [WBB_W-1:0] wr_idx;
   output [MEM_ID_W-1:0] wr_id;
