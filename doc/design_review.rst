@@ -531,7 +531,12 @@ and R3-3 are in the design. The tests in the last column are described in the te
        write of host data to memory past the cache), which needed a second
        data path into the write-back buffer for the same case. The
        specification states that host requests need ways and quotas in
-       partition 0.
+       partition 0. Later the bypass was added after all, for another
+       reason: a way of partition 0 can be held by an MSHR for as long as a
+       client holds its response channel. Write-back channel data of an
+       absent line now go to memory through the write-back buffer under
+       partition 0's quota and two host slots, and the register rule still
+       keeps the way for host requests and the entry for that path.
      - regs/part0_floor and the register checker's assertion that partition
        0 keeps a way and a write-back entry. top/r3_5_host_part0_empty: both
        zero writes must get PSLVERR and leave the register as it was. Then,
@@ -545,10 +550,17 @@ Three lesser points were found on the way and are not counted above:
 * An operation that meets a bad directory entry and is then sent back
   WAIT_RCL_FULL is covered by two rules that disagree (the entry is dropped
   and logged at the first meeting, and WAIT_RCL_FULL changes no directory
-  state), so ERR_UNCORR may count the error once or at every retry.
+  state), so ERR_UNCORR may count the error once or at every retry. Decided:
+  such an operation leaves the entry and logs nothing, so the error is
+  counted once, when the entry is dropped. The RTL already did so, and the
+  interface specification (Directory and recalls) now says it.
 * Whether a write-back channel message drops and logs a bad directory entry
   of its set is not stated, because the parity rule names only chunks and
-  host requests.
+  host requests. Decided: it neither drops nor logs it, as the RTL does, and
+  the interface specification (Directory and recalls) now says so. A
+  message could only take the drop-and-retry row of the parity table,
+  because it cannot wait for a recall that may be its own answer, so the
+  entry is left for the next chunk or host request of the set.
 * A scrub logs at the line of the read that queued it, but its row can pass
   to another line first (an eviction, then a fill with a poisoned word), and
   the scrub then logs an uncorrectable DATA event at the old line's address
