@@ -108,6 +108,12 @@ Features
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
        top/host_random, ``hod/*``, ``tag_host/*``
      - ``c_wait_recall``, ``c_recall_to_shared``
+   * - Write-back channel data of absent lines written to memory through the
+       write-back buffer, ahead of later fetches of the line
+     - tag_pipe/host_direct (MSHRs hold every way of partition 0 in the set),
+       tag_pipe/random, wbb/wb_host, wbb/wb_host_tight (partition 0 at one
+       write-back entry)
+     - none, every half is checked at the memory port by the tests
    * - Maintenance over lines the host holds
      - top/host_maint_held, top/host_maint_random
      - none, the tests check every record of the held lines
