@@ -113,7 +113,7 @@ Features
      - tag_pipe/host_direct (MSHRs hold every way of partition 0 in the set),
        tag_pipe/random, wbb/wb_host, wbb/wb_host_tight (partition 0 at one
        write-back entry)
-     - none, every half is checked at the memory port by the tests
+     - none, every half is checked by the tests
    * - Maintenance over lines the host holds
      - top/host_maint_held, top/host_maint_random
      - none, the tests check every record of the held lines
