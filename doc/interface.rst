@@ -1029,7 +1029,8 @@ HSEQ (4)       a host I/O write is not the next in sequence     after the write 
 MSHR_RES (5)   its partition has no MSHR under its quota        once the partition has one, oldest first
                                                                 among those that can issue
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
-               its quota                                        among those that can issue
+               its quota, or a write-back channel half of an    among those that can issue (a write-back
+               absent line finds no host slot free              channel half once both are free)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask is written
 RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its

@@ -22,8 +22,8 @@ opt_clean
 
 # The view's own register and the raw beat stay in the partition of wd_half_q
 [match dsy_wbb_view]
-gold-nomatch *wd_half_q,view_beat_q,*_raw,u_wbb.wd_data,u_wbb.wd_strb,u_wbb.wd_poison,*beat_low,*beat_high,*beat_strb,*beat_word_strobed
-gate-nomatch *wd_half_q,view_beat_q,*_raw,u_wbb.wd_data,u_wbb.wd_strb,u_wbb.wd_poison,*beat_low,*beat_high,*beat_strb,*beat_word_strobed
+gold-nomatch *wd_half_q,view_beat_q,*_raw,u_wbb.wd_data,u_wbb.wd_strb,u_wbb.wd_poison,*beat_low,*beat_high,*beat_strb,*beat_word_strobed,*beat_poison
+gate-nomatch *wd_half_q,view_beat_q,*_raw,u_wbb.wd_data,u_wbb.wd_strb,u_wbb.wd_poison,*beat_low,*beat_high,*beat_strb,*beat_word_strobed,*beat_poison
 
 [strategy induction]
 use sat
