@@ -172,6 +172,13 @@ module dsy_tag_pipe_sva #(
       wb_host_avail && !dop_valid)
   else $error("host half for memory outside a completion commit");
 
+  // Write-back channel messages never wait for a way or for a write-back of their line
+  a_cpl_no_way :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_valid && !cmt_done && cmt_cls == 2'd1 && cs_opc == 4'd5 |->
+      cmt_reason != 4'd7 && cmt_reason != 4'd3)
+  else $error("write-back channel message sent back to wait for a way or a write-back");
+
   a_vic_with_dop :
   assert property (@(posedge clk) disable iff (!rst_n) dop_vic_valid |-> dop_valid)
   else $error("victim reads without a data-array operation");
