@@ -72,7 +72,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
-- The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. The three lesser points of that review are not fixed.
+- The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. Of the three lesser points of that review, the two on bad directory entries are decided in the specification as the RTL already behaved (an entry met under WAIT_RCL_FULL is logged once, when it is dropped, and write-back channel messages neither drop nor log a bad entry), and no test checks either at the top level. The third, the scrub's logged line, is the scrub item below.
 - top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
@@ -84,7 +84,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
 - `top/prog_maint_hot_set@202` fails its own reach check on the RTL with held sets: the hot set's step was never sent back NONE, so the set was never held (cycle 13,189 of seed 202). The test does not yet write the hot set in every cycle, so the held-set bound is not checked at the top level. The unit bench maint checks it (maint/hot_set).
-- A host DirtyEvict or RecallAckData whose line is absent waits for a way of partition 0 in its set. If MSHRs hold every such way, it waits until they are freed, and an MSHR is freed only once its reads are answered, so a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition. The fewer ways partition 0 keeps, the more likely this is. No test drives it.
+- A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
+- Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). No top-level test holds a client's response channel while the host writes back an absent line, which is the case the change removes. The change to the architecture has not been reviewed by a reviewer from the documents alone, and the two host slots, the W-data select and the commit stage's new outcome have not been synthesized or timed.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. That path has not been timed. If it misses 333 MHz, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
