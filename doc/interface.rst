@@ -660,8 +660,8 @@ charged to the write-back quota of the partition that allocated the line, and
 the memory port schedules it as that partition's write. When that partition's
 write-back quota is zero, the write-back is charged to partition 0 instead and
 scheduled as partition 0's. Partition 0 always has a write-back entry to wait
-for, so every command and every way-mask walk finishes whatever the other
-quotas are. For example, software sets partition 3's write-back quota to zero
+for, so no command or way-mask walk waits for a quota that is zero. For
+example, software sets partition 3's write-back quota to zero
 and then removes its ways. The way-mask walk writes partition 3's dirty lines
 back under partition 0's quota, while partition 3's own dirty victims wait
 until its quota is raised again.
