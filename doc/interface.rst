@@ -487,8 +487,9 @@ commit.
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
 allocated in partition 0's ways under its MSHR and write-back quotas.
-Completions use partition 0's ways and write-back quota, and software can
-take neither away completely (see Partitions). At most 8 host
+Completions never allocate a way. A data half of a line that is absent takes
+partition 0's write-back quota (below), which software cannot take away
+completely (see Partitions). At most 8 host
 requests are in the ordering queue at a time. ``ho_req_ready`` is high when
 the slice can take a request in that cycle. Grant data are held in 4 line
 buffers, reserved when a request issues into the tag pipeline, so a request
@@ -506,14 +507,43 @@ the host except on its own line's recall or for a directory entry, below.
 Write-back channel messages are completions. They go into a buffer of 4
 messages that never waits for a request, and ``ho_wb_ready`` is high while it
 has room (one entry per message, both beats). They issue ahead of queue
-operations, one at a time and in channel order. A data message allocates the
-line if it is absent and may therefore wait for a victim way, a write-back
-entry of partition 0 or a write-back of the same line. Partition 0 always
-has a way and a write-back entry to wait for, so the buffer always drains,
-because none of these waits depends on the host or on the partition
-configuration. A way of partition 0 held by an MSHR is freed only once the
-MSHR's reads are answered, so a client port that holds its response channel
-can hold a data message back while that MSHR lasts.
+operations, one at a time and in channel order.
+
+Each half of a DirtyEvict or RecallAckData goes where its line is at the
+half's own WRITE record:
+
+* If the line is in the cache, the half is written into it like a full-half
+  GPU write, and the line becomes dirty there.
+* If the line is absent, the half is written to memory and nothing is
+  allocated. It becomes one write of that half on the memory port (one beat,
+  WSTRB all ones over the half's 64 bytes, WUSER the half's ``ho_wb_poison``
+  bits), through the write-back buffer like an eviction. It takes a
+  write-back entry of partition 0's quota and one of two host slots of the
+  buffer, and waits for them while none is free.
+
+The two halves of one message can take different paths. For example, half 0
+is written into the cached line, an eviction then removes that line, and
+half 1 goes to memory. A half written to memory is visible from its WRITE
+record like any other write. Every operation that commits after that record
+and needs the line from memory (a read, atomic or host request that misses,
+or a write that allocates) waits until the write has its B response, and may
+be sent back with reason WAIT_WB (3) meanwhile, so its fetch returns the
+host's data or a later write's. Writes of one line reach the memory port in
+the order of their records, and each waits for the B of the one before
+(Memory port). EvictAck is sent after the last record and does not wait for
+that B, and the directory, the recall record and the recall answer change at
+the records exactly as for a half written into the cache. The write-back
+buffer of a maintenance command's Done rule includes these writes.
+
+A data half waits only for a fill in flight to its own half of a cached line,
+for a write-back entry and host slot when its line is absent, and for an MSHR
+of an absent line that lost its tag to a parity error. The entry and slot
+free once the memory port has taken the write's W data, which depends on no
+client port and not on the host. Partition 0's other evictions compete for
+the same quota, and a half that finds the entry taken waits for the next
+one. The fill waits depend on an MSHR, which is freed only once its reads are
+answered, so a client port that holds its response channel can hold a data
+half back in those two cases.
 
 Poisoned words
 ~~~~~~~~~~~~~~
@@ -528,9 +558,12 @@ an uncorrectable word of the cache: a GPU read of it answers POISON on a
 client port and SLVERR on an AXI port, a write-back of the line to memory
 sets its WUSER bit, and a later grant sets its ``ho_gnt_poison`` bit. Each of
 these reads logs an uncorrectable DATA event, as for any uncorrectable word.
-The write-back itself logs nothing. A GPU write of all eight bytes of the word
-stores good data again, and a partial write leaves the word poisoned. The
-commit stream does not show poison. Its WRITE records carry the bytes as they
+A half of an absent line goes to memory instead, with the WUSER bit of each
+poisoned word set and that word's data undefined. The memory returns the bit
+on RUSER, so a later fetch brings the word in as poison and the reads above
+see the same outcomes. The write-back itself logs nothing. A GPU write of all
+eight bytes of the word stores good data again, and a partial write leaves
+the word poisoned. The commit stream does not show poison. Its WRITE records carry the bytes as they
 were sent, so a reference model takes the poison from the message, whose
 records follow in channel order.
 
@@ -646,6 +679,19 @@ in the record, so operations on that line wait for its answer. Software must
 treat the lines of a directory set with an uncorrectable DIR error as no
 longer coherent with the host.
 
+The error of a bad entry is logged once, when the entry is dropped. An
+operation that meets a bad entry and would have to send a new recall while
+there is no room for one (the last row of the table) is sent back with reason
+WAIT_RCL_FULL and leaves the entry as it is, without a log, so ERR_UNCORR
+counts the error once however often such operations retry.
+
+Write-back channel messages neither drop nor log a bad entry. A bad entry
+never matches a message's line, so a message whose own entry went bad commits
+as usual and changes no directory entry, and the bad entry stays until a
+chunk or host request of the set meets it. An evict or a recall answer then
+has nothing left to clear, and a GrantAck of a lost entry leaves the host
+holding the line untracked, as in the cases above.
+
 Recall waits and queue quotas
 -----------------------------
 
@@ -712,6 +758,17 @@ write that asks for either gets PSLVERR and leaves the register as it was, so
 software that wants partition 0 out of the way gives it one way and one
 write-back entry.
 
+A write-back caused by maintenance, by a command or by a way-mask walk, is
+charged to the write-back quota of the partition that allocated the line, and
+the memory port schedules it as that partition's write. When that partition's
+write-back quota is zero, the write-back is charged to partition 0 instead and
+scheduled as partition 0's. Partition 0 always has a write-back entry to wait
+for, so no command or way-mask walk waits for a quota that is zero. For
+example, software sets partition 3's write-back quota to zero
+and then removes its ways. The way-mask walk writes partition 3's dirty lines
+back under partition 0's quota, while partition 3's own dirty victims wait
+until its quota is raised again.
+
 Maintenance
 -----------
 
@@ -752,7 +809,11 @@ set 0 to set NUM_SETS-1. A set step handles one line of the set, and is
 repeated while the set still holds lines in scope that need work in ways that
 are not yet handled (below). Steps take
 at most one issue slot in every MNT_INTERVAL cycles, so traffic keeps running
-during a walk. A step on a line with a pending fill waits until the MSHR has
+during a walk. The engine offers its next step only once the ordering queue
+has issued the one before, so two steps issue at least max(4, MNT_INTERVAL +
+2) cycles apart. For example, with MNT_INTERVAL 2 and no other traffic, a set
+walk of the default build that has one step per set takes about 4 x 512 =
+2,048 cycles. A step on a line with a pending fill waits until the MSHR has
 finished, so a range invalidate over outstanding misses finishes after them
 and drops the filled lines.
 
@@ -822,8 +883,8 @@ set is held                            step in the pipeline, an MSHR of the set 
                                        that the write-back reads has no credit
 Send-back with reason WAY              one, plus one for each MSHR of the set freed while
                                        the step waits
-Send-back with reason WBB_RES          only while the write-back buffer has no entry for
-                                       the line's owner
+Send-back with reason WBB_RES          only while the partition charged with the
+                                       write-back (see Partitions) has no entry free
 =====================================  ==================================================
 
 For example, under a client stream that writes one set in every cycle, with
@@ -870,20 +931,26 @@ is lost and the next owner of the ways finds them free. MNT_STATUS.SHRINK is
 set from the register write until that walk is done, by the same rule as a
 command.
 
-Removed ways are collected per partition. A second mask write that removes
-more ways while a walk runs adds them to that partition's waiting set, and
-they are walked when the current walk is done. Ways that a later write gives
-back are taken out of the waiting set, but a walk already running covers all
-its ways to the end, which costs only some evictions. A command written while
-a way-mask walk runs is accepted and sets BUSY.
+Removed ways are collected per partition. A way-mask walk takes the whole
+waiting set of its partition when it starts, and its partition and ways stay
+fixed until it is done. A mask write while any walk runs, for its partition or
+another, never extends or restarts that walk. Ways that the write removes
+join their partition's waiting set and are walked in a later turn. Ways that
+a later write gives back are taken out of the waiting set, but a walk already
+running covers all its ways to the end, which costs only some evictions. A
+command written while a way-mask walk runs is accepted and sets BUSY.
 
-When the engine is free and only one kind of walk waits, that one starts.
-When a way-mask walk and a command both wait, the kind that did not run last
-starts (the way-mask walk, if nothing has run since reset). Waiting way-mask
-walks start lowest partition first, one partition per turn. A command that
-waits therefore starts as soon as the way-mask walk that is running when it is
-written is done, however many ways software removes meanwhile, and a
-way-mask walk that waits behind a command starts before any later command.
+The engine is free once the running walk is done, which for every walk is
+the Done rule above: its last step has committed and the write-backs it waits
+for have their B. The next walk is chosen at that point from the walks then
+waiting. When only one kind waits, that one starts. When a way-mask walk and a
+command both wait, the kind that did not run last starts (the way-mask walk,
+if nothing has run since reset). Waiting way-mask walks start lowest
+partition first, one partition per turn. A command that waits therefore
+starts as soon as the way-mask walk that is running when it is written is
+done, however many ways software removes meanwhile, and no way-mask step
+issues between its first step and its DONE. A way-mask walk that waits behind
+a command starts before any later command.
 For example, software removes way 0 of partition 1, writes a CLEAN command
 while that walk runs, and then removes ways of partitions 3 and 2. The walks
 run in this order: partition 1, the command, partition 2, partition 3.
@@ -1089,7 +1156,8 @@ HSEQ (4)       a host I/O write is not the next in sequence     after the write 
 MSHR_RES (5)   its partition has no MSHR under its quota        once the partition has one, oldest first
                                                                 among those that can issue
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
-               its quota                                        among those that can issue
+               its quota, or a write-back channel half of an    among those that can issue (a write-back
+               absent line finds no host slot free              channel half once both are free)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask changes
 RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its

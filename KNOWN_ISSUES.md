@@ -72,19 +72,20 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
-- The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. The three lesser points of that review are not fixed.
+- The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. Of the three lesser points of that review, the two on bad directory entries are decided in the specification as the RTL already behaved (an entry met under WAIT_RCL_FULL is logged once, when it is dropped, and write-back channel messages neither drop nor log a bad entry), and no test checks either at the top level. The third, the scrub's logged line, is the scrub item below.
 - top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
-- `top/prog_mask_walk_order@203` fails on the RTL with the turns of way-mask walks and commands: in the case where software removes a way every 512 cycles while a command waits, the command did not finish while the mask writes went on (cycle 24,770 of seed 203, "the command did not finish while software kept removing ways"). The turn rule (interface specification, Way-mask changes) says the command starts once the running walk is done, so either the rule is not met there or the test misreads a walk, and that has not been found yet.
+- `top/prog_mask_walk_order@203` fails in its second case on a window that is shorter than the walks it waits for, not on the turn rule. At seed 203 the walk of partition 3 ran from cycle 14,475 to 16,530, the command accepted at 14,529 ran from 16,533 to DONE at 18,589 with no way-mask step in between, and the walks of partitions 1, 2 and 3 followed, as the interface specification (Way-mask changes) orders them. Each walk took 2,055 cycles, because steps issue at least max(4, MNT_INTERVAL + 2) cycles apart (interface specification, Maintenance), while the test allows eight mask writes 512 cycles apart and writes the eighth (cycle 18,653) before it looks again at the command that finished during the wait. The test has not been changed.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
-- If the owner of a dirty line has a write-back quota of zero, the set step that must write that line back never finishes, so the walk never finishes, as before the hold. The step gives the hold up at each WBB_RES send-back, so the set is no longer held throughout, but under traffic that sends the step back NONE it takes the hold again each time, and the set is held for one step round trip in each such turn.
+- A maintenance step sent back WBB_RES is issued again at its next maintenance slot and has no priority over the queue's WBB_RES waiters of the partition it is charged to, so under that partition's own dirty evictions its wait has no bound of its own. A step that holds its set gives the hold up at each WBB_RES send-back and takes it again at its next NONE send-back, so under such traffic the set is held for one step round trip in each turn. No test measures either. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
 - On the RTL with the set hold and the turns of way-mask walks and commands, all of the maint and hnq unit benches pass, and so do the twelve maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top), each on its listed seed. The small and mixed builds, the rest of the suite, the ordering-queue proofs and `make synth` have not been run on it, so the timing of the hold's capture compare and of the step's eligibility is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
 - `top/prog_maint_hot_set@202` fails its own reach check on the RTL with held sets: the hot set's step was never sent back NONE, so the set was never held (cycle 13,189 of seed 202). The test does not yet write the hot set in every cycle, so the held-set bound is not checked at the top level. The unit bench maint checks it (maint/hot_set).
-- A host DirtyEvict or RecallAckData whose line is absent waits for a way of partition 0 in its set. If MSHRs hold every such way, it waits until they are freed, and an MSHR is freed only once its reads are answered, so a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition. The fewer ways partition 0 keeps, the more likely this is. No test drives it.
+- A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
+- Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). No top-level test holds a client's response channel while the host writes back an absent line, which is the case the change removes. The change to the architecture has not been reviewed by a reviewer from the documents alone, and the two host slots, the W-data select and the commit stage's new outcome have not been synthesized or timed.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. That path has not been timed. If it misses 333 MHz, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
