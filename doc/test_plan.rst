@@ -102,7 +102,9 @@ Features
        of the maintenance and hold checkers
      - none, the bound is checked on every set step
    * - Way-mask walks against a waiting command
-     - maint/order_cmd, maint/order_walk, maint/shrink
+     - maint/order_cmd, maint/order_walk, maint/order_rotate (mask writes
+       over partitions 3 to 1 while a command waits, and the running walk
+       keeps its ways), maint/shrink, top/prog_mask_walk_order
      - none, the tests check the order of the walks
    * - Host ownership, grants and recalls
      - top/host_smoke, top/host_sys_read, top/host_write_shared,
