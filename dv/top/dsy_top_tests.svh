@@ -1138,6 +1138,7 @@ endtask
 `include "tests_poison.svh"
 `include "tests_progress.svh"
 `include "tests_review.svh"
+`include "tests_hang.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())

@@ -266,6 +266,13 @@ function automatic bit [15:0] poison_words(int round);
   return (16'h1 << (round * 3 % 8)) | (16'h100 << ((round * 5 + 2) % 8));
 endfunction
 
+// Sectors that hold a poisoned word, each logged once by a grant that reads them
+function automatic int poison_sectors(bit [15:0] words);
+  int n = 0;
+  for (int sector = 0; sector < 4; sector++) if (words[sector*4+:4] != 0) n++;
+  return n;
+endfunction
+
 // Reads of the whole line from a client port and the copy engine
 task automatic poison_read_line(int port, bit [40:0] line, bit [7:0] id);
   dsy_req r;
@@ -324,8 +331,11 @@ task automatic t_host_poison_grant();
     endcase
 
     // The grant marks exactly the poisoned words; the agent checks each one
+    clear_err_log();
     host_cmd(unique_req ? HCMD_RU : HCMD_RS, l);
     host_quiesce();
+    expect_err_event({what, ", grant"}, ERRSRC_DATA_TB, 1'b1, l, 0, poison_sectors(left));
+    clear_err_log();
     if (st_host_gnt_pois != grants0 + 1)
       sb_fail($sformatf("%s: the grant carried no poison", what));
     if (host_line(l).pois != left)
@@ -368,6 +378,7 @@ task automatic t_host_poison_writeback();
     host_poison_cmd(l, words);
     host_quiesce();
 
+    clear_err_log();
     case (kind)
       0: host_cmd(HCMD_EVICT, l);
       1: begin
@@ -385,12 +396,19 @@ task automatic t_host_poison_writeback();
       sb_fail($sformatf("%s: the reference image has %h poisoned after the write-back, the host sent %h",
                         what, img_line_pois(l), words));
 
+    // The write-back logs nothing, and the sys-scope read of half 0 logs its one sector
+    if (kind == 2) expect_err_event({what, ", read after the write-back"}, ERRSRC_DATA_TB, 1'b1, l);
+    else expect_no_err_event({what, ", write-back"});
+
     // GPU reads answer poison, and a grant from the array carries it
     poison_read_line((round + 1) % NUM_PORTS, l, 8'(60 + round));
     grants0 = st_host_gnt_pois;
+    clear_err_log();
     host_cmd(HCMD_RU, l);
     host_cmd(HCMD_EVICT, l);
     host_quiesce();
+    expect_err_event({what, ", later grant"}, ERRSRC_DATA_TB, 1'b1, l, 0, poison_sectors(words));
+    clear_err_log();
     if (st_host_gnt_pois != grants0 + 1) sb_fail($sformatf("%s: the later grant carried no poison", what));
 
     // Eviction to memory carries it on WUSER, and a read from memory answers poison again

@@ -193,17 +193,19 @@ task automatic t_prog_recall_flood();
   restore_partitions();
 endtask
 
-// Hot-set writer: full-half writes that hit lines already in one set, so the set
-// is written in every cycle and some write in flight may rewrite each of its lines
+// Hot-set writers: full-half writes that hit lines already in a few sets, the
+// ports shared out among the sets, so that each set is written in every cycle
+localparam int HOT_SETS = 4;
 bit prog_hot_on;
 longint prog_hot_writes;
-int prog_hot_set = -1;
+int prog_hot_set[HOT_SETS] = '{default: -1};
+int prog_hot_lines = 1;
 
-task automatic prog_hot_feed(int port, int set, int nlines);
+task automatic prog_hot_feed(int port, int set);
   fork
     while (prog_hot_on) begin
       while (cp_req_q[port].size() < 2) begin
-        int k = $urandom % nlines;
+        int k = $urandom % prog_hot_lines;
         cp_write(port, line_addr(7000 + k, set) + 48'(($urandom % 2) * 64), 1'b1, '1, 3'(0));
         prog_hot_writes++;
       end
@@ -212,99 +214,189 @@ task automatic prog_hot_feed(int port, int set, int nlines);
   join_none
 endtask
 
-// Hot-set slots on the commit stream: client writes, and the steps of the walk
-longint prog_hot_write_slots;
-longint prog_hot_step_none;
-longint prog_hot_step_wbb;
-longint prog_hot_step_commits;
+task automatic prog_hot_stop();
+  prog_hot_on = 1'b0;
+  @(posedge clk);
+  for (int p = 0; p < NUM_PORTS; p++) cp_req_q[p].delete();
+  drain();
+endtask
+
+// Hot-set records of the commit stream in order: client writes and the command's steps
+localparam int HOT_WRITE = 0;
+localparam int HOT_COMMIT = 1;
+localparam int HOT_NONE = 2;
+localparam int HOT_WAY = 3;
+localparam int HOT_WBB = 4;
+localparam int HOT_OTHER = 5;
+longint prog_hot_cyc[$];
+int prog_hot_kind[$];
+int prog_hot_index[$];
 
 always @(posedge clk)
-  if (!in_reset && prog_hot_set >= 0 &&
-      (u_dut.u_tag_pipe.cs_valid || u_dut.u_tag_pipe.cs_sb_valid) &&
-      int'(u_dut.u_tag_pipe.cs_line % SETS) == prog_hot_set) begin
-    if (int'(u_dut.u_tag_pipe.cs_src) < NUM_PORTS) prog_hot_write_slots++;
-    else if (int'(u_dut.u_tag_pipe.cs_src) == SRC_MAINT_TB && u_dut.u_tag_pipe.cs_rid[0] == 1'b0) begin
-      if (!u_dut.u_tag_pipe.cs_sb_valid) prog_hot_step_commits++;
-      else if (u_dut.u_tag_pipe.cs_sb_reason == WAIT_NONE) prog_hot_step_none++;
-      else if (u_dut.u_tag_pipe.cs_sb_reason == WAIT_WBB_RES) prog_hot_step_wbb++;
+  if (!in_reset && (u_dut.u_tag_pipe.cs_valid || u_dut.u_tag_pipe.cs_sb_valid))
+    for (int h = 0; h < HOT_SETS; h++)
+      if (int'(u_dut.u_tag_pipe.cs_line % SETS) == prog_hot_set[h]) begin
+        int kind = -1;
+        if (int'(u_dut.u_tag_pipe.cs_src) < NUM_PORTS) begin
+          if (u_dut.u_tag_pipe.cs_valid) kind = HOT_WRITE;
+        end else if (int'(u_dut.u_tag_pipe.cs_src) == SRC_MAINT_TB && u_dut.u_tag_pipe.cs_rid[0] == 1'b0) begin
+          if (!u_dut.u_tag_pipe.cs_sb_valid) kind = HOT_COMMIT;
+          else if (u_dut.u_tag_pipe.cs_sb_reason == WAIT_NONE) kind = HOT_NONE;
+          else if (u_dut.u_tag_pipe.cs_sb_reason == WAIT_WAY) kind = HOT_WAY;
+          else if (u_dut.u_tag_pipe.cs_sb_reason == WAIT_WBB_RES) kind = HOT_WBB;
+          else kind = HOT_OTHER;
+        end
+        if (kind >= 0) begin
+          prog_hot_cyc.push_back(cycle);
+          prog_hot_kind.push_back(kind);
+          prog_hot_index.push_back(h);
+        end
+      end
+
+// One hot set's step records in one command, and the hold they show. The hold is
+// taken at the second NONE send-back and lasts until the step's last commit or
+// a WAY or WBB_RES send-back, and client writes that commit in it must have
+// issued before it.
+localparam int HOLD_NONES = 2;
+int prog_hot_count[6];
+longint prog_hot_t_hold;
+longint prog_hot_t_release;
+int prog_hot_held_writes;
+
+function automatic void prog_hot_scan(int h, longint first, longint last);
+  int nones = 0;
+  int last_commit = -1;
+  for (int k = 0; k < 6; k++) prog_hot_count[k] = 0;
+  prog_hot_t_hold = -1;
+  prog_hot_t_release = -1;
+  prog_hot_held_writes = 0;
+  foreach (prog_hot_cyc[i])
+    if (prog_hot_index[i] == h && prog_hot_cyc[i] >= first && prog_hot_cyc[i] <= last) begin
+      prog_hot_count[prog_hot_kind[i]]++;
+      if (prog_hot_kind[i] == HOT_COMMIT) last_commit = i;
+    end
+  foreach (prog_hot_cyc[i]) begin
+    if (prog_hot_index[i] != h || prog_hot_cyc[i] < first || prog_hot_cyc[i] > last) continue;
+    if (prog_hot_t_hold < 0) begin
+      if (prog_hot_kind[i] == HOT_WBB) nones = 0;
+      if (prog_hot_kind[i] == HOT_NONE) begin
+        nones++;
+        if (nones == HOLD_NONES) prog_hot_t_hold = prog_hot_cyc[i];
+      end
+    end else if (prog_hot_t_release < 0) begin
+      if (prog_hot_kind[i] == HOT_WRITE) prog_hot_held_writes++;
+      if (prog_hot_kind[i] == HOT_WAY || prog_hot_kind[i] == HOT_WBB || i == last_commit)
+        prog_hot_t_release = prog_hot_cyc[i];
     end
   end
+endfunction
 
-// A whole-cache clean-invalidate while one set is written in every cycle
+// Whole-cache clean-invalidates while a few sets are written in every cycle,
+// repeated until the step of a hot set has been held
 task automatic t_prog_maint_hot_set();
   localparam int INTERVAL = 2;
-  localparam int HOLD_AFTER = 2;
-  int hot_lines = 2;
-  int hot_set = SETS / 2 + 3;
+  // Operations already between issue and commit when the hold is taken
+  localparam int HOLD_LEAK = 8;
   int others = 64;
-  longint bound, t_done, base_time, t0, slots0;
-  real write_rate;
+  int rounds = 8;
+  int held = 0;
+  longint bound, t_done, base_time, t0;
+  longint writes0[HOT_SETS];
   bit [47:0] written[$];
   bit [31:0] st;
-  void'($value$plusargs("hot_lines=%d", hot_lines));
+  void'($value$plusargs("hot_lines=%d", prog_hot_lines));
+  void'($value$plusargs("hot_rounds=%d", rounds));
   mnt_setup(INTERVAL);
+  for (int h = 0; h < HOT_SETS; h++) prog_hot_set[h] = (SETS / 2 + 3 + h * SETS / 8) % SETS;
+
+  // Partition 0 may queue every write the ports offer
+  reg_write(reg_part(0, 2), {8'b0, 8'(16 / NUM_PARTS > 0 ? 16 / NUM_PARTS : 1), 8'(NUM_MSHRS / NUM_PARTS), 8'd64});
 
   // The same walk with no traffic gives the time of one step per set
   mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
   mnt_wait();
   base_time = mnt_done_cycle - mnt_accept;
 
-  // Dirty lines in sets across the cache, and the hot lines, all resident
-  for (int i = 0; i < others; i++) begin
-    bit [47:0] a = line_addr(7100, (i * 7) % SETS);
-    if ((i * 7) % SETS == hot_set) continue;
-    written.push_back(a);
-    mnt_write_line(i % NUM_PORTS, a, 0);
-  end
-  for (int k = 0; k < hot_lines; k++) begin
-    written.push_back(line_addr(7000 + k, hot_set));
-    mnt_write_line(k % NUM_PORTS, line_addr(7000 + k, hot_set), 0);
-  end
-  drain();
+  // Each hot set's step takes at most NUM_WAYS commits and HOLD_NONES send-backs
+  // before the hold, and each line written before the command one more step.
+  // Send-backs for bank credits and write-back room are covered by the factor of
+  // two, and the last write-backs need a memory round trip.
+  bound = 2 * base_time + 2 * (HOT_SETS * (HOLD_NONES + NUM_WAYS) + others) * INTERVAL + 2 * mem_latency;
+  for (int round = 0; round < rounds && held == 0; round++) begin
 
-  // Hit writes to the hot set from every port
-  prog_hot_set = hot_set;
-  prog_hot_write_slots = 0;
-  prog_hot_step_none = 0;
-  prog_hot_step_wbb = 0;
-  prog_hot_step_commits = 0;
-  prog_hot_on = 1'b1;
-  prog_hot_writes = 0;
-  for (int p = 0; p < NUM_PORTS; p++) prog_hot_feed(p, hot_set, hot_lines);
-  wait_cycles(100);
-  slots0 = prog_hot_write_slots;
-  t0 = cycle;
-  wait_cycles(400);
-  write_rate = real'(prog_hot_write_slots - slots0) / real'(cycle - t0);
-  mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
+    // Dirty lines in sets across the cache, and the hot lines, all resident
+    for (int i = 0; i < others; i++) begin
+      bit [47:0] a = line_addr(7100, (i * 7) % SETS);
+      bit hot = 1'b0;
+      for (int h = 0; h < HOT_SETS; h++) if ((i * 7) % SETS == prog_hot_set[h]) hot = 1'b1;
+      if (hot) continue;
+      if (round == 0) written.push_back(a);
+      mnt_write_line(i % NUM_PORTS, a, 0);
+    end
+    for (int h = 0; h < HOT_SETS; h++)
+      for (int k = 0; k < prog_hot_lines; k++) begin
+        if (round == 0) written.push_back(line_addr(7000 + k, prog_hot_set[h]));
+        mnt_write_line((h + k) % NUM_PORTS, line_addr(7000 + k, prog_hot_set[h]), 0);
+      end
+    drain();
 
-  // The hot set's step takes at most NUM_WAYS commits and HOLD_AFTER send-backs before
-  // the hold, and each line written before the command one more step. Send-backs
-  // for bank credits and write-back room are covered by the factor of two, and the
-  // last write-backs need a memory round trip.
-  bound = 2 * base_time + 2 * (HOLD_AFTER + NUM_WAYS + others) * INTERVAL + 2 * mem_latency;
-  do begin
-    wait_cycles(16);
-    reg_read(REG_MNT_STATUS, st);
-  end while ((st & MNT_DONE) == 0 && cycle - mnt_accept < 4 * bound);
-  t_done = (st & MNT_DONE) ? mnt_irq_rise - mnt_accept : cycle - mnt_accept;
-  prog_hot_on = 1'b0;
-  wait_cycles(2);
-  mnt_wait();
-  drain();
-  prog_hot_set = -1;
-  $display("hot set %0d: %0d lines, %0.2f hot writes per cycle before the command, %0d hot writes in all",
-           hot_set, hot_lines, write_rate, prog_hot_writes);
-  $display("hot set %0d: step commits %0d, sent back NONE %0d, WBB_RES %0d", hot_set,
-           prog_hot_step_commits, prog_hot_step_none, prog_hot_step_wbb);
-  $display("hot set %0d: clean-invalidate of the whole cache %0s %0d cycles after acceptance (bound %0d, %0d with no traffic)",
-           hot_set, (st & MNT_DONE) ? "done" : "still running", t_done, bound, base_time);
-  if (prog_hot_step_none < HOLD_AFTER)
-    sb_fail($sformatf("the hot set's step was sent back NONE only %0d times, so the set was never held",
-                      prog_hot_step_none));
-  if (!(st & MNT_DONE) || t_done > bound)
-    sb_fail($sformatf("whole-cache clean-invalidate took %0d cycles under a hot set, bound %0d",
-                      t_done, bound));
+    // Hit writes to the hot sets from every port
+    prog_hot_on = 1'b1;
+    prog_hot_writes = 0;
+    for (int p = 0; p < NUM_PORTS; p++) prog_hot_feed(p, prog_hot_set[p % HOT_SETS]);
+    wait_cycles(100);
+    t0 = cycle;
+    for (int h = 0; h < HOT_SETS; h++) writes0[h] = 0;
+    wait_cycles(400);
+    foreach (prog_hot_cyc[i])
+      if (prog_hot_cyc[i] >= t0 && prog_hot_kind[i] == HOT_WRITE) writes0[prog_hot_index[i]]++;
+    mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
+
+    do begin
+      wait_cycles(16);
+      reg_read(REG_MNT_STATUS, st);
+    end while ((st & MNT_DONE) == 0 && cycle - mnt_accept < 4 * bound);
+    t_done = (st & MNT_DONE) ? mnt_irq_rise - mnt_accept : cycle - mnt_accept;
+    prog_hot_stop();
+    mnt_wait();
+    $display("hot sets round %0d: %0d lines per set, %0d hot writes in all; clean-invalidate of the whole cache %0s %0d cycles after acceptance (bound %0d, %0d with no traffic)",
+             round, prog_hot_lines, prog_hot_writes, (st & MNT_DONE) ? "done" : "still running", t_done,
+             bound, base_time);
+    if (!(st & MNT_DONE) || t_done > bound)
+      sb_fail($sformatf("whole-cache clean-invalidate took %0d cycles under hot sets, bound %0d",
+                        t_done, bound));
+
+    for (int h = 0; h < HOT_SETS; h++) begin
+      prog_hot_scan(h, mnt_accept, mnt_done_cycle);
+      $display("hot set %0d round %0d: %0.2f writes per cycle before the command; step commits %0d, sent back NONE %0d, WAY %0d, WBB_RES %0d, other %0d",
+               prog_hot_set[h], round, real'(writes0[h]) / 400.0, prog_hot_count[HOT_COMMIT],
+               prog_hot_count[HOT_NONE], prog_hot_count[HOT_WAY], prog_hot_count[HOT_WBB],
+               prog_hot_count[HOT_OTHER]);
+      if (prog_hot_count[HOT_COMMIT] > NUM_WAYS)
+        sb_fail($sformatf("the step of hot set %0d committed %0d times in one set pass", prog_hot_set[h],
+                          prog_hot_count[HOT_COMMIT]));
+      if (prog_hot_count[HOT_WAY] > 1)
+        sb_fail($sformatf("the step of hot set %0d was sent back WAY %0d times with no MSHR in the set",
+                          prog_hot_set[h], prog_hot_count[HOT_WAY]));
+
+      // While the set is held, only writes issued before the hold may commit
+      if (prog_hot_t_hold >= 0) begin
+        held++;
+        $display("hot set %0d round %0d: held from cycle %0d to %0d, %0d client writes committed in the hold",
+                 prog_hot_set[h], round, prog_hot_t_hold, prog_hot_t_release, prog_hot_held_writes);
+        if (prog_hot_t_release < 0)
+          sb_fail($sformatf("the hold of hot set %0d did not end with its step", prog_hot_set[h]));
+        if (prog_hot_held_writes > HOLD_LEAK)
+          sb_fail($sformatf("%0d client writes of hot set %0d committed while it was held",
+                            prog_hot_held_writes, prog_hot_set[h]));
+      end
+    end
+  end
+  for (int h = 0; h < HOT_SETS; h++) prog_hot_set[h] = -1;
+  if (held == 0)
+    sb_fail($sformatf("no hot set's step was sent back NONE %0d times in a set pass in %0d commands, so no set was held",
+                      HOLD_NONES, rounds));
+  restore_partitions();
 
   // Every written line reads back as the reference model has it
   foreach (written[i]) begin

@@ -1,0 +1,201 @@
+// Maintenance under a write-back quota of zero, and host write-backs behind a port that holds its responses
+
+// WAY send-backs of a client read of one line
+bit [40:0] hang_probe_line;
+longint hang_probe_way;
+
+always @(posedge clk)
+  if (!in_reset && u_dut.u_tag_pipe.cs_sb_valid && u_dut.u_tag_pipe.cs_sb_reason == WAIT_WAY &&
+      int'(u_dut.u_tag_pipe.cs_src) < NUM_PORTS && u_dut.u_tag_pipe.cs_line == hang_probe_line)
+    hang_probe_way++;
+
+// Write-back records of maintenance steps on a line since a cycle
+function automatic int hang_wb_records(bit [40:0] line, longint since);
+  int n = 0;
+  foreach (mnt_recs[i]) if (mnt_recs[i].cyc >= since && mnt_recs[i].line == line && mnt_recs[i].mask[3:0] != 0) n++;
+  return n;
+endfunction
+
+// A partition writes dirty lines and then has its write-back quota set to zero. A range
+// clean, a whole-cache clean-invalidate and the removal of all its ways must each
+// finish and write every line back.
+task automatic t_hang_wbb_quota_zero();
+  localparam int LINES = 24;
+  localparam int INTERVAL = 2;
+  localparam longint LIMIT = 50000;
+  int part = 1;
+  bit [47:0] lines[$];
+  bit [31:0] quota, value, st;
+  string what;
+  if (NUM_PARTS < 2) sb_fail("the quota case needs two partitions");
+  mnt_setup(INTERVAL);
+  for (int i = 0; i < LINES; i++) lines.push_back(line_addr(7600, 40 + i));
+  reg_read(reg_part(part, 2), quota);
+
+  for (int round = 0; round < 3; round++) begin
+    longint t0;
+    int missing = 0;
+    what = round == 0 ? "range clean" : round == 1 ? "whole-cache clean-invalidate" : "removal of every way";
+
+    // Dirty lines of the partition, written under its reset quota
+    foreach (lines[i]) mnt_write_line(i % NUM_PORTS, lines[i], part);
+    drain();
+    reg_write(reg_part(part, 2), quota & 32'hFF00_FFFF);
+    reg_read(reg_part(part, 2), value);
+    if (value[23:16] != 0) sb_fail($sformatf("%s: write-back quota reads %0d after a write of zero", what, value[23:16]));
+    foreach (lines[i])
+      if (mem_compare({lines[i][47:7], 1'b0}) == 0 || mem_compare({lines[i][47:7], 1'b1}) == 0)
+        sb_fail($sformatf("%s: line %h is not dirty in the cache before the walk", what, lines[i]));
+
+    t0 = cycle;
+    if (round < 2) begin
+      if (round == 0) mnt_command(MNT_CLEAN, MNT_RANGE, 0, '0, lines[0], LINES);
+      else mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
+      do begin
+        wait_cycles(16);
+        reg_read(REG_MNT_STATUS, st);
+      end while ((st & MNT_DONE) == 0 && cycle - mnt_accept < LIMIT);
+      if ((st & MNT_DONE) == 0)
+        sb_fail($sformatf("%s: not done %0d cycles after acceptance with partition %0d's write-back quota at zero",
+                          what, cycle - mnt_accept, part));
+      mnt_wait();
+    end else begin
+      int bad;
+      mnt_snap.delete();
+      mnt_snap_skip.delete();
+      mnt_rewritten.delete();
+      foreach (lines[i]) begin
+        mnt_snapshot_half(lines[i][47:6]);
+        mnt_snapshot_half(lines[i][47:6] + 1);
+      end
+      set_ways(part, 16'h0000);
+      mnt_wait_shrink(LIMIT);
+      wait_cycles(2 * mem_latency);
+      bad = mnt_check_memory("after the way-mask walk");
+      if (bad != 0) sb_fail($sformatf("%s: %0d halves lost dirty data", what, bad));
+    end
+    foreach (lines[i]) if (hang_wb_records(lines[i][47:7], t0) == 0) missing++;
+    $display("%s with write-back quota zero: done %0d cycles after the start, %0d of %0d lines written back",
+             what, cycle - t0, LINES - missing, LINES);
+    if (missing != 0) sb_fail($sformatf("%s: %0d lines were not written back", what, missing));
+    reg_write(reg_part(part, 2), quota);
+  end
+  restore_partitions();
+  mnt_wait_shrink();
+
+  // Every line reads back as the reference model has it
+  foreach (lines[i]) begin
+    cp_read(i % NUM_PORTS, lines[i], 1'b1, '1, 3'(part));
+    cp_read((i + 1) % NUM_PORTS, lines[i] + 48'h40, 1'b1, '1, 3'(part));
+  end
+  drain();
+endtask
+
+// A host DirtyEvict (round 0) or RecallAckData (round 1) of a line that is absent from
+// the slice, while MSHRs of a port that holds its responses hold every way of
+// partition 0 in its set. Another partition's sys-scope read of a host-held line must
+// be answered within BOUND cycles, and the host's data must reach memory.
+task automatic t_hang_host_wb_stall();
+  localparam longint BOUND = 3000;
+  localparam int SLOW_FILL = 1500;
+  int held = NUM_PORTS - 1;
+  bit [47:0] hits[$];
+  if (NUM_PARTS < 4 || NUM_PORTS < 4) sb_fail("the case needs four partitions and four ports");
+  mnt_setup(1);
+
+  // Partition 0 keeps two ways, so that two misses hold all of them
+  set_ways(0, 16'h0003);
+  mnt_wait_shrink();
+  rv_hit_lines(3, 7830, 41, 16, hits);
+
+  for (int round = 0; round < 2; round++) begin
+    int dset = 100 + round * 37;
+    bit [40:0] x = hline(dset, 60 + round);
+    bit [40:0] y = hline(dset + 200, 60 + round);
+    int set = int'(x % SETS);
+    string what = round ? "RecallAckData" : "DirtyEvict";
+    dsy_req fills[2];
+    dsy_req probe, access, recaller;
+    longint t0, t_access;
+    bit dropped = 1'b0;
+
+    // The host holds x and y exclusive and dirty, and x then leaves the slice
+    host_cmd(HCMD_RU, x);
+    host_cmd(HCMD_STORE, x);
+    host_cmd(HCMD_RU, y);
+    host_cmd(HCMD_STORE, y);
+    host_quiesce();
+    drain();
+    mnt_command(MNT_INVAL, MNT_RANGE, 0, '0, {x, 7'b0}, 1);
+    mnt_wait();
+    for (int i = mnt_first_rec; i < mnt_recs.size(); i++)
+      if (mnt_recs[i].line == x && mnt_recs[i].mask[4]) dropped = 1'b1;
+    if (!dropped) sb_fail($sformatf("%s: the invalidate did not drop line %h", what, x));
+
+    // Two partition 0 misses of x's set from the held port, whose fills return only
+    // after hit reads have taken the port's response space
+    cp_rsp_ready_pct[held] = 0;
+    mem_latency = SLOW_FILL;
+    for (int k = 0; k < 2; k++) begin
+      cp_read(held, line_addr(7900 + 2 * round + k, set), 1'b0, 64'hFFFF_FFFF, 3'(0));
+      fills[k] = last_req;
+    end
+    t0 = cycle;
+    while (!fills[0].chunks[0].done || !fills[1].chunks[0].done) begin
+      @(posedge clk);
+      if (cycle - t0 > 1000) sb_fail($sformatf("%s: the misses of the held port did not commit", what));
+    end
+    mem_latency = 200;
+    if (fills[0].chunks[0].outcome != CS_MISS || fills[1].chunks[0].outcome != CS_MISS)
+      sb_fail($sformatf("%s: the held port's reads of set %0d did not miss", what, set));
+    rv_fill_port(held, hits, 3, 48);
+    while (cycle - t0 < SLOW_FILL + 400) @(posedge clk);
+
+    // Every way of partition 0 in the set is held: a partition 0 read is sent back WAY
+    hang_probe_line = line_addr(7950 + round, set) >> 7;
+    hang_probe_way = 0;
+    cp_read(0, {hang_probe_line, 7'b0}, 1'b0, 64'hFFFF_FFFF, 3'(0));
+    probe = last_req;
+    t0 = cycle;
+    while (hang_probe_way == 0) begin
+      @(posedge clk);
+      if (cycle - t0 > 500)
+        sb_fail($sformatf("%s: a partition 0 read of set %0d was not sent back WAY, so its ways were not all held",
+                          what, set));
+    end
+    if (fills[0].closed || fills[1].closed) sb_fail($sformatf("%s: the held port answered a miss", what));
+
+    // The host's message of x, then partition 1's sys-scope read of y
+    if (round == 0) host_cmd(HCMD_EVICT, x);
+    else recaller = gpu_read(2, x, 1'b0, 1'b1, 3'(2));
+    wait_cycles(200);
+    t_access = cycle;
+    access = gpu_read(1, y, 1'b1, 1'b1, 3'(1));
+    while (!access.closed && cycle - t_access < BOUND) @(posedge clk);
+    $display("%s of an absent line: partition 1's sys-scope read of a host-held line %0s after %0d cycles, port %0d held",
+             what, access.closed ? "answered" : "not answered", cycle - t_access, held);
+    if (!access.closed)
+      sb_fail($sformatf("%s of an absent line: partition 1's sys-scope read was not answered within %0d cycles while port %0d held its responses",
+                        what, BOUND, held));
+    host_quiesce(BOUND);
+    if (round == 1) wait_closed(recaller, BOUND);
+    if (fills[0].closed || fills[1].closed)
+      sb_fail($sformatf("%s: the held port answered a miss before it was released", what));
+
+    // The port drains, and the host's data read back and reach memory
+    cp_rsp_ready_pct[held] = 100;
+    drain();
+    host_quiesce();
+    cp_read(0, {x, 7'b0}, 1'b1, '1, 3'(1));
+    cp_read(1, {x, 7'h40}, 1'b1, '1, 3'(1));
+    drain();
+    poison_flush(x, 16'h0);
+    poison_flush(y, 16'h0);
+    $display("%s of an absent line: line %h read back and reached memory", what, x);
+  end
+  restore_partitions();
+  mnt_wait_shrink();
+endtask
+
+`DSY_TEST("hang_wbb_quota_zero", t_hang_wbb_quota_zero())
+`DSY_TEST("hang_host_wb_stall", t_hang_host_wb_stall())
