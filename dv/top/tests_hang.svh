@@ -18,43 +18,65 @@ endfunction
 
 // A partition writes dirty lines and then has its write-back quota set to zero. A range
 // clean, a whole-cache clean-invalidate and the removal of all its ways must each
-// finish and write every line back.
+// finish and write every line back, the write-backs charged to partition 0.
 task automatic t_hang_wbb_quota_zero();
   localparam int LINES = 24;
   localparam int INTERVAL = 2;
-  localparam longint LIMIT = 50000;
   int part = 1;
+  bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
   bit [47:0] lines[$];
   bit [31:0] quota, value, st;
+  longint base_time, limit;
   string what;
   if (NUM_PARTS < 2) sb_fail("the quota case needs two partitions");
   mnt_setup(INTERVAL);
   for (int i = 0; i < LINES; i++) lines.push_back(line_addr(7600, 40 + i));
   reg_read(reg_part(part, 2), quota);
 
-  for (int round = 0; round < 3; round++) begin
+  // A walk of the whole cache with nothing to write back sets the time limit. Each
+  // dirty line adds a step and a write-back, and the last B a memory round trip.
+  mnt_command(MNT_CLEAN, MNT_ALL);
+  mnt_wait();
+  base_time = mnt_done_cycle - mnt_accept;
+  limit = 2 * base_time + 4 * LINES * INTERVAL + 4 * mem_latency + 1000;
+
+  for (int round = 0; round < 4; round++) begin
     longint t0;
     int missing = 0;
-    what = round == 0 ? "range clean" : round == 1 ? "whole-cache clean-invalidate" : "removal of every way";
+    case (round)
+      0: what = "range clean";
+      1: what = "whole-cache clean-invalidate";
+      2: what = "removal of every way";
+      default: what = "whole-cache clean-invalidate with the quota zeroed under the partition's writes";
+    endcase
 
     // Dirty lines of the partition, written under its reset quota
     foreach (lines[i]) mnt_write_line(i % NUM_PORTS, lines[i], part);
     drain();
+    if (round == 3) begin
+      mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
+      for (int i = 0; i < 2 * LINES; i++)
+        cp_write(i % NUM_PORTS, line_addr(7610 + i / LINES, 40 + i % LINES), 1'b1, '1, 3'(part));
+      wait_cycles(20);
+    end
     reg_write(reg_part(part, 2), quota & 32'hFF00_FFFF);
     reg_read(reg_part(part, 2), value);
     if (value[23:16] != 0) sb_fail($sformatf("%s: write-back quota reads %0d after a write of zero", what, value[23:16]));
-    foreach (lines[i])
-      if (mem_compare({lines[i][47:7], 1'b0}) == 0 || mem_compare({lines[i][47:7], 1'b1}) == 0)
-        sb_fail($sformatf("%s: line %h is not dirty in the cache before the walk", what, lines[i]));
+    if (round < 3)
+      foreach (lines[i])
+        if (mem_compare({lines[i][47:7], 1'b0}) == 0 || mem_compare({lines[i][47:7], 1'b1}) == 0)
+          sb_fail($sformatf("%s: line %h is not dirty in the cache before the walk", what, lines[i]));
 
-    t0 = cycle;
-    if (round < 2) begin
+    t0 = round == 3 ? mnt_accept : cycle;
+    if (round != 2) begin
       if (round == 0) mnt_command(MNT_CLEAN, MNT_RANGE, 0, '0, lines[0], LINES);
-      else mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
+      else if (round == 1) mnt_command(MNT_CLEAN_INVAL, MNT_ALL);
       do begin
         wait_cycles(16);
         reg_read(REG_MNT_STATUS, st);
-      end while ((st & MNT_DONE) == 0 && cycle - mnt_accept < LIMIT);
+      end while ((st & MNT_DONE) == 0 && cycle - mnt_accept < limit);
+      $display("%s with write-back quota zero: %0s %0d cycles after acceptance, limit %0d (%0d for a walk with nothing to do)",
+               what, (st & MNT_DONE) ? "done" : "not done", cycle - mnt_accept, limit, base_time);
       if ((st & MNT_DONE) == 0)
         sb_fail($sformatf("%s: not done %0d cycles after acceptance with partition %0d's write-back quota at zero",
                           what, cycle - mnt_accept, part));
@@ -69,16 +91,31 @@ task automatic t_hang_wbb_quota_zero();
         mnt_snapshot_half(lines[i][47:6] + 1);
       end
       set_ways(part, 16'h0000);
-      mnt_wait_shrink(LIMIT);
+      mnt_wait_shrink(limit);
+      $display("%s with write-back quota zero: SHRINK clear %0d cycles after the mask write, limit %0d", what,
+               cycle - t0, limit);
       wait_cycles(2 * mem_latency);
       bad = mnt_check_memory("after the way-mask walk");
       if (bad != 0) sb_fail($sformatf("%s: %0d halves lost dirty data", what, bad));
+      set_ways(part, all);
     end
     foreach (lines[i]) if (hang_wb_records(lines[i][47:7], t0) == 0) missing++;
-    $display("%s with write-back quota zero: done %0d cycles after the start, %0d of %0d lines written back",
-             what, cycle - t0, LINES - missing, LINES);
+    $display("%s with write-back quota zero: %0d of %0d lines written back", what, LINES - missing, LINES);
     if (missing != 0) sb_fail($sformatf("%s: %0d lines were not written back", what, missing));
+
+    // The partition's own writes that wait for a write-back entry go on once it has one
     reg_write(reg_part(part, 2), quota);
+    drain();
+
+    // The dropping walks left every line out of the cache
+    if (round == 1 || round == 2)
+      foreach (lines[i]) begin
+        bit [2:0] outcome[2];
+        mnt_read_line(i % NUM_PORTS, lines[i], part, outcome);
+        if (outcome[0] == CS_HIT || outcome[1] == CS_HIT)
+          sb_fail($sformatf("%s: line %h still hit after the walk", what, lines[i]));
+      end
+    drain();
   end
   restore_partitions();
   mnt_wait_shrink();
@@ -114,14 +151,17 @@ task automatic t_hang_host_wb_stall();
     bit [40:0] y = hline(dset + 200, 60 + round);
     int set = int'(x % SETS);
     string what = round ? "RecallAckData" : "DirtyEvict";
-    dsy_req fills[2];
+    dsy_req fills[4];
     dsy_req probe, access, recaller;
-    longint t0, t_access;
+    longint t0, t_access, t_b, t_ar;
+    longint t_w[2];
     bit dropped = 1'b0;
 
-    // The host holds x and y exclusive and dirty, and x then leaves the slice
+    // The host holds x and y exclusive and dirty, with word 11 of x poisoned, and x
+    // then leaves the slice
     host_cmd(HCMD_RU, x);
     host_cmd(HCMD_STORE, x);
+    host_poison_cmd(x, 16'h0800);
     host_cmd(HCMD_RU, y);
     host_cmd(HCMD_STORE, y);
     host_quiesce();
@@ -132,22 +172,26 @@ task automatic t_hang_host_wb_stall();
       if (mnt_recs[i].line == x && mnt_recs[i].mask[4]) dropped = 1'b1;
     if (!dropped) sb_fail($sformatf("%s: the invalidate did not drop line %h", what, x));
 
-    // Two partition 0 misses of x's set from the held port, whose fills return only
-    // after hit reads have taken the port's response space
+    // Two partition 0 misses of x's set from the held port, two reads each, whose fills
+    // return only after hit reads have taken the port's response space. The port keeps
+    // one credit, so one read may be answered and each MSHR still has a read waiting.
     cp_rsp_ready_pct[held] = 0;
     mem_latency = SLOW_FILL;
-    for (int k = 0; k < 2; k++) begin
-      cp_read(held, line_addr(7900 + 2 * round + k, set), 1'b0, 64'hFFFF_FFFF, 3'(0));
+    for (int k = 0; k < 4; k++) begin
+      cp_read(held, line_addr(7900 + 2 * round + k / 2, set) + 48'((k % 2) * 32), 1'b0, 64'hFFFF_FFFF, 3'(0));
       fills[k] = last_req;
     end
     t0 = cycle;
-    while (!fills[0].chunks[0].done || !fills[1].chunks[0].done) begin
-      @(posedge clk);
-      if (cycle - t0 > 1000) sb_fail($sformatf("%s: the misses of the held port did not commit", what));
-    end
+    foreach (fills[k])
+      while (!fills[k].chunks[0].done) begin
+        @(posedge clk);
+        if (cycle - t0 > 1000) sb_fail($sformatf("%s: the misses of the held port did not commit", what));
+      end
+    wait_cycles(30);
     mem_latency = 200;
-    if (fills[0].chunks[0].outcome != CS_MISS || fills[1].chunks[0].outcome != CS_MISS)
-      sb_fail($sformatf("%s: the held port's reads of set %0d did not miss", what, set));
+    foreach (fills[k])
+      if (fills[k].chunks[0].outcome != CS_MISS)
+        sb_fail($sformatf("%s: the held port's read %0d of set %0d did not miss", what, k, set));
     rv_fill_port(held, hits, 3, 48);
     while (cycle - t0 < SLOW_FILL + 400) @(posedge clk);
 
@@ -163,7 +207,7 @@ task automatic t_hang_host_wb_stall();
         sb_fail($sformatf("%s: a partition 0 read of set %0d was not sent back WAY, so its ways were not all held",
                           what, set));
     end
-    if (fills[0].closed || fills[1].closed) sb_fail($sformatf("%s: the held port answered a miss", what));
+    foreach (fills[k]) if (fills[k].closed) sb_fail($sformatf("%s: the held port's client took a response", what));
 
     // The host's message of x, then partition 1's sys-scope read of y
     if (round == 0) host_cmd(HCMD_EVICT, x);
@@ -179,19 +223,38 @@ task automatic t_hang_host_wb_stall();
                         what, BOUND, held));
     host_quiesce(BOUND);
     if (round == 1) wait_closed(recaller, BOUND);
-    if (fills[0].closed || fills[1].closed)
-      sb_fail($sformatf("%s: the held port answered a miss before it was released", what));
+    foreach (fills[k])
+      if (fills[k].closed) sb_fail($sformatf("%s: the held port's client took a response before it was released", what));
 
-    // The port drains, and the host's data read back and reach memory
+    // Both halves of x went to memory while the port was held
+    for (int hf = 0; hf < 2; hf++) begin
+      t_w[hf] = -1;
+      foreach (mem_w_log[k])
+        if (t_w[hf] < 0 && mem_w_log[k].cyc >= t_access - 200 && mem_w_log[k].half == {x, 1'(hf)})
+          t_w[hf] = mem_w_log[k].cyc;
+    end
+    $display("%s of an absent line: memory writes of x at %0d and %0d, port %0d still held", what, t_w[0],
+             t_w[1], held);
+    if (t_w[0] < 0 || t_w[1] < 0)
+      sb_fail($sformatf("%s: the host's data of line %h were not written to memory while port %0d held its responses",
+                        what, x, held));
+
+    // The port drains, and the host's data read back, no fetch of x going ahead of a B
     cp_rsp_ready_pct[held] = 100;
     drain();
     host_quiesce();
     cp_read(0, {x, 7'b0}, 1'b1, '1, 3'(1));
     cp_read(1, {x, 7'h40}, 1'b1, '1, 3'(1));
     drain();
-    poison_flush(x, 16'h0);
+    t0 = t_w[0] < t_w[1] ? t_w[0] : t_w[1];
+    t_b = prog_first_b(x, t0);
+    t_ar = prog_first_ar(x, t0);
+    $display("%s of an absent line: first B of x at %0d, first fetch of x at %0d", what, t_b, t_ar);
+    if (t_ar >= 0 && (t_b < 0 || t_ar <= t_b))
+      sb_fail($sformatf("%s: line %h was fetched at %0d, before the B of the host's data at %0d", what, x, t_ar, t_b));
+    poison_flush(x, 16'h0800);
     poison_flush(y, 16'h0);
-    $display("%s of an absent line: line %h read back and reached memory", what, x);
+    $display("%s of an absent line: line %h read back with its poison and reached memory", what, x);
   end
   restore_partitions();
   mnt_wait_shrink();
