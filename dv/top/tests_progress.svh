@@ -294,7 +294,7 @@ endfunction
 // Whole-cache clean-invalidates while a few sets are written in every cycle,
 // repeated until the step of a hot set has been held
 task automatic t_prog_maint_hot_set();
-  localparam int INTERVAL = 2;
+  int interval = 2;
   // Operations already between issue and commit when the hold is taken
   localparam int HOLD_LEAK = 8;
   int others = 64;
@@ -306,7 +306,8 @@ task automatic t_prog_maint_hot_set();
   bit [31:0] st;
   void'($value$plusargs("hot_lines=%d", prog_hot_lines));
   void'($value$plusargs("hot_rounds=%d", rounds));
-  mnt_setup(INTERVAL);
+  void'($value$plusargs("hot_interval=%d", interval));
+  mnt_setup(interval);
   for (int h = 0; h < HOT_SETS; h++) prog_hot_set[h] = (SETS / 2 + 3 + h * SETS / 8) % SETS;
 
   // Partition 0 may queue every write the ports offer
@@ -321,7 +322,7 @@ task automatic t_prog_maint_hot_set();
   // before the hold, and each line written before the command one more step.
   // Send-backs for bank credits and write-back room are covered by the factor of
   // two, and the last write-backs need a memory round trip.
-  bound = 2 * base_time + 2 * (HOT_SETS * (HOLD_NONES + NUM_WAYS) + others) * INTERVAL + 2 * mem_latency;
+  bound = 2 * base_time + 2 * (HOT_SETS * (HOLD_NONES + NUM_WAYS) + others) * interval + 2 * mem_latency;
   for (int round = 0; round < rounds && held == 0; round++) begin
 
     // Dirty lines in sets across the cache, and the hot lines, all resident
