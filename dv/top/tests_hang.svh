@@ -183,7 +183,7 @@ task automatic t_hang_host_wb_stall();
     end
     t0 = cycle;
     foreach (fills[k])
-      while (!fills[k].chunks[0].done) begin
+      while (fills[k].chunks.size() == 0 || !fills[k].chunks[0].done) begin
         @(posedge clk);
         if (cycle - t0 > 1000) sb_fail($sformatf("%s: the misses of the held port did not commit", what));
       end
