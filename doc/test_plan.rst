@@ -248,10 +248,14 @@ top/host_poison_grant              Memory poison (RUSER) on two words, then a Re
                                    ReadUnique of the line while it is absent, after GPU reads
                                    filled it, or after a GPU write replaced one poisoned
                                    word. Exclusive copies are stored into and written back.
+                                   The grant logs one uncorrectable DATA event per sector
+                                   that holds a poisoned word.
 top/host_poison_writeback          Two words marked by the host, returned by DirtyEvict,
                                    by RecallAckData after a recall to invalid and after a
                                    recall to shared. Client and copy-engine reads, a later
                                    grant, eviction to memory and a read from memory follow.
+                                   The write-back logs nothing, and the later grant one
+                                   uncorrectable DATA event per sector.
 top/host_fetch_persistent          Every fetch of a half fails under a ReadShared, a
                                    ReadUnique with both halves failing, a ReadShared over a
                                    partly written sector, an atomic and a host request of the
@@ -334,16 +338,44 @@ its bound.
        2's lookups per cycle fall by no more than those send-backs and two
        slots per write could take in the 1,500-cycle window.
    * - top/prog_maint_hot_set
-     - A whole-cache clean-invalidate while every port writes full halves
-       of two lines that are already in one set (``+hot_lines=N`` for more),
-       so the writes hit and the set is written in nearly every cycle, over
-       64 dirty lines in other sets.
-     - The set's step is sent back NONE at least twice, so the set is held.
-       The command is done within twice its time with no traffic plus two
-       maintenance intervals for each step the held-set bound allows
-       (NUM_WAYS commits and two send-backs). Memory holds every byte in scope
-       at DONE, and every written line reads back as the reference model has
-       it.
+     - Whole-cache clean-invalidates while two ports per set write full
+       halves of one line (``+hot_lines=N`` for more) in each of four sets,
+       so the writes hit and each set is written in nearly every cycle, over
+       64 dirty lines in other sets. The command is repeated, at most eight
+       times (``+hot_rounds=N``), until the step of a hot set has been held.
+     - The step of a hot set is sent back NONE twice in one set pass, so the
+       set is held, and from then until the step's last commit at most eight
+       client writes of that set commit (those issued before the hold). Every
+       hot set's step commits at most NUM_WAYS times and is sent back WAY at
+       most once. Each command is done within twice its time with no traffic
+       plus two maintenance intervals for each step the held-set bound allows,
+       memory holds every byte in scope at DONE, and every written line reads
+       back as the reference model has it.
+   * - top/hang_wbb_quota_zero
+     - Partition 1 writes 24 whole lines and its write-back quota is then set
+       to zero. A range clean, a whole-cache clean-invalidate and the removal
+       of every way of partition 1 run over the dirty lines, and a last
+       clean-invalidate has the quota set to zero after it was accepted,
+       while partition 1 writes other lines.
+     - Each walk finishes within twice the time of a walk with nothing to
+       do, plus its write-backs and memory round trips. Every line is written
+       back, memory holds every byte in scope, the dropping walks leave every
+       line out of the cache, and every line reads back as the reference
+       model has it.
+   * - top/hang_host_wb_stall
+     - Partition 0 keeps two ways. Port 7 holds its response channel while
+       two partition 0 misses of one set, two reads each, wait for their
+       fills behind hit reads that took the port's response space. The host
+       then writes back a line of that set that is absent from the slice
+       (DirtyEvict, and in a second round RecallAckData), with one poisoned
+       word, and partition 1 reads a host-held line of another set at sys
+       scope.
+     - A partition 0 read of the set is sent back WAY first, so every way of
+       partition 0 there is held. Partition 1's read is answered within
+       3,000 cycles and the host's messages finish while port 7 is held, and
+       both halves of the absent line are written to memory in that time.
+       After port 7 drains, the line reads back with its poison, no fetch of
+       it goes ahead of the first B of the host's data, and memory holds it.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives, the same while software keeps removing ways, and a mask write

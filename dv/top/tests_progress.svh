@@ -294,7 +294,10 @@ endfunction
 // Whole-cache clean-invalidates while a few sets are written in every cycle,
 // repeated until the step of a hot set has been held
 task automatic t_prog_maint_hot_set();
-  int interval = 2;
+  // One line's writes commit every 8 cycles. At an interval of 6 a step sent back NONE
+  // is issued again 16 cycles after its last issue, so a step that once found the
+  // line's write in flight finds the next one too and the hold is reached.
+  int interval = 6;
   // Operations already between issue and commit when the hold is taken
   localparam int HOLD_LEAK = 8;
   int others = 64;

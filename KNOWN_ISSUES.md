@@ -19,7 +19,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Error paths
 - The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
 - The tests of dv/top/tests_poison.svh (host channel poison, persistent fetch errors under host requests and atomics, and directory parity met by every source) run on the default build only, each on its listed seed.
-- No top-level test checks the error log of a grant that reads a poisoned word (one uncorrectable DATA event per sector) or that a poisoned host write-back logs nothing (interface specification, Poisoned words). top/host_poison_grant and top/host_poison_writeback check the data, the marks and memory only.
 - The reference model does not track which bytes of a sector are valid. In a grant after a failed fetch that put a sector back to partial, it accepts for each word of that sector either a mark or the image's data. top/host_fetch_persistent checks in the test itself that every word of a failing half is marked, which holds in its cases because each such word has an invalid byte.
 - A directory parity error met by an operation of another line of the set, which forgets the line of the lost entry, is driven at the top level only by top/host_parity_recall_open with client writes. The copy-engine, host I/O and host request cases of top/host_parity_sources name the line of the bad entry.
 - The order of two error events found in the same cycle is not visible at the ports. top/cov_err_same_cycle sweeps the delay between a malformed request and a correctable data error, and between a correctable data error and a memory read error, and checks the counters and that each event is logged at some step, but it cannot tell which step met in one cycle, so the priority rule of the error log is not checked at the top level.
@@ -83,9 +82,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
-- `top/prog_maint_hot_set@202` fails its own reach check on the RTL with held sets: the hot set's step was never sent back NONE, so the set was never held (cycle 13,189 of seed 202). The test does not yet write the hot set in every cycle, so the held-set bound is not checked at the top level. The unit bench maint checks it (maint/hot_set).
+- `top/prog_maint_hot_set@202` reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check.
 - A host DirtyEvict or RecallAckData whose line is absent waits for a way of partition 0 in its set. If MSHRs hold every such way, it waits until they are freed, and an MSHR is freed only once its reads are answered, so a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition. The fewer ways partition 0 keeps, the more likely this is. No test drives it.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. That path has not been timed. If it misses 333 MHz, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
 - The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
+- `top/hang_wbb_quota_zero@207` fails on the merged RTL, as expected until maintenance write-backs of a partition with a write-back quota of zero are charged to partition 0 (interface specification, Partitions): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). It has not been run on an RTL with that rule.
+- `top/hang_host_wb_stall@208` fails on the merged RTL, as expected until a host DirtyEvict or RecallAckData of an absent line is written straight to memory (interface specification, Host ownership channels): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). It has not been run on an RTL with that rule.
