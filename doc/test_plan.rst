@@ -341,8 +341,9 @@ its bound.
      - Whole-cache clean-invalidates while two ports per set write full
        halves of one line (``+hot_lines=N`` for more) in each of four sets,
        so the writes hit and each set is written in nearly every cycle, over
-       64 dirty lines in other sets. The command is repeated, at most eight
-       times (``+hot_rounds=N``), until the step of a hot set has been held.
+       64 dirty lines in other sets, at an MNT_INTERVAL of 6
+       (``+hot_interval=N``). The command is repeated, at most eight times
+       (``+hot_rounds=N``), until the step of a hot set has been held.
      - The step of a hot set is sent back NONE twice in one set pass, so the
        set is held, and from then until the step's last commit at most eight
        client writes of that set commit (those issued before the hold). Every
