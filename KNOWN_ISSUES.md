@@ -88,5 +88,5 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. That path has not been timed. If it misses 333 MHz, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
 - The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
-- `top/hang_wbb_quota_zero@207` fails on the merged RTL, as expected until maintenance write-backs of a partition with a write-back quota of zero are charged to partition 0 (interface specification, Partitions): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). It has not been run on an RTL with that rule.
-- `top/hang_host_wb_stall@208` fails on the merged RTL, as expected until a host DirtyEvict or RecallAckData of an absent line is written straight to memory (interface specification, Host ownership channels): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). It has not been run on an RTL with that rule.
+- `top/hang_wbb_quota_zero@207` fails on the merged RTL, as expected until maintenance write-backs of a partition with a write-back quota of zero are charged to partition 0 (interface specification, Partitions): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). On the RTL of commit 2ae3991, which has that rule and the host write-back rule below, it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started (limit 6,112) and wrote back all 24 lines each.
+- `top/hang_host_wb_stall@208` fails on the merged RTL, as expected until a host DirtyEvict or RecallAckData of an absent line is written straight to memory (interface specification, Host ownership channels): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). On the RTL of commit 2ae3991 it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes. On that RTL top/prog_maint_hot_set@202, top/host_poison_grant@93 and top/host_poison_writeback@94 pass too.
