@@ -85,6 +85,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
 - `top/prog_maint_hot_set@202` fails its own reach check on the RTL with held sets: the hot set's step was never sent back NONE, so the set was never held (cycle 13,189 of seed 202). The test does not yet write the hot set in every cycle, so the held-set bound is not checked at the top level. The unit bench maint checks it (maint/hot_set).
 - A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
+- On the RTL with host halves written to memory, the default top-level build passed 111 of its 113 tests, each on its listed seed: all 36 host, design-review and R3-5 tests (top/host_*, top/dr*, top/r3_5_*, top/err_host_*), and 75 of the other 77. The two that failed are `top/prog_maint_hot_set@202` and `top/prog_mask_walk_order@203`, at the same cycles as listed below. top/r3_2_way_pass_stall@303 passed in 76 s and top/r3_3_way_pass_mask@304 in 313 s on a loaded machine. The small and mixed builds, coverage, the proofs and the other mutant rows were not run on it; M10 was killed by tag_pipe/smoke@1 and M24 proved equivalent.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). No top-level test holds a client's response channel while the host writes back an absent line, which is the case the change removes. The change to the architecture has not been reviewed by a reviewer from the documents alone, and the two host slots, the W-data select and the commit stage's new outcome have not been synthesized or timed.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
