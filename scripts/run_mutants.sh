@@ -21,6 +21,14 @@ if [ "${DSY_COVERAGE:-1}" = 1 ]; then
 fi
 command -v ccache > /dev/null && export OBJCACHE=ccache
 
+# Compile options of a bench, as in make test
+bench_copt() {
+  case $1 in
+    top* | hnq) echo "--output-groups 0 -MAKEFLAGS -f$root/dv/verilator_opt.mk" ;;
+    *) echo "-CFLAGS -O0" ;;
+  esac
+}
+
 # A row, timed: its wall and CPU seconds go to time/<id>.txt
 run_one() {
   local id=$1
@@ -69,9 +77,10 @@ run_row() {
   [ "$bench" != "$test" ] && only=${test#*/}
   local top=tb_$bench
   local dir=dv/unit/$bench
-  local copt="-CFLAGS -O0"
-  [ "$bench" = top ] && dir=dv/top && copt=
-  (cd "$copy" && DSY_ROOT=$copy verilator $vflags $copt -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
+  [ "$bench" = top ] && dir=dv/top
+  local copt
+  read -ra copt <<< "$(bench_copt "$bench")"
+  (cd "$copy" && DSY_ROOT=$copy verilator $vflags "${copt[@]}" -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
       > "$out/$id.build.log" 2>&1)
   if [ ! -x "$copy/obj/V$top" ]; then
     echo "NOBUILD $id $unit"; rm -rf "$copy"; return
@@ -103,8 +112,8 @@ run_row() {
   esac
   rm -rf "$copy"
 }
-export -f run_one run_row
-export out vflags
+export -f run_one run_row bench_copt
+export out vflags root
 
 # Waived rows are not run, and a row of a unit that is not due is listed but not run
 start=$(date +%s)

@@ -68,17 +68,27 @@ job_time() {
   awk '{printf "%.1f s, cpu %.1f s", $2, $3}' "$out/time/${1//[\/@:]/_}.txt" 2> /dev/null
 }
 
+# Compile options of a bench. Unit benches with short tests compile without
+# optimization, because at -Os the compile alone took up to seven times the CPU
+# of the -O0 build and its tests. The top-level and ordering-queue benches run
+# long tests, so their model code keeps -O1 and only their testbench coroutines
+# compile without optimization (dv/verilator_opt.mk). That fragment picks the
+# coroutine files by name, so Verilator must not group files there.
+bench_copt() {
+  case $1 in
+    top* | hnq) echo "--output-groups 0 -MAKEFLAGS -f$root/dv/verilator_opt.mk" ;;
+    *) echo "-CFLAGS -O0" ;;
+  esac
+}
+
 # Build jobs leave -j to the enclosing make, so their compiles share its job slots
 build_one() {
   local key=$1 dir=$2 top=$3; shift 3
   local mdir="$out/obj_$key"
-  # Unit benches with short tests compile their C++ without optimization, because at -Os
-  # the compile alone took up to seven times the CPU of the -O0 build and its tests. The
-  # top-level and ordering-queue benches keep -Os, whose long tests repay it.
-  local copt=
-  case $key in top* | hnq) ;; *) copt="-CFLAGS -O0" ;; esac
-  if timed "build:$key" verilator $vflags $copt -f "$dir/tb.f" --top-module "$top" -Mdir "$mdir" "$@" \
-      > "$mdir.log" 2>&1; then
+  local copt
+  read -ra copt <<< "$(bench_copt "$key")"
+  if timed "build:$key" verilator $vflags "${copt[@]}" -f "$dir/tb.f" --top-module "$top" -Mdir "$mdir" "$@" \
+    > "$mdir.log" 2>&1; then
     echo "built $key ($(job_time "build:$key"))"
   else
     echo "BUILD FAILED $key (see $mdir.log)"; tail -20 "$mdir.log"
@@ -105,8 +115,8 @@ run_one() {
   grep '^TARGET ' "$log" > "$out/time/${id//[\/@]/_}.targets" 2> /dev/null
   return 0
 }
-export -f timed job_time build_one run_one
-export out vflags
+export -f timed job_time bench_copt build_one run_one
+export out vflags root
 
 # Longest first, by the CPU seconds in dv/costs.txt; a job not listed there
 # counts as the longest, so a new test is never left to the end
