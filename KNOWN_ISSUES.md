@@ -60,10 +60,14 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` has not been timed to the end on two cores, and it is not expected to finish within 60 minutes there. The three top-level builds alone take about 6,000 CPU seconds at -Os (the default build took 2,043 with an empty compiler cache), which is 50 minutes of two cores before any top-level test runs.
-- One run on two cores of their own (cores 0 and 1 held for it, every other job on the other six, a clean clone with an empty HOME, `taskset -c 0,1 bash .ci/run`) took 60 s for lint and 20 s for elaboration beside it. In the first 28 minutes of its test step it built the 13 unit benches (673 CPU seconds in all) and passed 38 unit tests, and the default top-level build had not finished. The run was then stopped to free the machine, so no later step was timed on two cores.
-- Unit benches compile their C++ at -O0 and the top-level and ordering-queue benches at -Os. At -O0 the MSHR bench built in 116 CPU seconds against 822 at -Os, and its longest test ran in 88. The ordering-queue bench keeps -Os because its tests ran 50 to 170 CPU seconds each at -O0.
-- The costs of the top-level tests, of coverage and of the mutant rows on the present scripts were not recorded, so `dv/costs.txt` is not committed and the schedulers start every job in list order.
+- `.ci/run` has not been timed to the end on two cores, and by the CPU seconds measured so far it will not finish within 60 minutes there. The top-level part alone comes to about 6,800 CPU seconds, against the 7,200 that two cores give in an hour, before the unit benches, coverage, proofs and mutants. That is three builds of about 970 (the mixed build took 963 in `make test` with an empty compiler cache, Verilator included) and 136 top-level lines at the mean of the first 42 measured, 28.6 CPU seconds. Those 42 are host, error and coverage tests, and the fair-share tests, which run the longest windows, were not among them.
+- The top-level builds compile the model's evaluation code at -O1 and the testbench coroutines at -O0 (`dv/verilator_opt.mk`). On the default build with the coverage counters and an empty compiler cache, the compiles of every generated file added up to about 980 CPU seconds, against 1,431 at -O1 everywhere, 570 at -O0 everywhere and 2,043 at -Os (the last from an earlier run with output grouping). Each file was timed alone, two compiles at a time, on a loaded machine.
+- The coroutine files at -O0 cost no run time against -O1 everywhere (smoke@1 12.1 against 15.0 CPU seconds, random_mix@21 31.8 against 37.5, target_lookups@24 20.4 against 22.9, host_random@62 31.6 against 29.5). A model compiled at -O0 is far slower (smoke@1 had not finished after six minutes), so the unit benches' -O0 is not used at the top level.
+- A profile of random_mix@21 puts a third of the run time in the two sequential blocks of the MSHR file and about 6% in Verilator's assertion control. Those two files at -Os ran random_mix@21 in 33.5 CPU seconds against 38.0, within the spread of the loaded machine, so they stay at -O1.
+- The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has not been measured.
+- The ordering-queue bench uses the same split as the top level. Its build and test times under it have not been measured.
+- About 43% of the generated files of the top-level build (59 of 137) contain the absolute path of a source file, in assertion and null-check messages and coverage points. A mutant copy builds from another path, so those files miss the compiler cache that `make test` filled, and only files without a path can be shared. The hit rate of a mutant run has not been measured.
+- `make test` on this tree was run at two job slots on a shared machine, with every other core busy, and stopped after 42 top-level tests (40 passed, and the two listed prog tests failed as listed), so `dv/costs.txt` is not committed and jobs still start in list order. The costs of the unit tests, coverage, proofs and mutant rows on these scripts were not recorded.
 - The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
 
 ## Design weaknesses found and not yet fixed

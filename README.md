@@ -81,13 +81,17 @@ a build never adds its own parallel jobs on top of running tests. Jobs can
 start longest first, by the CPU seconds listed in `dv/costs.txt`, and a job
 that the file does not list starts before all others, so a new long test
 cannot be left to the end. The file is not committed yet, so every job starts
-in list order. Unit benches compile their C++ at -O0, and the top-level and
-ordering-queue benches at -Os. Every build, test, proof and mutant row prints its wall and
+in list order. Unit benches compile their C++ at -O0. The top-level and
+ordering-queue benches compile the model's evaluation code at -O1 and their
+testbench coroutines at -O0 (`dv/verilator_opt.mk`), because gcc spends most
+of the build on the coroutines and the simulation time goes to the model.
+Every build, test, proof and mutant row prints its wall and
 CPU time, each target writes the CPU seconds of its jobs to
 `build/<target>/costs.txt`, and `make costs` gathers them into `dv/costs.txt`.
 When ccache is installed, the Verilator runtime library and every unchanged
 model file are compiled once and shared between the builds of `make test` and
-the mutant copies. `.ci/run` installs ccache and keeps its cache under
+the mutant copies, except the files that name a source file's path, because a
+mutant copy builds from its own folder. `.ci/run` installs ccache and keeps its cache under
 `build/`, so a clean clone starts with an empty cache.
 
 `make model` runs the protocol models, outside CI.
@@ -347,7 +351,7 @@ written.
 | Data array with all eight banks from the data-bank tile's synthesized netlist, gate level | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
 | Slice, small build, through the layout flow | routed, no DRC violation, no negative slack | floorplan without macro placement, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met and not timed to the end: lint 60 s, elaboration 20 s beside it, then 13 unit benches built and 38 unit tests passed in the first 28 minutes of the test step, with the default top-level build unfinished when the run was stopped; the three top-level builds alone take about 6,000 CPU seconds | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met by estimate and not timed to the end: about 6,800 CPU seconds for the top-level part alone (three builds of about 970 CPU seconds with the model at -O1 and the testbench coroutines at -O0, and 136 tests at the mean of the first 42 measured, 28.6 CPU seconds), against the 7,200 of two cores in an hour before the unit benches, coverage, proofs and mutants | CPU seconds printed by `make test` at `JOBS=2`, and the default build timed file by file |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,706 statement blocks), 99.8% of branches (1,225 of 1,228), no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
