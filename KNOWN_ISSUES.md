@@ -66,7 +66,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A profile of random_mix@21 puts a third of the run time in the two sequential blocks of the MSHR file and about 6% in Verilator's assertion control. Those two files at -Os ran random_mix@21 in 33.5 CPU seconds against 38.0, within the spread of the loaded machine, so they stay at -O1.
 - The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has not been measured.
 - The ordering-queue bench uses the same split as the top level. Its build and test times under it have not been measured.
-- About 43% of the generated files of the top-level build (59 of 137) contain the absolute path of a source file, in assertion and null-check messages and coverage points. A mutant copy builds from another path, so those files miss the compiler cache that `make test` filled. The regs bench built once in the tree and once in a copy hit the cache in 15 of 17 compiles, but the two that missed hold 806 of the 927 KB of its generated code. A whole mutant run has not been measured.
+- About 43% of the generated files of the top-level build (59 of 137) contain the absolute path of a source file, in assertion and null-check messages and coverage points. A mutant copy builds from another path, so those files miss the compiler cache that `make test` filled. The regs bench built once in the tree and once in a copy hit the cache in 15 of 17 compiles, but the two that missed hold 806 of the 926 KB of its generated code. A whole mutant run has not been measured.
 - `make test` on this tree was run at two job slots on a shared machine, with every other core busy, and stopped after 42 top-level tests (40 passed, and the two listed prog tests failed as listed), so `dv/costs.txt` is not committed and jobs still start in list order. The costs of the unit tests, coverage, proofs and mutant rows on these scripts were not recorded.
 - The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
 
