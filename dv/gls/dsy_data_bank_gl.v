@@ -17,6 +17,8 @@ module dsy_data_bank (
     in_atype,
     in_mask,
     in_check,
+    in_poison,
+    in_vic_poison,
     in_data,
     in_slot,
     in_line,
@@ -85,6 +87,8 @@ module dsy_data_bank (
   input [ATYPE_W-1:0] in_atype;
   input [SECTOR_BYTES-1:0] in_mask;
   input [4-1:0] in_check;
+  input [4-1:0] in_poison;
+  input [4-1:0] in_vic_poison;
   input [SECTOR_W-1:0] in_data;
   input [RSP_SLOT_W-1:0] in_slot;
   input [LINE_W-1:0] in_line;
@@ -145,6 +149,8 @@ module dsy_data_bank (
       .in_atype(in_atype),
       .in_mask(in_mask),
       .in_check(in_check),
+      .in_poison(in_poison),
+      .in_vic_poison(in_vic_poison),
       .in_data(in_data),
       .in_slot(in_slot),
       .in_line(in_line),

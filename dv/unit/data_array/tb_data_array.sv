@@ -1863,6 +1863,13 @@ module tb_data_array;
     end
   endtask
 
+`ifdef DSY_GLS
+  // The netlist keeps no scrub register by name, so the scrub tests run on the RTL banks only
+  function automatic bit scrub_waiting(int b);
+    $fatal(1, "bank %0d: the scrub state cannot be read in a gate-level run", b);
+    return 1'b0;
+  endfunction
+`else
   function automatic bit scrub_waiting(int b);
     case (b)
       0: return dut.gen_bank[0].u_bank.u_scrub.scrub_valid_q;
@@ -1875,6 +1882,7 @@ module tb_data_array;
       default: return dut.gen_bank[7].u_bank.u_scrub.scrub_valid_q;
     endcase
   endfunction
+`endif
 
   // One more flipped bit in a word that already holds an error
   task automatic inject_more(int set, int way, int mw, int bit_b);
