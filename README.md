@@ -191,34 +191,45 @@ same way, with every port given the slice's 30% share of the period.
 ### Cells and area by unit
 
 The table gives every unit of the small build (128 KiB, 8 ways, 4 client ports,
-32 MSHRs, 1 partition) as `scripts/timing_report.py` prints it. The netlist is
-the synthesis step of `make pnr` on commit 565fbee, before the data RAMs moved
-to 256x32 macros, so the data array holds 64 fakeram7_256x256 (176,120 um2)
-where the current RTL has 192 fakeram7_256x32 (66,045 um2). Its other macros
-are 206 fakeregfile_128x64, 135 fakeregfile_32x46 and one fakeregfile_64x64,
-and its worst setup slack before placement is +391.9 ps at the slow corner. A
-breakdown by unit at 1 MiB has not been measured on this RTL.
+32 MSHRs, 1 partition) as `scripts/timing_report.py` prints it for the
+synthesis step of `make pnr` on commit 1f821a2. The macros are 192
+fakeram7_256x32, 206 fakeregfile_128x64, 135 fakeregfile_32x46 and one
+fakeregfile_64x64. Before placement the worst setup slack at the slow corner is
++52.7 ps with no failing endpoint. The worst paths run from the commit stage's
+host check in the tag pipeline (`u_tag_pipe/u_commit/tp_dir_match_s4`) through
+each bank's issue logic to the row register of its data RAMs. About 840 ps of
+that path is one unbuffered gate that drives 32 macro inputs, which placement
+will buffer. The script exits with an error after its unit and path tables on
+this netlist, because synthesis flattened the small build's ingress and
+ordering-queue schedulers into their units and the scheduler report finds no
+pins by name. The scheduler figures are therefore only those of `make synth`
+below. A breakdown by unit at 1 MiB has not been measured on this RTL.
 
 | Unit | Cells | Area (um2) |
 | --- | ---: | ---: |
-| data array, 8 banks (`u_data_array`) | 423,892 | 229,658.9 |
-| host directory (`u_hod.u_dir`) | 16,849 | 37,101.0 |
-| ordering queue (`u_hnq`) | 147,566 | 22,305.1 |
-| 4 client ports (`g_client[*].u_port`) | 49,649 | 15,471.4 |
-| MSHR file (`u_mshr`) | 76,225 | 11,583.6 |
-| tag pipeline (`u_tag_pipe`) | 24,434 | 10,408.1 |
-| copy-engine port (`u_ce_port`) | 23,093 | 8,119.6 |
-| host I/O port (`u_hio_port`) | 23,141 | 8,118.0 |
-| memory scheduler (`u_mem_sched`) | 41,674 | 5,559.4 |
-| write-back buffer (`u_wbb`) | 20,179 | 4,685.8 |
-| host write-back channel (`u_hod.u_wb`) | 24,117 | 3,254.3 |
-| host grant channel (`u_hod.u_gnt`) | 20,505 | 3,165.3 |
-| host recall channel (`u_hod.u_rcl`) | 7,132 | 1,040.9 |
+| data array, 8 banks (`u_data_array`) | 435,381 | 121,257.1 |
+| host directory (`u_hod.u_dir`) | 16,942 | 37,127.5 |
+| ordering queue (`u_hnq`) | 180,052 | 25,786.6 |
+| 4 client ports (`g_client[*].u_port`) | 49,592 | 15,507.9 |
+| MSHR file (`u_mshr`) | 75,481 | 11,495.1 |
+| tag pipeline (`u_tag_pipe`) | 25,945 | 10,633.9 |
+| copy-engine port (`u_ce_port`) | 23,126 | 8,129.6 |
+| host I/O port (`u_hio_port`) | 23,153 | 8,117.3 |
+| memory scheduler (`u_mem_sched`) | 42,053 | 5,626.3 |
+| write-back buffer (`u_wbb`) | 20,270 | 4,689.8 |
+| host write-back channel (`u_hod.u_wb`) | 24,495 | 3,302.7 |
+| host grant channel (`u_hod.u_gnt`) | 20,752 | 3,206.3 |
+| host recall channel (`u_hod.u_rcl`) | 7,273 | 1,050.7 |
 | ingress (`u_ingress`) | 5,322 | 815.8 |
-| maintenance (`u_maint`) | 5,221 | 664.3 |
-| registers (`u_regs`) | 5,222 | 655.3 |
-| top level and reset synchronizer | 2,331 | 223.3 |
-| total | 916,552 | 362,830.1 |
+| maintenance (`u_maint`) | 5,732 | 720.6 |
+| registers (`u_regs`) | 5,167 | 652.2 |
+| top level and reset synchronizer | 2,330 | 223.4 |
+| total | 963,066 | 258,342.8 |
+
+The same build on commit 565fbee, with two fakeram7_256x256 a data word, was
+916,552 cells and 362,830.1 um2, of which the data array was 229,658.9 um2.
+Since then the ordering queue has grown by 32,486 cells, the tag pipeline by
+1,511 and maintenance by 511.
 
 ## Place and route
 
