@@ -41,17 +41,17 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
 ## Synthesis and timing
-- The whole slice has not been laid out. `make pnr` on the small build has reached its floorplan without macro placement, with macro placement still running when this was written, so hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles. Timing at 333 MHz before placement is met at 1 MiB (`make synth`, +391.9 ps).
-- The slice run was started from commit 565fbee, when each 72-bit data word took two fakeram7_256x256 at 128 KiB (64 in the slice, 176,120 um2). Its figures are of that netlist, not of the 256x32 mapping in the RTL now.
-- The slice constraints still take port delays from the clock port. The tile constraints take them from a register's clock pin, because from the port the first data-bank run needed hold buffers on 2,662 inputs and stopped at the resizer's buffer limit. The slice will meet the same problem at its clock tree step.
+- The whole slice has not been laid out. `make pnr` on the small build, started from commit 1f821a2, finished synthesis in 69 minutes and 2.2 GB, and its floorplan was still running when this was written, so no step of the slice past synthesis has a figure on this RTL. Hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles, and only up to the steps named below.
+- The slice constraints now take port delays from a register's clock pin, as the tiles do. The flow's written constraints name a client port's register as the reference, and that is all that has been checked. Whether it removes the hold violations at the clock tree step will not be known until the slice reaches that step.
+- Before placement the small build meets 333 MHz by +52.7 ps only (synthesis step of `make pnr`, commit 1f821a2). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
-- The data-bank tile (128 KiB) meets setup and hold at both corners after global route on placement estimates (+450.7 ps setup at WC, +0.1 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its detailed route, DRC count and extracted timing were not finished when this was written, and the gate-level run on its routed netlist waits for them.
-- The tag-pipeline tile has not been laid out yet. It is queued behind the data-bank tile because only one tile flow runs at a time on this machine.
-- The gate-level run of the data array has passed on the data-bank tile's synthesized netlist only (15 of 15, `make gls` with `DSY_GLS_NETLIST`).
-- The gate-level run (`make gls`) covers the data-bank tile at 128 KiB, without delays. No gate-level test of the whole slice netlist has been run: Verilator took 37 minutes and about 3 GB in its front end for one 38,614-cell bank, and the small build has 916,552 cells, so it was not attempted on this machine.
-- No breakdown by unit has been measured at 1 MiB on this RTL. The README gives the small build's.
+- The data-bank tile (128 KiB, commit 1f821a2) meets setup and hold at both corners after global route on placement estimates (+488.3 ps setup at WC, +0.2 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its detailed route, DRC count and extracted timing had not finished when this was written.
+- The tag-pipeline tile (128 KiB, commit 1f821a2) has reached its clock tree. There its worst setup slack is +9.5 ps at WC, on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold misses by 4.7 ps at BC (TNS -14.2 ps), both on placement estimates. Its global route was congested (13,222 overflowing tracks at the fifth of 30 congestion iterations) and had not finished when this was written, so neither miss has been fixed or confirmed after route, and no second attempt has been run.
+- The gate-level run of the data array has passed on the data-bank tile's netlist after global route (15 of 15, `make gls` with `DSY_GLS_NETLIST`, commit 1f821a2), and earlier on its synthesized netlist. It has not been run on the routed `6_final.v`, which did not exist yet.
+- The gate-level run (`make gls`) covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
+- No breakdown by unit has been measured at 1 MiB on this RTL, and `make synth` at either size has not been run on it. The README gives the small build's breakdown from the synthesis step of `make pnr`.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
-- The 128 KiB figures (`make synth SYNTH_KIB=128`) are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, and the commit stage's history of replaced lines, have not been synthesized or timed at either size.
+- The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, on the landed RTL, the tag pipeline meets 3.0 ns with +395.1 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +629.6 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.

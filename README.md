@@ -248,11 +248,11 @@ The tile targets run the stock flow to detailed route, the router's DRC check
 and the final report, at 128 KiB unless `UNIT_KIB=1024` is given. The clock is
 333 MHz at the slow (WC) and fast (BC) corners. Every port gets the slice's 30%
 share of the period as its maximum delay and 5% as its minimum delay. These
-delays are taken from the clock's arrival at one of the tile's own registers,
-because the neighbouring units hang off the same clock tree. Taken from the
-clock port, every input would have to make up the whole insertion delay with
-hold buffers, and the first data-bank run stopped at the resizer's buffer limit
-that way.
+delays are taken from the clock's arrival at one of the block's own registers,
+in the tiles and in the slice alike, because the blocks around them hang off the
+same clock tree. Taken from the clock port, every input would have to make up
+the whole insertion delay with hold buffers, and the first data-bank run
+stopped at the resizer's buffer limit that way.
 
 After the flow, `syn/pnr_sta.tcl` loads the last step reached and
 `scripts/pnr_report.py` prints its figures: cells, macros, area, utilization,
@@ -261,33 +261,43 @@ DRC count. Timing uses extracted parasitics after route and placement estimates
 before. The script fails on a missing or unparsed report and exits with 2 when
 the layout misses sign-off (not routed, a DRC violation or negative slack).
 
-The data-bank tile below was laid out from commit 479e890 and the slice from
-565fbee. The data bank's figures are those of `scripts/pnr_report.py` for the
-last step it had reached when this was written, and the slice's are from the
-flow's own floorplan log and report.
+The three runs below were started from commit 1f821a2, the slice with its
+constraints changed as described above, each flow on two cores of a machine
+shared with other work. None had finished when this was written. The tile
+figures are those of `syn/pnr_sta.tcl` and `scripts/pnr_report.py` run on the
+last step each flow had finished, and the slice's come from its flow logs.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
-| Last step reached | global route (detailed route running) | synthesis (waits for the data bank) | floorplan without macro placement (macro placement running) |
-| Standard cells, macros | 40,101 cells and 24 fakeram7_256x32 | 33,027 cells and 48 fakeregfile_64x64 after synthesis | 916,146 cells and 406 macros after synthesis |
-| Cell and macro area, core area, utilization | 13,695 um2, 33,343 um2, 41% | - | 364,055 um2, core 922,401 um2, 39% (floorplan log) |
-| Worst setup slack, TNS, WC and BC | +450.7 ps and 0 ps at WC, +840.8 ps and 0 ps at BC | - | -64,383.5 ps, TNS -1.55e9 ps, from wire-load estimates on the unbuffered netlist (floorplan report) |
-| Worst hold slack, TNS, WC and BC | +62.8 ps and 0 ps at WC, +0.1 ps and 0 ps at BC | - | - |
-| Wire length | 361,282 um (global route) | - | - |
-| Router DRC violations | not yet routed | - | - |
-| Worst setup path (WC) | `in_wr` to `mop_take`, a path through the bank from input to output | - | - |
+| Last step finished | global route (detailed route running) | clock tree (global route running) | synthesis (floorplan running) |
+| Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 40,902 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
+| Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,180 um2, 40,701 um2, 42% | 258,343 um2 after synthesis |
+| Worst setup slack, TNS, WC and BC | +488.3 ps and 0 ps at WC, +847.0 ps and 0 ps at BC | +9.5 ps and 0 ps at WC, +621.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
+| Worst hold slack, TNS, WC and BC | +60.0 ps and 0 ps at WC, +0.2 ps and 0 ps at BC | +33.0 ps and 0 ps at WC, -4.7 ps and -14.2 ps at BC | - |
+| Wire length | 370,507 um (global route) | 778,147 um (placement HPWL) | - |
+| Router DRC violations | not yet routed | not yet routed | - |
+| Worst setup path (WC) | `in_valid` to `mop_take`, from input to output through the bank | `dir_rr_ptr[0]` to `dw_entry[35]`, from input to output through the commit stage's host check | see Cells and area by unit |
 
-Before detailed route the timing uses placement estimates of the wires. The
-data bank's hold repair after the clock tree inserted 135 buffers on 124
-endpoints, and 21 more after global route. The first data-bank run, with port
-delays taken from the clock port, stopped in the clock-tree step (hold WNS
--285.8 ps on 2,662 endpoints, then -100.5 ps after 8,582 buffers). The tag
-pipeline at 1 MiB is 55,296 cells and 196 fakeregfile_128x64 after synthesis,
-more than this machine can route beside the other work on it, so the tile is
-laid out at 128 KiB. The slice's floorplan skips timing repair, because on the
+Before detailed route the timing uses placement estimates of the wires. In the
+data bank the hold repair inserted 75 buffers after the clock tree and 67 after
+global route. In the tag pipeline it inserted 555 after the clock tree, and the
+fast corner still misses hold by 4.7 ps there, which the repair after global
+route has yet to take up. The tag pipeline's worst setup path is a
+combinational path from an input to an output, so it has 40% of the period
+after both port shares. Its global route met 13,222 overflowing tracks in
+5,796 gcells at the fifth of its congestion iterations,
+mostly horizontal, among the mask and tag RAMs' read data. Pin access alone
+took 34 minutes in the data bank's global route and 39 in the tag pipeline's.
+
+The first data-bank run, with port delays taken from the clock port, stopped in
+the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
+8,582 buffers). The tag pipeline at 1 MiB is 55,296 cells and 196
+fakeregfile_128x64 after synthesis, more than this machine can route beside the
+other work on it, so the tile is laid out at 128 KiB. The slice's synthesis took
+69 minutes in at most 2.2 GB. Its floorplan skips timing repair, because on the
 unbuffered netlist with wire-load estimates it had not finished in 45 minutes.
-Without it the floorplan took 56 minutes and 5.1 GB and removed 89,237
-synthesis buffers, so its slack figure only says that no net is buffered yet.
+An earlier run without the repair, on commit 565fbee, took 56 minutes and
+5.1 GB in the floorplan and got no further.
 
 ### Data RAM macros
 
@@ -328,11 +338,15 @@ assertions are left out because the netlist has none of their signals (the
 array's own assertions still run). It covers the 128 KiB tile only, and not the
 scrub and throughput tests.
 
-On the netlist of the data-bank tile's synthesis step (`1_2_yosys.v`, the same
-bank RTL as the routed tile), all 15 tests passed. That build took 37 minutes
-with optimized C++, which is why the netlist's C++ is now compiled without
-optimization. The run on the routed netlist had not finished when this was
-written.
+On commit 1f821a2 the data-bank tile had not finished its detailed route when
+this was written, so the run took the tile's netlist after global route,
+written out of the flow's `5_1_grt.odb` without its physical-only cells and
+given in `DSY_GLS_NETLIST`. All 15 tests passed, and the build took 725 s. We
+expect the routed `6_final.v` to hold the same cells, because detailed route
+only inserts antenna diodes, which this platform lacks, and the flow writes the
+final netlist without fillers and taps, but no run on `6_final.v` itself has
+been made. An earlier run on the synthesized netlist (`1_2_yosys.v`) had also
+passed all 15 tests.
 
 ## Measured results
 
@@ -346,17 +360,19 @@ written.
 | Fair share of memory beats, the same partitions with the memory paced to be the bottleneck, 100,000 cycles | each within 2% of its weight's share | 0.4998, 0.2500, 0.1251, 0.1251 | `make test` (top/fair_share) |
 | Lint, Verilator -Wall and slang, both shipped builds | clean | clean | `make lint` |
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
-| Atomic ALU alone, longest register-to-register path, slow corner, before placement | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
+| Atomic ALU alone, longest register-to-register path, slow corner, before placement, commit b47e400 | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Host protocol models, with and without one directory parity error | no error | no error, and each rule's counterexample found with the rule off | `make model` |
-| Synthesis at 1 MiB, cells and area | none | 1,187,503 cells, 706,904 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
+| Synthesis at 1 MiB, cells and area, commit 565fbee | none | 1,187,503 cells, 706,904 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +391.9 ps, no failing endpoint; the worst paths run from the tag pipeline's directory line register into the directory's RAM-stage register | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
-| Synthesis at 128 KiB, cells and area, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
-| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period | at least 0 ps | +395.1 ps | `make time_unit UNIT=tag_pipe` |
+| Synthesis at 128 KiB, cells and area, commit 2ce0a7d, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
+| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit f97c8a8 | at least 0 ps | +395.1 ps | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
-| Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates | at least 0 ps | setup +450.7 ps (WC), hold +0.1 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
-| Data array with all eight banks from the data-bank tile's synthesized netlist, gate level | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
-| Slice, small build, through the layout flow | routed, no DRC violation, no negative slack | floorplan without macro placement, slack not meaningful before placement (see Place and route) | `make pnr` |
+| Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates, commit 1f821a2 | at least 0 ps | setup +488.3 ps (WC), hold +0.2 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
+| Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route not finished | `make pnr_unit UNIT=tag_pipe` |
+| Data array with all eight banks from the data-bank tile's netlist after global route, gate level, commit 1f821a2 | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
+| Slice, small build, through the layout flow, commit 1f821a2 | routed, no DRC violation, no negative slack | synthesis finished, floorplan not finished (see Place and route) | `make pnr` |
+| Small build, worst setup slack at 333 MHz, slow corner, before placement, commit 1f821a2 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met and not timed to the end: lint 60 s, elaboration 20 s beside it, then 13 unit benches built and 38 unit tests passed in the first 28 minutes of the test step, with the default top-level build unfinished when the run was stopped; the three top-level builds alone take about 6,000 CPU seconds | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
