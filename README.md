@@ -234,7 +234,8 @@ Since then the ordering queue has grown by 32,486 cells, the tag pipeline by
 ## Place and route
 
 The slice is too large to lay out whole here. Its small build synthesizes to
-916,552 cells, and the flow routes about 30,000 cells an hour on these machines.
+963,066 cells (commit 1f821a2), and the flow routes about 30,000 cells an hour
+on these machines.
 We therefore harden two tiles through the whole flow and take the slice itself
 as far as the machine allows.
 
@@ -285,8 +286,8 @@ fast corner still misses hold by 4.7 ps there, which the repair after global
 route has yet to take up. The tag pipeline's worst setup path is a
 combinational path from an input to an output, so it has 40% of the period
 after both port shares. Its global route met 13,222 overflowing tracks in
-5,796 gcells at the fifth of its congestion iterations,
-mostly horizontal, among the mask and tag RAMs' read data. Pin access alone
+5,796 gcells at the fifth of its congestion iterations and 8,579 in 4,603 at the
+tenth, mostly horizontal, among the mask and tag RAMs' read data. Pin access alone
 took 34 minutes in the data bank's global route and 39 in the tag pipeline's.
 
 The first data-bank run, with port delays taken from the clock port, stopped in
