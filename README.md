@@ -192,7 +192,7 @@ same way, with every port given the slice's 30% share of the period.
 
 The table gives every unit of the small build (128 KiB, 8 ways, 4 client ports,
 32 MSHRs, 1 partition) as `scripts/timing_report.py` prints it for the
-synthesis step of `make pnr` on commit 1f821a2. The macros are 192
+synthesis step of `make pnr` on commit d9b84e8. The macros are 192
 fakeram7_256x32, 206 fakeregfile_128x64, 135 fakeregfile_32x46 and one
 fakeregfile_64x64. Before placement the worst setup slack at the slow corner is
 +52.7 ps with no failing endpoint. The worst paths run from the commit stage's
@@ -234,7 +234,7 @@ Since then the ordering queue has grown by 32,486 cells, the tag pipeline by
 ## Place and route
 
 The slice is too large to lay out whole here. Its small build synthesizes to
-963,066 cells (commit 1f821a2), and the flow routes about 30,000 cells an hour
+963,066 cells (commit d9b84e8), and the flow routes about 30,000 cells an hour
 on these machines.
 We therefore harden two tiles through the whole flow and take the slice itself
 as far as the machine allows.
@@ -262,8 +262,8 @@ DRC count. Timing uses extracted parasitics after route and placement estimates
 before. The script fails on a missing or unparsed report and exits with 2 when
 the layout misses sign-off (not routed, a DRC violation or negative slack).
 
-The three runs below were started from commit 1f821a2, the slice with its
-constraints changed as described above, each flow on two cores of a machine
+The tiles below were laid out from commit 1f821a2 and the slice from d9b84e8,
+which changes only its constraints, as described above, each flow on two cores of a machine
 shared with other work. None had finished when this was written. The tile
 figures are those of `syn/pnr_sta.tcl` and `scripts/pnr_report.py` run on the
 last step each flow had finished, and the slice's come from its flow logs.
@@ -378,9 +378,9 @@ passed all 15 tests.
 | Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates, commit 1f821a2 | at least 0 ps | setup +488.3 ps (WC), hold +0.2 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route not finished | `make pnr_unit UNIT=tag_pipe` |
-| Data array with all eight banks from the data-bank tile's netlist after global route, gate level, commit 1f821a2 | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
-| Slice, small build, through the layout flow, commit 1f821a2 | routed, no DRC violation, no negative slack | synthesis finished, floorplan not finished (see Place and route) | `make pnr` |
-| Small build, worst setup slack at 333 MHz, slow corner, before placement, commit 1f821a2 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
+| Data array with all eight banks from the data-bank tile's netlist after global route, gate level, tile of commit 1f821a2, bench of commit 3f5132a | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
+| Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | synthesis finished, floorplan not finished (see Place and route) | `make pnr` |
+| Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met and not timed to the end: lint 60 s, elaboration 20 s beside it, then 13 unit benches built and 38 unit tests passed in the first 28 minutes of the test step, with the default top-level build unfinished when the run was stopped; the three top-level builds alone take about 6,000 CPU seconds | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
