@@ -270,7 +270,7 @@ last step each flow had finished, and the slice's come from its flow logs.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
-| Last step finished | global route (detailed route at 20% of its first pass) | clock tree (global route in its congestion iterations) | synthesis (floorplan writing its report) |
+| Last step finished | global route (detailed route at 40% of its first pass) | clock tree (global route in its congestion iterations) | floorplan without macros placed (macro placement running) |
 | Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 40,902 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
 | Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,180 um2, 40,701 um2, 42% | 258,343 um2 after synthesis, core 657,982 um2, 40% (floorplan log) |
 | Worst setup slack, TNS, WC and BC | +488.3 ps and 0 ps at WC, +847.0 ps and 0 ps at BC | +9.5 ps and 0 ps at WC, +621.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
@@ -290,7 +290,8 @@ after both port shares. Its global route met 13,222 overflowing tracks in
 tenth, and 7,296 in 4,338 at the fifteenth, mostly horizontal, among the mask
 and tag RAMs' read data. Pin access alone took 34 minutes in the data bank's
 global route and 39 in the tag pipeline's. The data bank's detailed route had
-reached 20% of its first pass with no violation after 18 minutes, at 11.6 GB.
+reached 40% of its first pass after 30 minutes, with 1,661 violations still to
+be repaired, at 11.6 GB.
 
 The first data-bank run, with port delays taken from the clock port, stopped in
 the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
@@ -299,8 +300,8 @@ fakeregfile_128x64 after synthesis, more than this machine can route beside the
 other work on it, so the tile is laid out at 128 KiB. The slice's synthesis took
 69 minutes in at most 2.2 GB. Its floorplan skips timing repair, because on the
 unbuffered netlist with wire-load estimates it had not finished in 45 minutes.
-Without it the floorplan of this run had removed 93,029 synthesis buffers and
-used 5.0 GB after 50 minutes, and its report gives a worst setup slack of
+Without it the floorplan of this run took 64 minutes and 5.3 GB and removed
+93,029 synthesis buffers, and its report gives a worst setup slack of
 -69,064 ps from wire-load estimates on the unbuffered netlist, which only says
 that no net is buffered yet. An earlier run on commit 565fbee also got no
 further than the floorplan. The slice's placement needs 10 GB or more, which
