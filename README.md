@@ -380,7 +380,7 @@ passed all 15 tests.
 | Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates, commit 1f821a2 | at least 0 ps | setup +488.3 ps (WC), hold +0.2 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route not finished | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the data-bank tile's netlist after global route, gate level, tile of commit 1f821a2, bench of commit 3f5132a | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
-| Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | synthesis finished, floorplan not finished (see Place and route) | `make pnr` |
+| Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan without macros placed, macro placement running, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met and not timed to the end: lint 60 s, elaboration 20 s beside it, then 13 unit benches built and 38 unit tests passed in the first 28 minutes of the test step, with the default top-level build unfinished when the run was stopped; the three top-level builds alone take about 6,000 CPU seconds | `taskset -c 0,1 bash .ci/run` |
