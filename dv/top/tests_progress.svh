@@ -423,15 +423,68 @@ function automatic int prog_recs_between(bit rid, longint first, longint last);
   return n;
 endfunction
 
+function automatic longint prog_last_rec(bit rid, longint stop);
+  for (int i = mnt_recs.size() - 1; i >= 0; i--)
+    if (mnt_recs[i].rid == rid && mnt_recs[i].cyc < stop) return mnt_recs[i].cyc;
+  return -1;
+endfunction
+
+// Way-mask walks among the records of a window. A walk steps through the sets
+// upwards from set 0, so a record at a lower set than the one before starts a
+// new walk.
+function automatic int prog_walk_count(longint first, longint last, output int first_set,
+                                       output int last_set);
+  int n = 0;
+  first_set = -1;
+  last_set = -1;
+  foreach (mnt_recs[i]) begin
+    int s = int'(mnt_recs[i].line % SETS);
+    if (mnt_recs[i].rid != 1'b1 || mnt_recs[i].cyc <= first || mnt_recs[i].cyc >= last) continue;
+    if (n == 0) first_set = s;
+    if (n == 0 || s < last_set) n++;
+    last_set = s;
+  end
+  return n;
+endfunction
+
+function automatic void prog_show_walks(longint first, longint last);
+  longint t_start = -1;
+  longint t_prev = -1;
+  int s_prev = -1;
+  int steps = 0;
+  foreach (mnt_recs[i]) begin
+    int s = int'(mnt_recs[i].line % SETS);
+    if (mnt_recs[i].rid != 1'b1 || mnt_recs[i].cyc <= first || mnt_recs[i].cyc >= last) continue;
+    if (t_start >= 0 && s < s_prev) begin
+      $display("  way-mask walk: %0d steps from %0d to %0d", steps, t_start, t_prev);
+      t_start = -1;
+    end
+    if (t_start < 0) begin
+      t_start = mnt_recs[i].cyc;
+      steps = 0;
+    end
+    steps++;
+    t_prev = mnt_recs[i].cyc;
+    s_prev = s;
+  end
+  if (t_start >= 0) $display("  way-mask walk: %0d steps from %0d to %0d", steps, t_start, t_prev);
+endfunction
+
 // Way-mask walks and a maintenance command in both orders
 task automatic t_prog_mask_walk_order();
   localparam int INTERVAL = 2;
+  localparam int LINES = 32;
+  localparam int GAP = SETS * INTERVAL / 2;
   bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
-  longint t_walk, t_cmd, t_first_cmd, n_walk;
-  int rounds;
+  longint t_walk, t_walk_end, t_cmd, t_first_cmd, t_done, t_mask3, n_walk, bound;
+  longint t_masks[$];
+  int rounds, spacing, walks, first_set, last_set;
+  int n_waiting = 0;
+  int n_in_walk = 0;
+  int n_running = 0;
   if (NUM_PARTS < 4) sb_fail("the walk-order test needs four partitions");
   mnt_setup(INTERVAL);
-  for (int i = 0; i < 32; i++) mnt_write_line(i % NUM_PORTS, line_addr(7300 + i % 4, i * 13 % SETS), i % 4);
+  for (int i = 0; i < LINES; i++) mnt_write_line(i % NUM_PORTS, line_addr(7300 + i % 4, i * 13 % SETS), i % 4);
   drain();
 
   // Case 1: a way-mask walk runs, a command waits behind it, and one more mask write
@@ -455,29 +508,65 @@ task automatic t_prog_mask_walk_order();
     sb_fail($sformatf("%0d steps of the later way-mask walk ran before the waiting command finished",
                       n_walk));
 
-  // Case 2: software keeps removing ways while the command waits. Each mask write
-  // comes while a walk runs, so with walks first the command would never start.
+  // Case 2: software keeps removing ways while the command waits, one mask write
+  // every GAP cycles. The command must start right after the walk of partition 3
+  // that runs at its acceptance, although other walks wait by then.
+  //
+  // Bound. With no traffic the engine offers each step as soon as the queue has
+  // issued the one before, so steps come at the specified spacing of
+  // max(4, MNT_INTERVAL + 2) cycles. A set step is repeated only for lines that
+  // need work, so a walk takes at most SETS steps plus one per line written here.
+  // From its acceptance the command waits for the rest of one walk and then runs
+  // its own, and each walk ends with the B of its last write-back, for which we
+  // allow one memory latency. A third walk in between (walks first) does not fit.
+  spacing = INTERVAL + 2 > 4 ? INTERVAL + 2 : 4;
+  bound = 2 * ((SETS + LINES) * spacing + mem_latency);
+  t_mask3 = cycle;
   set_ways(3, all & ~16'h8000);
   wait_cycles(50);
   mnt_command(MNT_CLEAN, MNT_ALL);
   t_cmd = mnt_accept;
   rounds = 0;
-  while (mnt_finished != mnt_accepted && rounds < 8) begin
-    wait_cycles(SETS * INTERVAL / 2);
-    set_ways(rounds % 3 + 1, all & ~(16'h4000 >> (rounds / 3)));
+  t_masks.delete();
+  forever begin
+    wait_cycles(GAP);
+    if (mnt_finished == mnt_accepted || cycle - t_cmd > bound) break;
+    set_ways(rounds % 3 + 1, all & ~(16'h4000 >> (rounds / 3 % 8)));
+    t_masks.push_back(cycle);
     rounds++;
   end
   mnt_wait();
+  t_done = mnt_done_cycle;
   mnt_wait_shrink();
   t_first_cmd = prog_first_rec(1'b0, t_cmd);
-  n_walk = prog_recs_between(1'b1, t_first_cmd, mnt_done_cycle);
-  $display("walk order 2: command accepted at %0d, first step at %0d, done at %0d after %0d mask writes, %0d way-mask steps in between",
-           t_cmd, t_first_cmd, mnt_done_cycle, rounds, n_walk);
+  n_walk = prog_recs_between(1'b1, t_first_cmd, t_done);
+  t_walk = prog_first_rec(1'b1, t_mask3);
+  t_walk_end = prog_last_rec(1'b1, t_first_cmd);
+  walks = prog_walk_count(t_mask3, t_first_cmd, first_set, last_set);
+  foreach (t_masks[i]) begin
+    if (t_masks[i] > t_cmd && t_masks[i] < t_first_cmd) n_waiting++;
+    if (t_masks[i] > t_walk && t_masks[i] < t_walk_end) n_in_walk++;
+    if (t_masks[i] > t_first_cmd && t_masks[i] < t_done) n_running++;
+  end
+  $display("walk order 2: walk of partition 3 from %0d to %0d, command accepted at %0d, first step at %0d, done at %0d (%0d cycles, bound %0d)",
+           t_walk, t_walk_end, t_cmd, t_first_cmd, t_done, t_done - t_cmd, bound);
+  $display("walk order 2: %0d mask writes, %0d while the command waited, %0d in that walk, %0d while the command ran; %0d way-mask walks before its first step, %0d way-mask steps in between",
+           rounds, n_waiting, n_in_walk, n_running, walks, n_walk);
+  prog_show_walks(t_mask3, cycle);
+  if (t_walk < 0 || t_walk >= t_cmd) sb_fail("no way-mask walk was running when the command was accepted");
+  if (walks != 1 || first_set != 0 || last_set != SETS - 1)
+    sb_fail($sformatf("between the command's acceptance and its first step, %0d way-mask walks ran from set %0d to set %0d, expected the one walk of partition 3 over every set",
+                      walks, first_set, last_set));
   if (n_walk != 0)
     sb_fail($sformatf("%0d way-mask steps ran between the waiting command's first step and its end",
                       n_walk));
-  if (rounds >= 8)
-    sb_fail("the command did not finish while software kept removing ways");
+  if (t_done - t_cmd > bound)
+    sb_fail($sformatf("the waiting command finished %0d cycles after acceptance, bound %0d", t_done - t_cmd,
+                      bound));
+  if (n_waiting == 0 || n_in_walk == 0 || n_running == 0)
+    sb_fail($sformatf("mask writes missed a phase: %0d while the command waited, %0d in the walk, %0d while it ran",
+                      n_waiting, n_in_walk, n_running));
+  if (prog_first_rec(1'b1, t_done) < 0) sb_fail("the way-mask walks that waited did not run after the command");
 
   // Case 3: a mask write while a command runs waits for the command
   mnt_command(MNT_CLEAN, MNT_ALL);
