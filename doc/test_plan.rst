@@ -509,11 +509,20 @@ its bound.
        it goes ahead of the first B of the host's data, and memory holds it.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
-       arrives, the same while software keeps removing ways, and a mask write
-       while a command runs.
+       arrives. Then a command written while the walk of partition 3 runs,
+       with a mask write for partitions 1, 2 and 3 in turn every NUM_SETS x
+       MNT_INTERVAL / 2 cycles until the command is done, at MNT_INTERVAL 2.
+       Last, a mask write while a command runs.
      - The waiting command runs before any walk that was written after it and
-       no way-mask step falls between its first step and DONE. A walk written
-       under a running command starts after DONE. Every walk finishes.
+       no way-mask step falls between its first step and DONE. In the second
+       case the way-mask steps between the command's acceptance and its first
+       step are the one walk of partition 3 over every set, and DONE comes
+       within two walks of acceptance. We bound a walk by NUM_SETS steps plus
+       one per line the test wrote, max(4, MNT_INTERVAL + 2) cycles apart,
+       and one memory latency (4,752 cycles for both walks in the default
+       build). At least one mask write lands during that walk, while the
+       command waits, and one while it runs. A walk written under a running
+       command starts after DONE. Every walk finishes.
    * - top/mnt_miss_behind_clean
      - A read, an atomic and a host ReadShared that miss right behind a range
        step that wrote their line back, with B delayed 300 to 400 cycles.

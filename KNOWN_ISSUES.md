@@ -75,10 +75,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/err_host_request marks the half whose fetch fails once as undefined in the reference model, so it does not check the poison of that grant. top/host_fetch_persistent checks the grant poison under persistent errors.
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
-- `top/prog_mask_walk_order@203` fails in its second case on a window that is shorter than the walks it waits for, not on the turn rule. At seed 203 the walk of partition 3 ran from cycle 14,475 to 16,530, the command accepted at 14,529 ran from 16,533 to DONE at 18,589 with no way-mask step in between, and the walks of partitions 1, 2 and 3 followed, as the interface specification (Way-mask changes) orders them. Each walk took 2,055 cycles, because steps issue at least max(4, MNT_INTERVAL + 2) cycles apart (interface specification, Maintenance), while the test allows eight mask writes 512 cycles apart and writes the eighth (cycle 18,653) before it looks again at the command that finished during the wait. The test has not been changed.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
 - A maintenance step sent back WBB_RES is issued again at its next maintenance slot and has no priority over the queue's WBB_RES waiters of the partition it is charged to, so under that partition's own dirty evictions its wait has no bound of its own. A step that holds its set gives the hold up at each WBB_RES send-back and takes it again at its next NONE send-back, so under such traffic the set is held for one step round trip in each turn. No test measures either. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
-- On the RTL that charges zero-quota maintenance write-backs to partition 0, together with the host halves written to memory, the maint (17 tests), wbb (13) and tag_pipe (21) unit benches pass, and of the eighteen maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top, top/prog_* and top/r3_4_mnt_hold_stall, each on its listed seed) sixteen pass and the two listed here fail (top/prog_mask_walk_order@203 and top/prog_maint_hot_set@202, at the same cycles as before). The top level was compiled at -O1. The hnq unit bench, the small and mixed builds, the rest of the suite, the proofs and `make synth` have not been run on this RTL, so the timing of the commit stage's partition pick for a maintenance write-back is not measured.
+- On the RTL that charges zero-quota maintenance write-backs to partition 0, together with the host halves written to memory, the maint (17 tests), wbb (13) and tag_pipe (21) unit benches pass, and of the eighteen maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top, top/prog_* and top/r3_4_mnt_hold_stall, each on its listed seed) sixteen passed and two failed (top/prog_mask_walk_order@203 and top/prog_maint_hot_set@202, at the same cycles as before). The second case of top/prog_mask_walk_order has since been rewritten, because its window was shorter than the two walks the specification lets a waiting command wait for, and it now passes at seeds 203, 1 and 2 (default build, model code at -O1). The top level was compiled at -O1. The hnq unit bench, the small and mixed builds, the rest of the suite, the proofs and `make synth` have not been run on this RTL, so the timing of the commit stage's partition pick for a maintenance write-back is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
