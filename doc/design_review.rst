@@ -566,3 +566,135 @@ Three lesser points were found on the way and are not counted above:
   the scrub then logs an uncorrectable DATA event at the old line's address
   from a word that may hold no valid byte. An evicting victim read should
   cancel the scrub of its row.
+
+Review of the write-back paths and the reset of the register block
+-------------------------------------------------------------------
+
+Four later changes were read again in the interface specification, the
+microarchitecture document and the register specification: host write-back
+halves of absent lines written to memory through the write-back buffer,
+maintenance write-backs of partitions with a zero write-back quota charged to
+partition 0, the turns of way-mask walks and commands with the step spacing,
+and the APB slave held not ready until the register block is out of reset.
+The cases below were worked through those documents only, not run, and none
+of the fixes is in the design yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R4-1
+     - Partition 0 has a write-back quota of 1, which the register rule
+       allows. The host holds line A exclusive, and A is not cached.
+
+       1. Port 0 (partition 0) streams full-sector writes to new lines of
+          sets whose partition 0 ways are full of dirty lines, so every write
+          evicts a dirty line and needs partition 0's one entry.
+       2. The host sends DirtyEvict of A. Half 0 finds A absent and the entry
+          taken, and is sent back WBB_RES. ``dsy_hod`` waits for
+          ``wb_host_avail`` before it offers the half again.
+       3. The memory port takes the W data of the eviction in cycle t and the
+          entry frees. The half is offered once ``wb_host_avail`` is high,
+          and it commits four pipeline stages after its issue. Every
+          partition 0 write that issued in the cycles before it commits
+          earlier, and the first of them with a dirty victim takes the entry
+          (the queue's woken WBB_RES waiter of partition 0 does the same). The
+          half is sent back WBB_RES again.
+       4. Step 3 repeats at every free for as long as port 0 streams. The
+          DirtyEvict heads the write-back channel buffer, so the recall
+          answers behind it do not commit, ``ho_wb_ready`` falls at four
+          messages, and no recall slot frees.
+       5. Sys-scope reads of host-exclusive lines and writes to host-held
+          lines of every partition wait for as long as partition 0's client
+          traffic goes on, although the specification states that the
+          entry's wait depends on no client port.
+
+       A walk that writes back lines of zero-quota partitions under
+       partition 0's quota takes the entry in the same way at each of its
+       steps.
+     - High
+     - While a write-back channel half waits for ``wb_host_avail``, the
+       write-back buffer reserves the next partition 0 entry and host slot
+       for it: ``wb_part_avail[0]`` stays low for queue operations and
+       maintenance steps from the free until the half commits or is sent
+       back for another reason. Completions issue ahead of queue operations
+       and one is in flight at a time, so the reservation lasts one pass
+       through the pipeline, and the half's wait is bounded by one write of
+       partition 0 at the memory port.
+     - None yet. A top-level test would run step 1 with the memory's W
+       channel slowed, send DirtyEvicts of absent lines and recall answers
+       behind them, and bound the commit of each half and a sys-scope read
+       of another partition.
+   * - R4-2
+     - The host holds A exclusive, A is not cached, and the memory gives B
+       late and R early.
+
+       1. DirtyEvict of A. Half 0 finds A absent and becomes write E0. Half 1
+          finds A absent and becomes write E1, chained behind E0, so E1 is
+          not offered until E0's B. EvictAck is sent, and the directory drops
+          A.
+       2. A gpu-scope read of half 1 of A issues after half 1's record. Its
+          lookup gives ``lk_wb_hit``, which is one bit for the line.
+       3. E0's B arrives while the read is between the RAM stage and commit.
+          The pipeline applies ``ev_wb_done``, which names only the line, to
+          the read's ``lk_wb_hit`` and clears it, because the documents give
+          it no other record of the line's writes.
+       4. The read commits as a miss and fetches half 1 while E1 has not yet
+          been offered. AXI orders neither channel against the other, so the
+          memory may answer the read with its old half 1.
+       5. The read returns data older than the host's half 1, whose WRITE
+          record precedes it, and the line stays cached and clean with those
+          data, so later reads hit them too.
+
+       Before these changes two writes of one line in the buffer needed a
+       clean, a write and an eviction of the line within one B round trip.
+       Now every DirtyEvict or RecallAckData of an absent line makes two.
+     - High
+     - The buffer drives ``ev_wb_last`` with ``ev_wb_done``, high when no
+       other entry or in-flight write of the line remains, and the pipeline
+       clears a forwarded ``lk_wb_hit`` only on it. The WAIT_WB wake-up can
+       stay as it is, because a woken operation looks the buffer up again.
+       The interface specification should say that an operation waits for
+       the B of the line's last write, not of the first.
+     - None yet. A top-level test would send DirtyEvicts of absent lines and
+       then reads, atomics and host requests of each half at every cycle
+       offset around the first B, with the second write held back at the
+       memory's AW channel, and check the data against the reference model.
+       A tag pipeline unit test can drive ``ev_wb_done`` of a line with two
+       writes outstanding.
+   * - R4-3
+     - The APB master starts a write of ``PART_QUOTA`` of partition 0 with
+       ``WBB`` zero in the first rising edge after ``rst_n`` rises, while the
+       register block is still in reset.
+
+       1. The setup phase falls in the register block's reset. The partition
+          0 check is made in the setup phase from ``apb_pwdata`` and kept in
+          ``reg_slverr_q``, which is held at its reset value, so it is low.
+       2. The access phase waits for PREADY and completes at the third edge.
+          The register specification says that a transfer that waited takes
+          effect on the registers out of reset, and nothing blocks it, so the
+          write gets no PSLVERR and partition 0's write-back quota becomes
+          zero. A write of zero to partition 0's ``WAY_MASK`` goes through in
+          the same way and starts a way-mask walk of all its ways.
+       3. The first DirtyEvict or RecallAckData of an absent line then waits
+          for ``wb_host_avail`` without end, and the recall answers behind it
+          stop, which is the hang of R3-5 that the register rule is there to
+          prevent.
+
+       A write of an unmapped address whose error is also decided in the
+       setup phase would complete without PSLVERR in the same way.
+     - Medium
+     - A transfer that waited has its checks made again in its last waiting
+       cycle, as its read data are, so the zero writes of partition 0 get
+       PSLVERR and change nothing. The register specification should say
+       that the Access rules keep every PSLVERR rule for a transfer that
+       waited.
+     - None yet. regs/part0_floor could start both zero writes in the first
+       and second edges after ``rst_n`` rises, and the register checker's
+       assertion that partition 0 keeps a way and a write-back entry would
+       then see them.
