@@ -577,7 +577,10 @@ maintenance write-backs of partitions with a zero write-back quota charged to
 partition 0, the turns of way-mask walks and commands with the step spacing,
 and the APB slave held not ready until the register block is out of reset.
 The cases below were worked through those documents only, not run, and none
-of the fixes is in the design yet.
+of the fixes is in the design yet. The two cases in which a write-back
+channel half still waits for an MSHR (a fill pending on its half, and a line
+that lost its tag to a parity error) are stated in the interface
+specification and are not counted again here.
 
 .. list-table::
    :header-rows: 1
@@ -698,3 +701,51 @@ of the fixes is in the design yet.
        and second edges after ``rst_n`` rises, and the register checker's
        assertion that partition 0 keeps a way and a write-back entry would
        then see them.
+   * - R4-4
+     - The host writes back a stream of lines that are not cached, for
+       example after a flush of its own cache, and the memory gives each B
+       L cycles after its W data.
+
+       1. Half 0 of line A takes host slot 0 and its write goes out at once,
+          so the slot frees a few cycles later. Half 1 takes slot 1 and, being
+          chained behind half 0 by line, waits L cycles for that B before its
+          W data can leave. Its slot is held that long.
+       2. The next line's half 0 takes slot 0 and frees it quickly, and its
+          half 1 takes slot 0 again and holds it for L cycles.
+       3. The third line's half 0 finds both slots held by second halves and
+          is sent back WBB_RES until the first B arrives.
+
+       In steady state every absent line holds a slot for one write round
+       trip, so the two slots pass about two lines per L cycles (256 bytes in
+       200 cycles at L of 200) against 64 bytes per cycle on the write-back
+       channel. A recall answer behind four such messages waits about 2 L
+       cycles, and the stall is the host's own, so no other rule is broken.
+     - Medium
+     - The two halves of a line do not overlap, so a write waits only for the
+       B of an earlier write that covers its half, not for every write of its
+       line. The read-side rule (an operation that needs the line from
+       memory waits for every write of the line) stays as it is. The
+       interface specification's rule for writes of one line at the memory
+       port changes to match.
+     - None yet. A top-level test of a host write-back stream of absent lines
+       that prints the lines per thousand cycles and the wait of a
+       RecallAck behind them.
+
+Two lesser points were found on the way and are not counted above:
+
+* The interface specification gives the APB slave's readiness three ways.
+  Reset and initialization says PREADY rises a few cycles after ``rst_n``,
+  Configuration says that out of reset PREADY is always high, and the port
+  table says it is high out of reset. The register specification gives the
+  exact edge. The interface specification should name that edge once, in
+  Reset and initialization, and say in Configuration that PREADY is high from
+  then on.
+* The documents allow configuration and ``MNT_CMD`` writes during the reset
+  walk, and a way-mask write then removes ways at once, but they do not say
+  whether the maintenance engine waits for the walk to end before it offers
+  a step. A step that reached the tag pipeline over a set not yet cleared
+  would act on the random contents of its tag and mask rows. The interface
+  specification (Maintenance) should state that a command or way-mask walk
+  accepted before the walk ends issues its first step after it, and a test
+  should write ``MNT_CMD`` and ``PART_WAYS`` in the first cycles in which
+  PREADY is high.
