@@ -576,8 +576,9 @@ halves of absent lines written to memory through the write-back buffer,
 maintenance write-backs of partitions with a zero write-back quota charged to
 partition 0, the turns of way-mask walks and commands with the step spacing,
 and the APB slave held not ready until the register block is out of reset.
-The cases below were worked through those documents only, not run, and none
-of the fixes is in the design yet. The two cases in which a write-back
+The cases below were worked through those documents only, not run. Checked
+against the RTL afterwards, R4-2 and R4-3 were faults of the documents only,
+which are fixed. The fixes of R4-1 and R4-4 are not in the design yet. The two cases in which a write-back
 channel half still waits for an MSHR (a fill pending on its half, and a line
 that lost its tag to a parity error) are stated in the interface
 specification and are not counted again here.
@@ -657,19 +658,16 @@ specification and are not counted again here.
        Before these changes two writes of one line in the buffer needed a
        clean, a write and an eviction of the line within one B round trip.
        Now every DirtyEvict or RecallAckData of an absent line makes two.
-     - High
-     - The buffer drives ``ev_wb_last`` with ``ev_wb_done``, high when no
-       other entry or in-flight write of the line remains, and the pipeline
-       clears a forwarded ``lk_wb_hit`` only on it. The WAIT_WB wake-up can
-       stay as it is, because a woken operation looks the buffer up again.
-       The interface specification should say that an operation waits for
-       the B of the line's last write, not of the first.
-     - None yet. A top-level test would send DirtyEvicts of absent lines and
-       then reads, atomics and host requests of each half at every cycle
-       offset around the first B, with the second write held back at the
-       memory's AW channel, and check the data against the reference model.
-       A tag pipeline unit test can drive ``ev_wb_done`` of a line with two
-       writes outstanding.
+     - Low (document only)
+     - The write-back buffer already raises ``ev_wb_done`` only at the B of
+       the line's last write, the tail of the line's chain, and not when a
+       new write of the line is allocated in the same cycle, so the read's
+       hit stays until E1's B. The microarchitecture document said only
+       "pulses ``ev_wb_done``" at a B, which is where the case came from, and
+       now states the rule.
+     - None yet at the top level. top/hang_host_wb_stall checks that the
+       first fetch of an absent line comes after the B of its first write,
+       not of its last.
    * - R4-3
      - The APB master starts a write of ``PART_QUOTA`` of partition 0 with
        ``WBB`` zero in the first rising edge after ``rst_n`` rises, while the
@@ -691,16 +689,16 @@ specification and are not counted again here.
 
        A write of an unmapped address whose error is also decided in the
        setup phase would complete without PSLVERR in the same way.
-     - Medium
-     - A transfer that waited has its checks made again in its last waiting
-       cycle, as its read data are, so the zero writes of partition 0 get
-       PSLVERR and change nothing. The register specification should say
-       that the Access rules keep every PSLVERR rule for a transfer that
-       waited.
-     - None yet. regs/part0_floor could start both zero writes in the first
-       and second edges after ``rst_n`` rises, and the register checker's
-       assertion that partition 0 keeps a way and a write-back entry would
-       then see them.
+     - Low (document only)
+     - The register block already captures the read data and the PSLVERR
+       checks again in every waiting cycle, not only in the setup phase, so
+       the zero writes of partition 0 get PSLVERR and change nothing. The
+       register specification now says that the checks are made again in
+       every waiting cycle.
+     - regs/reset_held starts writes of zero to partition 0's ``WAY_MASK``
+       and ``WBB`` quota in reset and checks PSLVERR and the unchanged
+       registers once PREADY rises. It fails on a copy of the register block
+       that captures in the setup phase only.
    * - R4-4
      - The host writes back a stream of lines that are not cached, for
        example after a flush of its own cache, and the memory gives each B

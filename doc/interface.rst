@@ -57,7 +57,7 @@ and 2,048 at 128 KiB with 8 ways), and every port that takes requests stays not
 ready until it is done, the host ownership channels included. The first request
 may be taken in the first cycle in which a ready rises. The APB slave is the
 exception, so that configuration can be written during the walk. Its PREADY
-rises a few cycles after ``rst_n``, and a transfer started before that waits
+rises at the third rising clock edge after ``rst_n``, and a transfer started before that waits
 (register specification, Access rules). Reset discards the cache contents, all
 dirty data, the directory and everything in flight, so the host agent must drop
 every copy it holds when it is reset with the slice. Configuration registers
@@ -712,8 +712,9 @@ quota, because they wait for their older chunk and not for the host.
 Configuration
 -------------
 
-The APB slave is 32 bits wide with a 12-bit address. Out of reset PREADY is
-always high, and an access to an unmapped address gets PSLVERR (a read returns zero, a
+The APB slave is 32 bits wide with a 12-bit address. PREADY is high from the
+third rising clock edge after ``rst_n`` (register specification, Access
+rules), and an access to an unmapped address gets PSLVERR (a read returns zero, a
 write has no effect). ``irq`` is the OR of the enabled interrupt status bits.
 The register map is in the register specification.
 Configuration writes take effect in the next cycle, under traffic.

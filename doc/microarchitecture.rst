@@ -611,7 +611,11 @@ The write-back buffer receives victim data, offers complete entries on
 ``wr_*`` (never a line whose earlier write still waits for its B), gives W
 data on request (``wd_rd_*``, data the next cycle), frees an entry's data when
 the scheduler reports ``wd_done``, and keeps the line in its in-flight table
-until ``b_*``, when it pulses ``ev_wb_done``. A host half (``wa_direct``)
+until ``b_*``. It pulses ``ev_wb_done`` only at the B of the line's last
+write, the tail of the line's chain with no new write of the line allocated
+in that cycle, so an operation that saw the line's write-back hit keeps
+waiting while a second write of the line is chained behind the first (two
+host halves of one absent line, for example). A host half (``wa_direct``)
 arrives with its data, so its entry is complete at once. Its 512 data bits
 and 8 poison bits go into one of ``WBB_HOST_SLOTS`` (2) host slots beside the
 sector RAMs, because the sector RAMs' write ports belong to the victim data,

@@ -15,7 +15,9 @@ the reset synchronizer and one in the register block). From then on it is
 always high, so every transfer takes exactly the setup and the access phase.
 A transfer started earlier waits in its access phase and completes once
 PREADY is high, on the registers out of reset: a read returns their values and
-a write takes effect.
+a write takes effect. Its PSLVERR checks, the partition 0 rule among them,
+are made again in every waiting cycle, so a refused write that waited still
+gets PSLVERR and changes nothing.
 
 The value returned by a read is the register contents at the end of the setup
 phase, or at the end of the last waiting cycle for a transfer that waited. A

@@ -521,6 +521,34 @@ module tb_regs;
     endcase
   endfunction
 
+  // A write whose setup phase falls in reset, completed once PREADY rises
+  task automatic held_write(int unsigned addr, int unsigned data);
+    @(negedge clk);
+    rst_n = 0;
+    model_reset();
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = 12'(addr);
+    pwdata = data;
+    @(negedge clk);
+    penable = 1;
+    repeat (4) begin
+      @(negedge clk);
+      if (pready) $fatal(1, "PREADY high in reset");
+    end
+    rst_n = 1;
+    #1;
+    if (pready) $fatal(1, "PREADY high in the cycle reset ends");
+    @(negedge clk);
+    if (!pready) $fatal(1, "PREADY low in the cycle after reset");
+    if (pslverr !== expect_err) $fatal(1, "held write of %h: PSLVERR %b, model %b", addr, pslverr, expect_err);
+    @(posedge clk);
+    @(negedge clk);
+    psel = 0;
+    penable = 0;
+  endtask
+
   task automatic reset_dut();
     rst_n = 0;
     psel = 0;
@@ -622,31 +650,14 @@ module tb_regs;
       // reset; a write held there takes effect exactly once
       "reset_held": begin
         apb_write('h114, 32'h0000_0003);
-        @(negedge clk);
-        rst_n = 0;
-        model_reset();
-        psel = 1;
-        penable = 0;
-        pwrite = 1;
-        paddr = 12'h114;
-        pwdata = 32'h0000_0005;
-        @(negedge clk);
-        penable = 1;
-        repeat (4) begin
-          @(negedge clk);
-          if (pready) $fatal(1, "PREADY high in reset");
-        end
-        rst_n = 1;
-        #1;
-        if (pready) $fatal(1, "PREADY high in the cycle reset ends");
-        @(negedge clk);
-        if (!pready) $fatal(1, "PREADY low in the cycle after reset");
-        if (pslverr !== expect_err) $fatal(1, "held write: PSLVERR %b, model %b", pslverr, expect_err);
-        @(posedge clk);
-        @(negedge clk);
-        psel = 0;
-        penable = 0;
+        held_write('h114, 32'h0000_0005);
         apb_read('h114, 1);
+
+        // A refused write of partition 0 that waits through reset is still refused
+        held_write('h104, 32'h0000_0000);
+        apb_read('h104, 1);
+        held_write('h108, 32'h0000_0000);
+        apb_read('h108, 1);
         read_all();
       end
 

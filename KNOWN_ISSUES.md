@@ -89,7 +89,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots, the W-data select and the commit stage's new outcome have not been synthesized or timed.
 - A write-back channel half of an absent line that waits for partition 0's write-back entry has no priority over partition 0's own dirty evictions or over maintenance write-backs charged to partition 0, which commit ahead of it after every free, so a partition 0 client that keeps evicting dirty lines can stop the write-back channel and every recall answer behind it for as long as it streams (design review record, row R4-1). Not fixed, and no test drives it.
-- As the microarchitecture document describes it, the tag pipeline applies a line's `ev_wb_done` to a one-bit write-back hit, so when a line has two writes outstanding, as both halves of a DirtyEvict or RecallAckData of an absent line do, the first B can clear the hit of a read in flight, which then fetches the half before its newer write has reached memory and returns older data (design review record, row R4-2). The documents do not say that the hit is kept until the line's last write, the rule is not fixed, and no test drives it.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. That path has not been timed. If it misses 333 MHz, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
