@@ -87,11 +87,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
 - `top/prog_maint_hot_set@202` reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check. On the RTL from before the hold (commit 565fbee, built with this testbench less the tests and checkers of later RTL and with the two poison ports of the host channels left unconnected) the same seed fails the bound: the first clean-invalidate under the hot sets was still running 40,967 cycles after acceptance against a bound of 10,240, and it finished only at 42,120, once the hot writes had stopped.
 - A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
-- Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots, the W-data select and the commit stage's new outcome have not been synthesized or timed.
+- Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
 - A write-back channel half of an absent line that waits for partition 0's write-back entry has no priority over partition 0's own dirty evictions or over maintenance write-backs charged to partition 0, which commit ahead of it after every free, so a partition 0 client that keeps evicting dirty lines can stop the write-back channel and every recall answer behind it for as long as it streams (design review record, row R4-1). Not fixed, and no test drives it.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
-- The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. That path has not been timed. If it misses 333 MHz, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
+- The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. It has been timed only in the tag pipeline alone at 1 MiB with its ports at 30% of the period (+412.0 ps, `make time_unit UNIT=tag_pipe`, commit e7a8fca), not in the slice. If it misses 333 MHz there, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
 - The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
 - top/hang_wbb_quota_zero fails on the RTL before maintenance write-backs of a partition with a write-back quota of zero were charged to partition 0 (commit 1f821a2): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). With the rule it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started and wrote back all 24 lines each.
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
