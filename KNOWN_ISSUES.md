@@ -53,7 +53,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- Alone, on the landed RTL, the tag pipeline meets 3.0 ns with +395.1 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +629.6 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`.
+- Alone, on commit e7a8fca, the tag pipeline meets 3.0 ns with +412.0 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +641.3 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.

@@ -380,7 +380,7 @@ passed all 15 tests.
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
 | Synthesis at 128 KiB, cells and area, commit 2ce0a7d, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit e7a8fca | at least 0 ps | +412.0 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
-| Host unit alone (directory and host channels), the same | at least 0 ps | +629.6 ps | `make time_unit UNIT=hod` |
+| Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates, commit 1f821a2 | at least 0 ps | setup +488.3 ps (WC), hold +0.2 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route not finished | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the data-bank tile's netlist after global route, gate level, tile of commit 1f821a2, bench of commit 3f5132a | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
