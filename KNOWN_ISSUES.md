@@ -11,9 +11,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
 ## Coverage
-- Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,706 blocks. Three of 1,228 branches are missed, and none has an exclusion.
+- Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,802 blocks (commit 05496b2, 297 passing tests). Four of 1,292 branches are missed, and none has an exclusion.
 - `rtl/data/dsy_data_bank_scrub.v:105`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
-- `rtl/miss/dsy_wbb.v:381`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
+- `rtl/miss/dsy_wbb.v:448`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
+- `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in the coverage run before this one (three branches missed then) and is not reached on commit 05496b2. No test aims at it, so it was reached by chance, and which change of this commit's stimulus or RTL took it away has not been found.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
 
 ## Error paths

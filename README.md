@@ -389,7 +389,7 @@ passed all 15 tests.
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met by estimate and not timed to the end: about 6,800 CPU seconds for the top-level part alone (three builds of about 970 CPU seconds with the model at -O1 and the testbench coroutines at -O0, and 136 tests at the mean of the first 42 measured, 28.6 CPU seconds), against the 7,200 of two cores in an hour before the unit benches, coverage, proofs and mutants | CPU seconds printed by `make test` at `JOBS=2`, and the default build timed file by file |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
-| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,706 statement blocks), 99.8% of branches (1,225 of 1,228), no exclusion | `make coverage` |
+| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,802 statement blocks), 99.7% of branches (1,288 of 1,292), no exclusion, commit 05496b2 | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
