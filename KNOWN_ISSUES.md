@@ -60,14 +60,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` has not been timed to the end on two cores, and by the CPU seconds measured so far it will not finish within 60 minutes there. The top-level part alone comes to about 6,800 CPU seconds, against the 7,200 that two cores give in an hour, before the unit benches, coverage, proofs and mutants. That is three builds of about 970 (the mixed build took 963 in `make test` with an empty compiler cache, Verilator included) and 136 top-level lines at the mean of the first 42 measured, 28.6 CPU seconds. Those 42 are host, error and coverage tests, and the fair-share tests, which run the longest windows, were not among them.
-- The top-level builds compile the model's evaluation code at -O1 and the testbench coroutines at -O0 (`dv/verilator_opt.mk`). On the default build with the coverage counters and an empty compiler cache, the compiles of every generated file added up to about 980 CPU seconds, against 1,431 at -O1 everywhere, 570 at -O0 everywhere and 2,043 at -Os (the last from an earlier run with output grouping). Each file was timed alone, two compiles at a time, on a loaded machine.
-- The coroutine files at -O0 cost no run time against -O1 everywhere (smoke@1 12.1 against 15.0 CPU seconds, random_mix@21 31.8 against 37.5, target_lookups@24 20.4 against 22.9, host_random@62 31.6 against 29.5). A model compiled at -O0 is far slower (smoke@1 had not finished after six minutes), so the unit benches' -O0 is not used at the top level.
-- A profile of random_mix@21 puts a third of the run time in the two sequential blocks of the MSHR file and about 6% in Verilator's assertion control. Those two files at -Os ran random_mix@21 in 33.5 CPU seconds against 38.0, within the spread of the loaded machine, so they stay at -O1.
+- `.ci/run` does not finish within 60 minutes on two cores, and it has not been timed to the end there. On a clean clone of commit 05496b2 with an empty HOME it passed in 3,662 s on eight cores shared with two layout runs (lint 58 s, elaboration 20 s beside it, test 2,482 s, coverage 17 s, proofs 41 s beside coverage, mutants 1,044 s), using 13,500 CPU seconds in all (225 minutes, `time bash .ci/run`). Two cores give 7,200 CPU seconds in an hour, so on two cores the run needs at least 113 minutes, close to the 120 minutes at which CI stops.
+- Of those CPU seconds, `make test` used 9,810 (16 builds 3,826, of them the three top-level builds 1,066, 980 and 890, and 298 tests 5,984), `make mutants` 3,303 for 28 rows (the two waived rows run nothing), and `make formal` 218 for 9 proofs. `dv/costs.txt` holds every job's CPU seconds from that run (`make costs`), so the schedulers now start the longest jobs first.
+- The longest single jobs are the three top-level builds, mshr/fetch_only@11 (483 CPU seconds, its bench compiled at -O0), top/fair_idle_return@33 (420), top/fair_share@31 (326), top/r3_3_way_pass_mask@304 (295) and the ordering-queue build (248). The mutant rows M27 (eqy, 486) and the seven data-array rows (85 to 125 each, a rebuild of that bench each) are the dearest rows.
+- The top-level builds compile the model's evaluation code at -O1 and the testbench coroutines at -O0 (`dv/verilator_opt.mk`). On the default build with the coverage counters and an empty compiler cache, the compiles of every generated file added up to about 980 CPU seconds, against 1,431 at -O1 everywhere, 570 at -O0 everywhere and 2,043 at -Os (the last from an earlier run with output grouping). The coroutine files at -O0 cost no run time against -O1 everywhere (smoke@1 12.1 against 15.0 CPU seconds, random_mix@21 31.8 against 37.5). A model compiled at -O0 is far slower (smoke@1 had not finished after six minutes), so the unit benches' -O0 is not used at the top level.
 - The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has not been measured.
-- The ordering-queue bench uses the same split as the top level. Its build and test times under it have not been measured.
-- About 43% of the generated files of the top-level build (59 of 137) contain the absolute path of a source file, in assertion and null-check messages and coverage points. A mutant copy builds from another path, so those files miss the compiler cache that `make test` filled. The regs bench built once in the tree and once in a copy hit the cache in 15 of 17 compiles, but the two that missed hold 806 of the 926 KB of its generated code. A whole mutant run has not been measured.
-- `make test` on this tree was run at two job slots on a shared machine, with every other core busy, and stopped after 42 top-level tests (40 passed, and the two listed prog tests failed as listed), so `dv/costs.txt` is not committed and jobs still start in list order. The costs of the unit tests, coverage, proofs and mutant rows on these scripts were not recorded.
+- The compiler cache served 483 of 1,293 compiles (37%) in that run. About 43% of the generated files of the top-level build contain the absolute path of a source file, in assertion messages and coverage points, so a mutant copy, which builds from another folder, misses the cache for those files.
 - The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
 
 ## Design weaknesses found and not yet fixed

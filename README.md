@@ -80,8 +80,7 @@ C++ compiles of every Verilator build take their slots from that make too, so
 a build never adds its own parallel jobs on top of running tests. Jobs can
 start longest first, by the CPU seconds listed in `dv/costs.txt`, and a job
 that the file does not list starts before all others, so a new long test
-cannot be left to the end. The file is not committed yet, so every job starts
-in list order. Unit benches compile their C++ at -O0. The top-level and
+cannot be left to the end. Unit benches compile their C++ at -O0. The top-level and
 ordering-queue benches compile the model's evaluation code at -O1 and their
 testbench coroutines at -O0 (`dv/verilator_opt.mk`), because gcc spends most
 of the build on the coroutines and the simulation time goes to the model.
@@ -363,6 +362,12 @@ passed all 15 tests.
 
 ## Measured results
 
+The figures of `make test`, `make coverage`, `make formal` and `make mutants`
+below are from one `.ci/run` of commit 05496b2, in which 297 of the 298 listed
+tests passed and the one that failed, top/prog_mask_walk_order@203, was listed
+as a known issue then and has since had its test corrected. Figures from other
+commits name theirs.
+
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Unloaded hit latency, request handshake to first response beat | at most 14 cycles | 12 cycles on every read | `make test` (top/target_hit_latency) |
@@ -386,9 +391,9 @@ passed all 15 tests.
 | Data array with all eight banks from the data-bank tile's netlist after global route, gate level, tile of commit 1f821a2, bench of commit 3f5132a | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
 | Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan without macros placed, macro placement running, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 748 s for the whole table at four rows at a time on eight cores | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met by estimate and not timed to the end: about 6,800 CPU seconds for the top-level part alone (three builds of about 970 CPU seconds with the model at -O1 and the testbench coroutines at -O0, and 136 tests at the mean of the first 42 measured, 28.6 CPU seconds), against the 7,200 of two cores in an hour before the unit benches, coverage, proofs and mutants | CPU seconds printed by `make test` at `JOBS=2`, and the default build timed file by file |
-| Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 1,044 s at eight job slots on a shared machine, commit 05496b2 | `make mutants` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met: on eight shared cores the run on commit 05496b2 passed in 3,662 s and used 13,500 CPU seconds, which is at least 113 minutes on two cores; not timed to the end on two cores | `time bash .ci/run` |
+| Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision), commit 05496b2 | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,802 statement blocks), 99.7% of branches (1,288 of 1,292), no exclusion, commit 05496b2 | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
