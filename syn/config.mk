@@ -41,5 +41,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
+# With a 2 um halo and two levels of clusters the macro placer found no place for the
+# directory's macros (MPL-0040 on the u_hod.u_dir cluster), and with 1 um and one level it did
+export MACRO_PLACE_HALO = 1 1
+export RTLMP_MAX_LEVEL = 1
 export GDS_ALLOW_EMPTY = fake.*
