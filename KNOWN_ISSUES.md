@@ -41,7 +41,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 
 ## Synthesis and timing
-- The whole slice has not been laid out. `make pnr` on the small build, started from commit d9b84e8 (1f821a2 with the slice constraints below), finished synthesis in 69 minutes and 2.2 GB, and its floorplan (without macro placement) in 64 minutes and 5.3 GB, and macro placement was running when this was written. Its placement needs 10 GB or more, which the machine did not have beside the data-bank tile's detailed route (11.6 GB), so the slice run is stopped before placement while that route runs. No step of the slice past synthesis has a timing figure on this RTL beyond the floorplan's wire-load estimate of the unbuffered netlist. Hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles, and only up to the steps named below.
+- The whole slice has not been laid out. `make pnr` on the small build, started from commit d9b84e8 (1f821a2 with the slice constraints below), finished synthesis in 69 minutes and 2.2 GB, and its floorplan (without macro placement) in 64 minutes and 5.3 GB. Macro placement failed with a 2 um halo and two cluster levels (MPL-0040, no place for the directory's cluster) and passed with a 1 um halo and one level in 629 s and 1.8 GB, and the tap cells and power grid followed, so the slice's last step reached is the floorplan with macros placed. That step was rerun by hand from the same floorplan with the new settings, not by a fresh `make pnr`. Its placement needs 10 GB or more, which the machine did not have beside the data-bank tile's detailed route (13 GB), so the slice was not taken further. No step of the slice past synthesis has a timing figure on this RTL beyond the floorplan's wire-load estimate of the unbuffered netlist. Hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles, and only up to the steps named below.
 - The slice constraints now take port delays from a register's clock pin, as the tiles do. The flow's written constraints name a client port's register as the reference, and that is all that has been checked. Whether it removes the hold violations at the clock tree step will not be known until the slice reaches that step.
 - Before placement the small build meets 333 MHz by +52.7 ps only (synthesis step of `make pnr`, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.

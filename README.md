@@ -273,7 +273,7 @@ last step each flow had finished, and the slice's come from its flow logs.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
-| Last step finished | global route (detailed route at 40% of its first pass) | clock tree (global route in its congestion iterations) | floorplan without macros placed (macro placement running) |
+| Last step finished | global route (detailed route at 40% of its first pass) | clock tree (global route in its congestion iterations) | floorplan with macros placed and the power grid (placement not started) |
 | Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 40,902 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
 | Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,180 um2, 40,701 um2, 42% | 258,343 um2 after synthesis, core 657,982 um2, 40% (floorplan log) |
 | Worst setup slack, TNS, WC and BC | +488.3 ps and 0 ps at WC, +847.0 ps and 0 ps at BC | +9.5 ps and 0 ps at WC, +621.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
@@ -307,9 +307,14 @@ Without it the floorplan of this run took 64 minutes and 5.3 GB and removed
 93,029 synthesis buffers, and its report gives a worst setup slack of
 -69,064 ps from wire-load estimates on the unbuffered netlist, which only says
 that no net is buffered yet. An earlier run on commit 565fbee also got no
-further than the floorplan. The slice's placement needs 10 GB or more, which
+further than the floorplan. In this run macro placement then failed with a
+2 um halo around each macro and two levels of clusters, because the placer
+found no place for the directory's cluster of macros (MPL-0040 on
+`u_hod.u_dir`). With a 1 um halo and one level (`syn/config.mk` now) it placed
+all 534 macros in 629 s and 1.8 GB, from the same floorplan, and the tap cells
+and power grid followed. The slice's placement needs 10 GB or more, which
 this machine did not have beside the data bank's detailed route, so the slice
-run is stopped before placement while that route runs.
+run was not taken past the floorplan.
 
 ### Data RAM macros
 
@@ -389,7 +394,7 @@ commits name theirs.
 | Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates, commit 1f821a2 | at least 0 ps | setup +488.3 ps (WC), hold +0.2 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route not finished | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the data-bank tile's netlist after global route, gate level, tile of commit 1f821a2, bench of commit 3f5132a | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
-| Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan without macros placed, macro placement running, slack not meaningful before placement (see Place and route) | `make pnr` |
+| Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan with macros placed and the power grid, placement not started, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 1,044 s at eight job slots on a shared machine, commit 05496b2 | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met: on eight shared cores the run on commit 05496b2 passed in 3,662 s and used 13,500 CPU seconds, which is at least 113 minutes on two cores; not timed to the end on two cores | `time bash .ci/run` |
