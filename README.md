@@ -273,7 +273,7 @@ last step each flow had finished, and the slice's come from its flow logs.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
-| Last step finished | global route (detailed route at 40% of its first pass) | clock tree (global route in its congestion iterations) | floorplan with macros placed and the power grid (placement not started) |
+| Last step finished | global route (detailed route in its first repair iteration, 6,079 violations at 40%, when this was written) | clock tree (global route at the last of its 30 congestion iterations when this was written) | floorplan with macros placed and the power grid (placement not started) |
 | Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 40,902 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
 | Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,180 um2, 40,701 um2, 42% | 258,343 um2 after synthesis, core 657,982 um2, 40% (floorplan log) |
 | Worst setup slack, TNS, WC and BC | +488.3 ps and 0 ps at WC, +847.0 ps and 0 ps at BC | +9.5 ps and 0 ps at WC, +621.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
@@ -292,9 +292,9 @@ after both port shares. Its global route met 13,222 overflowing tracks in
 5,796 gcells at the fifth of its congestion iterations and 8,579 in 4,603 at the
 tenth, and 7,296 in 4,338 at the fifteenth, mostly horizontal, among the mask
 and tag RAMs' read data. Pin access alone took 34 minutes in the data bank's
-global route and 39 in the tag pipeline's. The data bank's detailed route had
-reached 40% of its first pass after 30 minutes, with 1,661 violations still to
-be repaired, at 11.6 GB.
+global route and 39 in the tag pipeline's. The data bank's detailed route
+finished its first pass with 8,108 violations and had repaired down to 6,079
+at 40% of its first repair iteration about 90 minutes later, at 13 GB.
 
 The first data-bank run, with port delays taken from the clock port, stopped in
 the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
