@@ -294,7 +294,7 @@ tenth, and 7,296 in 4,338 at the fifteenth, mostly horizontal, among the mask
 and tag RAMs' read data. Pin access alone took 34 minutes in the data bank's
 global route and 39 in the tag pipeline's. The data bank's detailed route
 finished its first pass with 8,108 violations and had repaired down to 6,079
-at 40% of its first repair iteration about 90 minutes later, at 13 GB.
+at 40% of its first repair iteration when this was written, at 13 GB.
 
 The first data-bank run, with port delays taken from the clock port, stopped in
 the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
