@@ -70,7 +70,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Design weaknesses found and not yet fixed
 - An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
-- On the merged RTL, the default top-level build passes top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201, with 107 of the 113 default-build top-level tests passed and 2 failed (both listed here) when this was written. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added, and `top/r3_3_way_pass_mask@304` had not finished. The small and mixed builds have not run these tests.
+- The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
@@ -83,8 +83,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - On the RTL that charges zero-quota maintenance write-backs to partition 0, together with the host halves written to memory, the maint (17 tests), wbb (13) and tag_pipe (21) unit benches pass, and of the eighteen maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top, top/prog_* and top/r3_4_mnt_hold_stall, each on its listed seed) sixteen passed and two failed (top/prog_mask_walk_order@203 and top/prog_maint_hot_set@202, at the same cycles as before). The second case of top/prog_mask_walk_order has since been rewritten, because its window was shorter than the two walks the specification lets a waiting command wait for, and it now passes at seeds 203, 1 and 2 (default build, model code at -O1). The top level was compiled at -O1. The hnq unit bench, the small and mixed builds, the rest of the suite, the proofs and `make synth` have not been run on this RTL, so the timing of the commit stage's partition pick for a maintenance write-back is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
-- `top/r3_2_way_pass_stall@303` fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). `top/r3_3_way_pass_mask@304` fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Neither has been run on the merged fixes, and r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which has not been timed.
-- `top/prog_maint_hot_set@202` reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check. On the RTL from before the hold (commit 565fbee, built with this testbench less the tests and checkers of later RTL and with the two poison ports of the host channels left unconnected) the same seed fails the bound: the first clean-invalidate under the hot sets was still running 40,967 cycles after acceptance against a bound of 10,240, and it finished only at 42,120, once the hot writes had stopped.
+- top/r3_2_way_pass_stall@303 fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). top/r3_3_way_pass_mask@304 fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Both pass on the merged fixes. r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which took 295 CPU seconds in the `.ci/run` of commit 05496b2.
+- top/prog_maint_hot_set@202 reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check. On the RTL from before the hold (commit 565fbee, built with this testbench less the tests and checkers of later RTL and with the two poison ports of the host channels left unconnected) the same seed fails the bound: the first clean-invalidate under the hot sets was still running 40,967 cycles after acceptance against a bound of 10,240, and it finished only at 42,120, once the hot writes had stopped.
 - A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
 - A write-back channel half of an absent line that waits for partition 0's write-back entry has no priority over partition 0's own dirty evictions or over maintenance write-backs charged to partition 0, which commit ahead of it after every free, so a partition 0 client that keeps evicting dirty lines can stop the write-back channel and every recall answer behind it for as long as it streams (design review record, row R4-1). Not fixed, and no test drives it.
