@@ -15,6 +15,17 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `rtl/data/dsy_data_bank_scrub.v:105`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
 - `rtl/miss/dsy_wbb.v:381`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
+- The covergroups have been measured on the small build only, compiled at -O0, over top/fcov_dir_access, top/fcov_maint_states and the top_small lines of the test list. top/fcov_maint_states and top/fcov_dir_access passed there (122 s and 17 s of wall time on a loaded machine) and have not been run on the default build they are listed for. The cost of sampling on top/fair_share (with and without +fcov_off) has not been measured. On the small build top/random_mix@21 took 136 s of wall time with sampling and 106 s with +fcov_off, on a loaded machine and beside other runs, so the figure is rough. The bins listed below as unreachable were found from the specification, not from a run.
+- Functional coverage bins that no test can reach, each named in backquotes so that `make coverage` accepts them as missed:
+  - Only reads commit as MISS. An atomic or host request that fetches is recorded as a send-back, so `cg_operation.x_op_result.write_*_x_miss`, `cg_operation.x_op_result.write_*_x_merge`, `cg_operation.x_op_result.atomic_x_miss`, `cg_operation.x_op_result.atomic_x_merge`, `cg_operation.x_op_result.ce_write_x_miss`, `cg_operation.x_op_result.ce_write_x_merge`, `cg_operation.x_op_result.hio_write_x_miss`, `cg_operation.x_op_result.hio_write_x_merge`, `cg_operation.x_op_result.host_r?_x_miss`, `cg_operation.x_op_result.host_r?_x_merge`, `cg_operation.x_op_result.wb_*_x_miss`, `cg_operation.x_op_result.wb_*_x_merge`, `cg_operation.x_op_result.maint_x_miss` and `cg_operation.x_op_result.maint_x_merge` stay empty.
+  - The specification gives host requests, write-back channel messages and maintenance steps no ERROR outcome (`cg_operation.x_op_result.host_r?_x_error`, `cg_operation.x_op_result.wb_*_x_error`, `cg_operation.x_op_result.maint_x_error`).
+  - Only host I/O writes wait for their sequence number (`cg_sendback.x_op_reason.read_x_hseq`, `cg_sendback.x_op_reason.write_x_hseq`, `cg_sendback.x_op_reason.atomic_x_hseq`, `cg_sendback.x_op_reason.ce_x_hseq`, `cg_sendback.x_op_reason.hio_read_x_hseq`, `cg_sendback.x_op_reason.host_req_x_hseq`, `cg_sendback.x_op_reason.wb_msg_x_hseq`, `cg_sendback.x_op_reason.maint_x_hseq`).
+  - Maintenance never looks at the directory, and write-back channel messages never wait for the host, so neither waits for a recall (`cg_sendback.x_op_reason.maint_x_recall`, `cg_sendback.x_op_reason.maint_x_rcl_full`, `cg_sendback.x_op_reason.wb_msg_x_recall`, `cg_sendback.x_op_reason.wb_msg_x_rcl_full`). A maintenance step allocates nothing and fetches nothing (`cg_sendback.x_op_reason.maint_x_way`, `cg_sendback.x_op_reason.maint_x_mshr_res`).
+  - The register specification (Error log) makes REQ events malformed requests and DIR, MEMRD and MEMWR events uncorrectable (`cg_error_log.x_source_kind.req_x_uncorrectable`, `cg_error_log.x_source_kind.dir_x_correctable`, `cg_error_log.x_source_kind.memrd_x_correctable`, `cg_error_log.x_source_kind.memwr_x_correctable`).
+- The directory entry that a parity error loses is visible neither in the commit stream nor on the host channels, so the parity bins of the directory covergroups are never sampled (`cg_dir_host.cp_state.parity`, `cg_dir_host.x_state_request.parity_x_*`, `cg_dir_gpu.cp_state.parity`, `cg_dir_gpu.x_state_scope_access.parity_x_*`). top/dr13_dir_parity and top/host_parity_recall_open drive the error and read the log, which cg_error_log counts as a DIR event.
+- WAIT_RCL_FULL was reached and woken on the small build (one partition), and is not waived. Its bin with eight partitions and its send-back crosses have not been measured. top/cov_recall_backlog aims at them.
+- The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets its own shared or exclusive entry (`cg_dir_host.x_state_request.shared_x_read_shared`, `cg_dir_host.x_state_request.exclusive_x_*`).
+- A scrub reports no ECC event (see Design weaknesses), and the error log does not tell a client read from a fill merge, a write-back or an atomic that found a DATA error, so those requesters are counted only by what they receive at the ports, in cg_error_path.
 
 ## Error paths
 - The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
