@@ -23,6 +23,10 @@ package dsy_fcov_pkg;
   // Off with +fcov_off, to measure what sampling costs
   bit enabled = 1'b1;
 
+  // Directory sets in which a test has flipped an entry bit. The first chunk or host
+  // request of the set meets the bad entry, so its record counts as the parity state.
+  bit dir_flipped_sets[int];
+
 endpackage
 
 module dsy_fcov_cs (
@@ -82,6 +86,7 @@ module dsy_fcov (
     input logic m_rready,
     input logic [7:0] m_rid,
     input logic [1:0] m_rresp,
+    input logic [7:0] m_ruser,
     input logic m_awvalid,
     input logic m_awready,
     input logic [47:0] m_awaddr,
@@ -100,6 +105,10 @@ module dsy_fcov (
     input logic [2:0] ho_wb_op,
     input logic [47:0] ho_wb_addr,
     input logic ho_wb_last,
+    input logic [7:0] ho_wb_poison,
+    input logic ho_gnt_valid,
+    input logic ho_gnt_ready,
+    input logic [7:0] ho_gnt_poison,
     input logic ho_rcl_valid,
     input logic ho_rcl_ready,
     input logic ho_rcl_op,
@@ -160,10 +169,14 @@ module dsy_fcov (
   localparam int PathReadErr = 1;
   localparam int PathAtomicPoison = 2;
   localparam int PathAtomicErr = 3;
-  localparam int PathAxiReadSlverr = 4;
+  localparam int PathCeReadSlverr = 4;
   localparam int PathWritebackPoison = 5;
   localparam int PathMemRead = 6;
   localparam int PathMemWrite = 7;
+  localparam int PathFillPoison = 8;
+  localparam int PathGrantPoison = 9;
+  localparam int PathHostWbPoison = 10;
+  localparam int PathHioReadSlverr = 11;
 
   // Commit stream codes
   localparam bit [3:0] OpcRead = 4'd0;
@@ -384,10 +397,14 @@ module dsy_fcov (
       bins read_err = {PathReadErr};
       bins atomic_poison = {PathAtomicPoison};
       bins atomic_err = {PathAtomicErr};
-      bins axi_read_slverr = {PathAxiReadSlverr};
+      bins ce_read_slverr = {PathCeReadSlverr};
       bins writeback_poison = {PathWritebackPoison};
       bins mem_read_err = {PathMemRead};
       bins mem_write_err = {PathMemWrite};
+      bins fill_poison = {PathFillPoison};
+      bins grant_poison = {PathGrantPoison};
+      bins host_wb_poison = {PathHostWbPoison};
+      bins hio_read_slverr = {PathHioReadSlverr};
     }
   endgroup
 
@@ -497,6 +514,7 @@ module dsy_fcov (
     dir_pending.delete();
     dir_recall.delete();
     open_wait.delete();
+    dir_flipped_sets.delete();
     for (int i = 0; i < 64; i++) cp_mid[i] = 1'b0;
     reset_config();
   endfunction
@@ -549,6 +567,7 @@ module dsy_fcov (
         fetch_count[half]--;
         if (fetch_count[half] <= 0) fetch_count.delete(half);
       end
+      if (m_rresp == 2'd0 && m_ruser != 0) error_path_cg.sample(PathFillPoison);
       if (m_rresp == 2'd0) begin
         sector_valid[half] = 2'b11;
         sector_partial.delete(half);
@@ -571,9 +590,12 @@ module dsy_fcov (
     if (m_bvalid && m_bready && m_bresp != 2'd0) error_path_cg.sample(PathMemWrite);
 
     // Copy-engine and host I/O read errors
-    for (int i = 0; i < 2; i++)
-      if (axi_rvalid[i] && axi_rready[i] && axi_rresp[2*i+:2] != 2'd0)
-        error_path_cg.sample(PathAxiReadSlverr);
+    if (axi_rvalid[0] && axi_rready[0] && axi_rresp[1:0] != 2'd0) error_path_cg.sample(PathCeReadSlverr);
+    if (axi_rvalid[1] && axi_rready[1] && axi_rresp[3:2] != 2'd0) error_path_cg.sample(PathHioReadSlverr);
+
+    // Poisoned words on the host channels
+    if (ho_gnt_valid && ho_gnt_ready && ho_gnt_poison != 0) error_path_cg.sample(PathGrantPoison);
+    if (ho_wb_valid && ho_wb_ready && ho_wb_poison != 0) error_path_cg.sample(PathHostWbPoison);
 
     // Write-back channel messages, counted once each
     if (ho_wb_valid && ho_wb_ready && ho_wb_last) begin
@@ -732,6 +754,10 @@ module dsy_fcov (
     end
 
     // Directory state met by host requests and client chunks
+    if (op <= OpHostRu && dir_flipped_sets.exists(int'(rec.line[10:0]))) begin
+      dstate = DirParity;
+      dir_flipped_sets.delete(int'(rec.line[10:0]));
+    end
     if (op == OpHostRs || op == OpHostRu) dir_host_cg.sample(dstate, op == OpHostRu);
     if (have_info && op <= OpAtomic)
       dir_gpu_cg.sample(dstate, info.scope, op != OpRd32 && op != OpRd64);
@@ -838,6 +864,7 @@ bind tb_top dsy_fcov u_fcov (
     .m_rready(m_rready),
     .m_rid(m_rid),
     .m_rresp(m_rresp),
+    .m_ruser(m_ruser),
     .m_awvalid(m_awvalid),
     .m_awready(m_awready),
     .m_awaddr(m_awaddr),
@@ -856,6 +883,10 @@ bind tb_top dsy_fcov u_fcov (
     .ho_wb_op(ho_wb_op),
     .ho_wb_addr(ho_wb_addr),
     .ho_wb_last(ho_wb_last),
+    .ho_wb_poison(ho_wb_poison),
+    .ho_gnt_valid(ho_gnt_valid),
+    .ho_gnt_ready(ho_gnt_ready),
+    .ho_gnt_poison(ho_gnt_poison),
     .ho_rcl_valid(ho_rcl_valid),
     .ho_rcl_ready(ho_rcl_ready),
     .ho_rcl_op(ho_rcl_op),

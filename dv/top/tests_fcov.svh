@@ -119,5 +119,59 @@ task automatic t_fcov_dir_access();
   host_final_check();
 endtask
 
+// A directory parity error met by client accesses that the other parity tests leave
+// out: gpu-scope reads and sys-scope writes. Each access names the line of the bad
+// entry, so the line is recalled to invalid and then served.
+task automatic t_fcov_dir_parity();
+  int flip_bits[4] = '{3, 30, 35, 12};
+  wait_ready();
+  reg_write(REG_IRQ_ENABLE, 32'h1);
+  for (int round = 0; round < 4; round++) begin
+    bit [40:0] a = fcov_dir_line(6, round);
+    bit write = round[0];
+    bit dirty = round >= 2;
+    bit shared;
+    int way;
+    longint t0;
+    dsy_req r;
+    string what = $sformatf("round %0d, %s-scope %s", round, write ? "sys" : "gpu", write ? "write" : "read");
+
+    // Held exclusive, dirty in the last two rounds
+    host_cmd(HCMD_RU, a);
+    if (dirty) host_cmd(HCMD_STORE, a);
+    host_quiesce();
+    way = dir_way_of(a);
+    if (way < 0) host_fail(a, "no directory entry holds the line the host was granted");
+    clear_err_log();
+    dir_flip(way, dir_set_of(a), flip_bits[round]);
+
+    t0 = cycle;
+    if (write) begin
+      r = gpu_write(round % NUM_PORTS, a, round[1], {rand_mask32(), rand_mask32()}, 3'(0));
+      r.scope = 1'b1;
+    end else begin
+      r = gpu_read(round % NUM_PORTS, a, round[1], 1'b0, 3'(0));
+    end
+    wait_closed(r, 20000);
+    drain();
+    host_quiesce();
+
+    if (host_recalls_since(a, t0, shared) != 1 || shared)
+      host_fail(a, $sformatf("%s: expected one RecallToInvalid after the error", what));
+    if (host_line(a).state != HS_I)
+      host_fail(a, $sformatf("%s: host holds the line %s", what, host_line(a).state.name()));
+    expect_err_event(what, ERRSRC_DIR_TB, 1'b1, a);
+    clear_err_log();
+
+    // The line works normally afterwards
+    host_cmd(HCMD_RU, a);
+    host_cmd(HCMD_STORE, a);
+    host_quiesce();
+  end
+  host_final_check();
+  host_stats();
+endtask
+
 `DSY_TEST("fcov_maint_states", t_fcov_maint_states())
 `DSY_TEST("fcov_dir_access", t_fcov_dir_access())
+`DSY_TEST("fcov_dir_parity", t_fcov_dir_parity())
