@@ -530,6 +530,9 @@ Maintenance command               the last write of ``MNT_CMD`` with a legal kin
 Way masks and quotas              the last ``PART_WAYS`` and ``PART_QUOTA`` writes, from their
                                   reset values
 Error log source and kind         every APB read of ``ERR_INFO`` with VALID set
+Directory parity error            a test flips a bit of a directory entry, and the first record
+                                  of a chunk or host request in that directory set afterwards is
+                                  counted as meeting the bad entry, whatever its line
 ================================  ===============================================================
 
 A record gets one result, taken in this order: ``error`` for an ERROR commit;
@@ -572,9 +575,11 @@ Covergroup          Bins                                                  Sample
                     (gpu, sys) and the access (read, write or atomic)     and atomic record
 ``cg_error_log``    log source (REQ, DATA, TAG, DIR, MEMRD, MEMWR)        APB reads of ``ERR_INFO``
                     crossed with correctable and uncorrectable
-``cg_error_path``   a client read or atomic answered POISON or ERR, an    the ports
-                    AXI read answered SLVERR, a poisoned word written
-                    back (WUSER), RRESP and BRESP errors at memory
+``cg_error_path``   a client read or atomic answered POISON or ERR, a     the ports
+                    copy-engine or host I/O read answered SLVERR, a
+                    poisoned word written back (WUSER) or filled from
+                    memory (RUSER), poison in a grant or in a host
+                    write-back, RRESP and BRESP errors at memory
 ``cg_reconfig``     way mask shrunk, grown or swapped, and each quota     ``PART_WAYS`` and ``PART_QUOTA``
                     (ordering queue, MSHR, write-back) lowered or         writes while requests are
                     raised                                                outstanding
@@ -585,15 +590,16 @@ build has one partition, the default and mixed builds eight), and only the
 merge over the builds can fill it.
 
 The error sources that the register specification names (Error log) do not
-tell a client read from a fill merge, a write-back or an atomic that found the
-same DATA error. ``cg_error_path`` counts what each requester gets at its
-port, and ``cg_error_log`` what the log records. A scrub rewrites a word
-without an event of its own, and a directory parity error is not visible at
-any port apart from the log, so neither has a bin of its own outside
-``cg_error_log``. The ``parity`` bins of the directory covergroups cannot be
-sampled, because neither the commit stream nor the host channels show the
-entry that was lost, and they stay in the report as missed bins with their
-reason.
+tell a client read from a fill merge, a write-back, an atomic or a scrub that
+found a DATA error. ``cg_error_path`` counts what each requester gets at its
+port, and ``cg_error_log`` what the log records, so a correctable DATA error
+is counted by source only as DATA.
+
+Neither the commit stream nor the host channels show a directory entry that
+was lost. The ``parity`` bins of the directory covergroups therefore take the
+state from the test that flipped the entry (see Derived values). The tests
+that flip an entry send one operation into the set and then check the log, so
+the first record after the flip belongs to the operation that finds the error.
 
 Report
 ~~~~~~
@@ -624,4 +630,9 @@ top/fcov_dir_access        ``cg_dir_gpu``: reads and writes at both scopes to li
                            the GrantAck held back, and under a recall answered
                            1,500 cycles late. ``cg_dir_host``: upgrades from
                            shared
+top/fcov_dir_parity        ``cg_dir_gpu``: a gpu-scope read and a sys-scope write
+                           to a line whose own directory entry has a flipped bit,
+                           with the host holding it clean or dirty. Each must
+                           recall the line to invalid once and log one
+                           uncorrectable DIR event with the line's address.
 =========================  ======================================================
