@@ -22,10 +22,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
   - Only host I/O writes wait for their sequence number (`cg_sendback.x_op_reason.read_x_hseq`, `cg_sendback.x_op_reason.write_x_hseq`, `cg_sendback.x_op_reason.atomic_x_hseq`, `cg_sendback.x_op_reason.ce_x_hseq`, `cg_sendback.x_op_reason.hio_read_x_hseq`, `cg_sendback.x_op_reason.host_req_x_hseq`, `cg_sendback.x_op_reason.wb_msg_x_hseq`, `cg_sendback.x_op_reason.maint_x_hseq`).
   - Maintenance never looks at the directory, and write-back channel messages never wait for the host, so neither waits for a recall (`cg_sendback.x_op_reason.maint_x_recall`, `cg_sendback.x_op_reason.maint_x_rcl_full`, `cg_sendback.x_op_reason.wb_msg_x_recall`, `cg_sendback.x_op_reason.wb_msg_x_rcl_full`). A maintenance step allocates nothing and fetches nothing (`cg_sendback.x_op_reason.maint_x_way`, `cg_sendback.x_op_reason.maint_x_mshr_res`).
   - The register specification (Error log) makes REQ events malformed requests and DIR, MEMRD and MEMWR events uncorrectable (`cg_error_log.x_source_kind.req_x_uncorrectable`, `cg_error_log.x_source_kind.dir_x_correctable`, `cg_error_log.x_source_kind.memrd_x_correctable`, `cg_error_log.x_source_kind.memwr_x_correctable`).
-- The directory entry that a parity error loses is visible neither in the commit stream nor on the host channels, so the parity bins of the directory covergroups are never sampled (`cg_dir_host.cp_state.parity`, `cg_dir_host.x_state_request.parity_x_*`, `cg_dir_gpu.cp_state.parity`, `cg_dir_gpu.x_state_scope_access.parity_x_*`). top/dr13_dir_parity and top/host_parity_recall_open drive the error and read the log, which cg_error_log counts as a DIR event.
+- The host agent requests ReadShared only for lines it does not hold, so a ReadShared meets a bad directory entry only when the entry is another line's, and that line is then forgotten with the host still holding it (interface specification, Directory and recalls). The host reference model does not follow a forgotten line, so no test drives it (`cg_dir_host.x_state_request.parity_x_read_shared`). ReadUnique meets its own line's bad entry in top/host_parity_sources.
 - WAIT_RCL_FULL was reached and woken on the small build (one partition), and is not waived. Its bin with eight partitions and its send-back crosses have not been measured. top/cov_recall_backlog aims at them.
 - The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets its own shared or exclusive entry (`cg_dir_host.x_state_request.shared_x_read_shared`, `cg_dir_host.x_state_request.exclusive_x_*`).
-- A scrub reports no ECC event (see Design weaknesses), and the error log does not tell a client read from a fill merge, a write-back or an atomic that found a DATA error, so those requesters are counted only by what they receive at the ports, in cg_error_path.
+- The error log does not tell a client read from a fill merge, a write-back, an atomic or a scrub that found a DATA error (register specification, Error log), so a correctable DATA error is counted only as DATA in cg_error_log, and the requesters are counted by the poison or error they receive at their ports, in cg_error_path.
 
 ## Error paths
 - The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
