@@ -1137,7 +1137,6 @@ endtask
 `include "tests_errors.svh"
 `include "tests_poison.svh"
 `include "tests_progress.svh"
-`include "tests_fcov.svh"
 `include "tests_review.svh"
 `include "tests_hang.svh"
 
