@@ -11,6 +11,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
 ## Coverage
+- The functional coverage of the test plan (covergroups of operations by outcome and wait reason, wait reasons by build, maintenance kinds by scope and line state, directory states, error kinds by source, and configuration changes under traffic) is not in the suite. It is written (commit fe44d4d, taken back out by the commit after it), but its bins have been measured over 39 of the 116 default-build tests only, where 146 bins were missed and 100 of them had no listed reason, so `make coverage` would fail on it.
 - Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,802 blocks (commit 05496b2, 297 passing tests). Four of 1,292 branches are missed, and none has an exclusion.
 - `rtl/data/dsy_data_bank_scrub.v:105`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
 - `rtl/miss/dsy_wbb.v:448`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
