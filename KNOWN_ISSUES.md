@@ -47,7 +47,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Before placement the small build meets 333 MHz by +52.7 ps only (synthesis step of `make pnr`, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
 - The data-bank tile (128 KiB, commit 1f821a2) meets setup and hold at both corners after global route on placement estimates (+488.3 ps setup at WC, +0.2 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its detailed route had reached 40% of its first pass, with 1,661 violations still to be repaired, when this was written, so its DRC count and extracted timing are not known.
-- The tag-pipeline tile (128 KiB, commit 1f821a2) has reached its clock tree. There its worst setup slack is +9.5 ps at WC, on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold misses by 4.7 ps at BC (TNS -14.2 ps), both on placement estimates. Its global route was congested (13,222 overflowing tracks at the fifth of 30 congestion iterations, 7,296 at the fifteenth) and had not finished when this was written, so neither miss has been fixed or confirmed after route, and no second attempt has been run.
+- The tag-pipeline tile (128 KiB, commit 1f821a2) has reached its clock tree. There its worst setup slack is +9.5 ps at WC, on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold misses by 4.7 ps at BC (TNS -14.2 ps), both on placement estimates. Its global route failed on congestion (GRT-0116) after its 30 congestion iterations and 2 hours 54 minutes, with 7,544 overflowing tracks left, 4,117 of them on M6, so neither miss has been fixed or confirmed after route. A second attempt, for example at a core utilization of 30% instead of 40% (`syn/tag_pipe/config.mk`), has not been run.
 - The gate-level run of the data array has passed on the data-bank tile's netlist after global route (15 of 15, `make gls` with `DSY_GLS_NETLIST`, tile of commit 1f821a2, bench of commit 3f5132a), and earlier on its synthesized netlist. It has not been run on the routed `6_final.v`, which did not exist yet.
 - The gate-level run (`make gls`) covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - No breakdown by unit has been measured at 1 MiB on this RTL, and `make synth` at either size has not been run on it. The README gives the small build's breakdown from the synthesis step of `make pnr`.

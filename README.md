@@ -273,7 +273,7 @@ last step each flow had finished, and the slice's come from its flow logs.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
-| Last step finished | global route (detailed route in its first repair iteration, 6,079 violations at 40%, when this was written) | clock tree (global route at the last of its 30 congestion iterations when this was written) | floorplan with macros placed and the power grid (placement not started) |
+| Last step finished | global route (detailed route in its first repair iteration, 6,079 violations at 40%, when this was written) | clock tree (global route failed on congestion) | floorplan with macros placed and the power grid (placement not started) |
 | Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 40,902 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
 | Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,180 um2, 40,701 um2, 42% | 258,343 um2 after synthesis, core 657,982 um2, 40% (floorplan log) |
 | Worst setup slack, TNS, WC and BC | +488.3 ps and 0 ps at WC, +847.0 ps and 0 ps at BC | +9.5 ps and 0 ps at WC, +621.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
@@ -291,7 +291,8 @@ combinational path from an input to an output, so it has 40% of the period
 after both port shares. Its global route met 13,222 overflowing tracks in
 5,796 gcells at the fifth of its congestion iterations and 8,579 in 4,603 at the
 tenth, and 7,296 in 4,338 at the fifteenth, mostly horizontal, among the mask
-and tag RAMs' read data. Pin access alone took 34 minutes in the data bank's
+and tag RAMs' read data. It failed after the thirtieth (GRT-0116), 2 hours 54
+minutes in, with 7,544 overflowing tracks, 4,117 of them on M6. Pin access alone took 34 minutes in the data bank's
 global route and 39 in the tag pipeline's. The data bank's detailed route
 finished its first pass with 8,108 violations and had repaired down to 6,079
 at 40% of its first repair iteration when this was written, at 13 GB.
@@ -392,7 +393,7 @@ commits name theirs.
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit e7a8fca | at least 0 ps | +412.0 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates, commit 1f821a2 | at least 0 ps | setup +488.3 ps (WC), hold +0.2 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
-| Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route not finished | `make pnr_unit UNIT=tag_pipe` |
+| Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route failed on congestion | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the data-bank tile's netlist after global route, gate level, tile of commit 1f821a2, bench of commit 3f5132a | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
 | Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan with macros placed and the power grid, placement not started, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
