@@ -61,7 +61,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` does not finish within 60 minutes on two cores, and it has not been timed to the end there. On a clean clone of commit 05496b2 with an empty HOME it passed in 3,662 s on eight cores shared with two layout runs (lint 58 s, elaboration 20 s beside it, test 2,482 s, coverage 17 s, proofs 41 s beside coverage, mutants 1,044 s), using 13,500 CPU seconds in all (225 minutes, `time bash .ci/run`). Two cores give 7,200 CPU seconds in an hour, so on two cores the run needs at least 113 minutes, close to the 120 minutes at which CI stops.
+- `.ci/run` does not finish within 60 minutes on two cores, and it has not been timed to the end there. On a clean clone of commit 05496b2 with an empty HOME it passed in 3,662 s on eight cores shared with two layout runs (lint 58 s, elaboration 20 s beside it, test 2,482 s, coverage 17 s, proofs 41 s beside coverage, mutants 1,044 s), using 13,500 CPU seconds in all (225 minutes, `time bash .ci/run`). Two cores give 7,200 CPU seconds in an hour, so on two cores the run needs at least 113 minutes, close to the 120 minutes at which CI stops. A second run, of commit 70ce597 with `dv/costs.txt` starting the longest jobs first, passed in 2,523 s on the same machine with 13,170 CPU seconds (test 1,763 s with 298 of 298 passed, mutants 637 s).
 - Of those CPU seconds, `make test` used 9,810 (16 builds 3,826, of them the three top-level builds 1,066, 980 and 890, and 298 tests 5,984), `make mutants` 3,303 for 28 rows (the two waived rows run nothing), and `make formal` 218 for 9 proofs. `dv/costs.txt` holds every job's CPU seconds from that run (`make costs`), so the schedulers now start the longest jobs first.
 - The longest single jobs are the three top-level builds, mshr/fetch_only@11 (483 CPU seconds, its bench compiled at -O0), top/fair_idle_return@33 (420), top/fair_share@31 (326), top/r3_3_way_pass_mask@304 (295) and the ordering-queue build (248). The mutant rows M27 (eqy, 486) and the seven data-array rows (85 to 125 each, a rebuild of that bench each) are the dearest rows.
 - The top-level builds compile the model's evaluation code at -O1 and the testbench coroutines at -O0 (`dv/verilator_opt.mk`). On the default build with the coverage counters and an empty compiler cache, the compiles of every generated file added up to about 980 CPU seconds, against 1,431 at -O1 everywhere, 570 at -O0 everywhere and 2,043 at -Os (the last from an earlier run with output grouping). The coroutine files at -O0 cost no run time against -O1 everywhere (smoke@1 12.1 against 15.0 CPU seconds, random_mix@21 31.8 against 37.5). A model compiled at -O0 is far slower (smoke@1 had not finished after six minutes), so the unit benches' -O0 is not used at the top level.

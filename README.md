@@ -371,8 +371,10 @@ passed all 15 tests.
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 below are from one `.ci/run` of commit 05496b2, in which 297 of the 298 listed
 tests passed and the one that failed, top/prog_mask_walk_order@203, was listed
-as a known issue then and has since had its test corrected. Figures from other
-commits name theirs.
+as a known issue then and has since had its test corrected. A second
+`.ci/run`, of commit 70ce597, passed all 298 tests with the same target
+figures, coverage, proofs and mutant verdicts. Figures from other commits name
+theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -398,7 +400,7 @@ commits name theirs.
 | Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan with macros placed and the power grid, placement not started, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 1,044 s at eight job slots on a shared machine, commit 05496b2 | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met: on eight shared cores the run on commit 05496b2 passed in 3,662 s and used 13,500 CPU seconds, which is at least 113 minutes on two cores; not timed to the end on two cores | `time bash .ci/run` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met: on eight cores shared with a layout run, the run of commit 70ce597 passed in 2,523 s and used 13,170 CPU seconds (05496b2: 3,662 s, 13,500), which is at least 110 minutes on two cores; not timed to the end on two cores | `time bash .ci/run` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision), commit 05496b2 | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,802 statement blocks), 99.7% of branches (1,288 of 1,292), no exclusion, commit 05496b2 | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
