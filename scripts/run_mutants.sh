@@ -13,20 +13,27 @@ mkdir -p "$out/time"
 [ -f "$due" ] || { echo "no list of units due"; exit 1; }
 export TMPDIR=/tmp
 
-# The flags of make test, so the runtime library and unchanged model files
-# come from the compiler cache that make test filled
-vflags="-f $root/dv/verilator.f"
+# The flags of make test, so the runtime library comes from the compiler cache
+# that make test filled. Every copy builds from its own root with relative
+# paths, so no generated file names the folder of its copy.
+vflags="-f dv/verilator.f"
 if [ "${DSY_COVERAGE:-1}" = 1 ]; then
-  vflags="$vflags --coverage-line --coverage-user $root/dv/coverage/coverage.vlt"
+  vflags="$vflags --coverage-line --coverage-user dv/coverage/coverage.vlt"
 fi
 command -v ccache > /dev/null && export OBJCACHE=ccache
 
-# Compile options of a bench, as in make test
+# Compile options of a bench, as in make test. A bench that three or more rows
+# rebuild keeps its modules apart and leaves out the dataflow temporaries, whose
+# names are numbered across the design. Then a copy recompiles only the files of
+# the mutated module, and the rest come from the compiler cache.
 bench_copt() {
   case $1 in
     top* | hnq) echo "--output-groups 0 -MAKEFLAGS -f$root/dv/verilator_opt.mk" ;;
     *) echo "-CFLAGS -O0" ;;
   esac
+  if grep -qx "$1" "$out/shared.txt" 2> /dev/null; then
+    echo "-fno-inline -fno-dfg"
+  fi
 }
 
 # A row, timed: its wall and CPU seconds go to time/<id>.txt
@@ -79,8 +86,8 @@ run_row() {
   local dir=dv/unit/$bench
   [ "$bench" = top ] && dir=dv/top
   local copt
-  read -ra copt <<< "$(bench_copt "$bench")"
-  (cd "$copy" && DSY_ROOT=$copy verilator $vflags "${copt[@]}" -f "$dir/tb.f" --top-module "$top" -Mdir "$copy/obj" \
+  read -ra copt <<< "$(bench_copt "$bench" | tr '\n' ' ')"
+  (cd "$copy" && DSY_ROOT=. verilator $vflags "${copt[@]}" -f "$dir/tb.f" --top-module "$top" -Mdir obj \
       > "$out/$id.build.log" 2>&1)
   if [ ! -x "$copy/obj/V$top" ]; then
     echo "NOBUILD $id $unit"; rm -rf "$copy"; return
@@ -130,18 +137,29 @@ grep '^M' "$table" | while IFS=$'\t' read -r id unit file line class old new tes
   fi
 done
 
+# Benches that three or more rows rebuild share their unchanged files
+awk '$3 !~ /^(eqy|sby):/ { split($3, name, "/"); n[name[1]]++ }
+     END { for (b in n) if (n[b] >= 3) print b }' "$out/rows_due.txt" > "$out/shared.txt"
+
 # Longest first, by the CPU seconds in dv/costs.txt; a row not listed there goes first.
-# One make runs the rows, so each build's compiles share its job slots.
+# One make runs the rows, so each build's compiles share its job slots. The other
+# rows of a shared bench wait for its first, which fills the compiler cache.
 costs=$root/dv/costs.txt
 [ -f "$costs" ] || costs=/dev/null
 {
   echo "SHELL := /bin/bash"
   echo ".PHONY: all"
+  declare -A first
   awk 'FILENAME == ARGV[1] { if ($1 !~ /^#/) cost[$1] = $2; next }
        { print (($1 in cost) ? cost[$1] : 1e9), NR, $0 }' "$costs" "$out/rows_due.txt" |
     sort -k1,1gr -k2,2n | cut -d' ' -f3- |
     while read -r id unit test; do
-      printf 'all: %s\n%s:\n\t+@run_one %q %q %q\n' "$id" "$id" "$id" "$unit" "$test"
+      bench=${test%%/*}
+      after=
+      if grep -qx "$bench" "$out/shared.txt"; then
+        if [ -n "${first[$bench]:-}" ]; then after=" | ${first[$bench]}"; else first[$bench]=$id; fi
+      fi
+      printf 'all: %s\n%s:%s\n\t+@run_one %q %q %q\n' "$id" "$id" "$after" "$id" "$unit" "$test"
     done
 } > "$out/jobs.mk"
 make --no-print-directory -k -j "$jobs" -f "$out/jobs.mk" all > "$out/results.txt"

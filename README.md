@@ -66,8 +66,8 @@ never hit (test plan, section Coverage). `make formal` runs the SymbiYosys
 proofs described in the formal proofs document, one per core, prints a line
 per proof and a tally, and fails on any failed or undecided proof. `make
 mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test
-bugs). It applies each row to a copy of the tree, builds the row's bench with
-the flags of `make test`, and runs the test, or the eqy or SymbiYosys
+bugs). It applies each row to a copy of the tree, builds the row's bench in
+the copy, from relative paths and with the flags of `make test`, and runs the test, or the eqy or SymbiYosys
 equivalence proof, that the row names. It prints one line a row and a tally,
 and fails on a row that survives, does not build or is not decided, and on
 more than two waivers. `.ci/run` runs these six targets in this order, with
@@ -87,10 +87,15 @@ of the build on the coroutines and the simulation time goes to the model.
 Every build, test, proof and mutant row prints its wall and
 CPU time, each target writes the CPU seconds of its jobs to
 `build/<target>/costs.txt`, and `make costs` gathers them into `dv/costs.txt`.
-When ccache is installed, the Verilator runtime library and every unchanged
-model file are compiled once and shared between the builds of `make test` and
-the mutant copies, except the files that name a source file's path, because a
-mutant copy builds from its own folder. `.ci/run` installs ccache and keeps its cache under
+When ccache is installed, the Verilator runtime library is compiled once and
+shared between the builds of `make test` and the mutant copies. The model
+files of two builds rarely match, even where only one module differs, because
+Verilator numbers its temporaries across the whole design and every model file
+includes one precompiled header of all modules. So a bench that three or more
+mutant rows rebuild (the data array and the ports) is built for those rows
+without module inlining and without dataflow temporaries (`-fno-inline
+-fno-dfg`). Its first row fills the cache, and the other rows wait for it and
+then recompile only the files of the mutated module. `.ci/run` installs ccache and keeps its cache under
 `build/`, so a clean clone starts with an empty cache.
 
 `make model` runs the protocol models, outside CI.
