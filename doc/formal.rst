@@ -226,7 +226,10 @@ miter ``formal/mutants/M11.sby``, in the way mcy checks a mutant:
   ``ma_rd_src`` in every simulation.
 
 The proof is a k-induction of depth 2 from reset, solved by bitwuzla, because
-yices had not finished the first step after ten minutes. To show that the
+yices had not finished the first step after ten minutes. Boolector, run by
+hand on a mutant copy, had not finished the induction step after seven
+minutes, where bitwuzla took three and a half in ``make mutants`` on the same
+loaded machine. To show that the
 miter can fail, we ran it as a bounded check with the source assumption and
 the checker's assertions removed. It failed at step 5, after a read of source
 11 was stored in the first cycle out of reset.

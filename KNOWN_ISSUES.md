@@ -40,6 +40,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A row is found by its text only where that text is unique in its file. The texts of M02 (ordering queue, twice) and M10 (commit stage, three times) are not, so their line numbers are kept exact by hand whenever lines above them move.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
+- `make mutants` at `JOBS=2` with an empty compiler cache, on eight cores shared with other jobs (load average about 23): before the shared builds (commit ee57218), the whole table took 2,788 CPU seconds and 3,730 s, and its seven proof rows 1,325 of them (M27 392, M21 248, M11 194, M18 188, M24 167, M23 71, M04 66). After them, a run of the 21 rows that build a bench took 1,015 CPU seconds and 1,145 s, against 1,462 for the same rows in the run before, with every row killed by its test. A whole-table run after the change was stopped after ten minutes for lack of time, so the whole-table figure after it is not measured. The proof rows run the same commands as before.
+- The data-array bench is rebuilt by nine rows. Those rows took 644 CPU seconds before (60 to 90 each) and 267 after (158 for the first, 12 to 15 for each other), and the three port rows 105 and 84. The compiler cache served 1,422 of 1,837 compiles in the run after the change, and 257 of 598 in the whole-table run before it.
+- Two copies of the data-array bench (M33 and M34) built one after the other from relative paths, with the flags of `make test`, shared only the 5 runtime-library compiles of 29 (88 and 74 CPU seconds). Verilator inlines every module into one class and numbers its temporaries across the design, so the model files of any two mutants differ. Built with `-fno-inline -fno-dfg`, the first copy took 157 CPU seconds and the second 16, with 147 of 149 compiles served by the cache. The unmutated data-array and port benches built that way pass every listed test (29 of 29 and 10 of 10), run by hand and not in CI.
+- Most rows name a short test of their bench (smoke@1, basic@1 and the like), and only M17 was tried against shorter tests. The MSHR tests basic@1, merge@2, credit@4, poison@6 and stream@9 pass on its mutated copy, and fetch_only@11 kills it at cycle 10,521, so the row keeps its test. No test column was changed.
+- The proof rows were not made cheaper. eqy proves each partition in a Yosys run of its own, and the partitions number 2,835 (M21), 1,914 (M24), 1,598 (M18), 797 (M04), 732 (M27) and 603 (M23), about 0.1 CPU seconds each. M27 spends most of its time in the one partition proved by PDR. For M11, boolector had not finished the induction step after seven minutes, where bitwuzla took three and a half, so bitwuzla stays. Other PDR or induction engines for M27 and smaller scopes for the eqy rows were not tried.
 
 ## Synthesis and timing
 - The whole slice has not been laid out. `make pnr` on the small build, started from commit d9b84e8 (1f821a2 with the slice constraints below), finished synthesis in 69 minutes and 2.2 GB, and its floorplan (without macro placement) in 64 minutes and 5.3 GB. Macro placement failed with a 2 um halo and two cluster levels (MPL-0040, no place for the directory's cluster) and passed with a 1 um halo and one level in 629 s and 1.8 GB, and the tap cells and power grid followed, so the slice's last step reached is the floorplan with macros placed. That step was rerun by hand from the same floorplan with the new settings, not by a fresh `make pnr`. Its placement needs 10 GB or more, which the machine did not have beside the data-bank tile's detailed route (13 GB), so the slice was not taken further. No step of the slice past synthesis has a timing figure on this RTL beyond the floorplan's wire-load estimate of the unbuffered netlist. Hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles, and only up to the steps named below.
@@ -66,7 +71,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The longest single jobs are the three top-level builds, mshr/fetch_only@11 (483 CPU seconds, its bench compiled at -O0), top/fair_idle_return@33 (420), top/fair_share@31 (326), top/r3_3_way_pass_mask@304 (295) and the ordering-queue build (248). The mutant rows M27 (eqy, 486) and the seven data-array rows (85 to 125 each, a rebuild of that bench each) are the dearest rows.
 - The top-level builds compile the model's evaluation code at -O1 and the testbench coroutines at -O0 (`dv/verilator_opt.mk`). On the default build with the coverage counters and an empty compiler cache, the compiles of every generated file added up to about 980 CPU seconds, against 1,431 at -O1 everywhere, 570 at -O0 everywhere and 2,043 at -Os (the last from an earlier run with output grouping). The coroutine files at -O0 cost no run time against -O1 everywhere (smoke@1 12.1 against 15.0 CPU seconds, random_mix@21 31.8 against 37.5). A model compiled at -O0 is far slower (smoke@1 had not finished after six minutes), so the unit benches' -O0 is not used at the top level.
 - The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has not been measured.
-- The compiler cache served 483 of 1,293 compiles (37%) in that run. About 43% of the generated files of the top-level build contain the absolute path of a source file, in assertion messages and coverage points, so a mutant copy, which builds from another folder, misses the cache for those files.
+- The compiler cache served 483 of 1,293 compiles (37%) in that run. About 43% of the generated files of the top-level build contain the absolute path of a source file, in assertion messages and coverage points. Mutant copies now build from relative paths, but on the data array a mutant's model files differ from those of any other build in any case (see Mutants). The ordering-queue rows do share files between copies (M05 took 84 CPU seconds after the 166 of M02 in the same run), and which files they share was not looked into.
 - The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
 
 ## Design weaknesses found and not yet fixed
