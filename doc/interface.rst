@@ -539,9 +539,10 @@ A data half waits only for a fill in flight to its own half of a cached line,
 for a write-back entry and host slot when its line is absent, and for an MSHR
 of an absent line that lost its tag to a parity error. The entry and slot
 free once the memory port has taken the write's W data, which depends on no
-client port and not on the host. Partition 0's other evictions compete for
-the same quota, and a half that finds the entry taken waits for the next
-one. The fill waits depend on an MSHR, which is freed only once its reads are
+client port and not on the host. A half that finds no entry or slot free
+reserves the next ones, so partition 0's own evictions and the maintenance
+write-backs charged to it cannot keep taking them (see Write-back entry
+reservations). The fill waits depend on an MSHR, which is freed only once its reads are
 answered, so a client port that holds its response channel can hold a data
 half back in those two cases.
 
@@ -768,7 +769,9 @@ for, so no command or way-mask walk waits for a quota that is zero. For
 example, software sets partition 3's write-back quota to zero
 and then removes its ways. The way-mask walk writes partition 3's dirty lines
 back under partition 0's quota, while partition 3's own dirty victims wait
-until its quota is raised again.
+until its quota is raised again. A step that waits for an entry of the
+partition it is charged to reserves the next one (see Write-back entry
+reservations).
 
 Maintenance
 -----------
@@ -886,6 +889,8 @@ Send-back with reason WAY              one, plus one for each MSHR of the set fr
                                        the step waits
 Send-back with reason WBB_RES          only while the partition charged with the
                                        write-back (see Partitions) has no entry free
+                                       that is not reserved ahead of the step (see
+                                       Write-back entry reservations)
 =====================================  ==================================================
 
 For example, under a client stream that writes one set in every cycle, with
@@ -1158,7 +1163,9 @@ MSHR_RES (5)   its partition has no MSHR under its quota        once the partiti
                                                                 among those that can issue
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
                its quota, or a write-back channel half of an    among those that can issue (a write-back
-               absent line finds no host slot free              channel half once both are free)
+               absent line finds no host slot free. An entry    channel half once both are free, a
+               reserved for another waiter does not count      maintenance step at its next maintenance
+               (see Write-back entry reservations)              slot)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask changes
 RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its
@@ -1221,6 +1228,58 @@ flight, so with no other traffic in the set its first retry allocates. Its
 retries are bounded by those commits and not by a constant. For example, a
 stream of hits to the line in a partition's last own way holds an allocation
 of that partition back until the stream ends, one send-back per hit.
+
+Write-back entry reservations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two kinds of WBB_RES waiter have priority over every other operation that
+needs a write-back entry: a write-back channel half of an absent line, and a
+maintenance step. Such a waiter holds a reservation from its WBB_RES record
+until its next record of any other kind, that is until it commits or is sent
+back for another reason. While it holds it, the next write-back entry that
+becomes free in the partition it is charged to is kept for it (partition 0
+for a half, and for a step the partition named in Partitions). A half's
+reservation also keeps the next free host slot. An operation or step without
+a reservation counts one entry fewer in a partition for every reservation
+held in that partition, and one fewer in the buffer as a whole for every
+reservation held, and is sent back WBB_RES instead of taking a kept entry.
+The queue's WBB_RES waiters are not woken for a kept entry. The wait of a
+half depends only on the memory port, because its host slot is freed by the
+W data of a write like its entry.
+
+At most two reservations are held at a time. The write-back channel issues
+one operation at a time, so only its head half can hold one. Of the
+maintenance steps, only the first that is sent back WBB_RES while no step
+holds a reservation gets it. Another step sent back WBB_RES meanwhile waits
+without priority, and gets the reservation at its first WBB_RES record after
+that one has ended. A step that holds the reservation and is sent back
+WBB_RES again keeps it, now in the partition that this record charges it to,
+because a set step may act on a line of another owner at each issue. When a
+half and a step both hold a reservation, the older of the two is served
+first, and the younger waits for one more entry.
+
+The reservation gives the following bound, which holds while no write-back
+quota is lowered. An entry of a partition becomes free for a waiter in the
+cycle the memory port takes the last W beat of one of the partition's writes
+(or, if the partition is at twice its quota of writes awaiting B, the cycle a
+B of one of them arrives). Let a half be sent back WBB_RES, and let f be the
+first cycle after its record in which an entry of partition 0 and a host slot
+become free for it, beyond those kept for an older reservation. The half is
+then issued again after f, and its next record is at most 12 cycles after f
+and is not WBB_RES. For a step, f is the same cycle for the partition it is
+charged to, and its first issue after f at which it is charged to that
+partition again is not sent back WBB_RES. The engine issues it again at one
+of its maintenance slots (see Maintenance), and the entry stays kept until
+then. A waiter therefore takes one freed entry from the traffic of its
+partition, and that traffic gets every later one.
+
+For example, partition 0 has a write-back quota of 1 and a client of
+partition 0 streams writes that each evict a dirty line. The host sends a
+DirtyEvict of a line that is not cached. Half 0 is sent back WBB_RES while the
+entry holds an eviction. From that record, every partition 0 write that
+would evict is sent back WBB_RES too, and when the memory port takes the
+eviction's W beat the half is issued again and commits as WRITE, at most 12
+cycles later, whatever the client stream does.
 
 Figures
 -------

@@ -170,7 +170,8 @@ Reason              The entry becomes ready when
 ``WAIT_WB``         ``ev_wb_done`` names the entry's line
 ``WAIT_HSEQ``       ``ev_hseq_next`` equals the entry's sequence number
 ``WAIT_MSHR_RES``   level wake-up on ``ms_part_avail`` of its partition
-``WAIT_WBB_RES``    level wake-up on ``wb_part_avail`` of its partition
+``WAIT_WBB_RES``    level wake-up on ``wb_part_avail`` of its partition,
+                    which leaves reserved entries out
 ``WAIT_WAY``        it is the oldest way waiter of its set whose partition
                     holds the way of an ``ev_ms_free`` or of a passed
                     wake-up (below), or its partition's way mask changes
@@ -378,6 +379,9 @@ status inputs of that cycle, at most one of each of these:
   write-back channel half of an absent line (``wa_direct``), with the half's
   two sectors, all 64 strobes of the half, and its data and poison bits on
   ``wa_data`` and ``wa_poison``. The second kind has no victim read.
+* ``rv_*``: take, keep or end a write-back entry reservation (write-back
+  buffer, below), for every record of a write-back channel half and of a
+  maintenance step that needs an entry or holds the reservation.
 * ``dop_*``: the data-array operation, issued only when every bank it uses,
   victim reads included, has ``da_bank_ready`` in that cycle. Otherwise the
   operation is sent back with ``WAIT_NONE``.
@@ -621,8 +625,54 @@ and 8 poison bits go into one of ``WBB_HOST_SLOTS`` (2) host slots beside the
 sector RAMs, because the sector RAMs' write ports belong to the victim data,
 which cannot be held back. The W read of such an entry takes the beat from
 its slot, and the slot frees with the entry's ``wd_done``.
-``wb_host_avail`` is high when partition 0 has room (as ``wb_part_avail[0]``)
-and a host slot is free, counting the allocation of the cycle.
+``wb_host_avail`` is high when partition 0 has room for the head half of the
+write-back channel and a host slot is free, counting the allocation of the
+cycle.
+
+The buffer also keeps the two reservations of the interface specification
+(Write-back entry reservations): ``rsv_host_q`` for the head half of the
+write-back channel, and ``rsv_mnt_q`` with ``rsv_mnt_part_q`` for one
+maintenance step, with ``rsv_host_first_q`` telling which is older. The
+commit stage drives them in the commit cycle on ``rv_host_hold`` and
+``rv_host_end`` (a half sent back ``WAIT_WBB_RES``, or any other record of a
+half) and on ``rv_mnt_hold``, ``rv_mnt_part`` and ``rv_mnt_end`` (for the
+step). The buffer keeps registered counts of busy entries and table slots,
+and works out for every partition whether it has room for one, two or three
+more writes, in its quota and in the whole buffer, with and without the
+allocation of the cycle. The three outputs then pick from these by the number
+of reservations ahead of their user:
+
+======================  ======================================================
+Output                  Room beyond
+======================  ======================================================
+``wb_part_avail[p]``    every reservation in partition p and in the buffer,
+                        for operations and steps without a reservation, and
+                        for the queue's wake-ups
+``wb_host_avail``       the step's reservation if it is older than the half's
+                        or the half has none, and a free host slot
+``wb_mnt_avail[p]``     the half's reservation if it is older, for the step
+                        that holds the maintenance reservation
+======================  ======================================================
+
+Like ``wa_valid``, the reservation strobes arrive late in the cycle and only
+select among results worked out ahead, so the outputs of the next cycle
+already count a reservation taken in this one. The commit stage tells the
+step that holds the reservation by its set, which it keeps in
+``tp_rsv_set_q``. Steps of one walk in flight never share a set, because a
+line walk covers at most NUM_SETS consecutive lines and a set walk takes
+each set once, and the reservation ends at the owner's last record, so the
+compare cannot name another step.
+
+We keep two host slots, the same as partition 0's reset write-back quota. A
+half of an absent line holds its slot until its W data leave, and a second
+half of a line waits there for the B of the first, so each absent line holds
+a slot for about one memory write round trip (design review record, R4-4).
+The slots then pass about two lines per round trip (about 1.3 bytes per cycle
+at 200 cycles), against 64 bytes per cycle on the channel. Each further slot
+adds 520 bits of storage and a W-data select input and adds one line per round trip
+only while partition 0's write-back quota is raised with it. Reaching the
+channel rate would take about 100 slots, so the lever is the per-half write
+chain of row R4-4 and not the slot count.
 
 The memory scheduler keeps per-partition read and write queues, shares the
 AXI port with ``dsy_wfq`` under the memory weights at one unit per 64-byte
@@ -928,7 +978,10 @@ that partition's write-back quota is zero, in which case it goes to partition
 partition with it ahead of the ``wb_part_avail`` check, so ``wa_part`` names
 the charged partition and the memory port schedules the write as that
 partition's. The flag lags the register by one cycle, as ``wb_part_avail``
-does.
+does. A step whose set matches the maintenance reservation is checked against
+``wb_mnt_avail`` instead, and a step sent back ``WAIT_WBB_RES`` takes the
+reservation when no step holds it, or moves it to the partition of this
+record when it already holds it.
 
 Walk and completion
 ~~~~~~~~~~~~~~~~~~~
