@@ -1256,7 +1256,8 @@ that one has ended. A step that holds the reservation and is sent back
 WBB_RES again keeps it, now in the partition that this record charges it to,
 because a set step may act on a line of another owner at each issue. When a
 half and a step both hold a reservation, the older of the two is served
-first, and the younger waits for one more entry.
+first, and the younger waits for one more entry. A step's reservation that
+moves to another partition counts as taken at that record.
 
 The reservation gives the following bound, which holds while no write-back
 quota is lowered. An entry of a partition becomes free for a waiter in the

@@ -38,6 +38,12 @@ module dsy_tag_pipe_sva #(
     input logic [2:0] wa_part,
     input logic wa_direct,
     input logic wb_host_avail,
+    input logic [7:0] wb_mnt_avail,
+    input logic wb_rsv_mnt,
+    input logic rv_host_hold,
+    input logic rv_host_end,
+    input logic rv_mnt_hold,
+    input logic rv_mnt_end,
     input logic dop_valid,
     input logic [1:0] dop_kind,
     input logic [SET_W-1:0] dop_set,
@@ -153,10 +159,29 @@ module dsy_tag_pipe_sva #(
       ma_valid && ma_new |-> ms_free_valid && ms_part_avail[ma_part])
   else $error("MSHR allocated without a free entry under quota");
 
+  // Only a host half and the step that holds the maintenance reservation may take an entry
+  // that is kept for a waiter
   a_wa_avail :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wa_valid |-> wb_free_valid && wb_part_avail[wa_part])
+      wa_valid |-> wb_free_valid && (wb_part_avail[wa_part] || (wa_direct && wb_host_avail) ||
+      (cmt_cls == 2'd2 && wb_rsv_mnt && wb_mnt_avail[wa_part])))
   else $error("write-back entry allocated without a free entry under quota");
+
+  // Reservations follow the records of write-back channel halves and maintenance steps
+  a_rv_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rv_host_hold || rv_host_end) |-> cmt_valid && cmt_cls == 2'd1 && cs_opc == 4'd5 &&
+      (rv_host_hold == (!cmt_done && cmt_reason == 4'd6)))
+  else $error("write-back channel reservation without a record of a half");
+  a_rv_mnt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rv_mnt_hold || rv_mnt_end) |-> cmt_valid && cmt_cls == 2'd2 &&
+      (rv_mnt_hold == (!cmt_done && cmt_reason == 4'd6)))
+  else $error("maintenance reservation without a record of a step");
+  a_rv_host_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_valid && cmt_cls == 2'd1 && cs_opc == 4'd5 |-> rv_host_hold || rv_host_end)
+  else $error("record of a write-back channel half that leaves the reservation alone");
 
   a_vic_with_wa :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -271,6 +296,12 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .wa_part(wa_part),
     .wa_direct(wa_direct),
     .wb_host_avail(wb_host_avail),
+    .wb_mnt_avail(wb_mnt_avail),
+    .wb_rsv_mnt(wb_rsv_mnt),
+    .rv_host_hold(rv_host_hold),
+    .rv_host_end(rv_host_end),
+    .rv_mnt_hold(rv_mnt_hold),
+    .rv_mnt_end(rv_mnt_end),
     .dop_valid(dop_valid),
     .dop_kind(dop_kind),
     .dop_set(dop_set),

@@ -7,7 +7,8 @@ module dsy_wbb_sva #(
     parameter int PARTS = 8,
     parameter int PART_W = 3,
     parameter int LINE_W = 41,
-    parameter int ID_W = 8
+    parameter int ID_W = 8,
+    parameter int QUOTA_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,18 @@ module dsy_wbb_sva #(
     input logic [ENTRY_W-1:0] wb_free_idx,
     input logic [PARTS-1:0] wb_part_avail,
     input logic wb_host_avail,
+    input logic [PARTS-1:0] wb_mnt_avail,
+    input logic [PARTS*QUOTA_W-1:0] cfg_wb_quota,
+    input logic rv_host_hold,
+    input logic rv_host_end,
+    input logic rv_mnt_hold,
+    input logic [PART_W-1:0] rv_mnt_part,
+    input logic rv_mnt_end,
+    input logic rsv_host,
+    input logic rsv_mnt,
+    input logic [PART_W-1:0] rsv_mnt_part,
+    input logic [$clog2(ENTRIES+1)-1:0] ent_cnt,
+    input logic [$clog2(SLOTS+1)-1:0] slot_cnt,
     input logic wa_valid,
     input logic wa_direct,
     input logic [ENTRY_W-1:0] wa_idx,
@@ -50,9 +63,10 @@ module dsy_wbb_sva #(
   assign wa_dirty_bytes = wa_strb & {{32{wa_sectors[3]}}, {32{wa_sectors[2]}},
                                      {32{wa_sectors[1]}}, {32{wa_sectors[0]}}};
 
-  // Allocation takes the offered entry of a partition with room
+  // Allocation takes the offered entry of a partition with room for its user
   assert property (@(posedge clk) disable iff (!rst_n)
-      wa_valid |-> wb_free_valid && (wa_idx == wb_free_idx) && wb_part_avail[wa_part])
+      wa_valid |-> wb_free_valid && (wa_idx == wb_free_idx) &&
+      (wb_part_avail[wa_part] || (wa_direct && wb_host_avail) || (rsv_mnt && wb_mnt_avail[wa_part])))
   else $error("wbb: allocation without a free entry or partition room");
   assert property (@(posedge clk) disable iff (!rst_n) wa_valid |-> (wa_dirty_bytes != '0))
   else $error("wbb: allocation with no dirty byte");
@@ -69,13 +83,44 @@ module dsy_wbb_sva #(
   // Host halves take a free host slot under partition 0's room, and the slots in use
   // match the host entries
   assert property (@(posedge clk) disable iff (!rst_n)
-      wa_valid && wa_direct |-> wb_host_avail && wb_part_avail[0] && !host_busy[host_free_idx])
+      wa_valid && wa_direct |-> wb_host_avail && !host_busy[host_free_idx])
   else $error("wbb: host half without a free host slot");
-  assert property (@(posedge clk) disable iff (!rst_n) wb_host_avail |-> wb_part_avail[0])
-  else $error("wbb: host room without partition 0 room");
+  assert property (@(posedge clk) disable iff (!rst_n) wb_host_avail |-> !(&host_busy))
+  else $error("wbb: host room without a free host slot");
   assert property (@(posedge clk) disable iff (!rst_n)
       $countones(host_busy) == $countones(ent_host & ent_valid))
   else $error("wbb: host slots and host entries disagree");
+
+  // Reservations. A holder always sees at least the room that users without one see, is
+  // sent back for an entry only while it has none, and once it has room keeps it until its
+  // next record, whatever other users take. A quota write can take the room away.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_part_avail[0] && !(&host_busy) |-> wb_host_avail)
+  else $error("wbb: a half sees less room than users without a reservation");
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_part_avail & ~wb_mnt_avail) == '0)
+  else $error("wbb: the reserving step sees less room than users without a reservation");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({rv_host_hold, rv_host_end, rv_mnt_hold, rv_mnt_end}))
+  else $error("wbb: two reservation records in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) rv_host_hold |-> !wb_host_avail)
+  else $error("wbb: half sent back for an entry with room kept for it");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rv_mnt_hold && rsv_mnt |-> !wb_mnt_avail[rv_mnt_part])
+  else $error("wbb: reserving step sent back for an entry with room kept for it");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rv_mnt_hold && !rsv_mnt |-> !wb_part_avail[rv_mnt_part])
+  else $error("wbb: step sent back for an entry that was free");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_host && wb_host_avail && !rv_host_end && $stable(cfg_wb_quota) |=> wb_host_avail)
+  else $error("wbb: entry kept for a half was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_mnt && wb_mnt_avail[rsv_mnt_part] && !rv_mnt_end && !rv_mnt_hold && $stable(
+      cfg_wb_quota
+  ) |=> wb_mnt_avail[rsv_mnt_part])
+  else $error("wbb: entry kept for a step was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ent_cnt == $countones(ent_valid)) && (slot_cnt == $countones(slot_valid)))
+  else $error("wbb: busy counts disagree with the entries and slots in use");
 
   // Write offer handshake
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -147,7 +192,8 @@ bind dsy_wbb dsy_wbb_sva #(
     .PARTS(MAX_PARTS),
     .PART_W(PART_W),
     .LINE_W(LINE_W),
-    .ID_W(MEM_ID_W)
+    .ID_W(MEM_ID_W),
+    .QUOTA_W(QUOTA_W)
 ) u_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -155,6 +201,18 @@ bind dsy_wbb dsy_wbb_sva #(
     .wb_free_idx(wb_free_idx),
     .wb_part_avail(wb_part_avail),
     .wb_host_avail(wb_host_avail),
+    .wb_mnt_avail(wb_mnt_avail),
+    .cfg_wb_quota(cfg_wb_quota),
+    .rv_host_hold(rv_host_hold),
+    .rv_host_end(rv_host_end),
+    .rv_mnt_hold(rv_mnt_hold),
+    .rv_mnt_part(rv_mnt_part),
+    .rv_mnt_end(rv_mnt_end),
+    .rsv_host(rsv_host_q),
+    .rsv_mnt(rsv_mnt_q),
+    .rsv_mnt_part(rsv_mnt_part_q),
+    .ent_cnt(ent_cnt_q),
+    .slot_cnt(slot_cnt_q),
     .wa_valid(wa_valid),
     .wa_direct(wa_direct),
     .wa_idx(wa_idx),

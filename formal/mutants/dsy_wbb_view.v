@@ -6,6 +6,11 @@ module dsy_wbb_view (
     cfg_wb_quota,
     lk_valid,
     lk_line,
+    rv_host_hold,
+    rv_host_end,
+    rv_mnt_hold,
+    rv_mnt_part,
+    rv_mnt_end,
     wa_valid,
     wa_idx,
     wa_line,
@@ -35,6 +40,8 @@ module dsy_wbb_view (
     wb_part_avail,
     wb_part_zero,
     wb_host_avail,
+    wb_mnt_avail,
+    wb_rsv_mnt,
     wr_valid,
     wr_idx,
     wr_id,
@@ -66,6 +73,11 @@ module dsy_wbb_view (
   input [MAX_PARTS*QUOTA_W-1:0] cfg_wb_quota;
   input lk_valid;
   input [LINE_W-1:0] lk_line;
+  input rv_host_hold;
+  input rv_host_end;
+  input rv_mnt_hold;
+  input [PART_W-1:0] rv_mnt_part;
+  input rv_mnt_end;
   input wa_valid;
   input [WBB_W-1:0] wa_idx;
   input [LINE_W-1:0] wa_line;
@@ -95,6 +107,8 @@ module dsy_wbb_view (
   output [MAX_PARTS-1:0] wb_part_avail;
   output [MAX_PARTS-1:0] wb_part_zero;
   output wb_host_avail;
+  output [MAX_PARTS-1:0] wb_mnt_avail;
+  output wb_rsv_mnt;
   output wr_valid;
   output [WBB_W-1:0] wr_idx;
   output [MEM_ID_W-1:0] wr_id;
@@ -124,8 +138,8 @@ module dsy_wbb_view (
       .NUM_PARTS(NUM_PARTS)
   ) u_wbb (
       .*,
-      .wd_data(wd_data_raw),
-      .wd_strb(wd_strb_raw),
+      .wd_data  (wd_data_raw),
+      .wd_strb  (wd_strb_raw),
       .wd_poison(wd_poison_raw)
   );
 
@@ -137,8 +151,8 @@ module dsy_wbb_view (
     end
   end
 
-  assign wd_data = view_beat_q ? wd_data_raw : {MEM_DATA_W{1'b0}};
-  assign wd_strb = view_beat_q ? wd_strb_raw : 64'd0;
+  assign wd_data   = view_beat_q ? wd_data_raw : {MEM_DATA_W{1'b0}};
+  assign wd_strb   = view_beat_q ? wd_strb_raw : 64'd0;
   assign wd_poison = view_beat_q ? wd_poison_raw : {POISON_W{1'b0}};
 
 endmodule

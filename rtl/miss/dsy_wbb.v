@@ -4,7 +4,9 @@
 // lookup is one CAM over the table. Writes of one line are chained through a tail flag,
 // and a write is offered only after the B of the one before it. A host half written
 // straight to memory brings its data with the allocation, so it keeps them in one of two
-// host slots of its own instead of waiting for victim reads.
+// host slots of its own instead of waiting for victim reads. A write-back channel half and
+// one maintenance step sent back for want of an entry reserve the next one, so the room
+// each user sees counts the reservations ahead of it.
 module dsy_wbb (
     clk,
     rst_n,
@@ -17,6 +19,13 @@ module dsy_wbb (
     wb_part_avail,
     wb_part_zero,
     wb_host_avail,
+    wb_mnt_avail,
+    wb_rsv_mnt,
+    rv_host_hold,
+    rv_host_end,
+    rv_mnt_hold,
+    rv_mnt_part,
+    rv_mnt_end,
     wa_valid,
     wa_idx,
     wa_line,
@@ -84,6 +93,17 @@ module dsy_wbb (
   output [MAX_PARTS-1:0] wb_part_avail;
   output [MAX_PARTS-1:0] wb_part_zero;
   output wb_host_avail;
+  output [MAX_PARTS-1:0] wb_mnt_avail;
+  output wb_rsv_mnt;
+
+  // Reservations
+  input rv_host_hold;
+  input rv_host_end;
+  input rv_mnt_hold;
+  input [PART_W-1:0] rv_mnt_part;
+  input rv_mnt_end;
+
+  // Allocation request
   input wa_valid;
   input [WBB_W-1:0] wa_idx;
   input [LINE_W-1:0] wa_line;
@@ -193,6 +213,15 @@ module dsy_wbb (
   reg [MAX_PARTS-1:0] wb_part_zero_q;
   reg [WBB_CNT_W-1:0] data_occ_q[0:MAX_PARTS-1];
   reg [WBB_IFT_W:0] slot_occ_q[0:MAX_PARTS-1];
+  reg [WBB_CNT_W-1:0] ent_cnt_q;
+  reg [WBB_IFT_W:0] slot_cnt_q;
+  reg [MAX_PARTS-1:0] wb_mnt_avail_q;
+
+  // Reservations
+  reg rsv_host_q;
+  reg rsv_mnt_q;
+  reg [PART_W-1:0] rsv_mnt_part_q;
+  reg rsv_host_first_q;
 
   // Write offer, W data and events
   reg wr_valid_q;
@@ -328,38 +357,90 @@ module dsy_wbb (
     end
   end
 
-  // Quota check. A partition may hold its quota in data entries and twice that in table
+  // Room for one to four more writes (ROOM_LEVELS), in each partition's quota and in the
+  // whole buffer. A partition may hold its quota in data entries and twice that in table
   // slots, so a partition whose B responses are slow cannot fill the table for the others.
+  localparam ROOM_LEVELS = 4;
+  localparam [WBB_CNT_W-1:0] ENT_TOP = WBB_ENTRIES;
+  localparam [WBB_IFT_W:0] SLOT_TOP = WBB_IFT_ENTRIES;
+
   reg [WBB_CNT_W-1:0] data_base;
   reg [WBB_IFT_W:0] slot_base;
   reg [QUOTA_W:0] quota;
   reg [WBB_CNT_W-1:0] data_occ_d[0:MAX_PARTS-1];
   reg [WBB_IFT_W:0] slot_occ_d[0:MAX_PARTS-1];
-  reg [MAX_PARTS-1:0] avail_keep;
-  reg [MAX_PARTS-1:0] avail_take;
+  reg [ROOM_LEVELS-1:0] part_room[0:MAX_PARTS-1];
+  reg [ROOM_LEVELS-1:0] glob_room;
+
+  wire [WBB_CNT_W-1:0] ent_cnt_base = ent_cnt_q - {{(WBB_CNT_W - 1) {1'b0}}, wd_done_valid};
+  wire [WBB_IFT_W:0] slot_cnt_base = slot_cnt_q - {{WBB_IFT_W{1'b0}}, b_valid};
 
   always @(*) begin : b_quota
     integer p;
+    integer j;
 
+    for (j = 0; j < ROOM_LEVELS; j = j + 1) begin
+      glob_room[j] = (ent_cnt_base + j[WBB_CNT_W-1:0] < ENT_TOP) &
+          (slot_cnt_base + j[WBB_IFT_W:0] < SLOT_TOP);
+    end
     for (p = 0; p < MAX_PARTS; p = p + 1) begin
       data_base = data_occ_q[p]
         - {{(WBB_CNT_W - 1) {1'b0}}, wd_done_valid && (done_part == p[PART_W-1:0])};
       slot_base = slot_occ_q[p] - {{WBB_IFT_W{1'b0}}, b_valid && (b_part == p[PART_W-1:0])};
       quota = {1'b0, cfg_wb_quota[p*QUOTA_W+:QUOTA_W]};
-      avail_keep[p] = (p < NUM_PARTS) & free_keep
-        & ({{(QUOTA_W + 1 - WBB_CNT_W) {1'b0}}, data_base} < quota)
-        & ({{(QUOTA_W - WBB_IFT_W) {1'b0}}, slot_base} < {quota[QUOTA_W-1:0], 1'b0});
-      if (wa_part == p[PART_W-1:0]) begin
-        avail_take[p] = (p < NUM_PARTS) & free_take
-          & ({{(QUOTA_W + 1 - WBB_CNT_W) {1'b0}}, data_base} + 1'b1 < quota)
-          & ({{(QUOTA_W - WBB_IFT_W) {1'b0}}, slot_base} + 1'b1 < {quota[QUOTA_W-1:0], 1'b0});
-      end else begin
-        avail_take[p] = avail_keep[p] & free_take;
+      for (j = 0; j < ROOM_LEVELS; j = j + 1) begin
+        part_room[p][j] = (p < NUM_PARTS)
+          & ({{(QUOTA_W + 1 - WBB_CNT_W) {1'b0}}, data_base + j[WBB_CNT_W-1:0]} < quota)
+          & ({{(QUOTA_W - WBB_IFT_W) {1'b0}}, slot_base + j[WBB_IFT_W:0]} <
+             {quota[QUOTA_W-1:0], 1'b0});
       end
       data_occ_d[p] = data_base + {{(WBB_CNT_W - 1) {1'b0}}, wa_valid && (wa_part == p[PART_W-1:0])};
       slot_occ_d[p] = slot_base + {{WBB_IFT_W{1'b0}}, wa_valid && (wa_part == p[PART_W-1:0])};
     end
   end
+
+  // Reservations after this cycle's records. A half and a step never start one in the
+  // same cycle, because each comes from its own commit record.
+  wire rsv_host_d = rv_host_hold | (rsv_host_q & ~rv_host_end);
+  wire rsv_mnt_d = rv_mnt_hold | (rsv_mnt_q & ~rv_mnt_end);
+  wire [PART_W-1:0] rsv_mnt_part_d = rv_mnt_hold ? rv_mnt_part : rsv_mnt_part_q;
+  // A step's reservation that moves to another partition queues behind a half's again
+  wire rsv_mnt_new = rv_mnt_hold & (~rsv_mnt_q | (rv_mnt_part != rsv_mnt_part_q));
+  wire rsv_host_first_d = (rv_host_hold & ~rsv_host_q) ? 1'b0 :
+      (rsv_mnt_new ? rsv_host_q : rsv_host_first_q);
+
+  // Reservations ahead of each kind of user
+  wire host_ahead = rsv_host_d & rsv_host_first_d;
+  wire mnt_ahead = rsv_mnt_d & ~host_ahead;
+  wire [1:0] glob_extra = {1'b0, rsv_host_d} + {1'b0, rsv_mnt_d};
+
+  // Room for the next cycle, with this cycle's allocation taken out
+  reg [MAX_PARTS-1:0] part_avail_d;
+  reg [MAX_PARTS-1:0] mnt_avail_d;
+  reg [ROOM_LEVELS-1:0] glob_left;
+  reg [ROOM_LEVELS-1:0] part_left;
+  reg [1:0] part_extra;
+
+  always @(*) begin : b_room
+    integer p;
+
+    glob_left = wa_valid ? {1'b0, glob_room[ROOM_LEVELS-1:1]} : glob_room;
+    for (p = 0; p < MAX_PARTS; p = p + 1) begin
+      part_left = (wa_valid && (wa_part == p[PART_W-1:0])) ?
+          {1'b0, part_room[p][ROOM_LEVELS-1:1]} : part_room[p];
+      part_extra = {1'b0, rsv_host_d && (p == 0)} +
+          {1'b0, rsv_mnt_d && (rsv_mnt_part_d == p[PART_W-1:0])};
+      part_avail_d[p] = part_left[part_extra] & glob_left[glob_extra];
+      mnt_avail_d[p] = part_left[{1'b0, host_ahead&&(p==0)}] & glob_left[{1'b0, host_ahead}];
+    end
+  end
+
+  wire host_left = wa_host ? host_free_take : host_free_keep;
+  wire [ROOM_LEVELS-1:0] part0_left = (wa_valid && (wa_part == {PART_W{1'b0}})) ?
+      {1'b0, part_room[0][ROOM_LEVELS-1:1]} : part_room[0];
+  wire host_avail_d = host_left &
+      part0_left[{1'b0, mnt_ahead && (rsv_mnt_part_d == {PART_W{1'b0}})}] &
+      glob_left[{1'b0, mnt_ahead}];
 
   // Partitions without a quota, whose maintenance write-backs partition 0 takes
   reg [MAX_PARTS-1:0] part_zero;
@@ -393,6 +474,13 @@ module dsy_wbb (
         data_occ_q[p] <= {WBB_CNT_W{1'b0}};
         slot_occ_q[p] <= {(WBB_IFT_W + 1) {1'b0}};
       end
+      ent_cnt_q <= {WBB_CNT_W{1'b0}};
+      slot_cnt_q <= {(WBB_IFT_W + 1) {1'b0}};
+      wb_mnt_avail_q <= {MAX_PARTS{1'b0}};
+      rsv_host_q <= 1'b0;
+      rsv_mnt_q <= 1'b0;
+      rsv_mnt_part_q <= {PART_W{1'b0}};
+      rsv_host_first_q <= 1'b0;
       wb_free_valid_q <= 1'b0;
       wb_free_idx_q <= {WBB_W{1'b0}};
       slot_free_idx_q <= {WBB_IFT_W{1'b0}};
@@ -417,6 +505,12 @@ module dsy_wbb (
         data_occ_q[p] <= data_occ_d[p];
         slot_occ_q[p] <= slot_occ_d[p];
       end
+      ent_cnt_q <= ent_cnt_base + {{(WBB_CNT_W - 1) {1'b0}}, wa_valid};
+      slot_cnt_q <= slot_cnt_base + {{WBB_IFT_W{1'b0}}, wa_valid};
+      rsv_host_q <= rsv_host_d;
+      rsv_mnt_q <= rsv_mnt_d;
+      rsv_mnt_part_q <= rsv_mnt_part_d;
+      rsv_host_first_q <= rsv_host_first_d;
 
       // Earlier write of the same line answered
       if (b_valid) begin
@@ -462,12 +556,12 @@ module dsy_wbb (
       wb_free_valid_q <= wa_valid ? free_take : free_keep;
       wb_free_idx_q <= wa_valid ? ent_first_take[WBB_W-1:0] : ent_first_keep[WBB_W-1:0];
       slot_free_idx_q <= wa_valid ? slot_first_take : slot_first_keep;
-      wb_part_avail_q <= wa_valid ? avail_take : avail_keep;
+      wb_part_avail_q <= part_avail_d;
+      wb_mnt_avail_q <= mnt_avail_d;
       wb_part_zero_q <= part_zero;
       host_busy_q <= wa_host ? host_busy_take : host_busy_keep;
       host_free_idx_q <= wa_host ? host_first_take : host_first_keep;
-      wb_host_avail_q <= wa_valid ? (avail_take[0] & (wa_direct ? host_free_take : host_free_keep)) :
-          (avail_keep[0] & host_free_keep);
+      wb_host_avail_q <= host_avail_d;
       lk_wb_hit_q <= lk_valid & ((|lk_match) | wa_lk_same);
       ev_valid_q <= b_last_of_line;
       err_valid_q <= b_valid & b_err;
@@ -575,6 +669,8 @@ module dsy_wbb (
   assign wb_part_avail = wb_part_avail_q;
   assign wb_part_zero = wb_part_zero_q;
   assign wb_host_avail = wb_host_avail_q;
+  assign wb_mnt_avail = wb_mnt_avail_q;
+  assign wb_rsv_mnt = rsv_mnt_q;
   assign wr_valid = wr_valid_q;
   assign wr_idx = wr_ent_q;
   assign wr_id = {{(MEM_ID_W - WBB_IFT_W) {1'b0}}, ent_slot_q[wr_ent_q]};

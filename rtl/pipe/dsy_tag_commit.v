@@ -131,6 +131,13 @@ module dsy_tag_commit (
     wb_part_avail,
     wb_part_zero,
     wb_host_avail,
+    wb_mnt_avail,
+    wb_rsv_mnt,
+    rv_host_hold,
+    rv_host_end,
+    rv_mnt_hold,
+    rv_mnt_part,
+    rv_mnt_end,
     wa_valid,
     wa_idx,
     wa_line,
@@ -352,6 +359,13 @@ module dsy_tag_commit (
   input [MAX_PARTS-1:0] wb_part_avail;
   input [MAX_PARTS-1:0] wb_part_zero;
   input wb_host_avail;
+  input [MAX_PARTS-1:0] wb_mnt_avail;
+  input wb_rsv_mnt;
+  output rv_host_hold;
+  output rv_host_end;
+  output rv_mnt_hold;
+  output [PART_W-1:0] rv_mnt_part;
+  output rv_mnt_end;
   output wa_valid;
   output [WBB_W-1:0] wa_idx;
   output [LINE_W-1:0] wa_line;
@@ -872,7 +886,13 @@ module dsy_tag_commit (
   // keeps one, takes its write-backs instead.
   wire [PART_W-1:0] tp_mnt_part = wb_part_zero[tp_owner] ? {PART_W{1'b0}} : tp_owner;
   wire [PART_W-1:0] tp_wb_part = tp_is_mnt ? tp_mnt_part : tp_part;
-  wire tp_wb_ok = wb_free_valid & wb_part_avail[tp_wb_part];
+
+  // The step that holds the maintenance reservation is known by its set, because the
+  // steps of a walk in flight never share one
+  reg [SET_W-1:0] tp_rsv_set_q;
+  wire tp_mnt_rsv = tp_is_mnt & wb_rsv_mnt & (tp_set == tp_rsv_set_q);
+  wire [MAX_PARTS-1:0] tp_wb_avail = tp_mnt_rsv ? wb_mnt_avail : wb_part_avail;
+  wire tp_wb_ok = wb_free_valid & tp_wb_avail[tp_wb_part];
   wire tp_wb_short = (tp_need_wb & ~tp_wb_ok) | (tp_act_direct & ~(wb_free_valid & wb_host_avail));
   // Banks are picked here from the registered way parity, because the way is only known
   // late in the mask-read stage
@@ -924,6 +944,22 @@ module dsy_tag_commit (
   wire tp_wait = tp_send_back | tp_park;
 
   assign tp_fire = tp_valid_s4 & ~tp_send_back;
+
+  // Write-back entry reservations. A half or a step sent back for an entry keeps the next
+  // one until its next record of another kind.
+  wire tp_sb_wbb = tp_send_back & (cmt_reason == WAIT_WBB_RES);
+
+  assign rv_host_hold = tp_valid_s4 & tp_is_cpl & tp_sb_wbb;
+  assign rv_host_end  = tp_valid_s4 & tp_is_cpl & ~tp_sb_wbb;
+  assign rv_mnt_hold  = tp_valid_s4 & tp_is_mnt & tp_sb_wbb & (~wb_rsv_mnt | tp_mnt_rsv);
+  assign rv_mnt_part  = tp_wb_part;
+  assign rv_mnt_end   = tp_valid_s4 & tp_mnt_rsv & ~tp_sb_wbb;
+
+  always @(posedge clk) begin
+    if (rv_mnt_hold) begin
+      tp_rsv_set_q <= tp_set;
+    end
+  end
   assign tp_commit = tp_fire & ~tp_park;
 
   assign cmt_valid = tp_valid_s4;

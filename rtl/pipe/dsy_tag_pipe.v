@@ -108,6 +108,13 @@ module dsy_tag_pipe (
     wb_part_avail,
     wb_part_zero,
     wb_host_avail,
+    wb_mnt_avail,
+    wb_rsv_mnt,
+    rv_host_hold,
+    rv_host_end,
+    rv_mnt_hold,
+    rv_mnt_part,
+    rv_mnt_end,
     wa_valid,
     wa_idx,
     wa_line,
@@ -300,6 +307,13 @@ module dsy_tag_pipe (
   input [MAX_PARTS-1:0] wb_part_avail;
   input [MAX_PARTS-1:0] wb_part_zero;
   input wb_host_avail;
+  input [MAX_PARTS-1:0] wb_mnt_avail;
+  input wb_rsv_mnt;
+  output rv_host_hold;
+  output rv_host_end;
+  output rv_mnt_hold;
+  output [PART_W-1:0] rv_mnt_part;
+  output rv_mnt_end;
   output wa_valid;
   output [WBB_W-1:0] wa_idx;
   output [LINE_W-1:0] wa_line;
@@ -1103,6 +1117,13 @@ module dsy_tag_pipe (
       .wb_part_avail(wb_part_avail),
       .wb_part_zero(wb_part_zero),
       .wb_host_avail(wb_host_avail),
+      .wb_mnt_avail(wb_mnt_avail),
+      .wb_rsv_mnt(wb_rsv_mnt),
+      .rv_host_hold(rv_host_hold),
+      .rv_host_end(rv_host_end),
+      .rv_mnt_hold(rv_mnt_hold),
+      .rv_mnt_part(rv_mnt_part),
+      .rv_mnt_end(rv_mnt_end),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),

@@ -541,6 +541,13 @@ module dsy_l2_slice (
   wire [HALF_W-1:0] wa_data;
   wire [POISON_W-1:0] wa_poison;
   wire wb_host_avail;
+  wire [MAX_PARTS-1:0] wb_mnt_avail;
+  wire wb_rsv_mnt;
+  wire rv_host_hold;
+  wire rv_host_end;
+  wire rv_mnt_hold;
+  wire [PART_W-1:0] rv_mnt_part;
+  wire rv_mnt_end;
 
   // Data-array operation from commit
   wire [NUM_BANKS-1:0] da_bank_ready;
@@ -1064,6 +1071,13 @@ module dsy_l2_slice (
       .wb_part_avail(wb_part_avail),
       .wb_part_zero(wb_part_zero),
       .wb_host_avail(wb_host_avail),
+      .wb_mnt_avail(wb_mnt_avail),
+      .wb_rsv_mnt(wb_rsv_mnt),
+      .rv_host_hold(rv_host_hold),
+      .rv_host_end(rv_host_end),
+      .rv_mnt_hold(rv_mnt_hold),
+      .rv_mnt_part(rv_mnt_part),
+      .rv_mnt_end(rv_mnt_end),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
@@ -1280,6 +1294,13 @@ module dsy_l2_slice (
       .wb_part_avail(wb_part_avail),
       .wb_part_zero(wb_part_zero),
       .wb_host_avail(wb_host_avail),
+      .wb_mnt_avail(wb_mnt_avail),
+      .wb_rsv_mnt(wb_rsv_mnt),
+      .rv_host_hold(rv_host_hold),
+      .rv_host_end(rv_host_end),
+      .rv_mnt_hold(rv_mnt_hold),
+      .rv_mnt_part(rv_mnt_part),
+      .rv_mnt_end(rv_mnt_end),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),

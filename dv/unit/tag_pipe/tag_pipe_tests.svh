@@ -618,6 +618,57 @@ task automatic test_host_direct();
   wait_units(3000);
 endtask
 
+// Partition 0 keeps one write-back entry and a client of partition 0 streams writes that
+// each evict a dirty line. Host halves of absent lines sent back for the entry reserve it,
+// so no partition 0 write takes it before they commit.
+task automatic test_host_reserve();
+  int c[$];
+  int w[$];
+  int n_writes;
+  wb_lat_min = 40;
+  wb_lat_max = 40;
+  way_mask[0] = 16'h0001;
+  wb_quota[0] = 1;
+
+  // A dirty line in the one own way of each of four sets
+  for (int s = 0; s < 4; s++) void'(add_op(OPC_WRITE, mk_line(1, 100 + s), 1'b0, 64'hf, 0, s, 0));
+  wait_idle(1000);
+
+  // Each later write to those sets evicts the dirty line before it, while one host half at
+  // a time arrives for an absent line
+  n_writes = 0;
+  fork
+    begin
+      while (n_writes < 240) begin
+        if (outstanding() < 24) begin
+          w.push_back(add_op(OPC_WRITE, mk_line(2 + n_writes, 100 + n_writes % 4), 1'b0, 64'hf,
+                             0, n_writes % 4, 0));
+          n_writes++;
+        end
+        @(posedge clk);
+      end
+    end
+    begin
+      repeat (100) @(posedge clk);
+      for (int i = 0; i < 16; i++) begin
+        int id = add_cpl(mk_line(600 + i, 120 + i), 1'(i % 2), 8'h00);
+        c.push_back(id);
+        while (ops[id].st != ST_DONE) @(posedge clk);
+        // Let the writes take the entry back before the next half
+        repeat ($urandom_range(120, 300)) @(posedge clk);
+      end
+    end
+  join
+  wait_idle(20000);
+  foreach (c[i]) expect_outcome(c[i], CS_WRITE);
+  foreach (w[i]) expect_outcome(w[i], CS_WRITE);
+  $display("host halves sent back for an entry %0d, partition 0 writes that took a kept entry %0d, longest wait from room to record %0d cycles",
+           n_half_wbb, n_steal, max_half_wait);
+  if (n_half_wbb < 8) fail("test setup: too few host halves waited for an entry");
+  if (n_steal != 0) fail("a partition 0 write took the entry kept for a host half");
+  wait_units(3000);
+endtask
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -640,6 +691,7 @@ task automatic run_test(string name);
     "reset": test_reset();
     "way_wait": test_way_wait();
     "host_direct": test_host_direct();
+    "host_reserve": test_host_reserve();
     default: fail({"unknown test ", name});
   endcase
 endtask

@@ -108,6 +108,11 @@ module tb_tag_pipe;
   logic [WBB_W-1:0] wb_free_idx;
   logic [MAX_PARTS-1:0] wb_part_avail;
   logic wb_host_avail;
+  logic rv_host_hold;
+  logic rv_host_end;
+  logic rv_mnt_hold;
+  logic [PART_W-1:0] rv_mnt_part;
+  logic rv_mnt_end;
   logic wa_valid;
   logic [WBB_W-1:0] wa_idx;
   logic [LINE_W-1:0] wa_line;
@@ -255,6 +260,13 @@ module tb_tag_pipe;
       // No maintenance steps here, so no write-back is charged elsewhere
       .wb_part_zero({MAX_PARTS{1'b0}}),
       .wb_host_avail(wb_host_avail),
+      .wb_mnt_avail(wb_part_avail),
+      .wb_rsv_mnt(1'b0),
+      .rv_host_hold(rv_host_hold),
+      .rv_host_end(rv_host_end),
+      .rv_mnt_hold(rv_mnt_hold),
+      .rv_mnt_part(rv_mnt_part),
+      .rv_mnt_end(rv_mnt_end),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
@@ -354,6 +366,9 @@ module tb_tag_pipe;
   int n_commit, n_sb, n_hit, n_miss, n_write, n_none, n_wait_wb, n_wait_mshr, n_err_ev;
   int n_wait_way;
   int n_direct;
+  int n_half_wbb;  // host halves sent back for a write-back entry
+  int n_steal;  // partition 0 allocations of an entry kept for a waiting half
+  int max_half_wait;  // cycles from a half's room to its next record
   int set_free_cyc[int];
   int n_atomic, n_afetch;
   int n_ferr_commit;
@@ -548,15 +563,28 @@ module tb_tag_pipe;
     return -1;
   endfunction
 
+  // A half sent back for an entry reserves the next one of partition 0 and of the buffer,
+  // as the write-back buffer does on the commit stage's reservation records
+  bit w_rsv_host;
+  bit half_waiting;  // the last record of a half was a send-back for an entry
+  int half_room_cyc;  // first cycle with room for it since then
+
+  function automatic int wb_free_count();
+    int n = 0;
+    for (int e = 0; e < WBB_ENTRIES; e++) if (!w_valid[e]) n++;
+    return n;
+  endfunction
+
   function automatic bit wb_avail(int p);
-    return wb_first_free() >= 0 && w_count[p] < wb_quota[p];
+    int kept = (w_rsv_host && p == 0) ? 1 : 0;
+    return wb_free_count() > int'(w_rsv_host) && w_count[p] + kept < wb_quota[p];
   endfunction
 
   // A host half for memory also needs one of the buffer's host slots
   function automatic bit wb_host_room();
     int used = 0;
     for (int e = 0; e < WBB_ENTRIES; e++) if (w_valid[e] && w_host[e]) used++;
-    return wb_avail(0) && used < WBB_HOST_SLOTS;
+    return wb_first_free() >= 0 && w_count[0] < wb_quota[0] && used < WBB_HOST_SLOTS;
   endfunction
 
   // Reference tag state
@@ -1357,6 +1385,29 @@ module tb_tag_pipe;
   task automatic update_models();
     int e;
 
+    // Reservation records follow the records of write-back channel halves, and no step
+    // runs here
+    begin
+      bit is_half = cmt_valid && pipe_id[4] >= 0 && ops[pipe_id[4]].opc == OPC_COMPL;
+      bit hold = is_half && !cmt_done && cmt_reason == WAIT_WBB_RES;
+      if (rv_host_hold !== hold || rv_host_end !== (is_half && !hold))
+        fail($sformatf("reservation records %b%b for a record of a half %0b sent back %0b",
+                       rv_host_hold, rv_host_end, is_half, hold));
+      if (rv_mnt_hold || rv_mnt_end) fail("step reservation record without a step");
+      if (wa_valid && !wa_direct && wa_part == '0 && half_waiting && wb_quota[0] == 1) n_steal++;
+      if (is_half) begin
+        if (half_waiting && half_room_cyc >= 0 && cyc - half_room_cyc > max_half_wait)
+          max_half_wait = cyc - half_room_cyc;
+        if (hold) n_half_wbb++;
+        half_waiting  = hold;
+        half_room_cyc = -1;
+      end else if (half_waiting && half_room_cyc < 0 && wb_host_avail) begin
+        half_room_cyc = cyc;
+      end
+      if (rv_host_hold) w_rsv_host = 1;
+      if (rv_host_end) w_rsv_host = 0;
+    end
+
     // MSHR requests
     if (ma_valid) begin
       e = int'(ma_idx);
@@ -1634,6 +1685,9 @@ module tb_tag_pipe;
       m_count[p] = 0;
       w_count[p] = 0;
     end
+    w_rsv_host = 0;
+    half_waiting = 0;
+    half_room_cyc = -1;
     for (int e = 0; e < NUM_MSHRS; e++) m_valid[e] = 0;
     for (int e = 0; e < WBB_ENTRIES; e++) w_valid[e] = 0;
     for (int s = 0; s < NUM_SETS; s++) begin

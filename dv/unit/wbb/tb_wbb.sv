@@ -34,6 +34,13 @@ module tb_wbb;
   wire [MAX_PARTS-1:0] wb_part_avail;
   wire [MAX_PARTS-1:0] wb_part_zero;
   wire wb_host_avail;
+  wire [MAX_PARTS-1:0] wb_mnt_avail;
+  wire wb_rsv_mnt;
+  wire rv_host_hold;
+  wire rv_host_end;
+  wire rv_mnt_hold;
+  wire rv_mnt_end;
+  logic [1:0] rec_kind;  // the allocation wish is a plain one, a host half or a step
   logic wa_want;
   wire wa_valid;
   wire [WBB_W-1:0] wa_idx;
@@ -125,9 +132,21 @@ module tb_wbb;
   logic [POISON_W-1:0] m_ruser;
   logic m_rlast;
 
-  // The tag pipeline takes the offered entry in the cycle it decides to
-  assign wa_valid = wa_want && wb_free_valid && (wa_direct ? wb_host_avail : wb_part_avail[wa_part]);
-  assign wa_idx   = wb_free_idx;
+  // The tag pipeline takes the offered entry in the cycle it decides to. A host half or a
+  // step that is sent back for want of an entry reserves the next one, and its record of
+  // any other kind ends the reservation.
+  localparam logic [1:0] REC_PLAIN = 2'd0;
+  localparam logic [1:0] REC_HOST = 2'd1;
+  localparam logic [1:0] REC_STEP = 2'd2;
+
+  assign wa_valid = wa_want && wb_free_valid &&
+      ((wa_direct || rec_kind == REC_HOST) ? wb_host_avail :
+       (rec_kind == REC_STEP && wb_rsv_mnt) ? wb_mnt_avail[wa_part] : wb_part_avail[wa_part]);
+  assign wa_idx = wb_free_idx;
+  assign rv_host_hold = wa_want && rec_kind == REC_HOST && !wa_valid;
+  assign rv_host_end = wa_want && rec_kind == REC_HOST && wa_valid;
+  assign rv_mnt_hold = wa_want && rec_kind == REC_STEP && !wa_valid;
+  assign rv_mnt_end = wa_want && rec_kind == REC_STEP && wa_valid && wb_rsv_mnt;
 
   dsy_wbb #(
       .CAPACITY_KIB(CAPACITY_KIB),
@@ -147,6 +166,13 @@ module tb_wbb;
       .wb_part_avail(wb_part_avail),
       .wb_part_zero(wb_part_zero),
       .wb_host_avail(wb_host_avail),
+      .wb_mnt_avail(wb_mnt_avail),
+      .wb_rsv_mnt(wb_rsv_mnt),
+      .rv_host_hold(rv_host_hold),
+      .rv_host_end(rv_host_end),
+      .rv_mnt_hold(rv_mnt_hold),
+      .rv_mnt_part(wa_part),
+      .rv_mnt_end(rv_mnt_end),
       .wa_valid(wa_valid),
       .wa_idx(wa_idx),
       .wa_line(wa_line),
@@ -291,6 +317,7 @@ module tb_wbb;
   int port_pct;  // when set, the memory takes one AR or W beat a cycle at this rate
   int inflight_cycles;  // measure reads in flight over this many cycles
   int reset_at;  // reset in mid traffic at this cycle
+  int rsv_test;  // a host half and a step wait for entries under a partition 0 stream
   longint watchdog;
 
   //--------------------------------------------------------------------------
@@ -317,6 +344,21 @@ module tb_wbb;
   int host_halves;
   int data_occ[MAX_PARTS];
   int slot_occ[MAX_PARTS];
+
+  // Reservations as the interface specification states them, and the two waiters
+  bit m_rsv_host;
+  bit m_rsv_mnt;
+  int m_rsv_mnt_part;
+  bit m_host_first;
+  bit hh_active;  // a host half is waiting
+  bit hh_room_seen;  // room was kept for it since its last record
+  longint hh_due;  // cycle of its next record
+  bit mt_active;
+  bit mt_room_seen;
+  int mt_part;
+  longint mt_due;
+  int rsv_holds;
+  int rsv_takes;
 
   typedef struct {
     longint due;
@@ -397,6 +439,7 @@ module tb_wbb;
   bit exp_err_valid;
   longint exp_err_line;
   logic [MAX_PARTS-1:0] exp_avail;
+  logic [MAX_PARTS-1:0] exp_mnt_avail;
   logic [MAX_PARTS-1:0] exp_zero;
   bit exp_host_avail;
   bit exp_st_r;
@@ -443,6 +486,14 @@ module tb_wbb;
     entry_host.delete();
     host_used = 0;
     host_wait = 0;
+    m_rsv_host = 0;
+    m_rsv_mnt = 0;
+    m_rsv_mnt_part = 0;
+    m_host_first = 0;
+    hh_active = 0;
+    hh_room_seen = 0;
+    mt_active = 0;
+    mt_room_seen = 0;
     vd_q.delete();
     aw_q.delete();
     w_q.delete();
@@ -476,6 +527,7 @@ module tb_wbb;
     lk_valid <= 1'b0;
     lk_line <= '0;
     wa_want <= 1'b0;
+    rec_kind <= REC_PLAIN;
     wa_line <= '0;
     wa_part <= '0;
     wa_sectors <= '0;
@@ -536,6 +588,10 @@ module tb_wbb;
     end
     if (wb_host_avail !== exp_host_avail) begin
       fail($sformatf("wb_host_avail %b, expected %b", wb_host_avail, exp_host_avail));
+    end
+    if (wb_rsv_mnt !== m_rsv_mnt) fail($sformatf("wb_rsv_mnt %b, expected %b", wb_rsv_mnt, m_rsv_mnt));
+    if (m_rsv_mnt && wb_mnt_avail !== exp_mnt_avail) begin
+      fail($sformatf("wb_mnt_avail %b, expected %b", wb_mnt_avail, exp_mnt_avail));
     end
     if (st_rbeat_valid !== exp_st_r) fail("st_rbeat_valid does not follow AR");
     if (exp_st_r && (int'(st_rbeat_part) != exp_st_r_part)) fail("st_rbeat_part is wrong");
@@ -634,28 +690,146 @@ module tb_wbb;
     exp_lk_hit = wb_outstanding.exists(longint'(lk_line)) &&
         (wb_outstanding[longint'(lk_line)] > 0);
 
-    // Room per partition next cycle
+    // Reservations after this cycle's records. A step's reservation that moves to another
+    // partition counts as new.
+    if (rv_host_hold) begin
+      if (!m_rsv_host) m_host_first = 0;
+      m_rsv_host = 1;
+      rsv_holds++;
+    end
+    if (rv_host_end) m_rsv_host = 0;
+    if (rv_mnt_hold) begin
+      if (!m_rsv_mnt || m_rsv_mnt_part != int'(wa_part)) m_host_first = m_rsv_host;
+      m_rsv_mnt = 1;
+      m_rsv_mnt_part = int'(wa_part);
+      rsv_holds++;
+    end
+    if (rv_mnt_end) m_rsv_mnt = 0;
+
+    // Room per partition next cycle: every reservation of a partition and of the buffer
+    // counts against users without one, and an older reservation against a holder
     begin
       int data_all = 0;
       int slot_all = 0;
+      int glob_room;
+      int room[MAX_PARTS];
+      int host_ahead;
+      int mnt_ahead;
       for (int p = 0; p < MAX_PARTS; p++) begin
         data_all += data_occ[p];
         slot_all += slot_occ[p];
       end
+      glob_room = WBB_ENTRIES - data_all;
+      if (WBB_IFT_ENTRIES - slot_all < glob_room) glob_room = WBB_IFT_ENTRIES - slot_all;
+      host_ahead = (m_rsv_host && m_host_first) ? 1 : 0;
+      mnt_ahead = (m_rsv_mnt && !host_ahead) ? 1 : 0;
       for (int p = 0; p < MAX_PARTS; p++) begin
-        exp_avail[p] = (p < NUM_PARTS) && (data_all < WBB_ENTRIES) && (slot_all < WBB_IFT_ENTRIES)
-            && (data_occ[p] < quota_of(p)) && (slot_occ[p] < 2 * quota_of(p));
+        int extra;
+        room[p] = quota_of(p) - data_occ[p];
+        if (2 * quota_of(p) - slot_occ[p] < room[p]) room[p] = 2 * quota_of(p) - slot_occ[p];
+        extra = ((p == 0 && m_rsv_host) ? 1 : 0) + ((m_rsv_mnt && m_rsv_mnt_part == p) ? 1 : 0);
+        exp_avail[p] = (p < NUM_PARTS) && (room[p] >= 1 + extra) &&
+            (glob_room >= 1 + int'(m_rsv_host) + int'(m_rsv_mnt));
+        exp_mnt_avail[p] = (p < NUM_PARTS) && (room[p] >= 1 + ((p == 0) ? host_ahead : 0)) &&
+            (glob_room >= 1 + host_ahead);
         exp_zero[p] = quota_of(p) == 0;
       end
-      exp_host_avail = exp_avail[0] && (host_used < WBB_HOST_SLOTS);
+      exp_host_avail = (host_used < WBB_HOST_SLOTS) &&
+          (room[0] >= 1 + ((m_rsv_mnt_part == 0) ? mnt_ahead : 0)) && (glob_room >= 1 + mnt_ahead);
     end
+  endtask
+
+  // The two waiters with priority, as the write-back channel and the maintenance engine
+  // issue them: a half records again a pipeline length after it sees room, and a step
+  // records at every maintenance slot. Once room was kept for either, its next record
+  // must take the entry.
+  localparam int PIPE_LAT = 5;
+  localparam int STEP_INTERVAL = 7;
+
+  task automatic observe_waiters();
+    if (wa_want && rec_kind == REC_HOST) begin
+      if (rv_host_hold && hh_room_seen) fail("host half sent back again after room was kept for it");
+      if (wa_valid) begin
+        hh_active = 0;
+        rsv_takes++;
+      end
+      hh_room_seen = 0;
+      hh_due = 0;
+    end else if (hh_active && m_rsv_host && wb_host_avail && !hh_room_seen) begin
+      hh_room_seen = 1;
+      hh_due = cycle + PIPE_LAT;
+    end
+    if (wa_want && rec_kind == REC_STEP) begin
+      if (rv_mnt_hold && mt_room_seen && int'(wa_part) == m_rsv_mnt_part)
+        fail("step sent back again after room was kept for it");
+      if (wa_valid) begin
+        mt_active = 0;
+        rsv_takes++;
+      end
+      mt_room_seen = 0;
+      mt_due = cycle + STEP_INTERVAL;
+    end else if (mt_active && wb_rsv_mnt && wb_mnt_avail[m_rsv_mnt_part]) begin
+      mt_room_seen = 1;
+    end
+  endtask
+
+
+  // Reservation test: one record a cycle, the waiters first when they are due, and
+  // otherwise a plain write-back, mostly of partition 0
+  task automatic drive_reserve();
+    int part;
+    logic [3:0] sectors;
+    if (!hh_active && chance(2)) begin
+      hh_active = 1;
+      hh_due = cycle + 1;
+    end
+    if (!mt_active && chance(2)) begin
+      mt_active = 1;
+      mt_part = chance(50) ? 0 : $urandom_range(active_parts - 1);
+      mt_due = cycle;
+    end
+    wa_direct <= 1'b0;
+    wa_line <= LINE_W'(WRITE_BASE + $urandom_range(line_pool - 1));
+    if (hh_active && hh_due != 0 && cycle >= hh_due) begin
+      bit half = 1'($urandom);
+      rec_kind <= REC_HOST;
+      wa_want <= 1'b1;
+      wa_direct <= 1'b1;
+      wa_part <= '0;
+      wa_sectors <= half ? 4'b1100 : 4'b0011;
+      wa_strb <= half ? {{64{1'b1}}, 64'd0} : {64'd0, {64{1'b1}}};
+      wa_data <= {rand256(), rand256()};
+      wa_poison <= '0;
+    end else if (mt_active && cycle >= mt_due) begin
+      // A set step may be charged to another partition at a later issue
+      if (chance(10)) mt_part = $urandom_range(active_parts - 1);
+      rec_kind <= REC_STEP;
+      wa_want <= 1'b1;
+      wa_part <= PART_W'(mt_part);
+      wa_sectors <= 4'b1111;
+      wa_strb <= '1;
+    end else if (chance(wb_pct)) begin
+      part = chance(70) ? 0 : $urandom_range(active_parts - 1);
+      do sectors = 4'($urandom); while (sectors == 4'd0);
+      wa_want <= 1'b1;
+      wa_part <= PART_W'(part);
+      wa_sectors <= sectors;
+      wa_strb <= '1;
+    end else begin
+      wa_want <= 1'b0;
+    end
+    // A waiter sent back now records again once room is kept for it
+    if (hh_active && hh_due != 0 && cycle >= hh_due) hh_due = 0;
   endtask
 
   task automatic drive_buffer();
     // Allocation wish for next cycle, on a fresh partition every cycle. A host half is
     // offered again until it is taken, as the write-back channel does, and must not wait
     // for long.
-    if (wa_want && wa_direct && !wa_valid) begin
+    rec_kind <= REC_PLAIN;
+    if (rsv_test && wb_issued < wb_total) begin
+      drive_reserve();
+    end else if (wa_want && wa_direct && !wa_valid) begin
       host_wait++;
       if (host_wait > 5000) fail("host half not taken within 5,000 cycles");
     end else if (wb_issued < wb_total && chance(wb_pct)) begin
@@ -976,6 +1150,7 @@ module tb_wbb;
       end
     end else begin
       check_outputs();
+      observe_waiters();
       observe_buffer();
       observe_memory_writes();
       observe_reads();
@@ -1024,6 +1199,7 @@ module tb_wbb;
     port_pct = 0;
     inflight_cycles = 0;
     reset_at = 0;
+    rsv_test = 0;
     watchdog = 400_000;
   endtask
 
@@ -1155,6 +1331,19 @@ module tb_wbb;
         wready_pct = 50;
         poison_pct = 10;
         rd_total = 500;
+      end
+      "wb_reserve": begin
+        // Partition 0 keeps one entry and streams write-backs, while a host half and a
+        // maintenance step keep coming back for entries
+        rsv_test = 1;
+        wb_total = 3000;
+        wb_pct = 95;
+        host_quota = 1;
+        line_pool = 16;
+        b_lat_min = 5;
+        b_lat_max = 80;
+        wready_pct = 40;
+        rd_total = 200;
       end
       "reset_mid": begin
         wb_total = 1500;
@@ -1291,6 +1480,11 @@ module tb_wbb;
       fail($sformatf("%0d writes seen for %0d write-backs", wb_written, wb_issued));
     if (w_beats != st_wbeats) fail("st_wbeat pulses do not match W beats");
     foreach (wb_by_line[line]) if (wb_by_line[line].size() != 0) fail("write-back never written");
+    if (rsv_test) begin
+      $display("reservations taken %0d, waiters served %0d, host halves %0d", rsv_holds, rsv_takes,
+               host_halves);
+      if (rsv_holds < 50 || rsv_takes < 50) fail("too few waiters held a reservation");
+    end
     if (host_pct > 0) begin
       $display("host halves written to memory: %0d", host_halves);
       if (host_halves < wb_total * host_pct / 200) fail("too few host halves were taken");
