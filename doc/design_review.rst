@@ -578,7 +578,7 @@ partition 0, the turns of way-mask walks and commands with the step spacing,
 and the APB slave held not ready until the register block is out of reset.
 The cases below were worked through those documents only, not run. Checked
 against the RTL afterwards, R4-2 and R4-3 were faults of the documents only,
-which are fixed. The fixes of R4-1 and R4-4 are not in the design yet. The two cases in which a write-back
+which are fixed. The fix of R4-1 is in the design, and R4-4 is not fixed. The two cases in which a write-back
 channel half still waits for an MSHR (a fill pending on its half, and a line
 that lost its tag to a parity error) are stated in the interface
 specification and are not counted again here.
@@ -622,18 +622,17 @@ specification and are not counted again here.
        partition 0's quota takes the entry in the same way at each of its
        steps.
      - High
-     - While a write-back channel half waits for ``wb_host_avail``, the
-       write-back buffer reserves the next partition 0 entry and host slot
-       for it: ``wb_part_avail[0]`` stays low for queue operations and
-       maintenance steps from the free until the half commits or is sent
-       back for another reason. Completions issue ahead of queue operations
-       and one is in flight at a time, so the reservation lasts one pass
-       through the pipeline, and the half's wait is bounded by one write of
-       partition 0 at the memory port.
-     - None yet. A top-level test would run step 1 with the memory's W
-       channel slowed, send DirtyEvicts of absent lines and recall answers
-       behind them, and bound the commit of each half and a sys-scope read
-       of another partition.
+     - A write-back channel half sent back WBB_RES reserves the next
+       partition 0 entry and host slot, and a maintenance step sent back
+       WBB_RES reserves the next entry of the partition it is charged to,
+       from that record until its next record of another kind. Every other
+       user sees the room less the reservations, so partition 0's writes and
+       the queue's wake-ups leave the kept entry alone, and the waiter's next
+       record after its room is not WBB_RES (interface specification,
+       Write-back entry reservations).
+     - wbb/wb_reserve, tag_pipe/host_reserve and top/hang_host_wb_reserve,
+       and the reservation assertions of the write-back buffer, tag pipeline
+       and slice checkers.
    * - R4-2
      - The host holds A exclusive, A is not cached, and the memory gives B
        late and R early.
@@ -719,12 +718,15 @@ specification and are not counted again here.
        channel. A recall answer behind four such messages waits about 2 L
        cycles, and the stall is the host's own, so no other rule is broken.
      - Medium
-     - The two halves of a line do not overlap, so a write waits only for the
-       B of an earlier write that covers its half, not for every write of its
-       line. The read-side rule (an operation that needs the line from
-       memory waits for every write of the line) stays as it is. The
-       interface specification's rule for writes of one line at the memory
-       port changes to match.
+     - Not fixed. More host slots do not help on their own, because each slot
+       passes one line per round trip and partition 0's write-back quota
+       limits the halves in the same way, so the slot count stays at two
+       (microarchitecture document, write-back buffer, gives the figures).
+       The fix would let the two halves of a line overlap: a write waits only
+       for the B of an earlier write that covers its half, while an
+       operation that needs the line from memory still waits for every write
+       of the line, and the interface specification's rule for writes of
+       one line at the memory port changes to match.
      - None yet. A top-level test of a host write-back stream of absent lines
        that prints the lines per thousand cycles and the wait of a
        RecallAck behind them.

@@ -1266,12 +1266,14 @@ cycle the memory port takes the last W beat of one of the partition's writes
 B of one of them arrives). Let a half be sent back WBB_RES, and let f be the
 first cycle after its record in which an entry of partition 0 and a host slot
 become free for it, beyond those kept for an older reservation. The half is
-then issued again after f, and its next record is at most 12 cycles after f
-and is not WBB_RES. For a step, f is the same cycle for the partition it is
-charged to, and its first issue after f at which it is charged to that
-partition again is not sent back WBB_RES. The engine issues it again at one
-of its maintenance slots (see Maintenance), and the entry stays kept until
-then. A waiter therefore takes one freed entry from the traffic of its
+then issued again after f, and its next record is not WBB_RES and comes at
+most 12 cycles after f. Cycles in which the second half of an evict waits for
+room for its EvictAck do not count, because that room comes back only as the
+host takes grant channel beats. For a step, f is the same cycle for the
+partition it is charged to, and its first issue after f at which it is charged
+to that partition again is not sent back WBB_RES. The engine issues it again
+at one of its maintenance slots (see Maintenance), and the entry stays kept
+until then. A waiter therefore takes one freed entry from the traffic of its
 partition, and that traffic gets every later one.
 
 For example, partition 0 has a write-back quota of 1 and a client of

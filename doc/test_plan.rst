@@ -176,6 +176,13 @@ Features
        tag_pipe/random, wbb/wb_host, wbb/wb_host_tight (partition 0 at one
        write-back entry)
      - none, every half is checked by the tests
+   * - Write-back entry reservations of write-back channel halves and
+       maintenance steps
+     - wbb/wb_reserve (room of every user against the rule, and no second
+       send-back of a waiter once room was kept for it), tag_pipe/host_reserve
+       (reservation records, and no partition 0 write takes a kept entry),
+       top/hang_host_wb_reserve
+     - none, the tests and the reservation checkers check every record
    * - Maintenance over lines the host holds
      - top/host_maint_held, top/host_maint_random
      - none, the tests check every record of the held lines
@@ -507,6 +514,17 @@ its bound.
        both halves of the absent line are written to memory in that time.
        After port 7 drains, the line reads back with its poison, no fetch of
        it goes ahead of the first B of the host's data, and memory holds it.
+   * - top/hang_host_wb_reserve
+     - Partition 0 keeps one way and one write-back entry, the memory takes W
+       beats in a quarter of the cycles, and port 0 queues 600 full-line
+       writes of partition 0 to eight sets, so that each write evicts a dirty
+       line. The host then evicts a dirty line that is absent from the slice,
+       and partition 1 reads another host-held line at sys scope, whose recall
+       answer waits behind the evict.
+     - At least one half of the evict is sent back WBB_RES, and no half twice
+       in a row. Both halves are written and the read is answered within
+       2,000 cycles of the evict, while stream writes are still queued, and
+       the line reads back as the host wrote it.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

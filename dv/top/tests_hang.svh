@@ -1,4 +1,4 @@
-// Maintenance under a write-back quota of zero, and host write-backs behind a port that holds its responses
+// Maintenance under a write-back quota of zero, and host write-backs behind a port that holds its responses or behind partition 0 evictions
 
 // WAY send-backs of a client read of one line
 bit [40:0] hang_probe_line;
@@ -260,5 +260,104 @@ task automatic t_hang_host_wb_stall();
   mnt_wait_shrink();
 endtask
 
+// Write-back channel records of one line: its WBB_RES send-backs, the longest run of them
+// in a row, and the cycle of each half's WRITE record
+bit [40:0] rsv_probe_line;
+int rsv_probe_wbb;
+int rsv_probe_run;
+int rsv_probe_run_max;
+longint rsv_probe_commit[2];
+
+always @(posedge clk)
+  if (!in_reset && int'(u_dut.u_tag_pipe.cs_src) == 14 && u_dut.u_tag_pipe.cs_line == rsv_probe_line) begin
+    if (u_dut.u_tag_pipe.cs_sb_valid && u_dut.u_tag_pipe.cs_sb_reason == WAIT_WBB_RES) begin
+      rsv_probe_wbb++;
+      rsv_probe_run++;
+      if (rsv_probe_run > rsv_probe_run_max) rsv_probe_run_max = rsv_probe_run;
+    end else if (u_dut.u_tag_pipe.cs_sb_valid || u_dut.u_tag_pipe.cs_valid) begin
+      rsv_probe_run = 0;
+    end
+    if (u_dut.u_tag_pipe.cs_valid && rsv_probe_commit[u_dut.u_tag_pipe.cs_half] < 0)
+      rsv_probe_commit[u_dut.u_tag_pipe.cs_half] = cycle;
+  end
+
+// Partition 0 keeps one write-back entry and way, and port 0 streams full-line writes of
+// partition 0 that each evict a dirty line. The host evicts a dirty line that is absent
+// from the slice, and partition 1 then reads another host-held line, whose recall answer
+// waits behind the evict in the write-back channel. Each half of the evict reserves the
+// entry at its first WBB_RES record, so it is never sent back WBB_RES twice in a row and
+// both halves and the read finish within BOUND cycles, long before the stream ends.
+task automatic t_hang_host_wb_reserve();
+  localparam longint BOUND = 2000;
+  localparam int WRITES = 600;
+  localparam int SETS_USED = 8;
+  bit [40:0] x = hline(310, 71);
+  bit [40:0] y = hline(311, 71);
+  bit [31:0] quota;
+  bit dropped = 1'b0;
+  dsy_req access;
+  longint t_evict;
+  if (NUM_PARTS < 2) sb_fail("the case needs two partitions");
+  mnt_setup(1);
+
+  // The host holds x and y exclusive and dirty, and x then leaves the slice
+  host_cmd(HCMD_RU, x);
+  host_cmd(HCMD_STORE, x);
+  host_cmd(HCMD_RU, y);
+  host_cmd(HCMD_STORE, y);
+  host_quiesce();
+  drain();
+  mnt_command(MNT_INVAL, MNT_RANGE, 0, '0, {x, 7'b0}, 1);
+  mnt_wait();
+  for (int i = mnt_first_rec; i < mnt_recs.size(); i++)
+    if (mnt_recs[i].line == x && mnt_recs[i].mask[4]) dropped = 1'b1;
+  if (!dropped) sb_fail($sformatf("the invalidate did not drop line %h", x));
+
+  // One way and one write-back entry for partition 0, and a slow W channel
+  set_ways(0, 16'h0001);
+  mnt_wait_shrink();
+  reg_read(reg_part(0, 2), quota);
+  reg_write(reg_part(0, 2), (quota & 32'hFF00_FFFF) | 32'h0001_0000);
+  mem_ready_pct = 25;
+
+  // The stream, and the evict once every set's own way holds a dirty line
+  for (int i = 0; i < WRITES; i++)
+    cp_write(0, line_addr(8100 + i / SETS_USED, 200 + i % SETS_USED), 1'b1, '1, 3'(0));
+  wait_cycles(600);
+  rsv_probe_line = x;
+  rsv_probe_wbb = 0;
+  rsv_probe_run = 0;
+  rsv_probe_run_max = 0;
+  rsv_probe_commit[0] = -1;
+  rsv_probe_commit[1] = -1;
+  t_evict = cycle;
+  host_cmd(HCMD_EVICT, x);
+  wait_cycles(20);
+  access = gpu_read(1, y, 1'b1, 1'b1, 3'(1));
+  while ((!access.closed || rsv_probe_commit[0] < 0 || rsv_probe_commit[1] < 0) &&
+         cycle - t_evict < BOUND)
+    @(posedge clk);
+  $display("evict of an absent line under a partition 0 eviction stream: halves written at +%0d and +%0d, %0d WBB_RES records (at most %0d in a row), sys-scope read of a recalled line %0s at +%0d, %0d of %0d stream writes still queued",
+           rsv_probe_commit[0] - t_evict, rsv_probe_commit[1] - t_evict, rsv_probe_wbb,
+           rsv_probe_run_max, access.closed ? "answered" : "not answered", cycle - t_evict,
+           cp_req_q[0].size(), WRITES);
+  if (rsv_probe_wbb == 0) sb_fail("test setup: no half of the evict waited for a write-back entry");
+  if (cp_req_q[0].size() == 0) sb_fail("test setup: the stream ended before the evict finished");
+  if (rsv_probe_run_max > 1) sb_fail("a half was sent back WBB_RES twice in a row");
+  if (rsv_probe_commit[0] < 0 || rsv_probe_commit[1] < 0 || !access.closed)
+    sb_fail($sformatf("the evict and the read behind it did not finish within %0d cycles of the evict", BOUND));
+
+  // The stream drains, and x reads back as the host wrote it
+  drain();
+  host_quiesce();
+  mem_ready_pct = 100;
+  cp_read(1, {x, 7'b0}, 1'b1, '1, 3'(1));
+  cp_read(2, {x, 7'h40}, 1'b1, '1, 3'(1));
+  drain();
+  restore_partitions();
+  mnt_wait_shrink();
+endtask
+
 `DSY_TEST("hang_wbb_quota_zero", t_hang_wbb_quota_zero())
 `DSY_TEST("hang_host_wb_stall", t_hang_host_wb_stall())
+`DSY_TEST("hang_host_wb_reserve", t_hang_host_wb_reserve())
