@@ -943,7 +943,8 @@ module dsy_tag_commit (
   wire [MSHR_W-1:0] tp_park_mshr = tp_ms_need ? ms_free_idx : tp_ms_idx_s4;
   wire tp_wait = tp_send_back | tp_park;
 
-  assign tp_fire = tp_valid_s4 & ~tp_send_back;
+  assign tp_fire   = tp_valid_s4 & ~tp_send_back;
+  assign tp_commit = tp_fire & ~tp_park;
 
   // Write-back entry reservations. A half or a step sent back for an entry keeps the next
   // one until its next record of another kind.
@@ -960,7 +961,6 @@ module dsy_tag_commit (
       tp_rsv_set_q <= tp_set;
     end
   end
-  assign tp_commit = tp_fire & ~tp_park;
 
   assign cmt_valid = tp_valid_s4;
   assign cmt_cls = tp_cls_s4;
