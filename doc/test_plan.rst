@@ -521,10 +521,16 @@ its bound.
        line. The host then evicts a dirty line that is absent from the slice,
        and partition 1 reads another host-held line at sys scope, whose recall
        answer waits behind the evict.
+       In a second round partition 2's write-back quota is set to zero over
+       eight dirty lines, and a range clean of them runs under a second such
+       stream, so its write-backs compete for partition 0's entry.
      - At least one half of the evict is sent back WBB_RES, and no half twice
        in a row. Both halves are written and the read is answered within
        2,000 cycles of the evict, while stream writes are still queued, and
-       the line reads back as the host wrote it.
+       the line reads back as the host wrote it. In the second round at least
+       one step is sent back WBB_RES, and the clean is done within 4,000
+       cycles, with every line written back, while stream writes are still
+       queued.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

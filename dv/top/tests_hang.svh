@@ -281,14 +281,27 @@ always @(posedge clk)
       rsv_probe_commit[u_dut.u_tag_pipe.cs_half] = cycle;
   end
 
+// WBB_RES send-backs of maintenance steps
+int rsv_probe_mnt_wbb;
+
+always @(posedge clk)
+  if (!in_reset && int'(u_dut.u_tag_pipe.cs_src) == 13 && u_dut.u_tag_pipe.cs_sb_valid &&
+      u_dut.u_tag_pipe.cs_sb_reason == WAIT_WBB_RES)
+    rsv_probe_mnt_wbb++;
+
 // Partition 0 keeps one write-back entry and way, and port 0 streams full-line writes of
 // partition 0 that each evict a dirty line. The host evicts a dirty line that is absent
 // from the slice, and partition 1 then reads another host-held line, whose recall answer
 // waits behind the evict in the write-back channel. Each half of the evict reserves the
 // entry at its first WBB_RES record, so it is never sent back WBB_RES twice in a row and
-// both halves and the read finish within BOUND cycles, long before the stream ends.
+// both halves and the read finish within BOUND cycles, long before the stream ends. Then
+// partition 2, with its write-back quota at zero, has dirty lines cleaned by a range clean
+// under a second stream, and the steps that are sent back WBB_RES for partition 0's entry
+// reserve it, so the clean finishes while the stream is still queued.
 task automatic t_hang_host_wb_reserve();
   localparam longint BOUND = 2000;
+  localparam int CLEAN_LINES = 8;
+  localparam longint CLEAN_BOUND = 4000;
   localparam int WRITES = 600;
   localparam int SETS_USED = 8;
   bit [40:0] x = hline(310, 71);
@@ -350,10 +363,47 @@ task automatic t_hang_host_wb_reserve();
   // The stream drains, and x reads back as the host wrote it
   drain();
   host_quiesce();
-  mem_ready_pct = 100;
   cp_read(1, {x, 7'b0}, 1'b1, '1, 3'(1));
   cp_read(2, {x, 7'h40}, 1'b1, '1, 3'(1));
   drain();
+
+  // Partition 2's dirty lines, cleaned under partition 0's quota while partition 0 streams
+  if (NUM_PARTS > 2) begin
+    bit [47:0] lines[$];
+    bit [31:0] quota2, st;
+    longint t_clean;
+    int missing = 0;
+    for (int i = 0; i < CLEAN_LINES; i++) lines.push_back(line_addr(8400, 260 + i));
+    mem_ready_pct = 100;
+    foreach (lines[i]) mnt_write_line(1 + i % (NUM_PORTS - 1), lines[i], 2);
+    drain();
+    reg_read(reg_part(2, 2), quota2);
+    reg_write(reg_part(2, 2), quota2 & 32'hFF00_FFFF);
+    mem_ready_pct = 25;
+    for (int i = 0; i < WRITES; i++)
+      cp_write(0, line_addr(8200 + i / SETS_USED, 200 + i % SETS_USED), 1'b1, '1, 3'(0));
+    wait_cycles(600);
+    rsv_probe_mnt_wbb = 0;
+    t_clean = cycle;
+    mnt_command(MNT_CLEAN, MNT_RANGE, 0, '0, lines[0], CLEAN_LINES);
+    do begin
+      wait_cycles(16);
+      reg_read(REG_MNT_STATUS, st);
+    end while ((st & MNT_DONE) == 0 && cycle - t_clean < CLEAN_BOUND);
+    foreach (lines[i]) if (hang_wb_records(lines[i][47:7], t_clean) == 0) missing++;
+    $display("range clean of %0d lines charged to partition 0 under its eviction stream: %0s at +%0d, %0d step WBB_RES records, %0d lines not written back, %0d of %0d stream writes still queued",
+             CLEAN_LINES, (st & MNT_DONE) ? "done" : "not done", cycle - t_clean, rsv_probe_mnt_wbb,
+             missing, cp_req_q[0].size(), WRITES);
+    if (rsv_probe_mnt_wbb == 0) sb_fail("test setup: no step waited for a write-back entry");
+    if ((st & MNT_DONE) == 0)
+      sb_fail($sformatf("the range clean was not done within %0d cycles under partition 0's stream", CLEAN_BOUND));
+    if (cp_req_q[0].size() == 0) sb_fail("test setup: the second stream ended before the clean was done");
+    if (missing != 0) sb_fail($sformatf("%0d lines were not written back", missing));
+    mnt_wait();
+    drain();
+    reg_write(reg_part(2, 2), quota2);
+  end
+  mem_ready_pct = 100;
   restore_partitions();
   mnt_wait_shrink();
 endtask
