@@ -522,15 +522,17 @@ its bound.
        and partition 1 reads another host-held line at sys scope, whose recall
        answer waits behind the evict.
        In a second round partition 2's write-back quota is set to zero over
-       eight dirty lines, and a range clean of them runs under a second such
-       stream, so its write-backs compete for partition 0's entry.
+       48 dirty lines, and a range clean of them runs under a second such
+       stream, so its write-backs compete for partition 0's entry, and the
+       host evicts a second absent line while the clean runs.
      - At least one half of the evict is sent back WBB_RES, and no half twice
        in a row. Both halves are written and the read is answered within
        2,000 cycles of the evict, while stream writes are still queued, and
        the line reads back as the host wrote it. In the second round at least
-       one step is sent back WBB_RES, and the clean is done within 4,000
-       cycles, with every line written back, while stream writes are still
-       queued.
+       one step is sent back WBB_RES, no half of the second evict is sent back
+       WBB_RES twice in a row and both are written within 2,000 cycles, and
+       the clean is done within 8,000 cycles, with every line written back,
+       while stream writes are still queued.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

@@ -300,8 +300,8 @@ always @(posedge clk)
 // reserve it, so the clean finishes while the stream is still queued.
 task automatic t_hang_host_wb_reserve();
   localparam longint BOUND = 2000;
-  localparam int CLEAN_LINES = 8;
-  localparam longint CLEAN_BOUND = 4000;
+  localparam int CLEAN_LINES = 48;
+  localparam longint CLEAN_BOUND = 8000;
   localparam int WRITES = 600;
   localparam int SETS_USED = 8;
   bit [40:0] x = hline(310, 71);
@@ -373,7 +373,16 @@ task automatic t_hang_host_wb_reserve();
     bit [31:0] quota2, st;
     longint t_clean;
     int missing = 0;
+    bit [40:0] z = hline(312, 71);
     for (int i = 0; i < CLEAN_LINES; i++) lines.push_back(line_addr(8400, 260 + i));
+
+    // The host holds z exclusive and dirty, and z then leaves the slice
+    host_cmd(HCMD_RU, z);
+    host_cmd(HCMD_STORE, z);
+    host_quiesce();
+    drain();
+    mnt_command(MNT_INVAL, MNT_RANGE, 0, '0, {z, 7'b0}, 1);
+    mnt_wait();
     mem_ready_pct = 100;
     foreach (lines[i]) mnt_write_line(1 + i % (NUM_PORTS - 1), lines[i], 2);
     drain();
@@ -386,6 +395,23 @@ task automatic t_hang_host_wb_reserve();
     rsv_probe_mnt_wbb = 0;
     t_clean = cycle;
     mnt_command(MNT_CLEAN, MNT_RANGE, 0, '0, lines[0], CLEAN_LINES);
+
+    // The host evicts z while the steps compete for partition 0's entry
+    wait_cycles(100);
+    rsv_probe_line = z;
+    rsv_probe_wbb = 0;
+    rsv_probe_run = 0;
+    rsv_probe_run_max = 0;
+    rsv_probe_commit[0] = -1;
+    rsv_probe_commit[1] = -1;
+    t_evict = cycle;
+    host_cmd(HCMD_EVICT, z);
+    while ((rsv_probe_commit[0] < 0 || rsv_probe_commit[1] < 0) && cycle - t_evict < BOUND) @(posedge clk);
+    $display("evict of an absent line under the clean's steps: halves written at +%0d and +%0d, %0d WBB_RES records (at most %0d in a row)",
+             rsv_probe_commit[0] - t_evict, rsv_probe_commit[1] - t_evict, rsv_probe_wbb, rsv_probe_run_max);
+    if (rsv_probe_run_max > 1) sb_fail("a half was sent back WBB_RES twice in a row under the clean's steps");
+    if (rsv_probe_commit[0] < 0 || rsv_probe_commit[1] < 0)
+      sb_fail($sformatf("the evict under the clean's steps did not finish within %0d cycles", BOUND));
     do begin
       wait_cycles(16);
       reg_read(REG_MNT_STATUS, st);
