@@ -632,7 +632,11 @@ specification and are not counted again here.
        Write-back entry reservations).
      - wbb/wb_reserve, tag_pipe/host_reserve and top/hang_host_wb_reserve,
        and the reservation assertions of the write-back buffer, tag pipeline
-       and slice checkers.
+       and slice checkers. On the RTL before the fix, hang_host_wb_reserve
+       had a half sent back WBB_RES 43 times in a row among a clean's steps
+       charged to partition 0, written 746 cycles after the evict (41 cycles
+       with the fix). Its round with partition 0's writes alone passes on
+       both RTLs, because the queue wakes parked writes one at a time.
    * - R4-2
      - The host holds A exclusive, A is not cached, and the memory gives B
        late and R early.

@@ -80,7 +80,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
-- A maintenance step sent back WBB_RES is issued again at its next maintenance slot and has no priority over the queue's WBB_RES waiters of the partition it is charged to, so under that partition's own dirty evictions its wait has no bound of its own. A step that holds its set gives the hold up at each WBB_RES send-back and takes it again at its next NONE send-back, so under such traffic the set is held for one step round trip in each turn. No test measures either. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
+- A step that holds its set gives the hold up at each WBB_RES send-back and takes it again at its next NONE send-back, so under traffic that keeps its partition's write-back entries busy the set is held for one step round trip in each turn. No test measures it. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
 - On the RTL that charges zero-quota maintenance write-backs to partition 0, together with the host halves written to memory, the maint (17 tests), wbb (13) and tag_pipe (21) unit benches pass, and of the eighteen maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top, top/prog_* and top/r3_4_mnt_hold_stall, each on its listed seed) sixteen passed and two failed (top/prog_mask_walk_order@203 and top/prog_maint_hot_set@202, at the same cycles as before). The second case of top/prog_mask_walk_order has since been rewritten, because its window was shorter than the two walks the specification lets a waiting command wait for, and it now passes at seeds 203, 1 and 2 (default build, model code at -O1). The top level was compiled at -O1. The hnq unit bench, the small and mixed builds, the rest of the suite, the proofs and `make synth` have not been run on this RTL, so the timing of the commit stage's partition pick for a maintenance write-back is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
@@ -88,7 +88,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/prog_maint_hot_set@202 reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check. On the RTL from before the hold (commit 565fbee, built with this testbench less the tests and checkers of later RTL and with the two poison ports of the host channels left unconnected) the same seed fails the bound: the first clean-invalidate under the hot sets was still running 40,967 cycles after acceptance against a bound of 10,240, and it finished only at 42,120, once the hot writes had stopped.
 - A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
-- A write-back channel half of an absent line that waits for partition 0's write-back entry has no priority over partition 0's own dirty evictions or over maintenance write-backs charged to partition 0, which commit ahead of it after every free, so a partition 0 client that keeps evicting dirty lines can stop the write-back channel and every recall answer behind it for as long as it streams (design review record, row R4-1). Not fixed, and no test drives it.
+- Write-back entry reservations (interface specification, Write-back entry reservations) were run on the default build only: the unit benches wbb (14 tests), tag_pipe (22), hnq (27) and maint (17) pass, and so do the 59 top-level tests whose names start with hang_, host_, mnt_, prog_, r3_ and err_ and the new top/hang_host_wb_reserve, each on its listed seed, built without coverage counters. wbb/wb_reserve@13 and tag_pipe/host_reserve@22 fail on the RTL before the reservations with its new ports tied off, first on the reservation outputs and records, and in a copy of each bench with those checks left out on the behaviour (a host half sent back WBB_RES again after room was kept for it at cycle 88, and 27 partition 0 writes taking the entry of a waiting half). top/hang_host_wb_reserve@209 fails there too: a host half under the clean's steps was sent back WBB_RES 43 times in a row and written 746 cycles after the evict, against 2 records and 41 cycles with the reservations. Its first round, with the evict under partition 0's writes only, passes on both, because parked writes are woken one at a time and the half wins that race, so it does not tell the two apart. The small and mixed builds, the rest of the suite, coverage, the proofs and the mutants (M24's equivalence proof now compares the buffer's reservation outputs too) have not been run on this RTL, and the slice checker's 12-cycle bound has been reached only in hang_host_wb_reserve.
+- Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends, and the engine issues its ready slots lowest first, so such a step has no bound of its own beyond the end of the walk. No test measures it.
+- A reservation ends at any record of its holder that is not WBB_RES, a NONE send-back included (an operation of its set just ahead was sent back, or for a step a bank without credit or an older operation of its set in flight). The holder then waits without priority until its next WBB_RES record, so the bound of the specification holds only between two WBB_RES records in a row. No test measures how often a NONE record falls there.
+- The maintenance reservation is checked by the wbb bench (wb_reserve, whose step is the bench's own model of the commit stage) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``) and its use of ``wb_mnt_avail`` run only at the top level, in top/hang_host_wb_reserve (171 step WBB_RES records in its range clean of 48 lines) and wherever else a step waits for an entry. No test checks the step's bound of the specification at the top level.
+- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, and the selects by the reservations ahead) and the commit stage's set compare have not been synthesized or timed. Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
+- The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built, and no test measures the throughput.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. It has been timed only in the tag pipeline alone at 1 MiB with its ports at 30% of the period (+412.0 ps, `make time_unit UNIT=tag_pipe`, commit e7a8fca), not in the slice. If it misses 333 MHz there, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
