@@ -100,29 +100,33 @@ module dsy_mshr_sva #(
     return ent_line[e*LINE_W+:LINE_W];
   endfunction
 
-  function automatic int same_line(int e);
-    int n = 0;
-    for (int j = 0; j < NUM_MSHRS; j++) if (ent_valid[j] && line_of(j) == line_of(e)) n++;
-    return n;
-  endfunction
+  // Entries sharing a line, or a set and a way, and the entries of each partition,
+  // found once a cycle. Comparing every pair on the packed entry fields took more
+  // simulation time than the rest of the slice.
+  logic [LINE_W-1:0] ent_line_at[NUM_MSHRS];
+  logic [SET_W+WAY_W-1:0] ent_slot_at[NUM_MSHRS];
+  int line_twin;
+  int way_twin;
+  int owned[MAX_PARTS];
 
-  function automatic int same_way(int e);
-    int n = 0;
-    for (int j = 0; j < NUM_MSHRS; j++)
-    if (ent_valid[j] && line_of(
-            j
-        ) [SET_W-1:0] == line_of(
-            e
-        ) [SET_W-1:0] && ent_way[j*WAY_W+:WAY_W] == ent_way[e*WAY_W+:WAY_W])
-      n++;
-    return n;
-  endfunction
-
-  function automatic int owned_by(int p);
-    int n = 0;
-    for (int j = 0; j < NUM_MSHRS; j++) if (ent_valid[j] && ent_part[j*PART_W+:PART_W] == p) n++;
-    return n;
-  endfunction
+  always_comb begin
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      ent_line_at[e] = ent_line[e*LINE_W+:LINE_W];
+      ent_slot_at[e] = {ent_line[e*LINE_W+:SET_W], ent_way[e*WAY_W+:WAY_W]};
+    end
+    line_twin = -1;
+    way_twin = -1;
+    for (int p = 0; p < MAX_PARTS; p++) owned[p] = 0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      if (ent_valid[e]) begin
+        owned[ent_part[e*PART_W+:PART_W]]++;
+        for (int j = e + 1; j < NUM_MSHRS; j++) begin
+          if (ent_valid[j] && line_twin < 0 && ent_line_at[j] == ent_line_at[e]) line_twin = e;
+          if (ent_valid[j] && way_twin < 0 && ent_slot_at[j] == ent_slot_at[e]) way_twin = e;
+        end
+      end
+    end
+  end
 
   wire merge = ma_valid && !ma_new;
   wire alloc = ma_valid && ma_new;
@@ -218,12 +222,10 @@ module dsy_mshr_sva #(
   end
 
   // One MSHR per line, and MSHRs of one set hold different ways
-  for (genvar ge = 0; ge < NUM_MSHRS; ge++) begin : g_ent
-    assert property (@(posedge clk) disable iff (!rst_n) ent_valid[ge] |-> same_line(ge) == 1)
-    else $error("mshr: two entries hold the line of entry %0d", ge);
-    assert property (@(posedge clk) disable iff (!rst_n) ent_valid[ge] |-> same_way(ge) == 1)
-    else $error("mshr: two entries of one set hold the way of entry %0d", ge);
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) line_twin < 0)
+  else $error("mshr: two entries hold the line of entry %0d", line_twin);
+  assert property (@(posedge clk) disable iff (!rst_n) way_twin < 0)
+  else $error("mshr: two entries of one set hold the way of entry %0d", way_twin);
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !ent_valid[ma_idx])
   else $error("mshr: allocation of a busy entry");
 
@@ -231,7 +233,7 @@ module dsy_mshr_sva #(
   for (genvar gp = 0; gp < MAX_PARTS; gp++) begin : g_part
     wire [MSHR_CNT_W-1:0] count = part_count[gp*MSHR_CNT_W+:MSHR_CNT_W];
     wire [QUOTA_W-1:0] quota = cfg_ms_quota[gp*QUOTA_W+:QUOTA_W];
-    assert property (@(posedge clk) disable iff (!rst_n) int'(count) == owned_by(gp))
+    assert property (@(posedge clk) disable iff (!rst_n) int'(count) == owned[gp])
     else $error("mshr: occupancy count of partition %0d is wrong", gp);
     assert property (@(posedge clk) disable iff (!rst_n)
         ms_part_avail[gp] |-> ms_free_valid && gp < NUM_PARTS && int'(count) < int'(quota))
