@@ -154,9 +154,11 @@ module dsy_hnq_sva #(
   logic [CNT_W+3:0] occ_sum;
   logic id_clash;
   logic order_broken;
+  logic [LINE_W-1:0] line_at[DEPTH];
   always_comb begin
     occ_sum = '0;
     for (int p = 0; p < MAX_PARTS; p++) occ_sum += hnq_occ[p*CNT_W+:CNT_W];
+    for (int k = 0; k < DEPTH; k++) line_at[k] = hnq_line_q[k*LINE_W+:LINE_W];
     id_clash = 1'b0;
     order_broken = 1'b0;
     for (int k = 0; k < DEPTH; k++) begin
@@ -165,7 +167,7 @@ module dsy_hnq_sva #(
         if (hnq_vld_q[k] && hnq_vld_q[j]) begin
           if (hnq_id_q[k] == hnq_id_q[j]) id_clash = 1'b1;
           // A younger entry of a line waits for its predecessor
-          if (hnq_line_q[k*LINE_W+:LINE_W] == hnq_line_q[j*LINE_W+:LINE_W] && !hnq_pred_vld_q[j]) order_broken = 1'b1;
+          if (line_at[k] == line_at[j] && !hnq_pred_vld_q[j]) order_broken = 1'b1;
         end
       end
     end
