@@ -430,24 +430,44 @@ module tb_top;
   end
 
   // APB, shared by the test and its background processes: the check and the set
-  // of the lock have no time step between them, so one process wins
+  // of the lock have no time step between them, so one process wins. The tasks
+  // hand their bus values to one process that assigns them in the same time step,
+  // because Verilator copies a task into every call site and would check each
+  // copy's nonblocking assignments in every cycle.
   bit apb_lock;
+  event apb_drive;
+  bit apb_next_sel;
+  bit apb_next_enable;
+  bit apb_next_write;
+  bit [11:0] apb_next_addr;
+  bit [31:0] apb_next_wdata;
+
+  always @(apb_drive) begin
+    apb_psel <= apb_next_sel;
+    apb_penable <= apb_next_enable;
+    apb_pwrite <= apb_next_write;
+    apb_paddr <= apb_next_addr;
+    apb_pwdata <= apb_next_wdata;
+  end
 
   task automatic apb_write(input bit [11:0] addr, input bit [31:0] data, output bit err);
     while (apb_lock) @(posedge clk);
     apb_lock = 1'b1;
     @(posedge clk);
-    apb_psel <= 1'b1;
-    apb_penable <= 1'b0;
-    apb_pwrite <= 1'b1;
-    apb_paddr <= addr;
-    apb_pwdata <= data;
+    apb_next_sel = 1'b1;
+    apb_next_enable = 1'b0;
+    apb_next_write = 1'b1;
+    apb_next_addr = addr;
+    apb_next_wdata = data;
+    ->apb_drive;
     @(posedge clk);
-    apb_penable <= 1'b1;
+    apb_next_enable = 1'b1;
+    ->apb_drive;
     do @(posedge clk); while (!apb_pready);
     err = apb_pslverr;
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
+    apb_next_sel = 1'b0;
+    apb_next_enable = 1'b0;
+    ->apb_drive;
     apb_lock = 1'b0;
   endtask
 
@@ -455,17 +475,20 @@ module tb_top;
     while (apb_lock) @(posedge clk);
     apb_lock = 1'b1;
     @(posedge clk);
-    apb_psel <= 1'b1;
-    apb_penable <= 1'b0;
-    apb_pwrite <= 1'b0;
-    apb_paddr <= addr;
+    apb_next_sel = 1'b1;
+    apb_next_enable = 1'b0;
+    apb_next_write = 1'b0;
+    apb_next_addr = addr;
+    ->apb_drive;
     @(posedge clk);
-    apb_penable <= 1'b1;
+    apb_next_enable = 1'b1;
+    ->apb_drive;
     do @(posedge clk); while (!apb_pready);
     data = apb_prdata;
     err  = apb_pslverr;
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
+    apb_next_sel = 1'b0;
+    apb_next_enable = 1'b0;
+    ->apb_drive;
     apb_lock = 1'b0;
   endtask
 
