@@ -227,6 +227,10 @@ task automatic t_r3_3_way_pass_mask();
   wait_ready();
   cp_max_outstanding = 128;
   reg_write(REG_IRQ_ENABLE, 32'h4);
+
+  // Way-mask walks at the shortest interval, because every mask change starts one.
+  // A walk then reaches this set about 1,300 cycles after the mask write.
+  reg_write(REG_MNT_INTERVAL, 32'h1);
   for (int offset = 0; offset < SWEEP; offset++) begin
     bit [47:0] l0 = line_addr(7900 + offset * 5, set);
     bit [41:0] h0 = {l0[47:7], 1'b0};
