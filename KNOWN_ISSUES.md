@@ -63,13 +63,18 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## CI time
 - `.ci/run` does not finish within 60 minutes on two cores, and it has not been timed to the end there. On a clean clone of commit 05496b2 with an empty HOME it passed in 3,662 s on eight cores shared with two layout runs (lint 58 s, elaboration 20 s beside it, test 2,482 s, coverage 17 s, proofs 41 s beside coverage, mutants 1,044 s), using 13,500 CPU seconds in all (225 minutes, `time bash .ci/run`). Two cores give 7,200 CPU seconds in an hour, so on two cores the run needs at least 113 minutes, close to the 120 minutes at which CI stops. A second run, of commit 70ce597 with `dv/costs.txt` starting the longest jobs first, passed in 2,523 s on the same machine with 13,170 CPU seconds (test 1,763 s with 298 of 298 passed, mutants 637 s).
 - Of those CPU seconds, `make test` used 9,810 (16 builds 3,826, of them the three top-level builds 1,066, 980 and 890, and 298 tests 5,984), `make mutants` 3,303 for 28 rows (the two waived rows run nothing), and `make formal` 218 for 9 proofs. `dv/costs.txt` holds every job's CPU seconds from that run (`make costs`), so the schedulers now start the longest jobs first.
-- The longest single jobs are the three top-level builds, mshr/fetch_only@11 (483 CPU seconds, its bench compiled at -O0), top/fair_idle_return@33 (420), top/fair_share@31 (326), top/r3_3_way_pass_mask@304 (295) and the ordering-queue build (248). The mutant rows M27 (eqy, 486) and the seven data-array rows (85 to 125 each, a rebuild of that bench each) are the dearest rows.
+- In that run the longest single jobs were the three top-level builds, mshr/fetch_only@11 (483 CPU seconds, its bench compiled at -O0), top/fair_idle_return@33 (420), top/fair_share@31 (326), top/r3_3_way_pass_mask@304 (295) and the ordering-queue build (248). The mutant rows M27 (eqy, 486) and the seven data-array rows (85 to 125 each, a rebuild of that bench each) were the dearest rows.
 - The top-level builds compile the model's evaluation code at -O1 and the testbench coroutines at -O0 (`dv/verilator_opt.mk`). On the default build with the coverage counters and an empty compiler cache, the compiles of every generated file added up to about 980 CPU seconds, against 1,431 at -O1 everywhere, 570 at -O0 everywhere and 2,043 at -Os (the last from an earlier run with output grouping). The coroutine files at -O0 cost no run time against -O1 everywhere (smoke@1 12.1 against 15.0 CPU seconds, random_mix@21 31.8 against 37.5). A model compiled at -O0 is far slower (smoke@1 had not finished after six minutes), so the unit benches' -O0 is not used at the top level.
-- The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has not been measured.
+- The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) was measured on the mshr bench only, at -O0 and without a compiler cache: the build took 81 CPU seconds with them and 56 without, and mshr/fetch_only@11 took 43.6 and 46.7 CPU seconds with them against 60.0 and 67.1 without, two runs each back to back. The bench without the counters is slower, which was not looked into. On a top-level build the cost of the counters has not been measured.
 - The compiler cache served 483 of 1,293 compiles (37%) in that run. About 43% of the generated files of the top-level build contain the absolute path of a source file, in assertion messages and coverage points, so a mutant copy, which builds from another folder, misses the cache for those files.
-- The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
+- The cycle counts of top/fair_idle_return and top/fair_share are unchanged (the same printed shares and counts as before the testbench changes below), and every mutant row keeps the test it had. top/r3_3_way_pass_mask sets MNT_INTERVAL to 1, so its way-mask walks, which took most of its cycles, run four times faster.
+- Most of the top-level simulation time went to the testbench, found with `perf record` on top/fair_share@31. The MSHR checker compared every pair of the 128 entries on slices of the packed entry fields, in 256 assertions each cycle, and the APB tasks, which Verilator copies into every call site, left about 7,400 nonblocking-assignment flags that every cycle checked. Both are rewritten with the same checks and the same bus timing. CPU seconds (user and system) before and after, on one machine under the same kind of load: top/fair_share@31 227.7 and 125.1, top/fair_idle_return@33 286.8 and 159.4, top/r3_3_way_pass_mask@304 214.9 and 26.7, mshr/fetch_only@11 277.2 and 46.9, mshr/quota@7 57.6 and 11.2. The ordering-queue checker change made no difference that could be measured (hnq/way_one@22 54.0 and 54.7, hnq/way_one@23 62.0 and 56.8).
+- After these changes all 115 tests of the default top-level build passed in 1,246 CPU seconds, run three at a time from one build (3,643 in the CI run above, on a machine loaded differently), with top/fair_share@31 at 127.9 and top/fair_idle_return@33 at 160.2. The 11 mshr tests passed in 112 (1,069) and the 27 hnq tests in 290 (535). The small and mixed top-level builds have not been run on these changes. These are not `.ci/run` figures, and `.ci/run` has not been run on two cores since.
+- The default top-level build took 830 CPU seconds without a compiler cache before these changes. After them it has only been built with the cache, at 676 and 682 CPU seconds with most files missed, so the compile cost after the changes is not measured. The mshr bench takes 81 CPU seconds to build at -O0 and 364 at -O1. At -O1 its tests run about six times faster (fetch_only@11 7.8 against 46.9, quota@7 1.7 against 11.2), which does not win back the 283 seconds of the build now that its 11 tests take 112 seconds, so it stays at -O0.
+- Of what is left of the top-level run time, most is the model. The client port's identifier allocator is circular combinational logic to Verilator (its one UNOPTFLAT warning), which it settles with a compare of the whole 255-node tree on every pass, about a tenth of the samples of top/fair_share. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples). Neither has been changed. The assertion control check that Verilator makes on every evaluation of every concurrent assertion takes another 6%.
 
 ## Design weaknesses found and not yet fixed
+- top/err_fill_sources passes at its listed seed 71 but failed at each of seeds 1 to 6 on the tree of commit ee57218 (default build, `+rsp_ready_pct=70`), in round 3, 4 or 5: "the half was not fetched again after the error", so the reads after the error hit instead of reading memory. A form of the testbench's APB tasks that handed the whole transfer to another process, and so returned later within the same time step, made seed 71 fail the same way. Whether the check or the RTL is wrong has not been looked into.
 - An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
