@@ -480,9 +480,9 @@ commit.
   in the order of those records. A recall is outstanding until the COMPL
   record of its RecallAck, or the second record of its RecallAckData. The
   slice keeps at most 16 recalls outstanding, of which at most 8 are not yet
-  taken by the host. When either limit is reached, an operation that needs a
-  new recall is sent back with reason WAIT_RCL_FULL (8) and waits for room
-  (see Send-back reasons).
+  taken by the host. When either limit is reached, or while another operation
+  waits for room, an operation that needs a new recall is sent back with
+  reason WAIT_RCL_FULL (8) and waits for room (see Send-back reasons).
 
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
@@ -1161,8 +1161,9 @@ WBB_RES (6)    its partition has no write-back entry under      once the partiti
                absent line finds no host slot free              channel half once both are free)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask changes
-RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its
-               outstanding or 8 are not taken by the host       answer commits, one operation at a time
+RCL_FULL (8)   it needs a new recall while 16 recalls are       once there is room, one operation at a time,
+               outstanding or 8 are not taken by the host, or   oldest first among those that can issue
+               while another operation waits RCL_FULL
 =============  ===============================================  =============================================
 
 When several reasons hold at once, the record names the first that applies
@@ -1173,13 +1174,29 @@ bank without credit.
 
 A recall is decided only at a RECALL record. RCL_FULL sends no recall and
 changes no directory state, so the operation decides again when it is issued
-again. Operations waiting for recall room are issued again one at a time over
-all partitions, each only while there is room. A woken operation is sent back
-RCL_FULL again only when a recall sent after its wake-up took the room, so in
-any run the RCL_FULL records are at most the number of operations that were
-sent back RCL_FULL plus the number of recalls sent. RCL_FULL waits count
-toward the recall-wait pool as RECALL waits do (see Recall waits and queue
-quotas).
+again. An operation waits RCL_FULL from its RCL_FULL record until its next
+record. Room is freed when the host takes a queued recall or a recall answer
+commits, and it goes to the waiters first. While any operation waits RCL_FULL,
+an operation that needs a new recall is sent back RCL_FULL even when there is
+room, unless it is the waiter issued again for that room. Waiters are issued
+again one at a time over all partitions, each only while there is room, and
+oldest first by admission among those that can issue. A waiter issued again
+for room is never sent back RCL_FULL on that issue, so an operation's RCL_FULL
+records are never two in a row, and a recall sent while an operation waits
+RCL_FULL is always that of a waiter issued again for room.
+
+This bounds the wait. A waiter that can issue is issued again for the k-th
+room freed after its RCL_FULL record at the latest, where k-1 is the number of
+older RCL_FULL waiters that can issue, plus one if a waiter already issued
+again for room is in flight at its record. No operation that is sent back
+RCL_FULL after it, and no operation that does not wait, can take a recall
+ahead of it. For example, with 16 recalls
+outstanding, writes A, B and C of three ports, admitted in that order, wait
+RCL_FULL, and new writes that need recalls keep arriving from other ports. The
+next three recalls sent are those of A, B and C in that order, and every new
+write meanwhile is sent back RCL_FULL and waits behind them. RCL_FULL waits
+count toward the recall-wait pool as RECALL waits do (see Recall waits and
+queue quotas).
 
 A maintenance set step is also sent back WAY, when MSHRs hold every way it
 still has to visit (see Held sets). It waits outside the ordering queue and is

@@ -175,7 +175,7 @@ Reason              The entry becomes ready when
                     holds the way of an ``ev_ms_free`` or of a passed
                     wake-up (below), or its partition's way mask changes
 ``WAIT_RCL_FULL``   level wake-up on ``rcl_room``, one waiter at a time
-                    over all partitions
+                    over all partitions, oldest first
 ==================  =====================================================
 
 The commit decision in cycle *t* accounts for every event broadcast up to
@@ -270,17 +270,31 @@ An operation that needs a new recall while the recall record holds 16
 recalls or the recall queue holds 8 is sent back with ``WAIT_RCL_FULL``
 (code 8). The recall channel drives ``rcl_room`` high while neither is full,
 and the queue registers it. Room is one resource for every partition, so the
-recall-room wake-up keeps one woken waiter in total. While waiters are parked
-and ``rcl_room`` is high, it picks a partition round robin, wakes that
-partition's oldest waiter, and picks again once the woken one has committed or
-been sent back. A woken waiter that finds the room taken parks again and waits
-for the level, so a recall that finishes while a waiter parks cannot be lost.
-The queue checker asserts that waiters parked with room never spend two cycles
-in a row without a wake-up in progress or a woken waiter outstanding, and the
-ordering-queue progress proof states the same property. The tag pipeline
-checker asserts that the reason is given only while ``rcl_room`` is low. Room
-comes back when the host takes a queued recall or a recall answer commits, so
-the wake-up depends only on the host answering its recalls.
+recall-room wake-up keeps one woken waiter in total. While waiters that can
+issue are parked and ``rcl_room`` is high, it wakes the oldest of them over all
+partitions (the lowest position of the array), and wakes again once the woken
+one has committed or been sent back. The queue checker asserts that waiters
+parked with room never spend two cycles in a row without a wake-up in progress
+or a woken waiter outstanding, and the ordering-queue progress proof states
+the same property. Room comes back when the host takes a queued recall or a
+recall answer commits, so the wake-up depends only on the host answering its
+recalls.
+
+Freed room must reach the waiters before operations that meet the full record
+later, or a stream of new operations could take every slot ahead of a parked
+one. The queue raises ``iss_rcl_wake`` with the issue of a woken recall-room
+waiter, and the tag pipeline carries it to commit. The commit stage counts the
+operations whose latest commit feedback was ``WAIT_RCL_FULL``
+(``tp_rcl_wait_q``): a ``WAIT_RCL_FULL`` send-back adds one, and any feedback
+of an operation that carries ``iss_rcl_wake`` takes one away. Every queue
+entry leaves through commit feedback or reset, so the count is exact. The
+directory decision sees room only while the count is zero or the operation
+carries ``iss_rcl_wake``. Only the woken waiter can then take room, so it
+always finds the room that woke it. The counter is registered with its zero
+flag, which keeps the gate one AND on the registered ``rcl_room``. The tag
+pipeline checker asserts that ``WAIT_RCL_FULL`` is given only while the gated
+room is low, that a recall is pushed only by the woken waiter or with the count
+at zero, and that the woken waiter is never sent back ``WAIT_RCL_FULL``.
 
 An entry sent back with ``WAIT_RECALL`` or ``WAIT_RCL_FULL`` that is not woken
 in the same cycle moves into the recall-wait pool when the pool has room (16
