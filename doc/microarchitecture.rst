@@ -292,9 +292,10 @@ directory decision sees room only while the count is zero or the operation
 carries ``iss_rcl_wake``. Only the woken waiter can then take room, so it
 always finds the room that woke it. The counter is registered with its zero
 flag, which keeps the gate one AND on the registered ``rcl_room``. The tag
-pipeline checker asserts that ``WAIT_RCL_FULL`` is given only while the gated
-room is low, that a recall is pushed only by the woken waiter or with the count
-at zero, and that the woken waiter is never sent back ``WAIT_RCL_FULL``.
+pipeline checker keeps its own record of the waiting entries, by queue index
+from the commit feedback alone, and asserts that ``iss_rcl_wake`` marks exactly
+their issues, that a recall is pushed only by such an issue or while no entry
+waits, and that such an issue is never sent back ``WAIT_RCL_FULL``.
 
 An entry sent back with ``WAIT_RECALL`` or ``WAIT_RCL_FULL`` that is not woken
 in the same cycle moves into the recall-wait pool when the pool has room (16

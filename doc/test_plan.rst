@@ -187,7 +187,8 @@ Features
        recall-wait pool and the whole ordering queue
      - top/cov_recall_backlog, top/r2_5_recall_pool, top/prog_recall_flood,
        top/r3_2_rcl_room_stall, top/r3_5_host_part0_empty, hnq/rcl_full,
-       hnq/wake_stall
+       hnq/wake_stall, hnq/rcl_order (recall-room waiters of every partition
+       woken oldest first), top/prog_rcl_priority
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
@@ -467,6 +468,15 @@ its bound.
        WAIT_RCL_FULL) are at most the writes plus the recalls sent (80). Partition
        2's lookups per cycle fall by no more than those send-backs and two
        slots per write could take in the 1,500-cycle window.
+   * - top/prog_rcl_priority
+     - Port 2 fills the recall record with 16 sys-scope writes of host-held
+       lines, answered 1,500 cycles late, and a write of line X from port 1
+       then waits RCL_FULL. From 40 cycles before the first answer is due,
+       ports 3 to 7 write 24 more host-held lines, one every four cycles.
+     - X's recall is the first one sent after the record filled, because X
+       was the only waiter when the first room was freed. At least one
+       stream write is sent back RCL_FULL, so the case is reached. Every
+       write finishes and the host's lines are checked at the end.
    * - top/prog_maint_hot_set
      - Whole-cache clean-invalidates while two ports per set write full
        halves of one line (``+hot_lines=N`` for more) in each of four sets,

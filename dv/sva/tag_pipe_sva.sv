@@ -29,6 +29,9 @@ module dsy_tag_pipe_sva #(
     input logic ms_free_valid,
     input logic [7:0] ms_part_avail,
     input logic rcl_room,
+    input logic rcl_room_gated,
+    input logic rcl_wake_s4,
+    input logic rcl_push,
     input logic ma_valid,
     input logic ma_new,
     input logic [2:0] ma_part,
@@ -123,10 +126,41 @@ module dsy_tag_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) cmt_done |-> cmt_valid && cmt_reason == 0)
   else $error("committed operation carries a wait reason");
 
-  // A wait for recall room only while there is none, so the level wake-up cannot miss it
+  // A wait for recall room only while there is none for this operation, so the level
+  // wake-up cannot miss it
   a_rcl_full_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) cmt_valid && cmt_reason == 4'd8 |-> !rcl_room)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_valid && cmt_reason == 4'd8 |-> !rcl_room_gated)
   else $error("sent back for recall room while there is room");
+
+  // Queue entries whose latest feedback was WAIT_RCL_FULL, from the feedback alone
+  logic [(1<<HNQ_W)-1:0] rcl_waiting;
+  wire cmt_queue = cmt_valid && cmt_cls == 2'd0;
+  wire rcl_waiter_now = cmt_queue && rcl_waiting[cmt_idx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcl_waiting <= '0;
+    end else if (cmt_queue) begin
+      rcl_waiting[cmt_idx] <= !cmt_done && cmt_reason == 4'd8;
+    end
+  end
+
+  // The issue of a waiter is marked as woken for room
+  a_rcl_wake_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) cmt_queue |-> rcl_wake_s4 == rcl_waiter_now)
+  else $error("woken recall-room waiter mark %0b on entry %0d", rcl_wake_s4, cmt_idx);
+
+  // Room goes to the recall-room waiters first: a new recall only from a waiter, or from
+  // any operation while none waits, and the waiter woken for room always finds it
+  a_rcl_push_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcl_push |-> rcl_waiter_now || rcl_waiting == '0)
+  else $error("recall sent by entry %0d ahead of a recall-room waiter", cmt_idx);
+
+  a_rcl_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) rcl_waiter_now |-> cmt_reason != 4'd8)
+  else $error("recall-room waiter %0d woken for room sent back for room again", cmt_idx);
 
   // Unit requests only from a committing operation, or from an atomic or a host request
   // that fetches its line and goes back to wait for that MSHR
@@ -262,6 +296,9 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .ms_free_valid(ms_free_valid),
     .ms_part_avail(ms_part_avail),
     .rcl_room(rcl_room),
+    .rcl_room_gated(u_commit.tp_rcl_room),
+    .rcl_wake_s4(u_commit.tp_rcl_wake_s4),
+    .rcl_push(rcl_push),
     .ma_valid(ma_valid),
     .ma_new(ma_new),
     .ma_part(ma_part),

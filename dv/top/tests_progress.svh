@@ -193,6 +193,81 @@ task automatic t_prog_recall_flood();
   restore_partitions();
 endtask
 
+// Freed recall room goes to a parked waiter before new writes that need recalls.
+// Partition 7's write of X parks on a full recall record, and partitions 3 to 6 keep
+// writing new host-held lines from other ports while the first answers come back.
+task automatic t_prog_rcl_priority();
+  localparam int RECALLS = 16;
+  localparam int STREAM = 24;
+  localparam int DELAY = 1500;
+  bit [40:0] held[$];
+  bit [40:0] x_line;
+  dsy_req x;
+  dsy_req stream[$];
+  int recalls0, log0, full0, x_rank;
+  longint t0;
+  if (NUM_PARTS < 8 || NUM_PORTS < 8) sb_fail("the case needs eight partitions and eight ports");
+  wait_ready();
+  cp_max_outstanding = 128;
+  reg_write(reg_part(2, 2), {8'b0, 8'(16 / NUM_PARTS), 8'(NUM_MSHRS / NUM_PARTS), 8'd40});
+
+  // The host holds the fill lines, X and the stream's lines exclusive and dirty
+  for (int i = 0; i < RECALLS + 1 + STREAM; i++) begin
+    held.push_back(hline(900 + i, 0));
+    host_cmd(HCMD_RU, held[i]);
+    host_cmd(HCMD_STORE, held[i]);
+  end
+  host_quiesce();
+  x_line = held[RECALLS];
+
+  // Port 2 fills the recall record, then port 1 writes X
+  host_recall_delay = DELAY;
+  recalls0 = st_host_recall;
+  log0 = host_rcl_log_line.size();
+  full0 = st_sb_reason[WAIT_RCL_FULL];
+  t0 = cycle;
+  for (int i = 0; i < RECALLS; i++) begin
+    dsy_req w = gpu_write(2, held[i], 1'b0, '1, 3'(2));
+    w.scope = 1'b1;
+  end
+  while (st_host_recall - recalls0 < RECALLS) begin
+    @(posedge clk);
+    if (cycle - t0 > DELAY / 2) sb_fail("the recall record did not fill");
+  end
+  x = gpu_write(1, x_line, 1'b0, '1, 3'(7));
+  x.scope = 1'b1;
+  wait_cycles(60);
+  if (st_sb_reason[WAIT_RCL_FULL] - full0 < 1) sb_fail("the write of X did not park on WAIT_RCL_FULL");
+
+  // New writes that need recalls, one every four cycles from 40 cycles before the first
+  // answer is due until well after it
+  while (cycle < t0 + DELAY - 40) @(posedge clk);
+  for (int i = 0; i < STREAM; i++) begin
+    dsy_req w = gpu_write(3 + i % 5, held[RECALLS+1+i], 1'b0, '1, 3'(3 + i % 4));
+    w.scope = 1'b1;
+    stream.push_back(w);
+    wait_cycles(4);
+  end
+  wait_closed(x, 20000);
+  foreach (stream[i]) wait_closed(stream[i], 20000);
+  drain();
+  host_quiesce();
+  host_recall_delay = 0;
+
+  // X was the only waiter when the first room was freed, so the next recall is X's
+  x_rank = -1;
+  for (int i = log0; i < host_rcl_log_line.size(); i++)
+    if (host_rcl_log_line[i] == x_line && x_rank < 0) x_rank = i - log0;
+  $display("recall priority: X's recall was recall %0d after the record filled, %0d WAIT_RCL_FULL send-backs",
+           x_rank - RECALLS + 1, st_sb_reason[WAIT_RCL_FULL] - full0);
+  if (x_rank != RECALLS)
+    sb_fail($sformatf("X's recall was sent %0d recalls after the record filled, not first", x_rank - RECALLS + 1));
+  if (st_sb_reason[WAIT_RCL_FULL] - full0 < 2)
+    sb_fail("no stream write met the waiter, so the case was not reached");
+  host_final_check();
+  restore_partitions();
+endtask
+
 // Hot-set writers: full-half writes that hit lines already in a few sets, the
 // ports shared out among the sets, so that each set is written in every cycle
 localparam int HOT_SETS = 4;
@@ -779,6 +854,7 @@ task automatic t_err_scrub_second_flip();
 endtask
 
 `DSY_TEST("prog_recall_flood", t_prog_recall_flood())
+`DSY_TEST("prog_rcl_priority", t_prog_rcl_priority())
 `DSY_TEST("prog_maint_hot_set", t_prog_maint_hot_set())
 `DSY_TEST("prog_mask_walk_order", t_prog_mask_walk_order())
 `DSY_TEST("mnt_miss_behind_clean", t_mnt_miss_behind_clean())

@@ -110,6 +110,7 @@ module dsy_hnq_fv #(
   logic [OP_W-1:0] iss_op;
   logic iss_retry;
   logic [1:0] iss_fetch_err;
+  logic iss_rcl_wake;
   logic [63:0] hnq_occ;
   logic adm_valid;
   logic [OP_W-1:0] adm_op;
@@ -156,6 +157,7 @@ module dsy_hnq_fv #(
       .iss_set(),
       .iss_retry(iss_retry),
       .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(iss_rcl_wake),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),

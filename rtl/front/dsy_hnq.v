@@ -31,6 +31,7 @@ module dsy_hnq (
     iss_set,
     iss_retry,
     iss_fetch_err,
+    iss_rcl_wake,
     cmt_valid,
     cmt_cls,
     cmt_idx,
@@ -133,6 +134,7 @@ module dsy_hnq (
   output [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   output iss_retry;
   output [1:0] iss_fetch_err;
+  output iss_rcl_wake;
 
   // Commit feedback
   input cmt_valid;
@@ -505,6 +507,7 @@ module dsy_hnq (
   reg hnq_pick_hwr;
   reg hnq_pick_retry;
   reg [1:0] hnq_pick_ferr;
+  reg hnq_pick_rcl;
   always @(*) begin : pick_gather
     integer i;
     hnq_pick_id = {ID_W{1'b0}};
@@ -512,12 +515,14 @@ module dsy_hnq (
     hnq_pick_hwr = 1'b0;
     hnq_pick_retry = 1'b0;
     hnq_pick_ferr = 2'b00;
+    hnq_pick_rcl = 1'b0;
     for (i = 0; i < DEPTH; i = i + 1) begin
       hnq_pick_id = hnq_pick_id | ({ID_W{hnq_pick_oh[i]}} & hnq_id_q[i]);
       hnq_pick_src = hnq_pick_src | ({SRC_W{hnq_pick_oh[i]}} & hnq_src_q[i]);
       hnq_pick_hwr = hnq_pick_hwr | (hnq_pick_oh[i] & hnq_hwr_q[i]);
       hnq_pick_retry = hnq_pick_retry | (hnq_pick_oh[i] & hnq_retry_q[i]);
       hnq_pick_ferr = hnq_pick_ferr | ({2{hnq_pick_oh[i]}} & hnq_ferr_q[i]);
+      hnq_pick_rcl = hnq_pick_rcl | (hnq_pick_oh[i] & pos_woken_rcl[i]);
     end
   end
 
@@ -1141,6 +1146,7 @@ module dsy_hnq (
   reg [HNQ_W-1:0] hnq_iss_idx_q;
   reg hnq_iss_retry_q;
   reg [1:0] hnq_iss_ferr_q;
+  reg hnq_iss_rcl_q;
   reg hnq_iss_ram_q;
   reg [OP_W-1:0] hnq_iss_op_q;
 
@@ -1154,6 +1160,7 @@ module dsy_hnq (
       hnq_iss_idx_q   <= {HNQ_W{1'b0}};
       hnq_iss_retry_q <= 1'b0;
       hnq_iss_ferr_q  <= 2'b00;
+      hnq_iss_rcl_q   <= 1'b0;
       hnq_iss_ram_q   <= 1'b0;
       hnq_iss_rsv_q   <= {NUM_SRCS{1'b0}};
     end else begin
@@ -1164,6 +1171,7 @@ module dsy_hnq (
           hnq_pick_go ? hnq_pick_id : hnq_new_id;
       hnq_iss_retry_q <= hnq_pick_go && hnq_pick_retry;
       hnq_iss_ferr_q <= hnq_pick_ferr & {2{hnq_pick_go}};
+      hnq_iss_rcl_q <= hnq_pick_go && hnq_pick_rcl;
       hnq_iss_ram_q <= hnq_pick_go;
       hnq_iss_rsv_q <= hnq_pick_go ? hnq_pick_rsv : hnq_byp_go ? hnq_byp_rsv : {NUM_SRCS{1'b0}};
     end
@@ -1184,6 +1192,7 @@ module dsy_hnq (
   assign iss_idx = hnq_iss_idx_q;
   assign iss_retry = hnq_iss_retry_q;
   assign iss_fetch_err = hnq_iss_ferr_q;
+  assign iss_rcl_wake = hnq_iss_rcl_q;
   assign iss_rsv = hnq_iss_rsv_q;
   assign iss_op = hnq_iss_ram_q ? hnq_pay_rdata : hnq_iss_op_q;
 

@@ -63,10 +63,11 @@ module dsy_hnq_wake (
     end
   endgenerate
 
-  // Oldest waiter of the partition chosen last cycle, lowest position first
-  wire [DEPTH-1:0] wk_vec = wait_vec & part_oh[wk_part_q*DEPTH+:DEPTH] &
-      {DEPTH{wk_go_q && avail[wk_part_q]}};
-  reg [DEPTH-1:0] wk_before;
+  // Oldest waiter of the partition chosen last cycle, lowest position first. A shared
+  // resource goes to the oldest waiter of any partition.
+  wire [DEPTH-1:0] wk_scope = (SHARED != 0) ? {DEPTH{1'b1}} : part_oh[wk_part_q*DEPTH+:DEPTH];
+  wire [DEPTH-1:0] wk_vec = wait_vec & wk_scope & {DEPTH{wk_go_q && avail[wk_part_q]}};
+  reg  [DEPTH-1:0] wk_before;
   always @(*) begin : before_or
     integer step;
     wk_before = wk_vec;
@@ -135,7 +136,7 @@ module dsy_hnq_wake (
           wk_out_id_q[i] <= wk_id;
         end else if (cm_queue && (wk_out_id_q[i] == cm_idx)) begin
           wk_out_q[i] <= 1'b0;
-        end else if (drop_part[i]) begin
+        end else if ((SHARED != 0) ? (|drop_part) : drop_part[i]) begin
           wk_out_q[i] <= 1'b0;
         end
       end

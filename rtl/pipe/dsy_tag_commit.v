@@ -10,6 +10,7 @@ module dsy_tag_commit (
     idx_s3,
     op_s3,
     fetch_err_s3,
+    rcl_wake_s3,
     present_s3,
     alloc_s3,
     way_s3,
@@ -213,6 +214,7 @@ module dsy_tag_commit (
   input [HNQ_W-1:0] idx_s3;
   input [OP_W-1:0] op_s3;
   input [1:0] fetch_err_s3;
+  input rcl_wake_s3;
   input present_s3;
   input alloc_s3;
   input [WAY_W-1:0] way_s3;
@@ -420,6 +422,7 @@ module dsy_tag_commit (
   reg [HNQ_W-1:0] tp_idx_s4;
   reg [OP_W-1:0] tp_op_s4;
   reg [1:0] tp_fetch_err_s4;
+  reg tp_rcl_wake_s4;
   reg tp_present_s4;
   reg tp_alloc_s4;
   reg [WAY_W-1:0] tp_way_s4;
@@ -502,6 +505,7 @@ module dsy_tag_commit (
     tp_idx_s4 <= idx_s3;
     tp_op_s4 <= op_s3;
     tp_fetch_err_s4 <= fetch_err_s3;
+    tp_rcl_wake_s4 <= rcl_wake_s3;
     tp_present_s4 <= present_s3;
     tp_alloc_s4 <= alloc_s3;
     tp_way_s4 <= way_s3;
@@ -804,6 +808,12 @@ module dsy_tag_commit (
     end
   end
 
+  // Recall-room waiters. Room goes to them first: while one waits, only the waiter woken
+  // for the room may take it.
+  reg [HNQ_CNT_W-1:0] tp_rcl_wait_q;
+  reg tp_rcl_none_q;
+  wire tp_rcl_room = rcl_room & (tp_rcl_none_q | tp_rcl_wake_s4);
+
   // Directory
   wire dh_wait_host;
   wire [WAIT_W-1:0] dh_wait_reason;
@@ -844,7 +854,7 @@ module dsy_tag_commit (
       .dir_rr_ptr(dir_rr_ptr),
       .line_rcl(tp_dir_line_rcl_s4),
       .line_rcl_shared(tp_dir_line_rcl_shared_s4),
-      .rcl_room(rcl_room),
+      .rcl_room(tp_rcl_room),
       .wait_host(dh_wait_host),
       .wait_reason(dh_wait_reason),
       .wait_write(dh_wait_write),
@@ -961,6 +971,22 @@ module dsy_tag_commit (
 
   assign ev_hseq_valid = tp_hseq_step;
   assign ev_hseq_next  = tp_hseq_exp_q + 1'b1;
+
+  // Count of operations whose latest feedback was WAIT_RCL_FULL
+  wire tp_rcl_enter = tp_valid_s4 & tp_host_sb & (dh_wait_reason == WAIT_RCL_FULL);
+  wire tp_rcl_leave = tp_valid_s4 & tp_queue & tp_rcl_wake_s4;
+  wire [HNQ_CNT_W-1:0] tp_rcl_wait_next = tp_rcl_wait_q +
+      {{(HNQ_CNT_W - 1) {1'b0}}, tp_rcl_enter} - {{(HNQ_CNT_W - 1) {1'b0}}, tp_rcl_leave};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_rcl_wait_q <= {HNQ_CNT_W{1'b0}};
+      tp_rcl_none_q <= 1'b1;
+    end else begin
+      tp_rcl_wait_q <= tp_rcl_wait_next;
+      tp_rcl_none_q <= tp_rcl_wait_next == {HNQ_CNT_W{1'b0}};
+    end
+  end
 
   // MSHR request: a new entry, a merge into a pending half, or a fetch added to the other half.
   // Both sectors of a fetched half stay pending, also one that is already valid, because

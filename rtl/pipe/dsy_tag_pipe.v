@@ -15,6 +15,7 @@ module dsy_tag_pipe (
     iss_set,
     iss_retry,
     iss_fetch_err,
+    iss_rcl_wake,
     cmt_valid,
     cmt_cls,
     cmt_idx,
@@ -187,6 +188,7 @@ module dsy_tag_pipe (
   input iss_retry;
   /* verilator lint_on UNUSEDSIGNAL */
   input [1:0] iss_fetch_err;
+  input iss_rcl_wake;
 
   // Commit feedback
   output cmt_valid;
@@ -430,6 +432,7 @@ module dsy_tag_pipe (
   reg [CLS_W-1:0] tp_cls_s1;
   reg [HNQ_W-1:0] tp_idx_s1;
   reg [1:0] tp_fetch_err_s1;
+  reg tp_rcl_wake_s1;
   reg [OP_W-1:0] tp_op_s1;
   reg [NUM_WAYS-1:0] tp_excl_s1;
   reg [NUM_WAYS-1:0] tp_repl_s1;
@@ -452,6 +455,7 @@ module dsy_tag_pipe (
     tp_cls_s1 <= iss_cls;
     tp_idx_s1 <= iss_idx;
     tp_fetch_err_s1 <= iss_fetch_err;
+    tp_rcl_wake_s1 <= iss_rcl_wake;
     tp_op_s1 <= iss_op;
     tp_excl_s1 <= (tp_fwd_excl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_repl_s1 <= (tp_fwd_repl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
@@ -567,6 +571,7 @@ module dsy_tag_pipe (
   reg [CLS_W-1:0] tp_cls_s2;
   reg [HNQ_W-1:0] tp_idx_s2;
   reg [1:0] tp_fetch_err_s2;
+  reg tp_rcl_wake_s2;
   reg [OP_W-1:0] tp_op_s2;
   reg [NUM_WAYS-1:0] tp_excl_s2;
   reg [NUM_WAYS-1:0] tp_repl_s2;
@@ -588,6 +593,7 @@ module dsy_tag_pipe (
     tp_cls_s2 <= tp_cls_s1;
     tp_idx_s2 <= tp_idx_s1;
     tp_fetch_err_s2 <= tp_fetch_err_s1;
+    tp_rcl_wake_s2 <= tp_rcl_wake_s1;
     tp_op_s2 <= tp_op_s1;
     tp_excl_s2 <= tp_excl_s1 | ((tp_fwd_excl_s4 & tp_same_s1) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -688,6 +694,7 @@ module dsy_tag_pipe (
   reg [CLS_W-1:0] tp_cls_s3;
   reg [HNQ_W-1:0] tp_idx_s3;
   reg [1:0] tp_fetch_err_s3;
+  reg tp_rcl_wake_s3;
   reg [OP_W-1:0] tp_op_s3;
   reg [NUM_WAYS-1:0] tp_excl_s3;
   reg [NUM_WAYS-1:0] tp_repl_s3;
@@ -725,6 +732,7 @@ module dsy_tag_pipe (
     tp_cls_s3 <= tp_cls_s2;
     tp_idx_s3 <= tp_idx_s2;
     tp_fetch_err_s3 <= tp_fetch_err_s2;
+    tp_rcl_wake_s3 <= tp_rcl_wake_s2;
     tp_op_s3 <= tp_op_s2;
     tp_excl_s3 <= tp_excl_s2 | ((tp_fwd_excl_s4 & tp_same_s2) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -981,6 +989,7 @@ module dsy_tag_pipe (
       .cls_s3(tp_cls_s3),
       .idx_s3(tp_idx_s3),
       .fetch_err_s3(tp_fetch_err_s3),
+      .rcl_wake_s3(tp_rcl_wake_s3),
       .op_s3(tp_op_s3),
       .present_s3(tp_tgt_present_s3),
       .alloc_s3(tp_alloc_s3),

@@ -411,6 +411,7 @@ module dsy_l2_slice (
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
   wire [1:0] iss_fetch_err;
+  wire iss_rcl_wake;
   wire rp_valid;
   wire [LINE_W-1:0] rp_line;
   wire cmt_valid;
@@ -927,6 +928,7 @@ module dsy_l2_slice (
       .iss_set(iss_set),
       .iss_retry(iss_retry),
       .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(iss_rcl_wake),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
@@ -971,6 +973,7 @@ module dsy_l2_slice (
       .iss_set(iss_set),
       .iss_retry(iss_retry),
       .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(iss_rcl_wake),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),

@@ -52,6 +52,7 @@ module tb_hnq;
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
   wire [1:0] iss_fetch_err;
+  wire iss_rcl_wake;
   logic cmt_valid;
   logic [CLS_W-1:0] cmt_cls;
   logic [HNQ_W-1:0] cmt_idx;
@@ -110,6 +111,7 @@ module tb_hnq;
       .iss_set(iss_set),
       .iss_retry(iss_retry),
       .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(iss_rcl_wake),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
@@ -471,6 +473,25 @@ module tb_hnq;
         drain_pct = 100;
         msrsv_pct = 0;
       end
+      // Recall-room waiters of eight partitions, woken oldest first
+      "rcl_order": begin
+        n_ops = 3000;
+        n_parts_used = NUM_PARTS;
+        hwr_pct = 0;
+        w_done = 30;
+        w_none = 0;
+        w_mshr = 0;
+        w_wb = 0;
+        w_rcl = 5;
+        w_msres = 0;
+        w_wbres = 0;
+        w_rclf = 65;
+        rcl_mode = 2;
+        avail_mode = 0;
+        credit_cap = 32;
+        drain_pct = 100;
+        msrsv_pct = 0;
+      end
       "same_line": begin
         n_ops = 2500;
         n_lines = 3;
@@ -696,11 +717,21 @@ module tb_hnq;
     r.way_woken = (r.state == M_PARKED && r.reason == WAIT_WAY);
     if (r.way_woken) way_woken_issues++;
 
-    // One woken recall-room waiter at a time over all partitions
+    // One woken recall-room waiter at a time over all partitions, the oldest by admission
+    // where every waiter can issue, and its issue marked for the commit stage
+    if (iss_rcl_wake !== (r.state == M_PARKED && r.reason == WAIT_RCL_FULL))
+      fail($sformatf("op %0d iss_rcl_wake %0b, parked on reason %0d", serial, iss_rcl_wake,
+                     (r.state == M_PARKED) ? r.reason : -1));
     if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
       foreach (ops[s]) begin
-        if (s != serial && ops[s].woken_rcl && ops[s].state == M_FLIGHT)
+        OpRec o = ops[s];
+        if (s != serial && o.woken_rcl && o.state == M_FLIGHT)
           fail($sformatf("recall-room waiters %0d and %0d woken together", s, serial));
+        if (s != serial && o.state == M_PARKED && o.reason == WAIT_RCL_FULL && !o.hwr &&
+            o.adm_cyc < r.adm_cyc && o.park_cyc < r.park_cyc && credit_cap >= 32 &&
+            aux_pct == 0 && mnt_pct == 0)
+          fail($sformatf("recall-room waiter %0d of partition %0d woken ahead of older waiter %0d of partition %0d",
+                         serial, r.part, s, o.part));
       end
       r.woken_rcl = 1;
       rcl_woken_issues++;

@@ -165,6 +165,7 @@ module tb_tag_pipe;
       .iss_set(iss_set),
       .iss_retry(iss_retry),
       .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(1'b0),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
