@@ -1141,8 +1141,8 @@ issued again only once that has changed. The table gives the rule for each
 =============  ===============================================  =============================================
 Reason         Given when                                       Issued again
 =============  ===============================================  =============================================
-NONE (0)       the operation can go ahead at once (an           at once
-               operation of its set just ahead of it was sent
+NONE (0)       the operation can go ahead at once (an           at once, or for held ways from the second
+               operation of its set just ahead of it was sent   time on once it holds its set (below)
                back, an own way is held by an older operation
                in flight, a data bank it needs has no credit,
                a bad directory entry was dropped, or its
@@ -1232,12 +1232,33 @@ issued again, and the write of port 1 waits until its port has space.
 
 An allocation whose own ways in the set are all held, some of them by older
 operations still between issue and commit rather than by MSHRs, is sent back
-NONE and issued again at once. It is sent back again only when another
-operation of the set that holds one of those ways commits while it is in
-flight, so with no other traffic in the set its first retry allocates. Its
-retries are bounded by those commits and not by a constant. For example, a
-stream of hits to the line in a partition's last own way holds an allocation
-of that partition back until the stream ends, one send-back per hit.
+NONE and issued again at once. With no other traffic in the set its first
+retry allocates. Under traffic, such as a stream of hits from any partition
+to the line in a partition's last own way, a retry can meet held ways again,
+so its second send-back for held ways, and every later one, asks for a hold
+on its set. One set is held this way at a time. The hold goes to the oldest
+allocation that asks for it and can issue, once no other allocation holds a
+set, and an allocation waits in the queue without issuing until it has the
+hold. While it holds the set, no other operation of the set is issued (no
+chunk, host request, completion or maintenance step), and the allocation
+itself is issued once every operation of the set already issued has
+committed or been sent back. That retry meets no way held in flight. The hold
+ends at the allocation's next record, whatever it is, or when the allocation
+can no longer issue (the same rule as for a woken waiter above), so a port
+that holds its responses cannot keep a set held. A maintenance walk's hold on
+the same set also keeps the allocation from issuing, so the allocation gives
+its hold up and takes it again once the walk's hold has ended.
+
+This bounds the retries. An allocation that can issue is sent back NONE for
+held ways at most twice, and its retry under the hold allocates or is sent
+back with another reason. Each later record with another reason (NONE for a
+bank without credit included), and each time the allocation loses the
+ability to issue while it waits for the hold or holds it, allows one more
+such send-back. For example, under a stream of hits to the line in partition
+1's last own way, partition 1's write of another line of the set is sent back
+NONE twice, then takes the hold, the hits already issued commit, and the
+write's next record allocates the way. The hits behind it wait for that
+record.
 
 Figures
 -------
