@@ -69,7 +69,10 @@ Proof                      Unit and size                     Kind         Proper
 =========================  ================================  ===========  ==========================================================
 
 The ordering-queue harness replaces the fair scheduler by a free choice, so
-its properties hold for any grant order, and starts data flops at zero. Its
+its properties hold for any grant order, and starts data flops at zero. It
+reports held ways (``cmt_way_held``) freely with any send-back without a
+reason, so the allocation hold can be taken and given up at any step of the
+three proofs, but no proof states the bound on those send-backs. Its
 count proof also carries a cover statement, an entry in the recall-wait pool,
 which is not part of ``make formal``. A cover run of the earlier queue, in
 which a woken waiter went back into its partition's occupancy, reached it at

@@ -257,13 +257,35 @@ allocates it, or a hit on the line in it) is released at that operation's
 commit, so the allocation is retried with ``WAIT_NONE``. No event is needed
 here. The holder passed through commit before the allocation did, so it has
 left the pipeline by the time the queue applies the send-back, and the retry
-finds the way free unless a later operation of the set holds it again. Each
-retry that fails this way needs its own commit of another operation that holds
-an own way of the partition in that set during the retry's lookup, so the
-retries never outnumber those commits. With no other traffic in the set the
-first retry allocates. Under a stream of hits to the line in a partition's
-last way, the allocation waits for the stream and spends one tag slot per hit
-(tag_pipe way_retry measures 39 retries under 40 hits).
+finds the way free unless a later operation of the set holds it again. With
+no other traffic in the set the first retry allocates.
+
+Under a stream of hits to the line in a partition's last own way, every retry
+would meet the way held again, so the queue bounds the retries with a set
+hold of its own. The commit stage raises ``cmt_way_held`` with such a
+``WAIT_NONE`` send-back (an own mask that is not empty, and not every own way
+locked by an MSHR). The entry records the first one (``hnq_held_once_q``), and
+every later one sets ``hnq_ah_want_q``, so the entry stops being ready. While
+no set is held, the oldest asking entry that can issue takes the hold
+(``hnq_ah_valid_q``, ``hnq_ah_set_q`` and the entry's ``hnq_ah_own_q``). From
+the next cycle no other entry of that set is ready or can take a wake-up, an
+admitted chunk of the set does not bypass, and the in-flight table keeps
+completions and maintenance steps of the set from issuing. The holder is ready
+once no queue entry of the set is issued and no completion or maintenance
+operation of the set is in flight (``hnq_ah_busy``), which is true by the
+time the operations issued before the hold have committed. Its retry
+therefore has nothing of its set ahead of it in the pipeline and meets no way
+held in flight. The hold ends with the holder's next feedback, whatever it
+says, or when the holder, ready and waiting for the set to drain, has lost its
+response space or is blocked (the ``pos_lose`` test of woken waiters), so a
+stalled port or a maintenance walk's hold on the set takes it away. An entry
+that still asks takes it again later. The allocation hold checker tracks the
+operations in flight from the issue and feedback ports alone and asserts one
+holder at most, that nothing else of the held set issues, that the holder
+issues with its set empty, and that ``cmt_way_held`` comes only for an
+operation that had another operation of its set in flight when it issued.
+tag_pipe way_retry models the hold in its queue and checks that the
+allocation under 40 hits goes back at most twice.
 A partition with an empty way mask has nowhere to allocate and is sent back
 with ``WAIT_NONE`` on every attempt.
 An operation that needs a new recall while the recall record holds 16

@@ -116,7 +116,12 @@ Features
      - top/part_locked_ways, top/config_under_traffic, top/r3_2_way_pass_stall,
        top/r3_3_way_pass_mask, tag_pipe/way_mask, tag_pipe/plru (every victim
        checked against the tree pseudo-LRU), tag_pipe/way_wait,
-       tag_pipe/way_inflight, tag_pipe/way_retry, hnq/way_wake, hnq/way_one
+       tag_pipe/way_inflight, tag_pipe/way_retry (an allocation under 40 hits
+       to its only own way goes back at most twice, with the set hold of the
+       ordering queue modelled), hnq/way_wake, hnq/way_one, hnq/alloc_hold and
+       hnq/alloc_hold_mix (send-backs for held ways at most twice in a row
+       without stalls, and the allocation hold under completions, maintenance
+       holds, host writes and a stalled port, with the allocation hold checker)
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,

@@ -9,6 +9,7 @@ ${DSY_ROOT}/dv/sva/hod_sva.sv
 ${DSY_ROOT}/dv/sva/ingress_sva.sv
 ${DSY_ROOT}/dv/sva/maint_pipe_sva.sv
 ${DSY_ROOT}/dv/sva/maint_hold_sva.sv
+${DSY_ROOT}/dv/sva/alloc_hold_sva.sv
 ${DSY_ROOT}/dv/sva/maint_sva.sv
 ${DSY_ROOT}/dv/sva/mem_sched_sva.sv
 ${DSY_ROOT}/dv/sva/mshr_sva.sv

@@ -19,6 +19,7 @@ module dsy_hnq_fv #(
     input logic [3:0] cmt_reason,
     input logic [1:0] cmt_mshr_lo,
     input logic [1:0] cmt_fetch,
+    input logic cmt_way_held,
     input logic ev_ms_free_valid,
     input logic [1:0] ev_ms_free_lo,
     input logic [1:0] ev_ms_free_line,
@@ -165,6 +166,7 @@ module dsy_hnq_fv #(
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(7'(full_line(ev_ms_free_line))),
@@ -208,6 +210,9 @@ module dsy_hnq_fv #(
     adm_op[OP_HSEQ_LO+:8] = adm_hwr ? hseq_cnt : 8'd0;
   end
   always_comb assume (adm_src < NUM_SRCS);
+
+  // Held ways are reported only with a send-back without a reason
+  always_comb assume (!cmt_way_held || (!cmt_done && cmt_reason == 4'd0));
 
   // Completion and maintenance requests held until taken
   logic [1:0] aux_line_q;

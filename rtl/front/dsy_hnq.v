@@ -39,6 +39,7 @@ module dsy_hnq (
     cmt_reason,
     cmt_mshr,
     cmt_fetch,
+    cmt_way_held,
     ev_ms_free_valid,
     ev_ms_free_idx,
     ev_ms_free_set,
@@ -144,6 +145,7 @@ module dsy_hnq (
   input [WAIT_W-1:0] cmt_reason;
   input [MSHR_W-1:0] cmt_mshr;
   input [1:0] cmt_fetch;
+  input cmt_way_held;
 
   // Events
   input ev_ms_free_valid;
@@ -210,6 +212,7 @@ module dsy_hnq (
   reg [WAIT_W-1:0] hnq_cm_reason_q;
   reg [MSHR_W-1:0] hnq_cm_mshr_q;
   reg [1:0] hnq_cm_fetch_q;
+  reg hnq_cm_held_q;
   reg hnq_ev_msf_valid_q;
   reg [MSHR_W-1:0] hnq_ev_msf_idx_q;
   reg [SET_W-1:0] hnq_ev_msf_set_q;
@@ -238,6 +241,7 @@ module dsy_hnq (
       hnq_cm_reason_q <= WAIT_NONE;
       hnq_cm_mshr_q <= {MSHR_W{1'b0}};
       hnq_cm_fetch_q <= 2'b00;
+      hnq_cm_held_q <= 1'b0;
       hnq_ev_msf_valid_q <= 1'b0;
       hnq_ev_msf_idx_q <= {MSHR_W{1'b0}};
       hnq_ev_msf_set_q <= {SET_W{1'b0}};
@@ -257,6 +261,7 @@ module dsy_hnq (
       hnq_cm_reason_q <= cmt_reason;
       hnq_cm_mshr_q <= cmt_mshr;
       hnq_cm_fetch_q <= cmt_fetch;
+      hnq_cm_held_q <= cmt_way_held;
       hnq_ev_msf_valid_q <= ev_ms_free_valid;
       hnq_ev_msf_idx_q <= ev_ms_free_idx;
       hnq_ev_msf_set_q <= ev_ms_free_set;
@@ -344,6 +349,11 @@ module dsy_hnq (
   reg [DEPTH-1:0] hnq_pool_q;
   // Woken for a freed way, and which way
   reg [DEPTH-1:0] hnq_wkh_q;
+  // Sent back once for own ways held in flight, asking for the allocation hold, and
+  // holding it
+  reg [DEPTH-1:0] hnq_held_once_q;
+  reg [DEPTH-1:0] hnq_ah_want_q;
+  reg [DEPTH-1:0] hnq_ah_own_q;
   reg [WAY_W-1:0] hnq_wkway_q[0:DEPTH-1];
   reg [ID_W-1:0] hnq_id_q[0:DEPTH-1];
   // The line field is one vector so that synthesis keeps it as flops; as an array
@@ -428,6 +438,11 @@ module dsy_hnq (
   wire [DEPTH-1:0] pos_wait_ms;
   wire [DEPTH-1:0] pos_wait_wb;
   wire [DEPTH-1:0] pos_wait_rcl;
+  wire [DEPTH-1:0] pos_ah_set;
+  wire [DEPTH-1:0] pos_ah_block;
+  reg hnq_ah_valid_q;
+  reg [SET_W-1:0] hnq_ah_set_q;
+  wire hnq_ah_busy;
   wire [DEPTH-1:0] pos_part_oh[0:MAX_PARTS-1];
   wire [MAX_PARTS*DEPTH-1:0] pos_part_flat;
   wire [DEPTH*ID_W-1:0] pos_id_flat;
@@ -443,7 +458,11 @@ module dsy_hnq (
           (hnq_line_q[gk*LINE_W+:SET_W] == hnq_cap_line[SET_W-1:0]) && (hnq_cap_hold ||
           (hnq_line_q[gk*LINE_W+SET_W+:LINE_W-SET_W] == hnq_cap_line[LINE_W-1:SET_W]));
       assign pos_issued[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_ISSUED);
+      assign pos_ah_set[gk] = hnq_vld_q[gk] && hnq_ah_valid_q &&
+          (hnq_line_q[gk*LINE_W+:SET_W] == hnq_ah_set_q);
+      assign pos_ah_block[gk] = pos_ah_set[gk] && !hnq_ah_own_q[gk];
       assign pos_base_ready[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_READY) &&
+          !pos_ah_block[gk] && !(hnq_ah_want_q[gk] && !(hnq_ah_own_q[gk] && !hnq_ah_busy)) &&
           !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]);
       assign pos_cred[gk] = hnq_cred_by_src[hnq_src_q[gk]];
       assign pos_hptr[gk] = !hnq_hwr_q[gk] || (hnq_hseq_q[gk] == hnq_hptr_q);
@@ -451,7 +470,8 @@ module dsy_hnq (
 
       // Able to issue once woken: response space, line and set not blocked, and a host
       // write at the pointer. The late copy takes a wake-up back.
-      assign pos_clear[gk] = !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]) && pos_hptr[gk];
+      assign pos_clear[gk] = !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]) && pos_hptr[gk] &&
+          !pos_ah_block[gk];
       assign pos_can[gk] = pos_cred[gk] && pos_clear[gk];
       assign pos_can_q[gk] = hnq_cred_q_by_src[hnq_src_q[gk]] && pos_clear[gk];
 
@@ -477,6 +497,13 @@ module dsy_hnq (
     end
     for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_id_flat
       assign pos_id_flat[gk*ID_W+:ID_W] = hnq_id_q[gk];
+    end
+  endgenerate
+
+  wire [DEPTH-1:0] pos_st_ready;
+  generate
+    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_st_ready
+      assign pos_st_ready[gk] = hnq_vld_q[gk] && (hnq_st_q[gk] == ST_READY);
     end
   endgenerate
 
@@ -563,6 +590,7 @@ module dsy_hnq (
   wire hnq_byp_try = adm_valid && (hnq_slot_s2 == SLOT_NONE) && !hnq_any_ready;
   wire hnq_adm_cred = hnq_cred_by_src[adm_src];
   wire hnq_byp_go = hnq_byp_try && !hnq_link_go && !(|hnq_new_blk) && hnq_adm_cred &&
+      !(hnq_ah_valid_q && (adm_line[SET_W-1:0] == hnq_ah_set_q)) &&
       (!adm_hwr || (adm_hseq == hnq_hptr_q));
 
   // ---------------------------------------------------------------------------
@@ -716,6 +744,45 @@ module dsy_hnq (
   assign hnq_pass_way = hnq_pass_way_or;
 
   // ---------------------------------------------------------------------------
+  // Allocation hold
+
+  // An allocation sent back a second time because older operations in flight held its own
+  // ways asks for a hold on its set. One set is held at a time, and the hold goes to the
+  // oldest asking entry that can issue. No other operation of the set issues meanwhile,
+  // and the holder issues once the operations of the set in flight have committed.
+  wire hnq_xt_ah_busy;
+  assign hnq_ah_busy = (|(pos_issued & pos_ah_set)) || hnq_xt_ah_busy;
+
+  wire [DEPTH-1:0] hnq_ah_cand = hnq_ah_want_q & pos_can & pos_st_ready;
+  wire [DEPTH-1:0] hnq_ah_grant_oh = first_one(hnq_ah_cand) & {DEPTH{!hnq_ah_valid_q}};
+  wire hnq_ah_grant = |hnq_ah_grant_oh;
+
+  // The hold ends at the holder's next feedback, or when it can no longer issue
+  wire [DEPTH-1:0] hnq_ah_end_oh = hnq_ah_own_q & (pos_free | pos_sback | (pos_st_ready & pos_lose));
+  wire hnq_ah_end = |hnq_ah_end_oh;
+
+  reg [SET_W-1:0] hnq_ah_grant_set;
+  always @(*) begin : ah_gather
+    integer i;
+    hnq_ah_grant_set = {SET_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      hnq_ah_grant_set = hnq_ah_grant_set | ({SET_W{hnq_ah_grant_oh[i]}} & hnq_line_q[i*LINE_W+:SET_W]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_ah_valid_q <= 1'b0;
+      hnq_ah_set_q   <= {SET_W{1'b0}};
+    end else if (hnq_ah_grant) begin
+      hnq_ah_valid_q <= 1'b1;
+      hnq_ah_set_q   <= hnq_ah_grant_set;
+    end else if (hnq_ah_end) begin
+      hnq_ah_valid_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Per-position update, shift and load
 
   // The freed position and everything above it move down by one
@@ -733,6 +800,9 @@ module dsy_hnq (
   wire [1:0] upd_ferr[0:DEPTH];
   wire [DEPTH:0] upd_pool;
   wire [DEPTH:0] upd_wkh;
+  wire [DEPTH:0] upd_held_once;
+  wire [DEPTH:0] upd_ah_want;
+  wire [DEPTH:0] upd_ah_own;
   wire [WAY_W-1:0] upd_wkway[0:DEPTH];
   wire [DEPTH-1:0] pos_pool_enter;
   wire hnq_pool_room;
@@ -812,6 +882,14 @@ module dsy_hnq (
           !sback_ready && !hnq_pool_q[gk] && hnq_pool_room;
       assign upd_pool[gk] = hnq_pool_q[gk] || pos_pool_enter[gk];
 
+      // A held send-back after the first asks for the hold, and any other feedback ends the
+      // asking
+      wire held_sback = pos_sback[gk] && hnq_cm_held_q;
+      assign upd_held_once[gk] = hnq_held_once_q[gk] || held_sback;
+      assign upd_ah_want[gk] = (pos_free[gk] || pos_sback[gk]) ? (held_sback && hnq_held_once_q[gk]) :
+          hnq_ah_want_q[gk];
+      assign upd_ah_own[gk] = hnq_ah_grant_oh[gk] || (hnq_ah_own_q[gk] && !hnq_ah_end_oh[gk]);
+
       assign upd_wkh[gk] = hnq_way_wake_oh[gk] ||
           (hnq_wkh_q[gk] && !pos_free[gk] && !pos_sback[gk] && !hnq_lose_way_oh[gk]);
       assign upd_wkway[gk] = hnq_way_free_oh[gk] ? hnq_ev_msf_way_q :
@@ -831,6 +909,9 @@ module dsy_hnq (
   assign upd_ferr[DEPTH] = 2'b00;
   assign upd_pool[DEPTH] = 1'b0;
   assign upd_wkh[DEPTH] = 1'b0;
+  assign upd_held_once[DEPTH] = 1'b0;
+  assign upd_ah_want[DEPTH] = 1'b0;
+  assign upd_ah_own[DEPTH] = 1'b0;
   assign upd_wkway[DEPTH] = {WAY_W{1'b0}};
 
   // Control state
@@ -843,6 +924,9 @@ module dsy_hnq (
       hnq_retry_q <= {DEPTH{1'b0}};
       hnq_pool_q <= {DEPTH{1'b0}};
       hnq_wkh_q <= {DEPTH{1'b0}};
+      hnq_held_once_q <= {DEPTH{1'b0}};
+      hnq_ah_want_q <= {DEPTH{1'b0}};
+      hnq_ah_own_q <= {DEPTH{1'b0}};
       for (i = 0; i < DEPTH; i = i + 1) begin
         hnq_fetch_q[i] <= 2'b00;
         hnq_ferr_q[i] <= 2'b00;
@@ -864,6 +948,9 @@ module dsy_hnq (
           hnq_ferr_q[i] <= 2'b00;
           hnq_pool_q[i] <= 1'b0;
           hnq_wkh_q[i] <= 1'b0;
+          hnq_held_once_q[i] <= 1'b0;
+          hnq_ah_want_q[i] <= 1'b0;
+          hnq_ah_own_q[i] <= 1'b0;
         end else if (hnq_shift[i]) begin
           hnq_vld_q[i] <= upd_vld[i+1];
           hnq_st_q[i] <= upd_st[i+1];
@@ -876,6 +963,9 @@ module dsy_hnq (
           hnq_ferr_q[i] <= upd_ferr[i+1];
           hnq_pool_q[i] <= upd_pool[i+1];
           hnq_wkh_q[i] <= upd_wkh[i+1];
+          hnq_held_once_q[i] <= upd_held_once[i+1];
+          hnq_ah_want_q[i] <= upd_ah_want[i+1];
+          hnq_ah_own_q[i] <= upd_ah_own[i+1];
         end else begin
           hnq_vld_q[i] <= upd_vld[i];
           hnq_st_q[i] <= upd_st[i];
@@ -888,6 +978,9 @@ module dsy_hnq (
           hnq_ferr_q[i] <= upd_ferr[i];
           hnq_pool_q[i] <= upd_pool[i];
           hnq_wkh_q[i] <= upd_wkh[i];
+          hnq_held_once_q[i] <= upd_held_once[i];
+          hnq_ah_want_q[i] <= upd_ah_want[i];
+          hnq_ah_own_q[i] <= upd_ah_own[i];
         end
       end
     end
@@ -1032,6 +1125,9 @@ module dsy_hnq (
       .mnt_line(mnt_op[OP_LINE_LO+:LINE_W]),
       .hold_valid(mnt_hold_valid),
       .hold_set(mnt_hold_set),
+      .ah_valid(hnq_ah_valid_q),
+      .ah_set(hnq_ah_set_q),
+      .ah_busy(hnq_xt_ah_busy),
       .adm_line(adm_line),
       .slot_aux(hnq_slot_s2 == SLOT_AUX),
       .slot_mnt(hnq_slot_s2 == SLOT_MNT),

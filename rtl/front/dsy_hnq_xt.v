@@ -10,6 +10,9 @@ module dsy_hnq_xt (
     mnt_line,
     hold_valid,
     hold_set,
+    ah_valid,
+    ah_set,
+    ah_busy,
     adm_line,
     slot_aux,
     slot_mnt,
@@ -57,6 +60,11 @@ module dsy_hnq_xt (
   // Set held by the maintenance engine
   input hold_valid;
   input [SET_W-1:0] hold_set;
+
+  // Set held for an allocation in the queue, and whether an operation of it is in flight
+  input ah_valid;
+  input [SET_W-1:0] ah_set;
+  output ah_busy;
 
   // Issue slot owner and issue
   input slot_aux;
@@ -189,13 +197,22 @@ module dsy_hnq_xt (
   // Queue operations of the held set still between issue and commit
   wire xt_hold_busy = |(line_busy & xt_hold_q);
 
+  // Slots of the set held for an allocation: they wait, and those issued keep it waiting
+  wire [XT_SLOTS-1:0] xt_ah_match;
+  generate
+    for (gs = 0; gs < XT_SLOTS; gs = gs + 1) begin : g_ah
+      assign xt_ah_match[gs] = ah_valid && !xt_hold_q[gs] && (xt_line_q[gs][SET_W-1:0] == ah_set);
+    end
+  endgenerate
+  assign ah_busy = |(xt_ah_match & xt_vld_q & xt_iss_q);
+
   // A slot may issue once no queue entry of its line is in flight and every older
   // slot of its line has committed
   wire [XT_SLOTS-1:0] xt_elig;
   generate
     for (gs = 0; gs < XT_SLOTS; gs = gs + 1) begin : g_elig
       assign xt_elig[gs] = xt_vld_q[gs] && !xt_iss_q[gs] && !line_busy[gs] &&
-          !(|(xt_dep_q[gs] & xt_vld_q));
+          !(|(xt_dep_q[gs] & xt_vld_q)) && !xt_ah_match[gs];
     end
   endgenerate
 

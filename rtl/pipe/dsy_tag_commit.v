@@ -99,6 +99,7 @@ module dsy_tag_commit (
     cmt_reason,
     cmt_mshr,
     cmt_fetch,
+    cmt_way_held,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -313,6 +314,7 @@ module dsy_tag_commit (
   output reg [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
   output [1:0] cmt_fetch;
+  output cmt_way_held;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -675,6 +677,7 @@ module dsy_tag_commit (
   // Outcome from the line state
   reg tp_pre_sb;
   reg [WAIT_W-1:0] tp_pre_reason;
+  reg tp_pre_held;
   reg tp_act_hit;
   reg tp_act_merge;
   reg tp_act_add;
@@ -689,6 +692,7 @@ module dsy_tag_commit (
   always @(*) begin
     tp_pre_sb = 1'b0;
     tp_pre_reason = WAIT_NONE;
+    tp_pre_held = 1'b0;
     tp_act_hit = 1'b0;
     tp_act_merge = 1'b0;
     tp_act_add = 1'b0;
@@ -723,6 +727,7 @@ module dsy_tag_commit (
         // the lookup. Ways held by operations in flight are free within a few cycles.
         tp_pre_sb = 1'b1;
         tp_pre_reason = (tp_way_locked & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
+        tp_pre_held = tp_own_any_s4 & ~tp_way_locked;
       end else begin
         tp_act_new = tp_is_read | tp_is_atomic;
         tp_act_write = tp_wlike;
@@ -944,6 +949,9 @@ module dsy_tag_commit (
   assign cmt_done = tp_commit;
   assign cmt_mshr  = (tp_fire & tp_park) ? tp_park_mshr :
       ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}});
+
+  // Own ways held by operations in flight, which the queue counts toward a set hold
+  assign cmt_way_held = tp_valid_s4 & tp_queue & ~tp_early_sb & ~dh_wait_host & tp_pre_held;
 
   // Halves fetched for an operation that now waits for its own MSHR
   assign cmt_fetch = (tp_fire & tp_park) ? ma_fetch : 2'b00;

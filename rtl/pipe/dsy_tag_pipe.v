@@ -25,6 +25,7 @@ module dsy_tag_pipe (
     cmt_reason,
     cmt_mshr,
     cmt_fetch,
+    cmt_way_held,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -200,6 +201,7 @@ module dsy_tag_pipe (
   output [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
   output [1:0] cmt_fetch;
+  output cmt_way_held;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -1079,6 +1081,7 @@ module dsy_tag_pipe (
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),

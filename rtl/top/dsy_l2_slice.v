@@ -423,6 +423,7 @@ module dsy_l2_slice (
   wire [WAIT_W-1:0] cmt_reason;
   wire [MSHR_W-1:0] cmt_mshr;
   wire [1:0] cmt_fetch;
+  wire cmt_way_held;
   wire ev_hseq_valid;
   wire [HSEQ_W-1:0] ev_hseq_next;
   wire cm_mnt_more;
@@ -936,6 +937,7 @@ module dsy_l2_slice (
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(ev_ms_free_set),
@@ -983,6 +985,7 @@ module dsy_l2_slice (
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),

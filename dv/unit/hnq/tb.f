@@ -8,4 +8,5 @@ ${DSY_ROOT}/rtl/front/dsy_hnq.v
 ${DSY_ROOT}/dv/sva/wfq_sva.sv
 ${DSY_ROOT}/dv/sva/hnq_sva.sv
 ${DSY_ROOT}/dv/sva/maint_hold_sva.sv
+${DSY_ROOT}/dv/sva/alloc_hold_sva.sv
 ${DSY_ROOT}/dv/unit/hnq/tb_hnq.sv

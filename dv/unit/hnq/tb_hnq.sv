@@ -60,6 +60,7 @@ module tb_hnq;
   logic [WAIT_W-1:0] cmt_reason;
   logic [MSHR_W-1:0] cmt_mshr;
   logic [1:0] cmt_fetch;
+  logic cmt_way_held;
   logic ev_ms_free_valid;
   logic [MSHR_W-1:0] ev_ms_free_idx;
   logic [SET_W-1:0] ev_ms_free_set;
@@ -119,6 +120,7 @@ module tb_hnq;
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(ev_ms_free_set),
@@ -153,6 +155,11 @@ module tb_hnq;
   int lat_spread;  // extra commit delay, kept in order
   // Outcome weights of a queue commit
   int w_done, w_none, w_mshr, w_wb, w_rcl, w_msres, w_wbres, w_way, w_rclf;
+  // Send-backs for own ways held in flight, given only to an op whose set had another op
+  // in flight when it issued, as the commit stage does
+  int held_pct;
+  int held_runs;
+  int held_max_run;
   int rcl_mode;  // recall room: 0 always, 1 short gaps, 2 long phases without room
   int ev_near_pct;  // events scheduled 0 to 3 cycles after their send-back
   int credit_cap;
@@ -201,6 +208,8 @@ module tb_hnq;
     longint pred_done_cyc;
     bit woken_res;
     bit woken_rcl;
+    bit crowded;
+    int held_run;
     bit way_woken;
     int fetch;
     bit [1:0] ferr;
@@ -331,6 +340,7 @@ module tb_hnq;
     w_wbres = 5;
     w_way = 0;
     w_rclf = 0;
+    held_pct = 0;
     rcl_mode = 0;
     one_set = 0;
     ev_near_pct = 50;
@@ -472,6 +482,46 @@ module tb_hnq;
         credit_cap = 32;
         drain_pct = 100;
         msrsv_pct = 0;
+      end
+      // Allocations sent back for held ways in four shared sets, without stalls, so the
+      // third issue at the latest is made with the set empty
+      "alloc_hold": begin
+        n_ops = 3000;
+        n_lines = 16;
+        set_share = 4;
+        adm_pct = 80;
+        hwr_pct = 0;
+        held_pct = 70;
+        w_done = 60;
+        w_none = 10;
+        w_mshr = 5;
+        w_wb = 5;
+        w_rcl = 0;
+        w_msres = 5;
+        w_wbres = 5;
+        w_way = 10;
+        avail_mode = 0;
+        credit_cap = 64;
+        drain_pct = 100;
+        msrsv_pct = 0;
+      end
+      // The same with completions, maintenance holds, host writes and a stalled port, over
+      // enough lines and sets that the stalled port's chains and a held set leave others
+      // to issue
+      "alloc_hold_mix": begin
+        n_ops = 3000;
+        n_lines = 64;
+        set_share = 16;
+        held_pct = 50;
+        aux_pct = 5;
+        mnt_pct = 5;
+        hold_pct = 2;
+        w_way = 5;
+        starve_src = 0;
+        starve_from = 300;
+        starve_to = 1800;
+        credit_cap = 4;
+        msrsv_pct = 10;
       end
       // Recall-room waiters of eight partitions, woken oldest first
       "rcl_order": begin
@@ -651,6 +701,15 @@ module tb_hnq;
     r = ops[serial];
     if (iss_op !== r.op) fail($sformatf("payload of op %0d corrupted", serial));
     if (r.state == M_FLIGHT) fail($sformatf("op %0d issued twice", serial));
+    // A woken way waiter that cannot issue gives its way back, and the pass may reach any
+    // way waiter of the set
+    if (r.state == M_PARKED && !r.wake_ok && r.reason == WAIT_WAY) begin
+      foreach (ops[s]) begin
+        if (s != serial && ops[s].state == M_PARKED && ops[s].reason == WAIT_WAY && ops[s].wake_ok &&
+            (ops[s].line % NUM_SETS) == (r.line % NUM_SETS))
+          r.wake_ok = 1;
+      end
+    end
     if (r.state == M_PARKED && !r.wake_ok)
       fail($sformatf("op %0d issued while parked on reason %0d", serial, r.reason));
     if (iss_retry !== r.retried) fail($sformatf("op %0d iss_retry %0b", serial, iss_retry));
@@ -753,6 +812,9 @@ module tb_hnq;
           fail($sformatf("op %0d issued ahead of older ready op %0d", serial, s));
       end
     end
+
+    r.crowded = 0;
+    foreach (pipe[k]) if (SET_W'(pipe[k].line) == SET_W'(r.line)) r.crowded = 1;
 
     r.state = M_FLIGHT;
     r.fresh = 0;
@@ -953,6 +1015,17 @@ module tb_hnq;
         completed++;
         last_progress = cyc;
       end else begin
+        // Send-backs for held ways in a row: the third issue at the latest is made under
+        // the set hold, with nothing else of the set in flight
+        if (cmt_way_held) begin
+          r.held_run++;
+          held_runs++;
+          if (r.held_run > held_max_run) held_max_run = r.held_run;
+          if (r.held_run > 2 && starve_src < 0 && aux_pct == 0 && mnt_pct == 0 && hwr_pct == 0)
+            fail($sformatf("op %0d sent back for held ways %0d times in a row", e.serial, r.held_run));
+        end else begin
+          r.held_run = 0;
+        end
         r.state = M_PARKED;
         r.retried = 1;
         r.reason = int'(cmt_reason);
@@ -1173,6 +1246,7 @@ module tb_hnq;
     cmt_idx <= '0;
     cmt_mshr <= '0;
     cmt_fetch <= 2'b00;
+    cmt_way_held <= 1'b0;
     ev_ms_free_valid <= 1'b0;
     ev_ms_free_err <= 2'b00;
     ev_rp_valid <= 1'b0;
@@ -1216,6 +1290,12 @@ module tb_hnq;
         ev_ms_sched.push_back((t + 600) * 256);
         cmt_reason <= WAIT_MSHR;
         cmt_mshr   <= '0;
+        return;
+      end
+      if (r.crowded && chance(held_pct)) begin
+        cmt_reason   <= WAIT_NONE;
+        cmt_way_held <= 1'b1;
+        release_credit(r.src);
         return;
       end
       total = w_done + w_none + w_mshr + w_wb + w_rcl + w_msres + w_wbres + w_way + w_rclf;
@@ -1850,6 +1930,8 @@ module tb_hnq;
     end
     if (w_rclf > 0 && (wait_seen[WAIT_RCL_FULL] == 0 || rcl_woken_issues == 0))
       fail("no recall-room wait was parked and woken");
+    $display("send-backs for held ways %0d, most in a row %0d", held_runs, held_max_run);
+    if (held_pct > 0 && held_max_run < 2) fail("no op was sent back for held ways twice in a row");
     $display("event offsets after send-back: +0 %0d, +1 %0d, +2 %0d, +3 %0d", ev_offset_hits[0],
              ev_offset_hits[1], ev_offset_hits[2], ev_offset_hits[3]);
     $display("woken resource waiters that committed: %0d", dr3_woken_success);

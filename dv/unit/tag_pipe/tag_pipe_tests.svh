@@ -550,10 +550,14 @@ task automatic test_way_retry();
   x = add_op(OPC_READ, mk_line(93, 81), 1'b0, FULL_HALF, 2, 5, 6);
   wait_idle(6000);
   expect_outcome(x, CS_MISS);
-  $display("allocation under %0d hits to its only own way went back %0d times", hits.size(),
-           ops[x].none_count);
+  $display("allocation under %0d hits to its only own way went back %0d times, %0d for held ways",
+           hits.size(), ops[x].none_count, ops[x].held_count);
   if (ops[x].none_count > hits.size())
     fail("allocation retried more often than the way was held");
+  // The bound of the specification: twice for held ways, then the set is held for it
+  if (ops[x].none_count > 2)
+    fail($sformatf("allocation sent back %0d times for held ways, bound 2", ops[x].none_count));
+  if (ops[x].held_count != ops[x].none_count) fail("a send-back for held ways was not reported");
   wait_units(3000);
 endtask
 

@@ -62,6 +62,7 @@ module tb_tag_pipe;
   logic [WAIT_W-1:0] cmt_reason;
   logic [MSHR_W-1:0] cmt_mshr;
   logic [1:0] cmt_fetch;
+  logic cmt_way_held;
   logic ev_hseq_valid;
   logic [HSEQ_W-1:0] ev_hseq_next;
   logic [NUM_SRCS-1:0] cmt_rel;
@@ -177,6 +178,7 @@ module tb_tag_pipe;
       .rp_valid(rp_valid),
       .rp_line(rp_line),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),
@@ -341,6 +343,8 @@ module tb_tag_pipe;
     logic [1:0] fetch;
     bit [1:0] ferr;
     int none_count;
+    int held_count;
+    bit ah_want;
   } op_t;
 
   op_t ops[int];
@@ -403,6 +407,8 @@ module tb_tag_pipe;
     o.fetch = 2'b00;
     o.ferr = 0;
     o.none_count = 0;
+    o.held_count = 0;
+    o.ah_want = 0;
     ops[id] = o;
     order.push_back(id);
     return id;
@@ -439,8 +445,41 @@ module tb_tag_pipe;
     return 0;
   endfunction
 
+  // Set hold of the ordering queue for an allocation sent back twice for held ways: it
+  // goes to the first asking entry while no set is held, nothing else of the set issues,
+  // and the holder issues once the set has left the pipeline
+  int ah_op = -1;
+  int ah_set = -1;
+
+  function automatic bit set_in_flight(int set);
+    for (int k = 0; k < 5; k++) begin
+      if (pipe_id[k] >= 0 && int'(ops[pipe_id[k]].line[SET_W-1:0]) == set) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void ah_take();
+    if (ah_op >= 0) return;
+    foreach (order[k]) begin
+      int id = order[k];
+      if (ah_op < 0 && ops[id].ah_want && ops[id].st == ST_READY) begin
+        ah_op  = id;
+        ah_set = int'(ops[id].line[SET_W-1:0]);
+      end
+    end
+  endfunction
+
+  function automatic bit ah_blocked(int id);
+    int set = int'(ops[id].line[SET_W-1:0]);
+    if (ah_op >= 0 && set == ah_set && id != ah_op) return 1;
+    if (ops[id].ah_want && id != ah_op) return 1;
+    if (id == ah_op && set_in_flight(set)) return 1;
+    return 0;
+  endfunction
+
   // Completion class first, then the oldest ready queue entry whose line is free
   function automatic int pick_issue();
+    ah_take();
     for (int pass = 0; pass < 2; pass++) begin
       for (int k = 0; k < order.size(); k++) begin
         int id = order[k];
@@ -448,6 +487,7 @@ module tb_tag_pipe;
         if (ops[id].st != ST_READY || cyc < ops[id].earliest) continue;
         if ((pass == 0) != (ops[id].cls == CLS_AUX)) continue;
         if (line_in_flight(ops[id].line)) continue;
+        if (ah_blocked(id)) continue;
         older_same = 0;
         if (ops[id].cls == CLS_QUEUE) begin
           for (int j = 0; j < k; j++) begin
@@ -1053,6 +1093,19 @@ module tb_tag_pipe;
     end else if (x.kind != E_SB && (x.banks & ~da_bank_ready) != '0) begin
       x.kind   = E_SB;
       x.reason = WAIT_NONE;
+    end
+
+    // Held ways: only a send-back without a reason, of an allocation with an older
+    // operation of its set in flight. The hold ends at the holder's next feedback.
+    if (id == ah_op) ah_op = -1;
+    ops[id].ah_want = 0;
+    if (cmt_way_held) begin
+      older_same_set(id, excl, unknown, any);
+      if (cmt_done || cmt_reason != WAIT_NONE || ops[id].cls != CLS_QUEUE)
+        fail("held ways reported without a send-back without a reason");
+      if (!any) fail($sformatf("op %0d sent back for held ways with its set empty", id));
+      ops[id].held_count++;
+      ops[id].ah_want = ops[id].held_count >= 2;
     end
 
     // An atomic that fetches changes state as a miss does, then waits for its MSHR

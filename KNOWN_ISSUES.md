@@ -70,7 +70,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The cycle counts of the long top-level tests (top/fair_idle_return, top/fair_share, top/fair_reweight) are unchanged, and every mutant row keeps the test it had.
 
 ## Design weaknesses found and not yet fixed
-- An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
+- An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
+- Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
+- Completions of a set held for an allocation wait for the hold to end, so for a few cycles a write-back channel message of that set cannot issue, and the messages behind it in channel order wait too. The recall-room priority and the allocation hold have not had the independent review from the documents alone that the earlier rules had (design review record).
+- The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. It is checked by the allocation hold checker's assertions and by hnq/alloc_hold and tag_pipe/way_retry in simulation.
+- The allocation hold's set compare over every queue entry, and its busy OR feeding the holder's readiness, sit on the issue-select path and have not been synthesized or timed.
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - While an operation waits WAIT_RCL_FULL, every other operation that needs a recall is sent back and goes through the one-at-a-time wake-up, even with room (interface specification, Send-back reasons). So while a waiter of a port that holds its responses stays parked, new recalls are sent one wake-up round trip apart instead of one per cycle. That rate has not been measured.
 - The ordering-queue proofs check that recall-room waiters are woken, not that the oldest is woken first, and no proof covers the commit stage's rule that room goes to the waiters first. Both are checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
@@ -95,5 +99,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. It has been timed only in the tag pipeline alone at 1 MiB with its ports at 30% of the period (+412.0 ps, `make time_unit UNIT=tag_pipe`, commit e7a8fca), not in the slice. If it misses 333 MHz there, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
 - The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
+- top/prog_rcl_priority@209 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218, built with this test and the earlier checkers): X's recall was the fifth sent after the record filled, against the first. With the rule it is the first, and the 25 WAIT_RCL_FULL send-backs are one for each of the 25 writes that met the full record or the waiter. It runs on the default build only.
+- tag_pipe/way_retry fails on the RTL before the allocation hold (commit ee57218 with this bench, which sees no held-ways report there): the allocation under 40 hits went back 39 times against the bound of 2. With the hold it goes back twice, both for held ways. hnq/alloc_hold@28 fails on that RTL at cycle 41 (an op sent back for held ways three times in a row) and passes on the new one, where the most in a row is 2.
+- hnq/alloc_hold_mix first ran with every line in four sets and maintenance holds in 3% of cycles, and both seeds failed the bench's check that other sources finish at least 500 operations while source 0 stalls (364 and 308 done), because one held set stops a quarter of all traffic and allocation holds of the four sets queue behind each other. With the lines spread over 16 sets and holds in 2% of cycles, both seeds pass (767 and 582). The cost of queued allocation holds under such crowding has not been measured beyond this.
 - top/hang_wbb_quota_zero fails on the RTL before maintenance write-backs of a partition with a write-back quota of zero were charged to partition 0 (commit 1f821a2): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). With the rule it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started and wrote back all 24 lines each.
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
