@@ -99,7 +99,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. It has been timed only in the tag pipeline alone at 1 MiB with its ports at 30% of the period (+412.0 ps, `make time_unit UNIT=tag_pipe`, commit e7a8fca), not in the slice. If it misses 333 MHz there, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
 - The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
-- top/prog_rcl_priority@209 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218, built with this test and the earlier checkers): X's recall was the fifth sent after the record filled, against the first. With the rule it is the first, and the 25 WAIT_RCL_FULL send-backs are one for each of the 25 writes that met the full record or the waiter. It runs on the default build only.
+- top/prog_rcl_priority@209 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218, built with this test and the earlier checkers): X's recall was the fifth sent after the record filled, against the first. With the rule it is the first, and the 25 WAIT_RCL_FULL send-backs are one for each of the 25 writes that met the full record or the waiter. It runs on the default build only. hnq/rcl_order@26 fails on that RTL at cycle 605 (a waiter of partition 1 woken ahead of an older waiter of partition 4) and passes on the new one.
 - tag_pipe/way_retry fails on the RTL before the allocation hold (commit ee57218 with this bench, which sees no held-ways report there): the allocation under 40 hits went back 39 times against the bound of 2. With the hold it goes back twice, both for held ways. hnq/alloc_hold@28 fails on that RTL at cycle 41 (an op sent back for held ways three times in a row) and passes on the new one, where the most in a row is 2.
 - hnq/alloc_hold_mix first ran with every line in four sets and maintenance holds in 3% of cycles, and both seeds failed the bench's check that other sources finish at least 500 operations while source 0 stalls (364 and 308 done), because one held set stops a quarter of all traffic and allocation holds of the four sets queue behind each other. With the lines spread over 16 sets and holds in 2% of cycles, both seeds pass (767 and 582). The cost of queued allocation holds under such crowding has not been measured beyond this.
 - top/hang_wbb_quota_zero fails on the RTL before maintenance write-backs of a partition with a write-back quota of zero were charged to partition 0 (commit 1f821a2): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). With the rule it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started and wrote back all 24 lines each.
