@@ -480,9 +480,9 @@ commit.
   in the order of those records. A recall is outstanding until the COMPL
   record of its RecallAck, or the second record of its RecallAckData. The
   slice keeps at most 16 recalls outstanding, of which at most 8 are not yet
-  taken by the host. When either limit is reached, an operation that needs a
-  new recall is sent back with reason WAIT_RCL_FULL (8) and waits for room
-  (see Send-back reasons).
+  taken by the host. When either limit is reached, or while another operation
+  waits for room, an operation that needs a new recall is sent back with
+  reason WAIT_RCL_FULL (8) and waits for room (see Send-back reasons).
 
 Host requests are charged to partition 0: they take its ordering-queue quota
 and are scheduled under its ingress weight, and a line they bring in is
@@ -1146,8 +1146,8 @@ issued again only once that has changed. The table gives the rule for each
 =============  ===============================================  =============================================
 Reason         Given when                                       Issued again
 =============  ===============================================  =============================================
-NONE (0)       the operation can go ahead at once (an           at once
-               operation of its set just ahead of it was sent
+NONE (0)       the operation can go ahead at once (an           at once, or for held ways from the second
+               operation of its set just ahead of it was sent   time on once it holds its set (below)
                back, an own way is held by an older operation
                in flight, a data bank it needs has no credit,
                a bad directory entry was dropped, or its
@@ -1168,8 +1168,9 @@ WBB_RES (6)    its partition has no write-back entry under      once the partiti
                (see Write-back entry reservations)              slot)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask changes
-RCL_FULL (8)   it needs a new recall while 16 recalls are       once a recall is taken by the host or its
-               outstanding or 8 are not taken by the host       answer commits, one operation at a time
+RCL_FULL (8)   it needs a new recall while 16 recalls are       once there is room, one operation at a time,
+               outstanding or 8 are not taken by the host, or   oldest first among those that can issue
+               while another operation waits RCL_FULL
 =============  ===============================================  =============================================
 
 When several reasons hold at once, the record names the first that applies
@@ -1180,13 +1181,29 @@ bank without credit.
 
 A recall is decided only at a RECALL record. RCL_FULL sends no recall and
 changes no directory state, so the operation decides again when it is issued
-again. Operations waiting for recall room are issued again one at a time over
-all partitions, each only while there is room. A woken operation is sent back
-RCL_FULL again only when a recall sent after its wake-up took the room, so in
-any run the RCL_FULL records are at most the number of operations that were
-sent back RCL_FULL plus the number of recalls sent. RCL_FULL waits count
-toward the recall-wait pool as RECALL waits do (see Recall waits and queue
-quotas).
+again. An operation waits RCL_FULL from its RCL_FULL record until its next
+record. Room is freed when the host takes a queued recall or a recall answer
+commits, and it goes to the waiters first. While any operation waits RCL_FULL,
+an operation that needs a new recall is sent back RCL_FULL even when there is
+room, unless it is the waiter issued again for that room. Waiters are issued
+again one at a time over all partitions, each only while there is room, and
+oldest first by admission among those that can issue. A waiter issued again
+for room is never sent back RCL_FULL on that issue, so an operation's RCL_FULL
+records are never two in a row, and a recall sent while an operation waits
+RCL_FULL is always that of a waiter issued again for room.
+
+This bounds the wait. A waiter that can issue is issued again for the k-th
+room freed after its RCL_FULL record at the latest, where k-1 is the number of
+older RCL_FULL waiters that can issue, plus one if a waiter already issued
+again for room is in flight at its record. No operation that is sent back
+RCL_FULL after it, and no operation that does not wait, can take a recall
+ahead of it. For example, with 16 recalls
+outstanding, writes A, B and C of three ports, admitted in that order, wait
+RCL_FULL, and new writes that need recalls keep arriving from other ports. The
+next three recalls sent are those of A, B and C in that order, and every new
+write meanwhile is sent back RCL_FULL and waits behind them. RCL_FULL waits
+count toward the recall-wait pool as RECALL waits do (see Recall waits and
+queue quotas).
 
 A maintenance set step is also sent back WAY, when MSHRs hold every way it
 still has to visit (see Held sets). It waits outside the ordering queue and is
@@ -1222,12 +1239,33 @@ issued again, and the write of port 1 waits until its port has space.
 
 An allocation whose own ways in the set are all held, some of them by older
 operations still between issue and commit rather than by MSHRs, is sent back
-NONE and issued again at once. It is sent back again only when another
-operation of the set that holds one of those ways commits while it is in
-flight, so with no other traffic in the set its first retry allocates. Its
-retries are bounded by those commits and not by a constant. For example, a
-stream of hits to the line in a partition's last own way holds an allocation
-of that partition back until the stream ends, one send-back per hit.
+NONE and issued again at once. With no other traffic in the set its first
+retry allocates. Under traffic, such as a stream of hits from any partition
+to the line in a partition's last own way, a retry can meet held ways again,
+so its second send-back for held ways, and every later one, asks for a hold
+on its set. One set is held this way at a time. The hold goes to the oldest
+allocation that asks for it and can issue, once no other allocation holds a
+set, and an allocation waits in the queue without issuing until it has the
+hold. While it holds the set, no other operation of the set is issued (no
+chunk, host request, completion or maintenance step), and the allocation
+itself is issued once every operation of the set already issued has
+committed or been sent back. That retry meets no way held in flight. The hold
+ends at the allocation's next record, whatever it is, or when the allocation
+can no longer issue (the same rule as for a woken waiter above), so a port
+that holds its responses cannot keep a set held. A maintenance walk's hold on
+the same set also keeps the allocation from issuing, so the allocation gives
+its hold up and takes it again once the walk's hold has ended.
+
+This bounds the retries. An allocation that can issue is sent back NONE for
+held ways at most twice, and its retry under the hold allocates or is sent
+back with another reason. Each later record with another reason (NONE for a
+bank without credit included), and each time the allocation loses the
+ability to issue while it waits for the hold or holds it, allows one more
+such send-back. For example, under a stream of hits to the line in partition
+1's last own way, partition 1's write of another line of the set is sent back
+NONE twice, then takes the hold, the hits already issued commit, and the
+write's next record allocates the way. The hits behind it wait for that
+record.
 
 Write-back entry reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

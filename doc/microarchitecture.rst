@@ -176,7 +176,7 @@ Reason              The entry becomes ready when
                     holds the way of an ``ev_ms_free`` or of a passed
                     wake-up (below), or its partition's way mask changes
 ``WAIT_RCL_FULL``   level wake-up on ``rcl_room``, one waiter at a time
-                    over all partitions
+                    over all partitions, oldest first
 ==================  =====================================================
 
 The commit decision in cycle *t* accounts for every event broadcast up to
@@ -258,30 +258,67 @@ allocates it, or a hit on the line in it) is released at that operation's
 commit, so the allocation is retried with ``WAIT_NONE``. No event is needed
 here. The holder passed through commit before the allocation did, so it has
 left the pipeline by the time the queue applies the send-back, and the retry
-finds the way free unless a later operation of the set holds it again. Each
-retry that fails this way needs its own commit of another operation that holds
-an own way of the partition in that set during the retry's lookup, so the
-retries never outnumber those commits. With no other traffic in the set the
-first retry allocates. Under a stream of hits to the line in a partition's
-last way, the allocation waits for the stream and spends one tag slot per hit
-(tag_pipe way_retry measures 39 retries under 40 hits).
+finds the way free unless a later operation of the set holds it again. With
+no other traffic in the set the first retry allocates.
+
+Under a stream of hits to the line in a partition's last own way, every retry
+would meet the way held again, so the queue bounds the retries with a set
+hold of its own. The commit stage raises ``cmt_way_held`` with such a
+``WAIT_NONE`` send-back (an own mask that is not empty, and not every own way
+locked by an MSHR). The entry records the first one (``hnq_held_once_q``), and
+every later one sets ``hnq_ah_want_q``, so the entry stops being ready. While
+no set is held, the oldest asking entry that can issue takes the hold
+(``hnq_ah_valid_q``, ``hnq_ah_set_q`` and the entry's ``hnq_ah_own_q``). From
+the next cycle no other entry of that set is ready or can take a wake-up, an
+admitted chunk of the set does not bypass, and the in-flight table keeps
+completions and maintenance steps of the set from issuing. The holder is ready
+once no queue entry of the set is issued and no completion or maintenance
+operation of the set is in flight (``hnq_ah_busy``), which is true by the
+time the operations issued before the hold have committed. Its retry
+therefore has nothing of its set ahead of it in the pipeline and meets no way
+held in flight. The hold ends with the holder's next feedback, whatever it
+says, or when the holder, ready and waiting for the set to drain, has lost its
+response space or is blocked (the ``pos_lose`` test of woken waiters), so a
+stalled port or a maintenance walk's hold on the set takes it away. An entry
+that still asks takes it again later. The allocation hold checker tracks the
+operations in flight from the issue and feedback ports alone and asserts one
+holder at most, that nothing else of the held set issues, that the holder
+issues with its set empty, and that ``cmt_way_held`` comes only for an
+operation that had another operation of its set in flight when it issued.
+tag_pipe way_retry models the hold in its queue and checks that the
+allocation under 40 hits goes back at most twice.
 A partition with an empty way mask has nowhere to allocate and is sent back
 with ``WAIT_NONE`` on every attempt.
 An operation that needs a new recall while the recall record holds 16
 recalls or the recall queue holds 8 is sent back with ``WAIT_RCL_FULL``
 (code 8). The recall channel drives ``rcl_room`` high while neither is full,
 and the queue registers it. Room is one resource for every partition, so the
-recall-room wake-up keeps one woken waiter in total. While waiters are parked
-and ``rcl_room`` is high, it picks a partition round robin, wakes that
-partition's oldest waiter, and picks again once the woken one has committed or
-been sent back. A woken waiter that finds the room taken parks again and waits
-for the level, so a recall that finishes while a waiter parks cannot be lost.
-The queue checker asserts that waiters parked with room never spend two cycles
-in a row without a wake-up in progress or a woken waiter outstanding, and the
-ordering-queue progress proof states the same property. The tag pipeline
-checker asserts that the reason is given only while ``rcl_room`` is low. Room
-comes back when the host takes a queued recall or a recall answer commits, so
-the wake-up depends only on the host answering its recalls.
+recall-room wake-up keeps one woken waiter in total. While waiters that can
+issue are parked and ``rcl_room`` is high, it wakes the oldest of them over all
+partitions (the lowest position of the array), and wakes again once the woken
+one has committed or been sent back. The queue checker asserts that waiters
+parked with room never spend two cycles in a row without a wake-up in progress
+or a woken waiter outstanding, and the ordering-queue progress proof states
+the same property. Room comes back when the host takes a queued recall or a
+recall answer commits, so the wake-up depends only on the host answering its
+recalls.
+
+Freed room must reach the waiters before operations that meet the full record
+later, or a stream of new operations could take every slot ahead of a parked
+one. The queue raises ``iss_rcl_wake`` with the issue of a woken recall-room
+waiter, and the tag pipeline carries it to commit. The commit stage counts the
+operations whose latest commit feedback was ``WAIT_RCL_FULL``
+(``tp_rcl_wait_q``): a ``WAIT_RCL_FULL`` send-back adds one, and any feedback
+of an operation that carries ``iss_rcl_wake`` takes one away. Every queue
+entry leaves through commit feedback or reset, so the count is exact. The
+directory decision sees room only while the count is zero or the operation
+carries ``iss_rcl_wake``. Only the woken waiter can then take room, so it
+always finds the room that woke it. The counter is registered with its zero
+flag, which keeps the gate one AND on the registered ``rcl_room``. The tag
+pipeline checker keeps its own record of the waiting entries, by queue index
+from the commit feedback alone, and asserts that ``iss_rcl_wake`` marks exactly
+their issues, that a recall is pushed only by such an issue or while no entry
+waits, and that such an issue is never sent back ``WAIT_RCL_FULL``.
 
 An entry sent back with ``WAIT_RECALL`` or ``WAIT_RCL_FULL`` that is not woken
 in the same cycle moves into the recall-wait pool when the pool has room (16

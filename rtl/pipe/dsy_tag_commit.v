@@ -10,6 +10,7 @@ module dsy_tag_commit (
     idx_s3,
     op_s3,
     fetch_err_s3,
+    rcl_wake_s3,
     present_s3,
     alloc_s3,
     way_s3,
@@ -98,6 +99,7 @@ module dsy_tag_commit (
     cmt_reason,
     cmt_mshr,
     cmt_fetch,
+    cmt_way_held,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -220,6 +222,7 @@ module dsy_tag_commit (
   input [HNQ_W-1:0] idx_s3;
   input [OP_W-1:0] op_s3;
   input [1:0] fetch_err_s3;
+  input rcl_wake_s3;
   input present_s3;
   input alloc_s3;
   input [WAY_W-1:0] way_s3;
@@ -318,6 +321,7 @@ module dsy_tag_commit (
   output reg [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
   output [1:0] cmt_fetch;
+  output cmt_way_held;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -434,6 +438,7 @@ module dsy_tag_commit (
   reg [HNQ_W-1:0] tp_idx_s4;
   reg [OP_W-1:0] tp_op_s4;
   reg [1:0] tp_fetch_err_s4;
+  reg tp_rcl_wake_s4;
   reg tp_present_s4;
   reg tp_alloc_s4;
   reg [WAY_W-1:0] tp_way_s4;
@@ -516,6 +521,7 @@ module dsy_tag_commit (
     tp_idx_s4 <= idx_s3;
     tp_op_s4 <= op_s3;
     tp_fetch_err_s4 <= fetch_err_s3;
+    tp_rcl_wake_s4 <= rcl_wake_s3;
     tp_present_s4 <= present_s3;
     tp_alloc_s4 <= alloc_s3;
     tp_way_s4 <= way_s3;
@@ -685,6 +691,7 @@ module dsy_tag_commit (
   // Outcome from the line state
   reg tp_pre_sb;
   reg [WAIT_W-1:0] tp_pre_reason;
+  reg tp_pre_held;
   reg tp_act_hit;
   reg tp_act_merge;
   reg tp_act_add;
@@ -699,6 +706,7 @@ module dsy_tag_commit (
   always @(*) begin
     tp_pre_sb = 1'b0;
     tp_pre_reason = WAIT_NONE;
+    tp_pre_held = 1'b0;
     tp_act_hit = 1'b0;
     tp_act_merge = 1'b0;
     tp_act_add = 1'b0;
@@ -733,6 +741,7 @@ module dsy_tag_commit (
         // the lookup. Ways held by operations in flight are free within a few cycles.
         tp_pre_sb = 1'b1;
         tp_pre_reason = (tp_way_locked & ~tp_way_freed_s4) ? WAIT_WAY : WAIT_NONE;
+        tp_pre_held = tp_own_any_s4 & ~tp_way_locked;
       end else begin
         tp_act_new = tp_is_read | tp_is_atomic;
         tp_act_write = tp_wlike;
@@ -818,6 +827,12 @@ module dsy_tag_commit (
     end
   end
 
+  // Recall-room waiters. Room goes to them first: while one waits, only the waiter woken
+  // for the room may take it.
+  reg [HNQ_CNT_W-1:0] tp_rcl_wait_q;
+  reg tp_rcl_none_q;
+  wire tp_rcl_room = rcl_room & (tp_rcl_none_q | tp_rcl_wake_s4);
+
   // Directory
   wire dh_wait_host;
   wire [WAIT_W-1:0] dh_wait_reason;
@@ -858,7 +873,7 @@ module dsy_tag_commit (
       .dir_rr_ptr(dir_rr_ptr),
       .line_rcl(tp_dir_line_rcl_s4),
       .line_rcl_shared(tp_dir_line_rcl_shared_s4),
-      .rcl_room(rcl_room),
+      .rcl_room(tp_rcl_room),
       .wait_host(dh_wait_host),
       .wait_reason(dh_wait_reason),
       .wait_write(dh_wait_write),
@@ -971,6 +986,9 @@ module dsy_tag_commit (
   assign cmt_mshr  = (tp_fire & tp_park) ? tp_park_mshr :
       ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}});
 
+  // Own ways held by operations in flight, which the queue counts toward a set hold
+  assign cmt_way_held = tp_valid_s4 & tp_queue & ~tp_early_sb & ~dh_wait_host & tp_pre_held;
+
   // Halves fetched for an operation that now waits for its own MSHR
   assign cmt_fetch = (tp_fire & tp_park) ? ma_fetch : 2'b00;
 
@@ -997,6 +1015,22 @@ module dsy_tag_commit (
 
   assign ev_hseq_valid = tp_hseq_step;
   assign ev_hseq_next  = tp_hseq_exp_q + 1'b1;
+
+  // Count of operations whose latest feedback was WAIT_RCL_FULL
+  wire tp_rcl_enter = tp_valid_s4 & tp_host_sb & (dh_wait_reason == WAIT_RCL_FULL);
+  wire tp_rcl_leave = tp_valid_s4 & tp_queue & tp_rcl_wake_s4;
+  wire [HNQ_CNT_W-1:0] tp_rcl_wait_next = tp_rcl_wait_q +
+      {{(HNQ_CNT_W - 1) {1'b0}}, tp_rcl_enter} - {{(HNQ_CNT_W - 1) {1'b0}}, tp_rcl_leave};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_rcl_wait_q <= {HNQ_CNT_W{1'b0}};
+      tp_rcl_none_q <= 1'b1;
+    end else begin
+      tp_rcl_wait_q <= tp_rcl_wait_next;
+      tp_rcl_none_q <= tp_rcl_wait_next == {HNQ_CNT_W{1'b0}};
+    end
+  end
 
   // MSHR request: a new entry, a merge into a pending half, or a fetch added to the other half.
   // Both sectors of a fetched half stay pending, also one that is already valid, because

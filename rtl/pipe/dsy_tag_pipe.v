@@ -15,6 +15,7 @@ module dsy_tag_pipe (
     iss_set,
     iss_retry,
     iss_fetch_err,
+    iss_rcl_wake,
     cmt_valid,
     cmt_cls,
     cmt_idx,
@@ -24,6 +25,7 @@ module dsy_tag_pipe (
     cmt_reason,
     cmt_mshr,
     cmt_fetch,
+    cmt_way_held,
     ev_hseq_valid,
     ev_hseq_next,
     cmt_rel,
@@ -194,6 +196,7 @@ module dsy_tag_pipe (
   input iss_retry;
   /* verilator lint_on UNUSEDSIGNAL */
   input [1:0] iss_fetch_err;
+  input iss_rcl_wake;
 
   // Commit feedback
   output cmt_valid;
@@ -205,6 +208,7 @@ module dsy_tag_pipe (
   output [WAIT_W-1:0] cmt_reason;
   output [MSHR_W-1:0] cmt_mshr;
   output [1:0] cmt_fetch;
+  output cmt_way_held;
   output ev_hseq_valid;
   output [HSEQ_W-1:0] ev_hseq_next;
   output [NUM_SRCS-1:0] cmt_rel;
@@ -444,6 +448,7 @@ module dsy_tag_pipe (
   reg [CLS_W-1:0] tp_cls_s1;
   reg [HNQ_W-1:0] tp_idx_s1;
   reg [1:0] tp_fetch_err_s1;
+  reg tp_rcl_wake_s1;
   reg [OP_W-1:0] tp_op_s1;
   reg [NUM_WAYS-1:0] tp_excl_s1;
   reg [NUM_WAYS-1:0] tp_repl_s1;
@@ -466,6 +471,7 @@ module dsy_tag_pipe (
     tp_cls_s1 <= iss_cls;
     tp_idx_s1 <= iss_idx;
     tp_fetch_err_s1 <= iss_fetch_err;
+    tp_rcl_wake_s1 <= iss_rcl_wake;
     tp_op_s1 <= iss_op;
     tp_excl_s1 <= (tp_fwd_excl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
     tp_repl_s1 <= (tp_fwd_repl_s4 & tp_same_s0) ? tp_way_onehot_s4 : {NUM_WAYS{1'b0}};
@@ -581,6 +587,7 @@ module dsy_tag_pipe (
   reg [CLS_W-1:0] tp_cls_s2;
   reg [HNQ_W-1:0] tp_idx_s2;
   reg [1:0] tp_fetch_err_s2;
+  reg tp_rcl_wake_s2;
   reg [OP_W-1:0] tp_op_s2;
   reg [NUM_WAYS-1:0] tp_excl_s2;
   reg [NUM_WAYS-1:0] tp_repl_s2;
@@ -602,6 +609,7 @@ module dsy_tag_pipe (
     tp_cls_s2 <= tp_cls_s1;
     tp_idx_s2 <= tp_idx_s1;
     tp_fetch_err_s2 <= tp_fetch_err_s1;
+    tp_rcl_wake_s2 <= tp_rcl_wake_s1;
     tp_op_s2 <= tp_op_s1;
     tp_excl_s2 <= tp_excl_s1 | ((tp_fwd_excl_s4 & tp_same_s1) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -702,6 +710,7 @@ module dsy_tag_pipe (
   reg [CLS_W-1:0] tp_cls_s3;
   reg [HNQ_W-1:0] tp_idx_s3;
   reg [1:0] tp_fetch_err_s3;
+  reg tp_rcl_wake_s3;
   reg [OP_W-1:0] tp_op_s3;
   reg [NUM_WAYS-1:0] tp_excl_s3;
   reg [NUM_WAYS-1:0] tp_repl_s3;
@@ -739,6 +748,7 @@ module dsy_tag_pipe (
     tp_cls_s3 <= tp_cls_s2;
     tp_idx_s3 <= tp_idx_s2;
     tp_fetch_err_s3 <= tp_fetch_err_s2;
+    tp_rcl_wake_s3 <= tp_rcl_wake_s2;
     tp_op_s3 <= tp_op_s2;
     tp_excl_s3 <= tp_excl_s2 | ((tp_fwd_excl_s4 & tp_same_s2) ?
         tp_way_onehot_s4 : {NUM_WAYS{1'b0}});
@@ -995,6 +1005,7 @@ module dsy_tag_pipe (
       .cls_s3(tp_cls_s3),
       .idx_s3(tp_idx_s3),
       .fetch_err_s3(tp_fetch_err_s3),
+      .rcl_wake_s3(tp_rcl_wake_s3),
       .op_s3(tp_op_s3),
       .present_s3(tp_tgt_present_s3),
       .alloc_s3(tp_alloc_s3),
@@ -1084,6 +1095,7 @@ module dsy_tag_pipe (
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),

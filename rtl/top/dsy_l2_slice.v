@@ -411,6 +411,7 @@ module dsy_l2_slice (
   wire [(NUM_WAYS+1)*SET_W-1:0] iss_set;
   wire iss_retry;
   wire [1:0] iss_fetch_err;
+  wire iss_rcl_wake;
   wire rp_valid;
   wire [LINE_W-1:0] rp_line;
   wire cmt_valid;
@@ -422,6 +423,7 @@ module dsy_l2_slice (
   wire [WAIT_W-1:0] cmt_reason;
   wire [MSHR_W-1:0] cmt_mshr;
   wire [1:0] cmt_fetch;
+  wire cmt_way_held;
   wire ev_hseq_valid;
   wire [HSEQ_W-1:0] ev_hseq_next;
   wire cm_mnt_more;
@@ -934,6 +936,7 @@ module dsy_l2_slice (
       .iss_set(iss_set),
       .iss_retry(iss_retry),
       .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(iss_rcl_wake),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
@@ -941,6 +944,7 @@ module dsy_l2_slice (
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_ms_free_valid(ev_ms_free_valid),
       .ev_ms_free_idx(ev_ms_free_idx),
       .ev_ms_free_set(ev_ms_free_set),
@@ -978,6 +982,7 @@ module dsy_l2_slice (
       .iss_set(iss_set),
       .iss_retry(iss_retry),
       .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(iss_rcl_wake),
       .cmt_valid(cmt_valid),
       .cmt_cls(cmt_cls),
       .cmt_idx(cmt_idx),
@@ -987,6 +992,7 @@ module dsy_l2_slice (
       .cmt_reason(cmt_reason),
       .cmt_mshr(cmt_mshr),
       .cmt_fetch(cmt_fetch),
+      .cmt_way_held(cmt_way_held),
       .ev_hseq_valid(ev_hseq_valid),
       .ev_hseq_next(ev_hseq_next),
       .cmt_rel(cmt_rel),
