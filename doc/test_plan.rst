@@ -48,7 +48,9 @@ when any of the following holds:
 * fewer than 90% of the RTL lines were executed,
 * fewer than 90% of the RTL branches were taken,
 * a cover point of the table below was never hit, or is missing from the
-  data or from this plan.
+  data or from this plan,
+* a covergroup bin was never hit and the known issues do not list it with
+  its reason (see Functional coverage below).
 
 Code that is never elaborated in a shipped build has no coverage point and
 does not count either way. Exclusions are listed in
@@ -653,3 +655,156 @@ Cover point                       Hit when
                                   share of the pool is used up
 ``c_host_requests_full``          8 host requests are between the request port and commit
 ================================  ==============================================================
+
+Functional coverage
+-------------------
+
+Line and branch counts tell us that a statement ran, not that it ran in the
+combination that matters. The covergroups in ``dv/top/dsy_fcov.sv`` count those
+combinations from outside the RTL. They see the slice through the commit
+stream (interface specification, section Serialization and the commit stream)
+and through the ports, and never through an internal signal. A small sampler
+is bound into ``dsy_tag_pipe`` beside the commit-stream monitor and queues each
+record. The covergroup module is bound into ``tb_top`` and reads the queued
+records at the falling clock edge, after it has taken the port events of the
+same edge. Verilator's ``get_coverage()`` returns zero, so ``make coverage``
+reads the bins from the merged coverage data instead (below).
+
+Every bin is a plain value bin, and every cross is a plain cross of two or
+three coverpoints. Impossible combinations are left in the crosses, rather than
+removed with ``binsof``, which Verilator ignores. Each of them is listed with
+its reason in the Coverage section of the known issues.
+
+Derived values
+~~~~~~~~~~~~~~
+
+Some of the values below are not fields of the commit stream. The covergroup
+module derives them from the ports as follows.
+
+================================  ===============================================================
+Value                             Where it comes from
+================================  ===============================================================
+Client request size and scope     the request port, one entry per request kept by port, line and
+                                  half, and taken by the client record of that key. Same-line
+                                  requests of one port commit in arrival order.
+Write-back channel message        the write-back channel, in channel order, paired with COMPL
+                                  records, which commit in that order
+Fetch in flight                   memory AR to its R beat, by half line (ARID names the half)
+Partial sector                    a sector that a write touched without filling it, and that no
+                                  fill or full-sector write has made valid since. A write-back
+                                  on the memory AW channel or a dropping MAINT record forgets it.
+Directory state of a line         a HOST record makes a line shared or exclusive with its grant
+                                  pending, GrantAck ends the pending grant, the recall channel
+                                  starts a recall, and RecallAck, RecallAckData, CleanEvict and
+                                  DirtyEvict end it or the line's copy at their COMPL record
+Maintenance command               the last write of ``MNT_CMD`` with a legal kind and scope.
+                                  A write refused for BUSY is not told apart.
+Way masks and quotas              the last ``PART_WAYS`` and ``PART_QUOTA`` writes, from their
+                                  reset values
+Error log source and kind         every APB read of ``ERR_INFO`` with VALID set
+Directory parity error            a test flips a bit of a directory entry, and the first record
+                                  of a chunk or host request in that directory set afterwards is
+                                  counted as meeting the bad entry, whatever its line
+================================  ===============================================================
+
+A record gets one result, taken in this order: ``error`` for an ERROR commit;
+for a send-back ``fill_in_flight`` when it waits for the MSHR while a fetch of
+its line is at the memory port, ``partial`` when it waits for the MSHR on a half
+with a partial sector, and ``sent_back`` otherwise; for a MISS ``partial``
+when it reads a partial sector, ``merge`` when a fetch of its half is already
+at the memory port, and ``miss`` otherwise; ``hit`` for every other commit.
+A miss that commits in the few cycles before its own fetch reaches the memory
+port is counted as ``miss``, not ``merge``. A clean line that the slice drops
+for a victim does not show at the ports, so a later partial write to it is not
+counted as partial.
+
+Covergroups
+~~~~~~~~~~~
+
+==================  ====================================================  ==============================
+Covergroup          Bins                                                  Sampled at
+==================  ====================================================  ==============================
+``cg_operation``    operation (32- and 64-byte read, full- and partial-   every commit and send-back
+                    sector write, atomic, copy-engine read and write,
+                    host I/O read and write, ReadShared, ReadUnique,
+                    write-back data and control message, maintenance
+                    step) crossed with the result (hit, miss, merge,
+                    fill in flight, partial, sent back, error)
+``cg_sendback``     operation class crossed with the wait reason,         every send-back
+                    WAIT_RCL_FULL included
+``cg_wait``         every wait reason reached and woken, and each         every send-back, and the next
+                    reason crossed with the partition count (1 or 8)      record of the same operation
+``cg_atomic_int``   ADD, SMIN, SMAX, UMIN, UMAX, AND, OR, XOR, XCHG and   every ATOMIC commit
+                    CAS, each on I32 and I64
+``cg_atomic_fp``    FADD, FMIN and FMAX, each on F32, F16 and BF16        every ATOMIC commit
+``cg_maint``        each kind by scope (nine commands) and the way-mask   every MAINT record
+                    walk, crossed with the line state (dirty, clean,
+                    held by the host, fill in flight)
+``cg_dir_host``     directory state (invalid, shared, exclusive, grant    every ReadShared and
+                    pending, recall outstanding, parity error) crossed    ReadUnique record
+                    with the request
+``cg_dir_gpu``      the same directory states crossed with the scope      every client read, write
+                    (gpu, sys) and the access (read, write or atomic)     and atomic record
+``cg_error_log``    log source (REQ, DATA, TAG, DIR, MEMRD, MEMWR)        APB reads of ``ERR_INFO``
+                    crossed with correctable and uncorrectable
+``cg_error_path``   a client read or atomic answered POISON or ERR, a     the ports
+                    copy-engine or host I/O read answered SLVERR, a
+                    poisoned word written back (WUSER) or filled from
+                    memory (RUSER), poison in a grant or in a host
+                    write-back, RRESP and BRESP errors at memory
+``cg_reconfig``     way mask shrunk, grown or swapped, and each quota     ``PART_WAYS`` and ``PART_QUOTA``
+                    (ordering queue, MSHR, write-back) lowered or         writes while requests are
+                    raised                                                outstanding
+==================  ====================================================  ==============================
+
+The partition-count cross of ``cg_wait`` has one bin set per build (the small
+build has one partition, the default and mixed builds eight), and only the
+merge over the builds can fill it.
+
+The error sources that the register specification names (Error log) do not
+tell a client read from a fill merge, a write-back, an atomic or a scrub that
+found a DATA error. ``cg_error_path`` counts what each requester gets at its
+port, and ``cg_error_log`` what the log records, so a correctable DATA error
+is counted by source only as DATA.
+
+Neither the commit stream nor the host channels show a directory entry that
+was lost. The ``parity`` bins of the directory covergroups therefore take the
+state from the test that flipped the entry (see Derived values). The tests
+that flip an entry send one operation into the set and then check the log, so
+the first record after the flip belongs to the operation that finds the error.
+
+Report
+~~~~~~
+
+``make coverage`` adds up every bin over all tests that passed, on every
+build, and prints the bins hit of each covergroup and the name of every bin
+missed. It fails on a missed bin unless the Coverage section of the known
+issues names it (or a pattern such as ``cg_sendback.x_op_reason.read_x_hseq``)
+with its reason, on a covergroup with no data, and on a covergroup that this
+section does not name. A listed pattern that matches no missed bin is printed
+as a note, so a bin that starts to be hit shows up.
+
+Tests
+~~~~~
+
+The tests of ``dv/top/tests_fcov.svh`` aim at bins that the rest of the suite
+leaves empty.
+
+=========================  ======================================================
+Test                       Bins it aims at
+=========================  ======================================================
+top/fcov_maint_states      ``cg_maint``: the nine commands and a way-mask walk of
+                           partition 0, each over eight dirty lines, eight clean
+                           lines, four lines the host holds shared and about a
+                           hundred reads whose fills take 1,200 cycles
+top/fcov_dir_access        ``cg_dir_gpu``: reads and writes at both scopes to lines
+                           not held, held shared, held exclusive, granted with
+                           the GrantAck held back, and under a recall answered
+                           1,500 cycles late. ``cg_dir_host``: upgrades from
+                           shared
+top/fcov_dir_parity        ``cg_dir_gpu``: a gpu-scope read and a sys-scope write
+                           to a line whose own directory entry has a flipped bit,
+                           with the host holding it clean or dirty. Each must
+                           recall the line to invalid once and log one
+                           uncorrectable DIR event with the line's address.
+=========================  ======================================================

@@ -36,6 +36,6 @@ verilator_coverage --write "$out/merged.dat" "${data[@]}" || { echo "coverage: F
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > "$out/annotate.log" 2>&1
 
 python3 scripts/coverage_report.py "$out/merged.dat" --root "$root" \
-  --exclusions dv/coverage/exclusions.txt --plan doc/test_plan.rst \
+  --exclusions dv/coverage/exclusions.txt --plan doc/test_plan.rst --known KNOWN_ISSUES.md \
   --missed "$out/missed.txt" | tee "$out/report.txt"
 exit "${PIPESTATUS[0]}"

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point summary of a merged Verilator coverage file."""
+"""Line, branch, cover-point and covergroup summary of a merged Verilator coverage file."""
 import argparse
+import fnmatch
 import re
 import sys
 from collections import defaultdict
@@ -9,6 +10,8 @@ from pathlib import Path
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 
+COVERGROUP = re.compile(r"^\s*covergroup\s+(\w+)")
+WAIVED_BIN = re.compile(r"`(cg_[\w.*?\[\]]+)`")
 COVER_LABEL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
 EXCLUSION = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+'([^']*)'\s+(\S.*)$")
 
@@ -74,12 +77,70 @@ def cover_labels(root):
     return labels
 
 
+def covergroup_names(root):
+    names = {}
+    for source in sorted((root / "dv").rglob("*.sv*")):
+        for number, text in enumerate(source.read_text().splitlines(), 1):
+            match = COVERGROUP.match(text)
+            if match:
+                names[match.group(1)] = f"{source.relative_to(root)}:{number}"
+    return names
+
+
+def waived_bins(path):
+    # Bin names or patterns in backquotes, from the Coverage section only
+    waivers = []
+    section = ""
+    for text in path.read_text().splitlines():
+        if text.startswith("## "):
+            section = text[3:].strip()
+            continue
+        if section == "Coverage":
+            for pattern in WAIVED_BIN.findall(text):
+                waivers.append({"pattern": pattern, "used": 0})
+    return waivers
+
+
+def report_covergroups(bins, root, plan, waivers, failures):
+    names = covergroup_names(root)
+    groups = defaultdict(list)
+    for name, count in sorted(bins.items()):
+        groups[name.split(".", 1)[0]].append((name, count))
+    print()
+    print(f"{'covergroup':24} {'bins hit':>12}  missed, with a reason in the known issues or not")
+    for group in sorted(set(names) | set(groups)):
+        entries = groups.get(group, [])
+        hit = sum(1 for _, count in entries if count)
+        print(f"{group:24} {hit:5}/{len(entries):<6}")
+        if group not in names:
+            failures.append(f"covergroup {group} has data but no source")
+        elif not entries:
+            failures.append(f"covergroup {group} is in no coverage data")
+        if f"``{group}``" not in plan:
+            failures.append(f"covergroup {group} is not in the test plan")
+        for name, count in entries:
+            if count:
+                continue
+            reasons = [rule for rule in waivers if fnmatch.fnmatchcase(name, rule["pattern"])]
+            for rule in reasons:
+                rule["used"] += 1
+            print(f"    {'listed' if reasons else 'MISSED'} {name}")
+            if not reasons:
+                failures.append(f"bin {name} never hit and not listed in the known issues")
+    if not names:
+        failures.append("no covergroup found")
+    for rule in waivers:
+        if not rule["used"]:
+            print(f"    note: known-issue bin pattern {rule['pattern']} matches no missed bin")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged")
     parser.add_argument("--root", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
+    parser.add_argument("--known", required=True, help="known issues, whose Coverage section lists missed bins")
     parser.add_argument("--missed", help="file for the points never hit")
     args = parser.parse_args()
 
@@ -91,9 +152,14 @@ def main():
     line_hits = defaultdict(int)
     branch_hits = defaultdict(int)
     cover_hits = defaultdict(int)
+    group_bins = defaultdict(int)
     for fields, count in points:
         name = fields.get("f", "")
         kind = fields.get("t", "")
+        if kind == "covergroup":
+            if fields.get("bin_type") not in ("ignore", "illegal"):
+                group_bins[fields.get("h", "")] += count
+            continue
         if kind == "user":
             cover_hits[fields.get("o", "")] += count
             continue
@@ -181,6 +247,14 @@ def main():
             failures.append(f"cover point {label} is not in the test plan")
     if not labels:
         failures.append("no cover point found")
+
+    # Covergroup bins: every one hit, or listed with its reason
+    known = Path(args.known)
+    if not known.is_file():
+        failures.append(f"known-issues file {args.known} is missing")
+    waivers = waived_bins(known) if known.is_file() else []
+    report_covergroups(group_bins, root, plan, waivers, failures)
+    missed += [f"bin    {name}" for name, count in sorted(group_bins.items()) if not count]
 
     if args.missed:
         Path(args.missed).write_text("\n".join(missed) + "\n")

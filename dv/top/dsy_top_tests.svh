@@ -1137,6 +1137,7 @@ endtask
 `include "tests_errors.svh"
 `include "tests_poison.svh"
 `include "tests_progress.svh"
+`include "tests_fcov.svh"
 `include "tests_review.svh"
 `include "tests_hang.svh"
 

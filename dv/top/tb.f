@@ -25,4 +25,5 @@ ${DSY_ROOT}/dv/top/dsy_client_bfm.sv
 ${DSY_ROOT}/dv/top/dsy_axi_master.sv
 ${DSY_ROOT}/dv/top/dsy_mem_model.sv
 ${DSY_ROOT}/dv/top/dsy_host_agent.sv
+${DSY_ROOT}/dv/top/dsy_fcov.sv
 ${DSY_ROOT}/dv/top/tb_top.sv

@@ -868,6 +868,7 @@ function automatic bit [35:0] dir_entry(int way, int set);
 endfunction
 
 function automatic void dir_flip(int way, int set, int bit_index);
+  dsy_fcov_pkg::dir_flipped_sets[set] = 1'b1;
   case (way)
     0: u_dut.u_hod.u_dir.g_way[0].u_ram.mem[set][bit_index] ^= 1'b1;
     1: u_dut.u_hod.u_dir.g_way[1].u_ram.mem[set][bit_index] ^= 1'b1;

@@ -1,0 +1,177 @@
+// Tests for functional coverage bins that the other tests leave empty, included in dsy_top_tests.svh
+
+localparam longint FCOV_MNT_TAG = 7000;
+localparam int FCOV_DSET = 1300;
+
+// Lines of one maintenance round: dirty, clean, held by the host, then fetched while it runs
+function automatic bit [47:0] fcov_mnt_line(int round, int i);
+  return line_addr(FCOV_MNT_TAG + round, 0) + 48'(i * 128);
+endfunction
+
+task automatic fcov_mnt_prepare(int round, int lines);
+  for (int i = 0; i < 8; i++) mnt_write_line(i % NUM_PORTS, fcov_mnt_line(round, i), 0);
+  for (int i = 8; i < 16; i++) begin
+    cp_read(i % NUM_PORTS, fcov_mnt_line(round, i), 1'b1, '1, 3'(0));
+    cp_read((i + 1) % NUM_PORTS, fcov_mnt_line(round, i) + 48'h40, 1'b1, '1, 3'(0));
+  end
+  drain();
+  for (int i = 16; i < 20; i++) begin
+    bit [47:0] a = fcov_mnt_line(round, i);
+    host_cmd(HCMD_RS, a[47:7]);
+  end
+  host_quiesce();
+
+  // Slow fills, so that the walk meets lines whose fetch is still at the memory port
+  mem_latency = 1200;
+  for (int i = 20; i < lines; i++)
+    cp_read(i % NUM_PORTS, fcov_mnt_line(round, i) + 48'((i % 2) * 64), 1'b1, '1, 3'(0));
+  wait_cycles(40);
+endtask
+
+// Every command kind by every scope, and a way-mask walk, over dirty, clean,
+// host-held and in-flight lines. The host holds its lines shared, so memory
+// stays exact and the command's own checks apply.
+task automatic t_fcov_maint_states();
+  int lines = SETS / 2 < 128 ? SETS / 2 : 128;
+  mnt_setup(2);
+  for (int round = 0; round < 9; round++) begin
+    int kind = round / 3;
+    int scope = round % 3;
+    fcov_mnt_prepare(round, lines);
+    mnt_command(kind, scope, 0, '0, fcov_mnt_line(round, 0), lines);
+    mnt_wait();
+    mem_latency = 200;
+    drain();
+  end
+
+  // Partition 0 gives up half of its ways with the same mix of lines in them
+  fcov_mnt_prepare(9, lines);
+  set_ways(0, 16'((32'h1 << (NUM_WAYS / 2)) - 1));
+  mnt_wait_shrink();
+  mem_latency = 200;
+  drain();
+  set_ways(0, 16'((32'h1 << NUM_WAYS) - 1));
+  host_final_check();
+  flush_and_compare(0, lines, FCOV_MNT_TAG + 100);
+endtask
+
+function automatic bit [40:0] fcov_dir_line(int state, int k);
+  return hline(FCOV_DSET + state, k);
+endfunction
+
+// Four client accesses to one state: reads and writes at gpu and sys scope
+task automatic fcov_dir_accesses(int state, int first);
+  for (int k = 0; k < 4; k++) begin
+    bit [40:0] l = fcov_dir_line(state, first + k);
+    if (k < 2) begin
+      void'(gpu_read(k % NUM_PORTS, l, 1'b0, 1'(k), 3'(0)));
+    end else begin
+      dsy_req w = gpu_write(k % NUM_PORTS, l, 1'b0, {rand_mask32(), rand_mask32()}, 3'(0));
+      w.scope = 1'(k - 2);
+    end
+  end
+endtask
+
+// Client reads and writes at both scopes to lines the host holds shared, holds
+// exclusive, holds with its GrantAck not yet sent, and has a recall outstanding on,
+// and an upgrade request from shared
+task automatic t_fcov_dir_access();
+  wait_ready();
+
+  // Not held, shared and exclusive
+  fcov_dir_accesses(0, 0);
+  for (int k = 0; k < 4; k++) host_cmd(HCMD_RS, fcov_dir_line(1, k));
+  for (int k = 0; k < 4; k++) host_cmd(HCMD_RU, fcov_dir_line(2, k));
+  host_quiesce();
+  fcov_dir_accesses(1, 0);
+  fcov_dir_accesses(2, 0);
+  drain();
+  host_quiesce();
+
+  // Grants whose GrantAck the host holds back
+  host_hold_wb = 1'b1;
+  for (int k = 0; k < 4; k++) host_cmd(HCMD_RU, fcov_dir_line(3, k));
+  for (int k = 0; k < 4; k++) host_wait(fcov_dir_line(3, k), HS_E);
+  fcov_dir_accesses(3, 0);
+  wait_cycles(300);
+  host_hold_wb = 1'b0;
+  drain();
+  host_quiesce();
+
+  // A recall answered late, with more accesses to the line while it is outstanding
+  host_recall_delay = 1500;
+  for (int k = 0; k < 4; k++) host_cmd(HCMD_RU, fcov_dir_line(4, k));
+  host_quiesce();
+  for (int k = 0; k < 4; k++) begin
+    void'(gpu_write(k % NUM_PORTS, fcov_dir_line(4, k), 1'b1, '1, 3'(0)));
+    wait_recall_offered(fcov_dir_line(4, k));
+  end
+  fcov_dir_accesses(4, 0);
+  drain();
+  host_recall_delay = 0;
+  host_quiesce();
+
+  // Upgrades from shared
+  for (int k = 4; k < 8; k++) host_cmd(HCMD_RS, fcov_dir_line(1, k));
+  host_quiesce();
+  for (int k = 4; k < 8; k++) host_cmd(HCMD_RU, fcov_dir_line(1, k));
+  host_quiesce();
+  host_final_check();
+endtask
+
+// A directory parity error met by client accesses that the other parity tests leave
+// out: gpu-scope reads and sys-scope writes. Each access names the line of the bad
+// entry, so the line is recalled to invalid and then served.
+task automatic t_fcov_dir_parity();
+  int flip_bits[4] = '{3, 30, 35, 12};
+  wait_ready();
+  reg_write(REG_IRQ_ENABLE, 32'h1);
+  for (int round = 0; round < 4; round++) begin
+    bit [40:0] a = fcov_dir_line(6, round);
+    bit write = round[0];
+    bit dirty = round >= 2;
+    bit shared;
+    int way;
+    longint t0;
+    dsy_req r;
+    string what = $sformatf("round %0d, %s-scope %s", round, write ? "sys" : "gpu", write ? "write" : "read");
+
+    // Held exclusive, dirty in the last two rounds
+    host_cmd(HCMD_RU, a);
+    if (dirty) host_cmd(HCMD_STORE, a);
+    host_quiesce();
+    way = dir_way_of(a);
+    if (way < 0) host_fail(a, "no directory entry holds the line the host was granted");
+    clear_err_log();
+    dir_flip(way, dir_set_of(a), flip_bits[round]);
+
+    t0 = cycle;
+    if (write) begin
+      r = gpu_write(round % NUM_PORTS, a, round[1], {rand_mask32(), rand_mask32()}, 3'(0));
+      r.scope = 1'b1;
+    end else begin
+      r = gpu_read(round % NUM_PORTS, a, round[1], 1'b0, 3'(0));
+    end
+    wait_closed(r, 20000);
+    drain();
+    host_quiesce();
+
+    if (host_recalls_since(a, t0, shared) != 1 || shared)
+      host_fail(a, $sformatf("%s: expected one RecallToInvalid after the error", what));
+    if (host_line(a).state != HS_I)
+      host_fail(a, $sformatf("%s: host holds the line %s", what, host_line(a).state.name()));
+    expect_err_event(what, ERRSRC_DIR_TB, 1'b1, a);
+    clear_err_log();
+
+    // The line works normally afterwards
+    host_cmd(HCMD_RU, a);
+    host_cmd(HCMD_STORE, a);
+    host_quiesce();
+  end
+  host_final_check();
+  host_stats();
+endtask
+
+`DSY_TEST("fcov_maint_states", t_fcov_maint_states())
+`DSY_TEST("fcov_dir_access", t_fcov_dir_access())
+`DSY_TEST("fcov_dir_parity", t_fcov_dir_parity())

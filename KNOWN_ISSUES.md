@@ -17,6 +17,17 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `rtl/miss/dsy_wbb.v:448`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in the coverage run before this one (three branches missed then) and is not reached on commit 05496b2. No test aims at it, so it was reached by chance, and which change of this commit's stimulus or RTL took it away has not been found.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
+- The covergroups have been measured on the default build only, with the model compiled at -O1 and the testbench coroutine files at -O0, over 39 of its 116 test lines, run first in this order and all passing: the fcov, directory parity, host poison and host fetch-error tests, every `err_*` test but err_poison_flip and err_scrub_second_flip, cov_recall_backlog, atomic_directed, atomic_fp, config_under_traffic, part_quota_churn, hio_order, axi_errors, mem_errors, malformed, random_mix (21 and 22), host_random (62 and 63), mnt_range_misses, mnt_scopes, part_locked_ways and r2_5_recall_pool. The other 77 default lines and the small and mixed builds were not run, so the one-partition bins of cg_wait have no data and `make coverage` has not been run on the whole suite. Bins hit over those 39 tests: cg_atomic_fp 15/15, cg_atomic_int 25/32, cg_dir_gpu 33/34, cg_dir_host 14/20, cg_error_log 16/20, cg_error_path 11/12, cg_maint 43/54, cg_operation 74/119, cg_reconfig 8/9, cg_sendback 42/99, cg_wait 25/38. Of the 146 bins missed, 46 are listed below and 100 are not, so `make coverage` fails on those 100 until the whole suite has run and each is reached, shown impossible or given a test.
+- Functional coverage bins that no test can reach, each named in backquotes so that `make coverage` accepts them as missed:
+  - Only reads commit as MISS. An atomic or host request that fetches is recorded as a send-back, so `cg_operation.x_op_result.write_*_x_miss`, `cg_operation.x_op_result.write_*_x_merge`, `cg_operation.x_op_result.atomic_x_miss`, `cg_operation.x_op_result.atomic_x_merge`, `cg_operation.x_op_result.ce_write_x_miss`, `cg_operation.x_op_result.ce_write_x_merge`, `cg_operation.x_op_result.hio_write_x_miss`, `cg_operation.x_op_result.hio_write_x_merge`, `cg_operation.x_op_result.host_r?_x_miss`, `cg_operation.x_op_result.host_r?_x_merge`, `cg_operation.x_op_result.wb_*_x_miss`, `cg_operation.x_op_result.wb_*_x_merge`, `cg_operation.x_op_result.maint_x_miss` and `cg_operation.x_op_result.maint_x_merge` stay empty.
+  - The specification gives host requests, write-back channel messages and maintenance steps no ERROR outcome (`cg_operation.x_op_result.host_r?_x_error`, `cg_operation.x_op_result.wb_*_x_error`, `cg_operation.x_op_result.maint_x_error`).
+  - Only host I/O writes wait for their sequence number (`cg_sendback.x_op_reason.read_x_hseq`, `cg_sendback.x_op_reason.write_x_hseq`, `cg_sendback.x_op_reason.atomic_x_hseq`, `cg_sendback.x_op_reason.ce_x_hseq`, `cg_sendback.x_op_reason.hio_read_x_hseq`, `cg_sendback.x_op_reason.host_req_x_hseq`, `cg_sendback.x_op_reason.wb_msg_x_hseq`, `cg_sendback.x_op_reason.maint_x_hseq`).
+  - Maintenance never looks at the directory, and write-back channel messages never wait for the host, so neither waits for a recall (`cg_sendback.x_op_reason.maint_x_recall`, `cg_sendback.x_op_reason.maint_x_rcl_full`, `cg_sendback.x_op_reason.wb_msg_x_recall`, `cg_sendback.x_op_reason.wb_msg_x_rcl_full`). A maintenance step allocates no MSHR (`cg_sendback.x_op_reason.maint_x_mshr_res`). A set step does wait for WAY (interface specification, Held sets), and top/fcov_maint_states reaches it.
+  - The register specification (Error log) makes REQ events malformed requests and DIR, MEMRD and MEMWR events uncorrectable (`cg_error_log.x_source_kind.req_x_uncorrectable`, `cg_error_log.x_source_kind.dir_x_correctable`, `cg_error_log.x_source_kind.memrd_x_correctable`, `cg_error_log.x_source_kind.memwr_x_correctable`).
+- The host agent requests ReadShared only for lines it does not hold, so a ReadShared meets a bad directory entry only when the entry is another line's, and that line is then forgotten with the host still holding it (interface specification, Directory and recalls). The host reference model does not follow a forgotten line, so no test drives it (`cg_dir_host.x_state_request.parity_x_read_shared`). ReadUnique meets its own line's bad entry in top/host_parity_sources.
+- WAIT_RCL_FULL was reached and woken with eight partitions (top/cov_recall_backlog and top/fcov_maint_states), in each case by a client write. Its bin with one partition has not been measured, and no read, atomic, copy-engine, host I/O or host request was seen to wait for recall room in the 39 tests run.
+- The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets its own shared or exclusive entry (`cg_dir_host.x_state_request.shared_x_read_shared`, `cg_dir_host.x_state_request.exclusive_x_*`).
+- The error log does not tell a client read from a fill merge, a write-back, an atomic or a scrub that found a DATA error (register specification, Error log), so a correctable DATA error is counted only as DATA in cg_error_log, and the requesters are counted by the poison or error they receive at their ports, in cg_error_path.
 
 ## Error paths
 - The top-level error tests (`err_*` of dv/top/tests_errors.svh) run on the default build only, each on its listed seed.
