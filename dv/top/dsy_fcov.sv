@@ -74,6 +74,8 @@ module dsy_fcov (
     input logic [63:0] cp_req_last,
     input logic [191:0] cp_req_part,
     input logic [63:0] cp_req_scope,
+    input logic [255:0] cp_req_aop,
+    input logic [191:0] cp_req_atype,
     input logic [63:0] cp_rsp_valid,
     input logic [63:0] cp_rsp_ready,
     input logic [127:0] cp_rsp_status,
@@ -198,8 +200,86 @@ module dsy_fcov (
 
   // Covergroups
 
-  covergroup cg_operation with function sample (int op, int result, bit sent_back, int reason);
-    cp_op: coverpoint op {
+  // Each operation class is crossed only with the results that the specification
+  // allows it (interface specification, Commit stream and Memory read errors)
+  covergroup cg_operation with function sample (int op, int result);
+    cp_read: coverpoint op iff (op == OpRd32 || op == OpRd64 || op == OpCeRd || op == OpHioRd) {
+      bins read_32 = {OpRd32};
+      bins read_64 = {OpRd64};
+      bins ce_read = {OpCeRd};
+      bins hio_read = {OpHioRd};
+    }
+    // Only an atomic commits as ERROR, so a failed fetch shows as ERR at the read's port
+    cp_read_result: coverpoint result iff (op == OpRd32 || op == OpRd64 || op == OpCeRd || op == OpHioRd) {
+      bins hit = {ResHit};
+      bins miss = {ResMiss};
+      bins merge = {ResMerge};
+      bins fill_in_flight = {ResFillWait};
+      bins partial = {ResPartial};
+      bins sent_back = {ResSentBack};
+    }
+    x_read_result: cross cp_read, cp_read_result;
+
+    // Writes never fetch and commit as WRITE, so never as MISS
+    cp_write: coverpoint op iff (op == OpWrFull || op == OpWrPartial || op == OpCeWr || op == OpHioWr) {
+      bins write_full = {OpWrFull};
+      bins write_partial = {OpWrPartial};
+      bins ce_write = {OpCeWr};
+      bins hio_write = {OpHioWr};
+    }
+    cp_write_result: coverpoint result iff (op == OpWrFull || op == OpWrPartial || op == OpCeWr || op == OpHioWr) {
+      bins hit = {ResHit};
+      bins fill_in_flight = {ResFillWait};
+      bins partial = {ResPartial};
+      bins sent_back = {ResSentBack};
+    }
+    x_write_result: cross cp_write, cp_write_result;
+
+    // An atomic that fetches is a send-back, and ERROR when its own fetch failed
+    cp_atomic_result: coverpoint result iff (op == OpAtomic) {
+      bins hit = {ResHit};
+      bins fill_in_flight = {ResFillWait};
+      bins partial = {ResPartial};
+      bins sent_back = {ResSentBack};
+      bins error = {ResError};
+    }
+
+    cp_host_req: coverpoint op iff (op == OpHostRs || op == OpHostRu) {
+      bins host_rs = {OpHostRs};
+      bins host_ru = {OpHostRu};
+    }
+    cp_host_req_result: coverpoint result iff (op == OpHostRs || op == OpHostRu) {
+      bins hit = {ResHit};
+      bins fill_in_flight = {ResFillWait};
+      bins partial = {ResPartial};
+      bins sent_back = {ResSentBack};
+    }
+    x_host_req_result: cross cp_host_req, cp_host_req_result;
+
+    // A data half waits only for a fill of its own cached half or for room to write
+    // to memory, and a control message carries no data
+    cp_wb_data_result: coverpoint result iff (op == OpWbData) {
+      bins hit = {ResHit};
+      bins fill_in_flight = {ResFillWait};
+      bins sent_back = {ResSentBack};
+    }
+    cp_wb_ctl_result: coverpoint result iff (op == OpWbCtl) {
+      bins hit = {ResHit};
+      bins sent_back = {ResSentBack};
+    }
+
+    cp_maint_result: coverpoint result iff (op == OpMaint) {
+      bins hit = {ResHit};
+      bins fill_in_flight = {ResFillWait};
+      bins sent_back = {ResSentBack};
+    }
+  endgroup
+
+  // Wait reasons by operation class. HSEQ belongs to host I/O writes only, write-back
+  // channel halves wait only for a fill, a write-back entry or a host slot, and a
+  // maintenance step neither looks at the directory nor fetches nor takes an MSHR.
+  covergroup cg_sendback with function sample (int op, int reason);
+    cp_chunk: coverpoint op iff (op <= OpHioRd) {
       bins read_32 = {OpRd32};
       bins read_64 = {OpRd64};
       bins write_full = {OpWrFull};
@@ -208,38 +288,20 @@ module dsy_fcov (
       bins ce_read = {OpCeRd};
       bins ce_write = {OpCeWr};
       bins hio_read = {OpHioRd};
-      bins hio_write = {OpHioWr};
-      bins host_rs = {OpHostRs};
-      bins host_ru = {OpHostRu};
-      bins wb_data = {OpWbData};
-      bins wb_ctl = {OpWbCtl};
-      bins maint = {OpMaint};
     }
-    cp_result: coverpoint result {
-      bins hit = {ResHit};
-      bins miss = {ResMiss};
-      bins merge = {ResMerge};
-      bins fill_in_flight = {ResFillWait};
-      bins partial = {ResPartial};
-      bins sent_back = {ResSentBack};
-      bins error = {ResError};
+    cp_chunk_reason: coverpoint reason iff (op <= OpHioRd) {
+      bins none = {0};
+      bins mshr = {1};
+      bins recall = {2};
+      bins wb = {3};
+      bins mshr_res = {5};
+      bins wbb_res = {6};
+      bins way = {7};
+      bins rcl_full = {8};
     }
-    x_op_result: cross cp_op, cp_result;
-  endgroup
+    x_chunk_reason: cross cp_chunk, cp_chunk_reason;
 
-  covergroup cg_sendback with function sample (int op, int reason);
-    cp_op: coverpoint op {
-      bins read = {OpRd32, OpRd64};
-      bins write = {OpWrFull, OpWrPartial};
-      bins atomic = {OpAtomic};
-      bins ce = {OpCeRd, OpCeWr};
-      bins hio_read = {OpHioRd};
-      bins hio_write = {OpHioWr};
-      bins host_req = {OpHostRs, OpHostRu};
-      bins wb_msg = {OpWbData, OpWbCtl};
-      bins maint = {OpMaint};
-    }
-    cp_reason: coverpoint reason {
+    cp_hio_write_reason: coverpoint reason iff (op == OpHioWr) {
       bins none = {0};
       bins mshr = {1};
       bins recall = {2};
@@ -250,7 +312,38 @@ module dsy_fcov (
       bins way = {7};
       bins rcl_full = {8};
     }
-    x_op_reason: cross cp_op, cp_reason;
+
+    cp_host_req: coverpoint op iff (op == OpHostRs || op == OpHostRu) {
+      bins host_rs = {OpHostRs};
+      bins host_ru = {OpHostRu};
+    }
+    cp_host_req_reason: coverpoint reason iff (op == OpHostRs || op == OpHostRu) {
+      bins none = {0};
+      bins mshr = {1};
+      bins recall = {2};
+      bins wb = {3};
+      bins mshr_res = {5};
+      bins wbb_res = {6};
+      bins way = {7};
+      bins rcl_full = {8};
+    }
+    x_host_req_reason: cross cp_host_req, cp_host_req_reason;
+
+    cp_wb_data_reason: coverpoint reason iff (op == OpWbData) {
+      bins none = {0};
+      bins mshr = {1};
+      bins wbb_res = {6};
+    }
+    cp_wb_ctl_reason: coverpoint reason iff (op == OpWbCtl) {
+      bins none = {0};
+    }
+
+    cp_maint_reason: coverpoint reason iff (op == OpMaint) {
+      bins none = {0};
+      bins mshr = {1};
+      bins wbb_res = {6};
+      bins way = {7};
+    }
   endgroup
 
   covergroup cg_wait with function sample (int reason, bit woken, int parts);
@@ -283,7 +376,9 @@ module dsy_fcov (
     x_reason_parts: cross cp_reached, cp_parts;
   endgroup
 
-  covergroup cg_atomic_int with function sample (bit [3:0] aop, bit [2:0] atype);
+  // Every atomic operation and type by how its record ends: committed, waiting for a
+  // fill already in flight, or sent back for anything else (its own fetch included)
+  covergroup cg_atomic_int with function sample (bit [3:0] aop, bit [2:0] atype, int result);
     cp_aop: coverpoint aop {
       bins add = {0};
       bins smin = {1};
@@ -300,10 +395,15 @@ module dsy_fcov (
       bins i32 = {0};
       bins i64 = {1};
     }
-    x_aop_atype: cross cp_aop, cp_atype;
+    cp_result: coverpoint result {
+      bins hit = {ResHit};
+      bins fill_in_flight = {ResFillWait};
+      bins sent_back = {ResSentBack};
+    }
+    x_aop_atype_result: cross cp_aop, cp_atype, cp_result;
   endgroup
 
-  covergroup cg_atomic_fp with function sample (bit [3:0] aop, bit [2:0] atype);
+  covergroup cg_atomic_fp with function sample (bit [3:0] aop, bit [2:0] atype, int result);
     cp_aop: coverpoint aop {
       bins fadd = {10};
       bins fmin = {11};
@@ -314,7 +414,12 @@ module dsy_fcov (
       bins f16 = {3};
       bins bf16 = {4};
     }
-    x_aop_atype: cross cp_aop, cp_atype;
+    cp_result: coverpoint result {
+      bins hit = {ResHit};
+      bins fill_in_flight = {ResFillWait};
+      bins sent_back = {ResSentBack};
+    }
+    x_aop_atype_result: cross cp_aop, cp_atype, cp_result;
   endgroup
 
   covergroup cg_maint with function sample (int command, int state);
@@ -375,20 +480,19 @@ module dsy_fcov (
     x_state_scope_access: cross cp_state, cp_scope, cp_access;
   endgroup
 
+  // The register specification (Error log) logs REQ events as correctable and DIR,
+  // MEMRD and MEMWR events as uncorrectable, so only DATA and TAG have both kinds
   covergroup cg_error_log with function sample (bit [2:0] source, bit uncorr);
-    cp_source: coverpoint source {
-      bins req = {0};
-      bins data = {1};
-      bins tag = {2};
-      bins dir = {3};
-      bins memrd = {4};
-      bins memwr = {5};
+    cp_event: coverpoint {source, uncorr} {
+      bins req = {4'b000_0};
+      bins data_correctable = {4'b001_0};
+      bins data_uncorrectable = {4'b001_1};
+      bins tag_correctable = {4'b010_0};
+      bins tag_uncorrectable = {4'b010_1};
+      bins dir = {4'b011_1};
+      bins memrd = {4'b100_1};
+      bins memwr = {4'b101_1};
     }
-    cp_kind: coverpoint uncorr {
-      bins correctable = {0};
-      bins uncorrectable = {1};
-    }
-    x_source_kind: cross cp_source, cp_kind;
   endgroup
 
   covergroup cg_error_path with function sample (int path);
@@ -440,6 +544,8 @@ module dsy_fcov (
   typedef struct {
     bit size;
     bit scope;
+    bit [3:0] aop;
+    bit [2:0] atype;
   } client_info_t;
   client_info_t client_fifo[bit [47:0]][$];
   bit cp_mid[64];
@@ -538,6 +644,8 @@ module dsy_fcov (
           client_info_t info;
           info.size = cp_req_size[i];
           info.scope = cp_req_scope[i];
+          info.aop = cp_req_aop[4*i+:4];
+          info.atype = cp_req_atype[3*i+:3];
           client_fifo[client_key(i, addr[47:7], addr[6])].push_back(info);
         end
         cp_mid[i] = !cp_req_last[i];
@@ -662,6 +770,8 @@ module dsy_fcov (
     have_info = 1'b0;
     info.size = 1'b0;
     info.scope = 1'b0;
+    info.aop = 4'd0;
+    info.atype = 3'd0;
     msg.op = 3'd0;
     msg.line = '0;
 
@@ -734,7 +844,7 @@ module dsy_fcov (
     end else begin
       result = ResHit;
     end
-    operation_cg.sample(op, result, rec.sb_valid, rec.reason);
+    operation_cg.sample(op, result);
 
     // Wait reasons reached and woken
     if (open_wait.exists(key)) begin
@@ -747,10 +857,11 @@ module dsy_fcov (
       open_wait[key] = rec.reason;
     end
 
-    // Atomic operation and type
-    if (rec.valid && op == OpAtomic && rec.outcome != OutError) begin
-      if (rec.atype < 3'd2) atomic_int_cg.sample(rec.aop, rec.atype);
-      else atomic_fp_cg.sample(rec.aop, rec.atype);
+    // Atomic operation and type, taken from the request port for a send-back
+    if (op == OpAtomic && result != ResError && have_info) begin
+      int atomic_result = result == ResHit || result == ResFillWait ? result : ResSentBack;
+      if (info.atype < 3'd2) atomic_int_cg.sample(info.aop, info.atype, atomic_result);
+      else atomic_fp_cg.sample(info.aop, info.atype, atomic_result);
     end
 
     // Directory state met by host requests and client chunks
@@ -852,6 +963,8 @@ bind tb_top dsy_fcov u_fcov (
     .cp_req_last(cp_req_last),
     .cp_req_part(cp_req_part),
     .cp_req_scope(cp_req_scope),
+    .cp_req_aop(cp_req_aop),
+    .cp_req_atype(cp_req_atype),
     .cp_rsp_valid(cp_rsp_valid),
     .cp_rsp_ready(cp_rsp_ready),
     .cp_rsp_status(cp_rsp_status),

@@ -172,6 +172,84 @@ task automatic t_fcov_dir_parity();
   host_stats();
 endtask
 
+localparam longint FCOV_ATOMIC_TAG = 7200;
+
+// Every atomic operation and type twice: once on a line that is not cached, so that
+// it fetches the line itself, and once on a line whose fetch for a read is already at
+// the memory port. Integer results are checked by the reference model, and the
+// floating-point words are replayed against softfloatpy as in top/atomic_fp.
+task automatic t_fcov_atomic_kinds();
+  bit [3:0] aops[$];
+  bit [2:0] types[$];
+  bit [47:0] fp_addrs[$];
+  bit [2:0] fp_types[$];
+  string path = "build/fcov_atomic_fp_log.txt";
+  int status;
+  void'($value$plusargs("fp_log=%s", path));
+  wait_ready();
+  for (int op = AOP_ADD; op <= AOP_CAS; op++) begin
+    aops.push_back(4'(op));
+    types.push_back(ATYPE_I32);
+    aops.push_back(4'(op));
+    types.push_back(ATYPE_I64);
+  end
+  for (int op = AOP_FADD; op <= AOP_FMAX; op++)
+    for (int t = ATYPE_F32; t <= ATYPE_BF16; t++) begin
+      aops.push_back(4'(op));
+      types.push_back(3'(t));
+    end
+
+  foreach (aops[k]) begin
+    int port = k % NUM_PORTS;
+    bit [47:0] cold = line_addr(FCOV_ATOMIC_TAG + k, 400 + k) + 48'((k % 8) * 8);
+    bit [47:0] busy = line_addr(FCOV_ATOMIC_TAG + 100 + k, 440 + k) + 48'((k % 8) * 8);
+    bit fp = atomic_is_fp(types[k]);
+    longint since = cycle;
+
+    // Its own fetch
+    cp_atomic(port, cold, aops[k], types[k], fp ? 64'(fp_special(types[k])) : {$urandom, $urandom},
+              mem_init(cold[47:6]) [cold[5:3]*64+:64], 3'(0));
+
+    // A fill in flight
+    cp_read((port + 1) % NUM_PORTS, busy & ~48'h3F, 1'b1, '1, 3'(0));
+    while (ar_count_line(busy[47:7], since) == 0) begin
+      if (cycle - since > 5000) sb_fail($sformatf("no fetch of %h for the read", busy));
+      @(posedge clk);
+    end
+    cp_atomic(port, busy, aops[k], types[k], fp ? 64'(fp_special(types[k])) : {$urandom, $urandom},
+              mem_init(busy[47:6]) [busy[5:3]*64+:64], 3'(0));
+    if (fp) begin
+      fp_addrs.push_back(cold);
+      fp_addrs.push_back(busy);
+      fp_types.push_back(types[k]);
+      fp_types.push_back(types[k]);
+    end
+    drain();
+  end
+
+  // Final floating-point values, read back one word at a time
+  foreach (fp_addrs[i]) begin
+    dsy_req r;
+    fp_rec_t e;
+    int n = atomic_bytes(fp_types[i]);
+    read_now(i % NUM_PORTS, fp_addrs[i] & ~48'h1F, 1'b0, 64'hFFFF_FFFF, 3'(0), r);
+    if (r.rsp_status != RSP_OK) sb_fail($sformatf("final read of %h answered %0d", fp_addrs[i],
+                                                  r.rsp_status));
+    e = '{kind: "F", addr: fp_addrs[i], atype: fp_types[i], aop: 0, operand: 0,
+          value: 64'(r.rsp_data[0] >> (8 * fp_addrs[i][4:0])) & ((64'h1 << (8 * n)) - 1),
+          filled: 1};
+    if (fp_words.exists(fp_addrs[i])) fp_log.push_back(e);
+  end
+  if (fp_lost.size() != 0) sb_fail("floating-point words lost track of their values");
+  if (st_fp_atomic != fp_addrs.size()) sb_fail($sformatf(
+      "%0d floating-point atomics committed, %0d sent", st_fp_atomic, fp_addrs.size()));
+  if (!fp_log_write(path)) sb_fail($sformatf("cannot write the atomic log %s", path));
+  status = $system({"python3 scripts/check_fp_atomics.py ", path});
+  if (status != 0) sb_fail($sformatf("floating-point replay failed (status %0d)", status));
+  flush_and_compare(400, 70, FCOV_ATOMIC_TAG + 300);
+endtask
+
 `DSY_TEST("fcov_maint_states", t_fcov_maint_states())
 `DSY_TEST("fcov_dir_access", t_fcov_dir_access())
 `DSY_TEST("fcov_dir_parity", t_fcov_dir_parity())
+`DSY_TEST("fcov_atomic_kinds", t_fcov_atomic_kinds())
