@@ -249,7 +249,184 @@ task automatic t_fcov_atomic_kinds();
   flush_and_compare(400, 70, FCOV_ATOMIC_TAG + 300);
 endtask
 
+localparam longint FCOV_WAIT_TAG = 7600;
+localparam int FCOV_WAIT_CLASSES = 11;
+localparam int FCOV_WAIT_DSET = 1340;
+
+// One operation of a class to half 0 of a line: 32- and 64-byte reads, full- and
+// partial-sector writes, an atomic, copy-engine and host I/O reads and writes of one
+// half, and the host's ReadShared and ReadUnique
+task automatic fcov_issue(int kind, bit [40:0] line, bit sys);
+  bit [47:0] a = {line, 7'b0};
+  int port = kind % NUM_PORTS;
+  dsy_req r;
+  case (kind)
+    0: cp_read(port, a, 1'b0, 64'hFFFF_FFFF, 3'(0));
+    1: cp_read(port, a, 1'b1, '1, 3'(0));
+    2: cp_write(port, a, 1'b1, '1, 3'(0));
+    3: cp_write(port, a, 1'b0, {32'b0, rand_mask32() & 32'h0FFF_FFF0}, 3'(0));
+    4: cp_atomic(port, a + 48'h8, AOP_ADD, ATYPE_I64, {$urandom, $urandom}, 0, 3'(0));
+    5, 6, 7, 8: begin
+      int axi = kind < 7 ? AXI_CE : AXI_HIO;
+      bit wr = kind == 6 || kind == 8;
+      r = axi_burst(axi, wr, 8'(kind), a, 1, 3'(0));
+      r.user[3] = sys;
+      if (wr) axi_wr_q[axi].push_back(r);
+      else axi_rd_q[axi].push_back(r);
+    end
+    9: host_cmd(HCMD_RS, line);
+    default: host_cmd(HCMD_RU, line);
+  endcase
+  if (kind <= 4) last_req.scope = sys;
+endtask
+
+function automatic bit [40:0] fcov_wait_line(int phase, int kind, int k);
+  bit [47:0] a = line_addr(FCOV_WAIT_TAG + 16 * phase + k, 200 + 16 * (phase % 4) + kind);
+  return a[47:7];
+endfunction
+
+task automatic fcov_wait_fetch(bit [40:0] line, longint since);
+  while (ar_count_line(line, since) == 0) begin
+    if (cycle - since > 5000) sb_fail($sformatf("no fetch of line %h", line));
+    @(posedge clk);
+  end
+endtask
+
+// Every operation class into every wait of partition 0 that its specification allows
+task automatic t_fcov_wait_sweep();
+  int ways = NUM_WAYS;
+  int wq = 16 / NUM_PARTS > 0 ? 16 / NUM_PARTS : 1;
+  wait_ready();
+
+  // A fill of the line in flight
+  mem_latency = 1500;
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) begin
+    bit [40:0] l = fcov_wait_line(0, kind, 0);
+    longint since = cycle;
+    cp_read((kind + 1) % NUM_PORTS, {l, 7'b0}, 1'b1, '1, 3'(0));
+    fcov_wait_fetch(l, since);
+    fcov_issue(kind, l, 1'b0);
+  end
+  wait_cycles(200);
+  mem_latency = 200;
+  drain();
+  host_quiesce();
+
+  // Every way of partition 0 in the set held by a miss
+  set_ways(0, 16'h1);
+  mem_latency = 1500;
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) begin
+    bit [40:0] l = fcov_wait_line(1, kind, 0);
+    longint since = cycle;
+    cp_read((kind + 1) % NUM_PORTS, {l, 7'b0}, 1'b1, '1, 3'(0));
+    fcov_wait_fetch(l, since);
+    fcov_issue(kind, fcov_wait_line(1, kind, 1), 1'b0);
+  end
+  wait_cycles(200);
+  mem_latency = 200;
+  drain();
+  host_quiesce();
+  set_ways(0, 16'((32'h1 << ways) - 1));
+
+  // Partition 0 with one MSHR, held by a slow miss
+  reg_write(reg_part(0, 2), {8'b0, 8'(wq), 8'd1, 8'(128 / NUM_PARTS)});
+  mem_latency = 1500;
+  begin
+    bit [40:0] l = fcov_wait_line(2, 15, 0);
+    longint since = cycle;
+    cp_read(0, {l, 7'b0}, 1'b1, '1, 3'(0));
+    fcov_wait_fetch(l, since);
+  end
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) fcov_issue(kind, fcov_wait_line(2, kind, 0), 1'b0);
+  wait_cycles(200);
+  mem_latency = 200;
+  drain();
+  host_quiesce();
+  restore_partitions();
+
+  // Partition 0 with one way and one write-back entry, taken by an eviction that the
+  // memory port does not accept, so every allocation over a dirty line waits for it
+  set_ways(0, 16'h1);
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) begin
+    bit [47:0] a = {fcov_wait_line(3, kind, 0), 7'b0};
+    cp_write(kind % NUM_PORTS, a, 1'b1, '1, 3'(0));
+    cp_write(kind % NUM_PORTS, a + 48'h40, 1'b1, '1, 3'(0));
+  end
+  begin
+    bit [47:0] a = {fcov_wait_line(3, 15, 0), 7'b0};
+    cp_write(0, a, 1'b1, '1, 3'(0));
+  end
+  drain();
+  reg_write(reg_part(0, 2), {8'b0, 8'd1, 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
+  mem_ready_pct = 0;
+  cp_write(0, {fcov_wait_line(3, 15, 1), 7'b0}, 1'b1, '1, 3'(0));
+  wait_cycles(50);
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) fcov_issue(kind, fcov_wait_line(3, kind, 1), 1'b0);
+  wait_cycles(300);
+  mem_ready_pct = 100;
+  drain();
+  host_quiesce();
+  restore_partitions();
+
+  // The write-back of the line still waiting for its B
+  set_ways(0, 16'h1);
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) begin
+    bit [47:0] a = {fcov_wait_line(4, kind, 0), 7'b0};
+    cp_write(kind % NUM_PORTS, a, 1'b1, '1, 3'(0));
+    cp_write(kind % NUM_PORTS, a + 48'h40, 1'b1, '1, 3'(0));
+  end
+  drain();
+  mem_b_delay_min = 1500;
+  mem_b_delay_max = 1500;
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++)
+    cp_write(kind % NUM_PORTS, {fcov_wait_line(4, kind, 1), 7'b0}, 1'b1, '1, 3'(0));
+  wait_cycles(300);
+  mem_b_delay_min = 1;
+  mem_b_delay_max = 8;
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) fcov_issue(kind, fcov_wait_line(4, kind, 0), 1'b0);
+  drain();
+  host_quiesce();
+  restore_partitions();
+
+  // Recalls: sys-scope chunks to lines the host holds exclusive, and host requests
+  // into a full directory set
+  for (int kind = 0; kind < 9; kind++) host_cmd(HCMD_RU, fcov_wait_line(5, kind, 0));
+  for (int k = 0; k < DIR_WAYS; k++) host_cmd(HCMD_RU, hline(FCOV_WAIT_DSET, k));
+  host_quiesce();
+  host_recall_delay = 1500;
+  for (int kind = 0; kind < 9; kind++) fcov_issue(kind, fcov_wait_line(5, kind, 0), 1'b1);
+  fcov_issue(9, hline(FCOV_WAIT_DSET, DIR_WAYS), 1'b0);
+  fcov_issue(10, hline(FCOV_WAIT_DSET, DIR_WAYS + 1), 1'b0);
+  wait_cycles(300);
+  host_recall_delay = 0;
+  drain();
+  host_quiesce();
+
+  // No room for a recall: sixteen outstanding, answered late
+  for (int k = 0; k < 16; k++) host_cmd(HCMD_RU, fcov_wait_line(6, k % 11, k / 11));
+  for (int kind = 0; kind < 9; kind++) host_cmd(HCMD_RU, fcov_wait_line(6, kind, 2));
+  for (int k = 0; k < DIR_WAYS; k++) host_cmd(HCMD_RU, hline(FCOV_WAIT_DSET + 1, k));
+  host_quiesce();
+  host_recall_delay = 3000;
+  for (int k = 0; k < 16; k++) begin
+    bit [40:0] l = fcov_wait_line(6, k % 11, k / 11);
+    void'(gpu_write(k % NUM_PORTS, l, 1'b0, '1, 3'(k % NUM_PARTS)));
+    wait_recall_offered(l);
+  end
+  wait_cycles(20);
+  for (int kind = 0; kind < 9; kind++) fcov_issue(kind, fcov_wait_line(6, kind, 2), 1'b1);
+  fcov_issue(9, hline(FCOV_WAIT_DSET + 1, DIR_WAYS), 1'b0);
+  fcov_issue(10, hline(FCOV_WAIT_DSET + 1, DIR_WAYS + 1), 1'b0);
+  wait_cycles(300);
+  host_recall_delay = 0;
+  drain();
+  host_quiesce();
+  host_final_check();
+  $display("send-backs by reason: %p", st_sb_reason);
+endtask
+
 `DSY_TEST("fcov_maint_states", t_fcov_maint_states())
 `DSY_TEST("fcov_dir_access", t_fcov_dir_access())
 `DSY_TEST("fcov_dir_parity", t_fcov_dir_parity())
 `DSY_TEST("fcov_atomic_kinds", t_fcov_atomic_kinds())
+`DSY_TEST("fcov_wait_sweep", t_fcov_wait_sweep())
