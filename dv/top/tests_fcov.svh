@@ -425,8 +425,97 @@ task automatic t_fcov_wait_sweep();
   $display("send-backs by reason: %p", st_sb_reason);
 endtask
 
+// Results that the other tests leave out: partial sectors met by every class that
+// reads, a write-back half behind the fill of its own half, write-back halves of
+// absent lines waiting for partition 0's write-back entry, and host requests that
+// meet an unacknowledged grant or an outstanding recall of their own line
+task automatic t_fcov_results();
+  int kinds[7] = '{0, 1, 4, 5, 7, 9, 10};
+  bit [40:0] w = fcov_wait_line(7, 11, 0);
+  bit [40:0] v[2] = '{fcov_wait_line(7, 12, 0), fcov_wait_line(7, 13, 0)};
+  bit [40:0] g = fcov_wait_line(7, 14, 0);
+  wait_ready();
+
+  // Bytes 0 to 7 written, then every reading class over the rest of the half
+  foreach (kinds[i]) cp_write(0, {fcov_wait_line(7, kinds[i], 0), 7'b0}, 1'b0, 64'hFF, 3'(0));
+  drain();
+  foreach (kinds[i]) fcov_issue(kinds[i], fcov_wait_line(7, kinds[i], 0), 1'b0);
+  drain();
+  host_quiesce();
+
+  // A DirtyEvict whose first half waits for a gpu-scope read's fill of that half
+  host_cmd(HCMD_RU, w);
+  host_quiesce();
+  mnt_command(MNT_INVAL, MNT_RANGE, 0, '0, {w, 7'b0}, 1);
+  mnt_wait();
+  mem_latency = 1500;
+  begin
+    longint since = cycle;
+    void'(gpu_read(1 % NUM_PORTS, w, 1'b0, 1'b0, 3'(0)));
+    fcov_wait_fetch(w, since);
+  end
+  host_cmd(HCMD_STORE, w);
+  host_cmd(HCMD_EVICT, w);
+  wait_cycles(200);
+  mem_latency = 200;
+  drain();
+  host_quiesce();
+
+  // DirtyEvicts of lines the slice does not hold, while partition 0's only
+  // write-back entry is taken by an eviction that the memory port does not accept
+  foreach (v[i]) host_cmd(HCMD_RU, v[i]);
+  host_quiesce();
+  foreach (v[i]) begin
+    mnt_command(MNT_INVAL, MNT_RANGE, 0, '0, {v[i], 7'b0}, 1);
+    mnt_wait();
+  end
+  set_ways(0, 16'h1);
+  cp_write(0, {fcov_wait_line(7, 12, 1), 7'b0}, 1'b1, '1, 3'(0));
+  drain();
+  reg_write(reg_part(0, 2), {8'b0, 8'd1, 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
+  mem_ready_pct = 0;
+  cp_write(0, {fcov_wait_line(7, 12, 2), 7'b0}, 1'b1, '1, 3'(0));
+  wait_cycles(50);
+  foreach (v[i]) begin
+    host_cmd(HCMD_STORE, v[i]);
+    host_cmd(HCMD_EVICT, v[i]);
+  end
+  wait_cycles(300);
+  mem_ready_pct = 100;
+  drain();
+  host_quiesce();
+  restore_partitions();
+
+  // An upgrade sent while the GrantAck of its GrantShared is held back
+  host_hold_wb = 1'b1;
+  host_cmd(HCMD_RS, g);
+  host_wait(g, HS_S);
+  host_cmd(HCMD_RU, g);
+  wait_cycles(300);
+  host_hold_wb = 1'b0;
+  host_quiesce();
+
+  // An upgrade, and a new ReadShared, while a RecallToInvalid of the line is answered late
+  for (int round = 0; round < 2; round++) begin
+    bit [40:0] q = fcov_wait_line(7, 15, round);
+    host_cmd(HCMD_RS, q);
+    host_quiesce();
+    host_recall_delay = 1500;
+    void'(gpu_write(0, q, 1'b0, '1, 3'(0)));
+    wait_recall_offered(q);
+    wait_cycles(5);
+    host_cmd(round == 0 ? HCMD_RU : HCMD_RS, q);
+    wait_cycles(100);
+    host_recall_delay = 0;
+    drain();
+    host_quiesce();
+  end
+  host_final_check();
+endtask
+
 `DSY_TEST("fcov_maint_states", t_fcov_maint_states())
 `DSY_TEST("fcov_dir_access", t_fcov_dir_access())
 `DSY_TEST("fcov_dir_parity", t_fcov_dir_parity())
 `DSY_TEST("fcov_atomic_kinds", t_fcov_atomic_kinds())
 `DSY_TEST("fcov_wait_sweep", t_fcov_wait_sweep())
+`DSY_TEST("fcov_results", t_fcov_results())
