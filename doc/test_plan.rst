@@ -671,9 +671,14 @@ same edge. Verilator's ``get_coverage()`` returns zero, so ``make coverage``
 reads the bins from the merged coverage data instead (below).
 
 Every bin is a plain value bin, and every cross is a plain cross of two or
-three coverpoints. Impossible combinations are left in the crosses, rather than
-removed with ``binsof``, which Verilator ignores. Each of them is listed with
-its reason in the Coverage section of the known issues.
+three coverpoints. Verilator ignores ``binsof``, so a combination that the
+specification rules out is not removed from a cross but never made: each
+operation class has its own pair of coverpoints, guarded with ``iff``, whose
+bins hold only the results or wait reasons that the interface specification
+allows that class. The reasons are given beside the covergroups in
+``dv/top/dsy_fcov.sv`` and in the table below. A bin that the specification
+allows but no test reaches is listed with its reason in the Coverage section of
+the known issues.
 
 Derived values
 ~~~~~~~~~~~~~~
@@ -724,19 +729,28 @@ Covergroups
 ==================  ====================================================  ==============================
 Covergroup          Bins                                                  Sampled at
 ==================  ====================================================  ==============================
-``cg_operation``    operation (32- and 64-byte read, full- and partial-   every commit and send-back
-                    sector write, atomic, copy-engine read and write,
-                    host I/O read and write, ReadShared, ReadUnique,
-                    write-back data and control message, maintenance
-                    step) crossed with the result (hit, miss, merge,
-                    fill in flight, partial, sent back, error)
-``cg_sendback``     operation class crossed with the wait reason,         every send-back
-                    WAIT_RCL_FULL included
+``cg_operation``    reads (32 and 64 bytes, copy engine, host I/O) by     every commit and send-back
+                    hit, miss, merge, fill in flight, partial and sent
+                    back; writes (full and partial sector, copy engine,
+                    host I/O) by hit, fill in flight, partial and sent
+                    back; atomics by those and error; ReadShared and
+                    ReadUnique by hit, fill in flight, partial and sent
+                    back; write-back data halves and maintenance steps
+                    by hit, fill in flight and sent back; write-back
+                    control messages by hit and sent back
+``cg_sendback``     the wait reason of every client, copy-engine and      every send-back
+                    host I/O chunk class (HSEQ for host I/O writes
+                    only), of ReadShared and ReadUnique, of write-back
+                    data halves (NONE, MSHR, WBB_RES) and control
+                    messages (NONE), and of maintenance steps (NONE,
+                    MSHR, WBB_RES, WAY)
 ``cg_wait``         every wait reason reached and woken, and each         every send-back, and the next
                     reason crossed with the partition count (1 or 8)      record of the same operation
-``cg_atomic_int``   ADD, SMIN, SMAX, UMIN, UMAX, AND, OR, XOR, XCHG and   every ATOMIC commit
-                    CAS, each on I32 and I64
-``cg_atomic_fp``    FADD, FMIN and FMAX, each on F32, F16 and BF16        every ATOMIC commit
+``cg_atomic_int``   ADD, SMIN, SMAX, UMIN, UMAX, AND, OR, XOR, XCHG and   every atomic commit and
+                    CAS, each on I32 and I64, by committed, waiting for   send-back
+                    a fill in flight, and sent back otherwise
+``cg_atomic_fp``    FADD, FMIN and FMAX, each on F32, F16 and BF16, by    every atomic commit and
+                    the same three outcomes                               send-back
 ``cg_maint``        each kind by scope (nine commands) and the way-mask   every MAINT record
                     walk, crossed with the line state (dirty, clean,
                     held by the host, fill in flight)
@@ -745,8 +759,8 @@ Covergroup          Bins                                                  Sample
                     with the request
 ``cg_dir_gpu``      the same directory states crossed with the scope      every client read, write
                     (gpu, sys) and the access (read, write or atomic)     and atomic record
-``cg_error_log``    log source (REQ, DATA, TAG, DIR, MEMRD, MEMWR)        APB reads of ``ERR_INFO``
-                    crossed with correctable and uncorrectable
+``cg_error_log``    the logged events: REQ, DATA and TAG correctable      APB reads of ``ERR_INFO``
+                    and uncorrectable, DIR, MEMRD and MEMWR
 ``cg_error_path``   a client read or atomic answered POISON or ERR, a     the ports
                     copy-engine or host I/O read answered SLVERR, a
                     poisoned word written back (WUSER) or filled from
@@ -756,6 +770,33 @@ Covergroup          Bins                                                  Sample
                     (ordering queue, MSHR, write-back) lowered or         writes while requests are
                     raised                                                outstanding
 ==================  ====================================================  ==============================
+
+The combinations left out, and the rule of the interface specification behind
+each:
+
+=====================================  =========================================================
+Left out                               Because
+=====================================  =========================================================
+a read, write, host request, write-    only an atomic that fetched its own half commits as
+back message or maintenance step       ERROR (Memory read errors); a failed read is answered
+with the result ``error``              ERR after its MISS record
+a write, atomic, host request, write-  only reads commit as MISS; the others fetch through a
+back message or maintenance step       send-back (Commit stream)
+with ``miss`` or ``merge``
+a write-back message or maintenance    they read no bytes, so they never meet a partial sector
+step with ``partial``                  as a reader
+a write-back control message with      it carries no data and waits for no fill (Host
+``fill_in_flight``                     ownership channels)
+HSEQ for any class but host I/O        only host I/O writes carry a sequence number
+writes
+RECALL, RCL_FULL, WB, MSHR_RES and     a data half waits only for a fill of its own cached half,
+WAY for write-back channel messages    a write-back entry and host slot, or an MSHR after a tag
+                                       parity error (Host ownership channels)
+RECALL, RCL_FULL, WB, MSHR_RES and     maintenance neither reads the directory nor fetches nor
+HSEQ for maintenance steps             takes an MSHR (Maintenance)
+the error log's REQ uncorrectable,     the register specification (Error log) gives each of
+and DIR, MEMRD and MEMWR correctable   these sources one kind
+=====================================  =========================================================
 
 The partition-count cross of ``cg_wait`` has one bin set per build (the small
 build has one partition, the default and mixed builds eight), and only the
@@ -807,4 +848,31 @@ top/fcov_dir_parity        ``cg_dir_gpu``: a gpu-scope read and a sys-scope writ
                            with the host holding it clean or dirty. Each must
                            recall the line to invalid once and log one
                            uncorrectable DIR event with the line's address.
+top/fcov_atomic_kinds      ``cg_atomic_int`` and ``cg_atomic_fp``: each of the 29
+                           operation and type pairs on a line that is not cached
+                           (it fetches the line itself) and on a line whose fetch
+                           for a read is already at the memory port. Integer
+                           results are checked by the reference model and the
+                           floating-point words are replayed against softfloatpy.
+top/fcov_wait_sweep        ``cg_sendback`` and ``cg_wait``: one operation of every
+                           class (both read sizes, full and partial writes, an
+                           atomic, copy-engine and host I/O reads and writes,
+                           ReadShared and ReadUnique) into each wait of partition
+                           0 in turn: a fill of its line in flight, its only way
+                           held by a miss, its only MSHR held, its only
+                           write-back entry held by an eviction that memory does
+                           not accept, the line's write-back waiting 1,500 cycles
+                           for its B, a recall of a line the host holds exclusive
+                           (or of a full directory set's victim) answered 1,500
+                           cycles late, and sixteen recalls outstanding. It runs
+                           on the default and the small build, so that every
+                           reason is reached with one and with eight partitions.
+top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading class
+                           over a partial sector, a DirtyEvict half behind a
+                           gpu-scope read's fill of that half, DirtyEvicts of
+                           absent lines while partition 0's only write-back entry
+                           is held, a ReadUnique sent while the GrantAck of its
+                           GrantShared is held back, and a ReadUnique and a
+                           ReadShared of a line whose RecallToInvalid is answered
+                           1,500 cycles late.
 =========================  ======================================================
