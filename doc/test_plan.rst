@@ -28,7 +28,8 @@ Build           Parameters                                          Tests
                                                                     axi_errors, malformed,
                                                                     mem_errors, part_locked_ways,
                                                                     mnt_clean_all, host_random,
-                                                                    host_maint_held
+                                                                    host_maint_held,
+                                                                    fcov_wait_sweep
 ``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
                                                                     axi_errors, fair_share,
                                                                     mnt_scopes, host_random,
