@@ -305,6 +305,10 @@ task automatic t_fcov_wait_sweep();
     longint since = cycle;
     cp_read((kind + 1) % NUM_PORTS, {l, 7'b0}, 1'b1, '1, 3'(0));
     fcov_wait_fetch(l, since);
+
+    // Reads merge into the miss until its list of waiting reads is full
+    if (kind <= 1 || kind == 5 || kind == 7)
+      for (int k = 0; k < 40; k++) cp_read(k % NUM_PORTS, {l, 7'b0}, 1'b1, '1, 3'(0));
     fcov_issue(kind, l, 1'b0);
   end
   wait_cycles(200);
@@ -378,12 +382,29 @@ task automatic t_fcov_wait_sweep();
   drain();
   mem_b_delay_min = 1500;
   mem_b_delay_max = 1500;
-  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++)
-    cp_write(kind % NUM_PORTS, {fcov_wait_line(4, kind, 1), 7'b0}, 1'b1, '1, 3'(0));
-  wait_cycles(300);
+  begin
+    longint since = cycle;
+    int written = 0;
+    for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++)
+      cp_write(kind % NUM_PORTS, {fcov_wait_line(4, kind, 1), 7'b0}, 1'b1, '1, 3'(0));
+
+    // Every evicted line on the memory port, its B still 1,500 cycles away
+    while (written < FCOV_WAIT_CLASSES) begin
+      if (cycle - since > 1200) sb_fail($sformatf("%0d of the evicted lines written", written));
+      @(posedge clk);
+      written = 0;
+      for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) begin
+        bit seen = 0;
+        foreach (mem_w_log[k])
+        if (mem_w_log[k].cyc >= since && mem_w_log[k].half[41:1] == fcov_wait_line(4, kind, 0)) seen = 1;
+        written += seen;
+      end
+    end
+  end
+  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) fcov_issue(kind, fcov_wait_line(4, kind, 0), 1'b0);
+  wait_cycles(100);
   mem_b_delay_min = 1;
   mem_b_delay_max = 8;
-  for (int kind = 0; kind < FCOV_WAIT_CLASSES; kind++) fcov_issue(kind, fcov_wait_line(4, kind, 0), 1'b0);
   drain();
   host_quiesce();
   restore_partitions();
