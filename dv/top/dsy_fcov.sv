@@ -193,6 +193,7 @@ module dsy_fcov (
   localparam bit [2:0] OutError = 3'd4;
   localparam bit [3:0] ReasonMshr = 4'd1;
   localparam bit [3:0] ReasonRecall = 4'd2;
+  localparam bit [3:0] ReasonWay = 4'd7;
 
   // Register offsets
   localparam bit [11:0] RegErrInfo = 12'h048;
@@ -877,7 +878,9 @@ module dsy_fcov (
     if (op == OpMaint && (rec.rid == 7'd1 || mnt_command >= 0)) begin
       int command = rec.rid == 7'd1 ? 16 : mnt_command;
       int state;
-      if (rec.sb_valid) state = (rec.reason == ReasonMshr || line_busy) ? LineInFlight : -1;
+      // A set step is sent back WAY when fills in flight hold every way left to visit
+      if (rec.sb_valid)
+        state = (rec.reason == ReasonMshr || rec.reason == ReasonWay || line_busy) ? LineInFlight : -1;
       else if (line_busy) state = LineInFlight;
       else if (dstate != DirInvalid) state = LineHeld;
       else if (rec.mask[3:0] != 0) state = LineDirty;

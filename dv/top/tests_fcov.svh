@@ -15,6 +15,10 @@ task automatic fcov_mnt_prepare(int round, int lines);
     cp_read((i + 1) % NUM_PORTS, fcov_mnt_line(round, i) + 48'h40, 1'b1, '1, 3'(0));
   end
   drain();
+
+  // Shared with the host while the slice holds them dirty
+  for (int i = 16; i < 20; i++) mnt_write_line(i % NUM_PORTS, fcov_mnt_line(round, i), 0);
+  drain();
   for (int i = 16; i < 20; i++) begin
     bit [47:0] a = fcov_mnt_line(round, i);
     host_cmd(HCMD_RS, a[47:7]);
@@ -44,9 +48,9 @@ task automatic t_fcov_maint_states();
     drain();
   end
 
-  // Partition 0 gives up half of its ways with the same mix of lines in them
+  // Partition 0 gives up every way but the top one, with the same mix of lines in them
   fcov_mnt_prepare(9, lines);
-  set_ways(0, 16'((32'h1 << (NUM_WAYS / 2)) - 1));
+  set_ways(0, 16'(32'h1 << (NUM_WAYS - 1)));
   mnt_wait_shrink();
   mem_latency = 200;
   drain();
