@@ -459,7 +459,7 @@ task automatic t_fcov_results();
   bit [40:0] w = fcov_wait_line(7, 11, 0);
   bit [40:0] v[2] = '{fcov_wait_line(7, 12, 0), fcov_wait_line(7, 13, 0)};
   bit [40:0] g = fcov_wait_line(7, 14, 0);
-  wait_ready();
+  mnt_setup(2);
 
   // Bytes 0 to 7 written, then every reading class over the rest of the half
   foreach (kinds[i]) cp_write(0, {fcov_wait_line(7, kinds[i], 0), 7'b0}, 1'b0, 64'hFF, 3'(0));
