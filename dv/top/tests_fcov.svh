@@ -138,7 +138,8 @@ task automatic t_fcov_dir_parity();
     int way;
     longint t0;
     dsy_req r;
-    string what = $sformatf("round %0d, %s-scope %s", round, write ? "sys" : "gpu", write ? "write" : "read");
+    string what = $sformatf("round %0d, %s-scope %s", round, write && round != 3 ? "sys" : "gpu",
+                            write ? "write" : "read");
 
     // Held exclusive, dirty in the last two rounds
     host_cmd(HCMD_RU, a);
@@ -152,7 +153,7 @@ task automatic t_fcov_dir_parity();
     t0 = cycle;
     if (write) begin
       r = gpu_write(round % NUM_PORTS, a, round[1], {rand_mask32(), rand_mask32()}, 3'(0));
-      r.scope = 1'b1;
+      r.scope = round != 3;
     end else begin
       r = gpu_read(round % NUM_PORTS, a, round[1], 1'b0, 3'(0));
     end
@@ -329,6 +330,11 @@ task automatic t_fcov_wait_sweep();
     cp_read((kind + 1) % NUM_PORTS, {l, 7'b0}, 1'b1, '1, 3'(0));
     fcov_wait_fetch(l, since);
     fcov_issue(kind, fcov_wait_line(1, kind, 1), 1'b0);
+
+    // Right behind a sent-back operation of its set, and a host I/O write out of sequence
+    fcov_issue(kind, fcov_wait_line(1, kind, 2), 1'b0);
+    if (kind == 8) fcov_issue(1, fcov_wait_line(1, kind, 3), 1'b0);
+    fcov_issue(kind, fcov_wait_line(1, kind, 4), 1'b0);
   end
   wait_cycles(200);
   mem_latency = 200;
@@ -422,6 +428,10 @@ task automatic t_fcov_wait_sweep();
   for (int kind = 0; kind < 9; kind++) fcov_issue(kind, fcov_wait_line(5, kind, 0), 1'b1);
   fcov_issue(9, hline(FCOV_WAIT_DSET, DIR_WAYS), 1'b0);
   fcov_issue(10, hline(FCOV_WAIT_DSET, DIR_WAYS + 1), 1'b0);
+
+  // gpu-scope reads of the set, so that the directory victims are read under their recall
+  wait_cycles(100);
+  for (int k = 0; k < DIR_WAYS; k++) void'(gpu_read(k % NUM_PORTS, hline(FCOV_WAIT_DSET, k), 1'b0, 1'b0, 3'(0)));
   wait_cycles(300);
   host_recall_delay = 0;
   drain();
