@@ -844,8 +844,9 @@ top/fcov_dir_access        ``cg_dir_gpu``: reads and writes at both scopes to li
                            the GrantAck held back, and under a recall answered
                            1,500 cycles late. ``cg_dir_host``: upgrades from
                            shared
-top/fcov_dir_parity        ``cg_dir_gpu``: a gpu-scope read and a sys-scope write
-                           to a line whose own directory entry has a flipped bit,
+top/fcov_dir_parity        ``cg_dir_gpu``: gpu-scope reads, a sys-scope write and a
+                           gpu-scope write to a line whose own directory entry has
+                           a flipped bit,
                            with the host holding it clean or dirty. Each must
                            recall the line to invalid once and log one
                            uncorrectable DIR event with the line's address.
@@ -868,6 +869,10 @@ top/fcov_wait_sweep        ``cg_sendback`` and ``cg_wait``: one operation of eve
                            cycles late, and sixteen recalls outstanding. It runs
                            on the default and the small build, so that every
                            reason is reached with one and with eight partitions.
+                           In the way wait each class is also sent right behind
+                           a sent-back operation of its set, and a host I/O write
+                           out of sequence, and gpu-scope reads meet the
+                           directory victims of the host requests under recall.
 top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading class
                            over a partial sector, a DirtyEvict half behind a
                            gpu-scope read's fill of that half, DirtyEvicts of
