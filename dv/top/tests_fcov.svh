@@ -478,6 +478,23 @@ task automatic t_fcov_results();
   drain();
   host_quiesce();
 
+  // Writes of every class behind the merge fill of a partial sector, while the memory
+  // port has not taken the fill's read yet
+  for (int kind = 2; kind <= 8; kind++)
+    if (kind != 4 && kind != 5 && kind != 7)
+      cp_write(0, {fcov_wait_line(7, kind, 1), 7'b0}, 1'b0, 64'hFF, 3'(0));
+  drain();
+  mem_ready_pct = 0;
+  for (int kind = 2; kind <= 8; kind++)
+    if (kind != 4 && kind != 5 && kind != 7) begin
+      cp_read(1 % NUM_PORTS, {fcov_wait_line(7, kind, 1), 7'b0}, 1'b0, 64'hFFFF_FFFF, 3'(0));
+      wait_cycles(30);
+      fcov_issue(kind, fcov_wait_line(7, kind, 1), 1'b0);
+    end
+  wait_cycles(100);
+  mem_ready_pct = 100;
+  drain();
+
   // A DirtyEvict whose first half waits for a gpu-scope read's fill of that half
   host_cmd(HCMD_RU, w);
   host_quiesce();
