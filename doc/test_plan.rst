@@ -874,7 +874,9 @@ top/fcov_wait_sweep        ``cg_sendback`` and ``cg_wait``: one operation of eve
                            out of sequence, and gpu-scope reads meet the
                            directory victims of the host requests under recall.
 top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading class
-                           over a partial sector, a DirtyEvict half behind a
+                           over a partial sector, writes of every class behind
+                           the merge fill of a partial sector while the memory
+                           port takes no read, a DirtyEvict half behind a
                            gpu-scope read's fill of that half, DirtyEvicts of
                            absent lines while partition 0's only write-back entry
                            is held, a ReadUnique sent while the GrantAck of its
