@@ -390,6 +390,9 @@ task automatic t_fcov_wait_sweep();
     cp_write(kind % NUM_PORTS, a + 48'h40, 1'b1, '1, 3'(0));
   end
   drain();
+
+  // Entries free only at the B, so partition 0 gets room for every eviction at once
+  reg_write(reg_part(0, 2), {8'b0, 8'd12, 8'(NUM_MSHRS / NUM_PARTS), 8'(128 / NUM_PARTS)});
   mem_b_delay_min = 1500;
   mem_b_delay_max = 1500;
   begin
