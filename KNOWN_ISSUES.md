@@ -11,22 +11,20 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
 ## Coverage
-- The functional coverage of the test plan (covergroups of operations by outcome and wait reason, wait reasons by build, maintenance kinds by scope and line state, directory states, error kinds by source, and configuration changes under traffic) is not in the suite. It is written (commit fe44d4d, taken back out by the commit after it), but its bins have been measured over 39 of the 116 default-build tests only, where 146 bins were missed and 100 of them had no listed reason, so `make coverage` would fail on it.
+- The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. Their bins were measured as `make coverage` measures them (scripts/coverage.sh merging the counters of every passing test with verilator_coverage) over 135 of the 145 top-level test lines, all passing: 119 of the 121 default-build lines and all 16 small-build lines. Not in the measurement: the 8 mixed-build lines (that build was not made), top/fair_idle_return@33 and top/r3_3_way_pass_mask@304 (not run). top/fair_share@31 is counted from the run that timed the covergroups. The changed coverage tests (fcov_maint_states, fcov_results, fcov_dir_parity, fcov_wait_sweep) ran on a second default build of the final testbench, and the other default lines on a first build whose covergroup module differed only in counting a maintenance set step sent back WAY as a step over a line in flight. top_small/fcov_wait_sweep@94 ran an earlier version of the test, without the operations sent right behind a sent-back one and with the write-back quota of the small build. Bins hit over all 135 (480 of 494): cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 15/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 83/85, cg_reconfig 8/9, cg_sendback 117/123, cg_wait 38/38. Default build alone (119 tests): cg_dir_host 15/20, cg_operation 83/85, cg_reconfig 8/9, cg_sendback 117/123, cg_wait 28/38, the others as above. Small build alone (16 tests): cg_atomic_fp 0/36, cg_atomic_int 8/75, cg_dir_gpu 28/34, cg_dir_host 11/20, cg_error_log 0/8, cg_error_path 6/12, cg_maint 39/54, cg_operation 73/85, cg_reconfig 0/9, cg_sendback 104/123, cg_wait 28/38. Every one of the 14 bins missed is listed below with its reason.
 - Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,802 blocks (commit 05496b2, 297 passing tests). Four of 1,292 branches are missed, and none has an exclusion.
 - `rtl/data/dsy_data_bank_scrub.v:105`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
 - `rtl/miss/dsy_wbb.v:448`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in the coverage run before this one (three branches missed then) and is not reached on commit 05496b2. No test aims at it, so it was reached by chance, and which change of this commit's stimulus or RTL took it away has not been found.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
-- The covergroups have been measured on the default build only, with the model compiled at -O1 and the testbench coroutine files at -O0, over 39 of its 116 test lines, run first in this order and all passing: the fcov, directory parity, host poison and host fetch-error tests, every `err_*` test but err_poison_flip and err_scrub_second_flip, cov_recall_backlog, atomic_directed, atomic_fp, config_under_traffic, part_quota_churn, hio_order, axi_errors, mem_errors, malformed, random_mix (21 and 22), host_random (62 and 63), mnt_range_misses, mnt_scopes, part_locked_ways and r2_5_recall_pool. The other 77 default lines and the small and mixed builds were not run, so the one-partition bins of cg_wait have no data and `make coverage` has not been run on the whole suite. Bins hit over those 39 tests: cg_atomic_fp 15/15, cg_atomic_int 25/32, cg_dir_gpu 33/34, cg_dir_host 14/20, cg_error_log 16/20, cg_error_path 11/12, cg_maint 43/54, cg_operation 74/119, cg_reconfig 8/9, cg_sendback 42/99, cg_wait 25/38. Of the 146 bins missed, 46 are listed below and 100 are not, so `make coverage` fails on those 100 until the whole suite has run and each is reached, shown impossible or given a test.
+- The covergroups cost about 5 to 8% of the CPU time of a long test: top/fair_share@31 took 223.3 and 211.6 CPU seconds with `+fcov_off` (sampling off) and 234.2 and 228.6 with the covergroups sampling, in two pairs of runs of one default build on a machine loaded well past its cores. On top/random_mix@21 the difference (18.7 and 19.0 s off, 18.1 and 18.5 s on) is within the spread of the runs. No build without the covergroup module was timed.
 - Functional coverage bins that no test can reach, each named in backquotes so that `make coverage` accepts them as missed:
-  - Only reads commit as MISS. An atomic or host request that fetches is recorded as a send-back, so `cg_operation.x_op_result.write_*_x_miss`, `cg_operation.x_op_result.write_*_x_merge`, `cg_operation.x_op_result.atomic_x_miss`, `cg_operation.x_op_result.atomic_x_merge`, `cg_operation.x_op_result.ce_write_x_miss`, `cg_operation.x_op_result.ce_write_x_merge`, `cg_operation.x_op_result.hio_write_x_miss`, `cg_operation.x_op_result.hio_write_x_merge`, `cg_operation.x_op_result.host_r?_x_miss`, `cg_operation.x_op_result.host_r?_x_merge`, `cg_operation.x_op_result.wb_*_x_miss`, `cg_operation.x_op_result.wb_*_x_merge`, `cg_operation.x_op_result.maint_x_miss` and `cg_operation.x_op_result.maint_x_merge` stay empty.
-  - The specification gives host requests, write-back channel messages and maintenance steps no ERROR outcome (`cg_operation.x_op_result.host_r?_x_error`, `cg_operation.x_op_result.wb_*_x_error`, `cg_operation.x_op_result.maint_x_error`).
-  - Only host I/O writes wait for their sequence number (`cg_sendback.x_op_reason.read_x_hseq`, `cg_sendback.x_op_reason.write_x_hseq`, `cg_sendback.x_op_reason.atomic_x_hseq`, `cg_sendback.x_op_reason.ce_x_hseq`, `cg_sendback.x_op_reason.hio_read_x_hseq`, `cg_sendback.x_op_reason.host_req_x_hseq`, `cg_sendback.x_op_reason.wb_msg_x_hseq`, `cg_sendback.x_op_reason.maint_x_hseq`).
-  - Maintenance never looks at the directory, and write-back channel messages never wait for the host, so neither waits for a recall (`cg_sendback.x_op_reason.maint_x_recall`, `cg_sendback.x_op_reason.maint_x_rcl_full`, `cg_sendback.x_op_reason.wb_msg_x_recall`, `cg_sendback.x_op_reason.wb_msg_x_rcl_full`). A maintenance step allocates no MSHR (`cg_sendback.x_op_reason.maint_x_mshr_res`). A set step does wait for WAY (interface specification, Held sets), and top/fcov_maint_states reaches it.
-  - The register specification (Error log) makes REQ events malformed requests and DIR, MEMRD and MEMWR events uncorrectable (`cg_error_log.x_source_kind.req_x_uncorrectable`, `cg_error_log.x_source_kind.dir_x_correctable`, `cg_error_log.x_source_kind.memrd_x_correctable`, `cg_error_log.x_source_kind.memwr_x_correctable`).
+  - A write never fetches (interface specification, Memory read errors), so it takes no MSHR and is never sent back MSHR_RES (`cg_sendback.x_chunk_reason.write_full_x_mshr_res`, `cg_sendback.x_chunk_reason.write_partial_x_mshr_res`, `cg_sendback.x_chunk_reason.ce_write_x_mshr_res`, `cg_sendback.cp_hio_write_reason.mshr_res`). These four bins can be taken out of the crosses.
+- The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets an exclusive entry or a ReadShared that meets a pending grant, which the host ownership protocol does not forbid (`cg_dir_host.cp_state.exclusive`, `cg_dir_host.x_state_request.exclusive_x_*`, `cg_dir_host.x_state_request.grant_pending_x_read_shared`).
 - The host agent requests ReadShared only for lines it does not hold, so a ReadShared meets a bad directory entry only when the entry is another line's, and that line is then forgotten with the host still holding it (interface specification, Directory and recalls). The host reference model does not follow a forgotten line, so no test drives it (`cg_dir_host.x_state_request.parity_x_read_shared`). ReadUnique meets its own line's bad entry in top/host_parity_sources.
-- WAIT_RCL_FULL was reached and woken with eight partitions (top/cov_recall_backlog and top/fcov_maint_states), in each case by a client write. Its bin with one partition has not been measured, and no read, atomic, copy-engine, host I/O or host request was seen to wait for recall room in the 39 tests run.
-- The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets its own shared or exclusive entry (`cg_dir_host.x_state_request.shared_x_read_shared`, `cg_dir_host.x_state_request.exclusive_x_*`).
+- No measured test has a write-back channel control message (CleanEvict, RecallAck or GrantAck) sent back, although a send-back NONE behind a sent-back operation of its set is allowed (`cg_operation.cp_wb_ctl_result.sent_back`, `cg_sendback.cp_wb_ctl_reason.none`).
+- No measured test grows a way mask without removing a way while requests are outstanding. The tests that give ways back do it after their traffic has drained (`cg_reconfig.cp_change.ways_grow`).
+- No measured test has a host I/O read sent back MSHR. Client and copy-engine reads are, and top/fcov_wait_sweep sends 40 client reads into the miss before its host I/O read (`cg_sendback.x_chunk_reason.hio_read_x_mshr`, `cg_operation.x_read_result.hio_read_x_fill_in_flight`).
 - The error log does not tell a client read from a fill merge, a write-back, an atomic or a scrub that found a DATA error (register specification, Error log), so a correctable DATA error is counted only as DATA in cg_error_log, and the requesters are counted by the poison or error they receive at their ports, in cg_error_path.
 
 ## Error paths
