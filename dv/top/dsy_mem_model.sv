@@ -285,6 +285,7 @@ module dsy_mem_model (
         log.data = wd;
         log.strb = ws;
         log.user = wu;
+        log.last = wl;
         mem_w_log.push_back(log);
         aw_q[0].got++;
         if (wl != (aw_q[0].got == aw_q[0].beats))

@@ -160,6 +160,10 @@ package dsy_tb_pkg;
   // Event queues, filled at the clock edge and drained by sb_process
   cs_rec_t cs_q[$];
   cp_rsp_t cp_rsp_q[$];
+
+  // Commit records kept for the forward-progress tests while cs_log_on is set, data dropped
+  bit cs_log_on;
+  cs_rec_t cs_log[$];
   axi_rsp_t axi_rsp_q[$];
 
   // Stimulus queues read by the bus-functional models
@@ -190,6 +194,7 @@ package dsy_tb_pkg;
     bit [511:0] data;
     bit [63:0] strb;
     bit [7:0] user;
+    bit last;
   } mem_w_t;
   mem_w_t mem_w_log[$];
 
@@ -889,7 +894,15 @@ package dsy_tb_pkg;
 
   // Drain the event queues in a fixed order: commits first, then responses
   function automatic void sb_process();
-    while (cs_q.size() > 0) sb_commit(cs_q.pop_front());
+    while (cs_q.size() > 0) begin
+      cs_rec_t rec = cs_q.pop_front();
+      if (cs_log_on) begin
+        cs_rec_t kept = rec;
+        kept.data = '0;
+        cs_log.push_back(kept);
+      end
+      sb_commit(rec);
+    end
     host_recall_audit();
     while (cp_rsp_q.size() > 0) begin
       cp_rsp_t b = cp_rsp_q.pop_front();
@@ -908,6 +921,7 @@ package dsy_tb_pkg;
   // Everything in flight is lost at reset
   function automatic void sb_reset();
     cs_q.delete();
+    cs_log.delete();
     cp_rsp_q.delete();
     axi_rsp_q.delete();
     pend.delete();

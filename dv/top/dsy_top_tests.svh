@@ -1139,6 +1139,7 @@ endtask
 `include "tests_progress.svh"
 `include "tests_review.svh"
 `include "tests_hang.svh"
+`include "tests_fprog.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
