@@ -508,54 +508,60 @@ its bound.
        After port 7 drains, the line reads back with its poison, no fetch of
        it goes ahead of the first B of the host's data, and memory holds it.
    * - top/fprog_host_wb_quota
-     - Partition 0 keeps one way and one write-back entry, and four ports
+     - Partition 0 keeps one way and one write-back entry, and six ports
        write full halves of random lines of eight sets in partition 0, so
-       nearly every write evicts a dirty line. The host then writes back four
+       nearly every write evicts a dirty line. The host then writes back 12
        lines that are absent from the slice (DirtyEvict), and partition 1
-       reads, at sys scope, a fifth absent line that the host holds dirty, so
-       its RecallAckData follows the four evicts on the write-back channel.
-     - Partition 0's writes are sent back WBB_RES at least 100 times and at
-       least five of the ten host halves wait for partition 0's entry. Every
-       host half that waited commits within 32 cycles of the first write on
-       the memory port after its first WBB_RES send-back (every write of the
-       window is charged to partition 0). Partition 1's read is answered
-       within the sum of those waits, taken at the longest time between two
-       writes of the window, plus the recall, the host's messages and the
-       fetch behind the B. The host's halves reach memory and read back as
-       the reference model has them.
+       reads, at sys scope, another absent line that the host holds dirty, so
+       its RecallAckData follows the 12 evicts on the write-back channel.
+     - At least six reservations of host halves start while a partition 0
+       write waits WBB_RES. After each WBB_RES record of a host half, its
+       first record after the next entry free comes within 12 cycles of that
+       free and is not WBB_RES. Every write of the window is charged to
+       partition 0, so the test reads the frees off the memory port: the last
+       W beat of a write, or the next B while two writes await B. Partition
+       1's read is answered within the sum of the halves' waits, each taken
+       at the longest time to a free in the window plus 32 cycles, plus the
+       recall, the host's messages and the fetch behind the B. The host's
+       halves reach memory and read back as the reference model has them.
    * - top/fprog_maint_wb_quota
      - Partition 1 keeps two ways and one write-back entry, and has 24 dirty
        lines in consecutive sets. Four ports write full halves of random lines
        of eight other sets in partition 1, and a range clean of the 24 lines
        runs at MNT_INTERVAL 2.
-     - Partition 1's writes are sent back WBB_RES at least 100 times, at
-       least 12 steps wait for its entry, and all 24 lines are written back.
-       Every step that waited commits within 32 cycles plus one maintenance
-       slot (four cycles) of the first write on the memory port after its
-       first WBB_RES send-back. The clean is done within the walk with
-       nothing to do plus, for each line, the longest time between two writes
-       of the window, a wake-up and a slot. Memory holds every byte in scope
-       at DONE.
+     - At least 12 step reservations start while a partition 1 write waits
+       WBB_RES, and all 24 lines are written back. The step that holds the
+       reservation is not sent back WBB_RES again at an issue after the next
+       entry free (taken as in top/fprog_host_wb_quota, and the issue four
+       cycles before the record). The clean is done within the
+       walk with nothing to do plus, for each line, the longest time to a
+       free in the window, 32 cycles and two maintenance slots. Memory holds
+       every byte in scope at DONE.
    * - top/fprog_recall_room
-     - The host holds 129 lines exclusive and answers every recall 1,000
+     - The host holds 177 lines exclusive and answers every recall 1,000
        cycles late. Port 2 writes 16 of them at sys scope, which fills the
-       recall record, and port 1 then writes the 17th. Ports 3 to 7, in
-       partitions 3 to 7, then keep writing the others until port 1's write
-       is answered or 6,000 cycles have passed.
+       recall record, and port 1 then writes the 17th. From 40 cycles before
+       the first answer is due, ports 3 to 7, in partitions 3 to 7, keep
+       writing the others, one request at a time on each port, until port 1's
+       write is answered or 6,000 cycles have passed.
      - Port 1's write is sent back WAIT_RCL_FULL, and the stream's writes at
-       least eight times. Port 1's write is sent back WAIT_RECALL (its recall
-       is decided) within 32 cycles of the first commit of a recall answer
-       after its park, and is answered within 2 x (1,000 + 200) + 232 cycles.
+       least eight times. The first recall the host takes after the park is
+       that of port 1's write, which is not sent back WAIT_RCL_FULL again, and
+       whose WAIT_RECALL record comes within 32 cycles of the first commit of
+       a recall answer after its park. It is answered within 2 x (1,000 + 200)
+       + 232 cycles.
    * - top/fprog_way_hits
      - Way 4 is partition 3's only way and no other partition's. A line of
        partition 3 in way 4 of a set is read by six ports of partitions 0 to
-       2 in nearly every cycle, and partition 3 then allocates another line
-       of the set, with a read miss and, in a second round with the first
-       line as the hot one, with a full-half write.
-     - The hot line is hit at least 150 times in the 200 cycles before the
-       allocation, and the allocation is sent back NONE at least once. It is
-       sent back NONE at most twice, and answered within its unloaded
-       latency plus 64 cycles for each allowed send-back and one more.
+       2, four reads queued on each, and partition 3 then allocates another
+       line of the set, with a read miss and, in a second round with the
+       first line as the hot one, with a full-half write.
+     - The hot line is hit at least 16 times in the 200 cycles before the
+       allocation (same-line reads leave the ordering queue in order, so this
+       keeps one in flight nearly all the time), and the allocation is sent
+       back NONE at least once. It is sent back NONE at most twice, and
+       answered within its unloaded latency plus 64 cycles for each allowed
+       send-back and one more.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

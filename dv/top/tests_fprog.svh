@@ -11,6 +11,10 @@ localparam longint FP_WAKE = 2 * 14 + 4;
 // reservations)
 localparam longint FP_RECORD = 12;
 
+// Cycles from an operation's issue into the tag pipeline to its record in the
+// commit stream (microarchitecture, Hit latency budget)
+localparam longint FP_ISSUE_TO_RECORD = 4;
+
 // NONE send-backs of an allocation whose own ways are held by operations in flight
 localparam int FP_NONE_MAX = 2;
 
@@ -68,10 +72,11 @@ endfunction
 // Reservations of one source's WBB_RES waiters (interface specification, Write-back
 // entry reservations). A reservation starts at a WBB_RES record when the source
 // holds none and ends at the holder's next record of another kind. Let f be the
-// first entry free after its start. The holder's first record after f must not be
-// WBB_RES, and with a limit it must come within limit cycles of f. A maintenance
-// step may be sent back WBB_RES again before f and keep the reservation, and so
-// may a half here, because our f can be later than the specification's.
+// first entry free after its start. The holder's first record from f + offset on
+// must not be WBB_RES, and with a limit it must come within limit cycles of f. For
+// a step the offset leaves out records of issues up to f. A step may be sent back
+// WBB_RES again before that and keep the reservation, and so may a half here,
+// because our f can be later than the specification's.
 int fp_waited;
 int fp_contested;
 int fp_late;
@@ -79,8 +84,8 @@ int fp_sb_total;
 longint fp_worst;
 longint fp_worst_after_free;
 
-function automatic void fp_reservations(bit [3:0] src, longint since, int quota, longint limit, string what,
-                                      int part);
+function automatic void fp_reservations(bit [3:0] src, longint since, int quota, longint offset, longint limit,
+                                      string what, int part);
   bit holding = 1'b0;
   bit [40:0] holder;
   longint t_start, f;
@@ -116,7 +121,7 @@ function automatic void fp_reservations(bit [3:0] src, longint since, int quota,
       continue;
     end
     if (r.line != holder) continue;
-    if (f >= 0 && r.cyc >= f) begin
+    if (f >= 0 && r.cyc >= f + offset) begin
       bit bad = wbb || (limit >= 0 && r.cyc > f + limit);
       if (r.cyc - f > fp_worst_after_free) fp_worst_after_free = r.cyc - f;
       if (bad) begin
@@ -126,7 +131,7 @@ function automatic void fp_reservations(bit [3:0] src, longint since, int quota,
                    what, holder, t_start, f, r.cyc, wbb ? "WBB_RES again" : "late");
       end
     end
-    if (!wbb || (f >= 0 && r.cyc >= f)) begin
+    if (!wbb || (f >= 0 && r.cyc >= f + offset)) begin
       if (r.cyc - t_start > fp_worst) fp_worst = r.cyc - t_start;
       holding = 1'b0;
       if (wbb) begin
@@ -177,11 +182,11 @@ endtask
 
 // A write-back channel half of an absent line that waits for partition 0's
 // write-back entry takes the next one freed, ahead of partition 0's dirty
-// evictions. The host writes back four absent lines while a partition 0
+// evictions. The host writes back twelve absent lines while a partition 0
 // client evicts dirty lines through one write-back entry, and a partition 1
 // sys-scope read waits for the recall answer behind them.
 task automatic t_fprog_host_wb_quota();
-  localparam int NX = 4;
+  localparam int NX = 12;
   localparam longint STREAM_MAX = 20000;
   localparam int STREAM_PORTS = 6;
   bit [40:0] xs[$];
@@ -198,9 +203,9 @@ task automatic t_fprog_host_wb_quota();
   mnt_wait_shrink();
   reg_write(reg_part(0, 2), {8'b0, 8'd1, 8'(NUM_MSHRS / NUM_PARTS), 8'd32});
 
-  // The host holds X0 to X3 and Y exclusive and dirty, and the slice drops them
+  // The host holds X0 to X11 and Y exclusive and dirty, and the slice drops them
   for (int i = 0; i < NX; i++) xs.push_back(hline(1100 + 3 * i, 0));
-  y = hline(1130, 0);
+  y = hline(1140, 0);
   lines = xs;
   lines.push_back(y);
   foreach (lines[i]) begin
@@ -226,7 +231,7 @@ task automatic t_fprog_host_wb_quota();
   wait_cycles(500);
   t_stream = cycle;
 
-  // Four DirtyEvicts of absent lines, then the read whose recall answer follows them
+  // DirtyEvicts of absent lines, then the read whose recall answer follows them
   foreach (xs[i]) host_cmd(HCMD_EVICT, xs[i]);
   wait_cycles(10);
   access = gpu_read(STREAM_PORTS + 1, y, 1'b0, 1'b1, 3'(1));
@@ -243,7 +248,7 @@ task automatic t_fprog_host_wb_quota();
   foreach (cs_log[i])
     if (cs_log[i].valid && cs_log[i].src == SRC_HCPL && cs_log[i].outcome == CS_WRITE && cs_log[i].cyc >= t_stream)
       halves++;
-  fp_reservations(SRC_HCPL, t_stream, 1, FP_RECORD, "host half", 0);
+  fp_reservations(SRC_HCPL, t_stream, 1, 0, FP_RECORD, "host half", 0);
   client_wbb = fp_client_sb(0, WAIT_WBB_RES, t_stream, t_end);
   gap = fp_max_free_gap(t_stream, t_end, 1);
   $display("host halves: %0d partition 0 writes, %0d of their WBB_RES send-backs, %0d host halves committed, %0d reservations (%0d with a partition 0 write waiting WBB_RES at the start, %0d WBB_RES send-backs), longest reservation %0d cycles, longest from a free to the next record %0d, longest time to a free %0d",
@@ -268,7 +273,7 @@ task automatic t_fprog_host_wb_quota();
 
   // The stress was reached
   if (halves != 2 * (NX + 1)) sb_fail($sformatf("%0d host halves committed, expected %0d", halves, 2 * (NX + 1)));
-  if (fp_contested < NX + 1)
+  if (fp_contested < NX / 2)
     sb_fail($sformatf("only %0d host half reservations started while a partition 0 write waited WBB_RES",
                       fp_contested));
   if (missing != 0) sb_fail($sformatf("%0d halves of absent lines did not reach memory", missing));
@@ -342,7 +347,7 @@ task automatic t_fprog_maint_wb_quota();
 
   // Steps against the frees of partition 1's entries. Every write of the window is
   // partition 1's, so its frees can be read off the memory port.
-  fp_reservations(4'(SRC_MAINT_TB), mnt_accept, 1, -1, "maintenance step", part);
+  fp_reservations(4'(SRC_MAINT_TB), mnt_accept, 1, FP_ISSUE_TO_RECORD + 1, -1, "maintenance step", part);
   client_wbb = fp_client_sb(part, WAIT_WBB_RES, t_stream, t_end);
   gap = fp_max_free_gap(mnt_accept, t_end, 1);
   steps_written = 0;
