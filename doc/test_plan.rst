@@ -559,9 +559,10 @@ its bound.
      - The hot line is hit at least 16 times in the 200 cycles before the
        allocation (same-line reads leave the ordering queue in order, so this
        keeps one in flight nearly all the time), and the allocation is sent
-       back NONE at least once. It is sent back NONE at most twice, and
-       answered within its unloaded latency plus 64 cycles for each allowed
-       send-back and one more.
+       back NONE at least once. It is sent back NONE at most twice plus once
+       for each of its send-backs with another reason, and answered within
+       its unloaded latency plus 64 cycles for each of its send-backs and one
+       more.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

@@ -15,7 +15,9 @@ localparam longint FP_RECORD = 12;
 // commit stream (microarchitecture, Hit latency budget)
 localparam longint FP_ISSUE_TO_RECORD = 4;
 
-// NONE send-backs of an allocation whose own ways are held by operations in flight
+// NONE send-backs of an allocation whose own ways are held by operations in
+// flight, plus one for each of its records with another reason (interface
+// specification, Send-back reasons)
 localparam int FP_NONE_MAX = 2;
 
 task automatic fp_log_start();
@@ -625,10 +627,11 @@ task automatic t_fprog_way_hits();
       end
     end
 
-    // Bound. Each NONE send-back costs a pass through the pipeline and a new
-    // issue among the six hit ports, allowed 64 cycles, on top of the same
+    // Bound. Each send-back costs a pass through the pipeline and a new issue
+    // among the six hit ports, and the retry under the set's hold waits for the
+    // hits already issued. We allow 64 cycles for each, on top of the same
     // allocation unloaded.
-    bound = base[round] + (FP_NONE_MAX + 1) * 64;
+    bound = base[round] + (FP_NONE_MAX + others + 1) * 64;
     $display("way hits, %s: %0.2f hits of the line per cycle before the allocation, %0d NONE and %0d other send-backs of it, %0s after %0d cycles (bound %0d, %0d unloaded)",
              what, real'(hits) / 200.0, nones, others, z.closed ? "answered" : "not answered", latency, bound,
              base[round]);
@@ -639,9 +642,9 @@ task automatic t_fprog_way_hits();
     if (nones == 0) sb_fail($sformatf("%s: the allocation was never sent back NONE, so it never found its way in flight", what));
 
     // The bounds
-    if (nones > FP_NONE_MAX)
+    if (nones > FP_NONE_MAX + others)
       sb_fail($sformatf("%s: the allocation was sent back NONE %0d times, at most %0d allowed", what, nones,
-                        FP_NONE_MAX));
+                        FP_NONE_MAX + others));
     if (latency > bound)
       sb_fail($sformatf("%s: the allocation was answered after %0d cycles under the hits, bound %0d", what, latency, bound));
 
