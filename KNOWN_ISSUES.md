@@ -72,7 +72,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Design weaknesses found and not yet fixed
 - An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
-- Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
+- Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own. top/fprog_recall_room measures it (Forward-progress bounds, below).
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
 - The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. Of the three lesser points of that review, the two on bad directory entries are decided in the specification as the RTL already behaved (an entry met under WAIT_RCL_FULL is logged once, when it is dropped, and write-back channel messages neither drop nor log a bad entry), and no test checks either at the top level. The third, the scrub's logged line, is the scrub item below.
@@ -88,10 +88,18 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/prog_maint_hot_set@202 reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check. On the RTL from before the hold (commit 565fbee, built with this testbench less the tests and checkers of later RTL and with the two poison ports of the host channels left unconnected) the same seed fails the bound: the first clean-invalidate under the hot sets was still running 40,967 cycles after acceptance against a bound of 10,240, and it finished only at 42,120, once the hot writes had stopped.
 - A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
-- A write-back channel half of an absent line that waits for partition 0's write-back entry has no priority over partition 0's own dirty evictions or over maintenance write-backs charged to partition 0, which commit ahead of it after every free, so a partition 0 client that keeps evicting dirty lines can stop the write-back channel and every recall answer behind it for as long as it streams (design review record, row R4-1). Not fixed, and no test drives it.
+- A write-back channel half of an absent line that waits for partition 0's write-back entry has no priority over partition 0's own dirty evictions or over maintenance write-backs charged to partition 0, which commit ahead of it after every free, so a partition 0 client that keeps evicting dirty lines can stop the write-back channel and every recall answer behind it for as long as it streams (design review record, row R4-1). Not fixed. top/fprog_host_wb_quota drives it and does not reach the loss (Forward-progress bounds, below).
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. It has been timed only in the tag pipeline alone at 1 MiB with its ports at 30% of the period (+412.0 ps, `make time_unit UNIT=tag_pipe`, commit e7a8fca), not in the slice. If it misses 333 MHz there, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
 - The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
 - top/hang_wbb_quota_zero fails on the RTL before maintenance write-backs of a partition with a write-back quota of zero were charged to partition 0 (commit 1f821a2): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). With the rule it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started and wrote back all 24 lines each.
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
+
+## Forward-progress bounds
+- `top/fprog_maint_wb_quota@402` fails on this RTL: a step of the range clean that was sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only write-back entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2). The clean itself was done within its bound (409 cycles against 1,656). It passes with the write-back entry reservations of the interface specification (Write-back entry reservations) merged in, at seeds 402, 1 and 2.
+- `top/fprog_recall_room@403` fails on this RTL: after the write of port 1 was sent back WAIT_RCL_FULL, one recall of a new write of the stream was taken by the host ahead of the parked write's recall, at the first freed room. The parked write was still answered within the latency bound (1,993 cycles against 2,632), because the answers of the full record come in one burst. It passes with the rule that freed recall room goes to the RCL_FULL waiters first (interface specification, Send-back reasons) merged in, at seeds 403, 1 and 2.
+- `top/fprog_way_hits@404` fails on this RTL: partition 3's read miss in a set whose one own way holds a line that six ports keep hitting was sent back NONE 802 times and was not answered while the hits went on (6,000 cycles, bound 416). This is the design weakness above of an allocation whose last own way is held by hits. The specification's allocation hold (interface specification, Send-back reasons) bounds it at two such send-backs.
+- top/fprog_host_wb_quota@401 passes on this RTL (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record here. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. It also passes with the write-back entry reservations merged in.
+- The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
+- The fprog tests run on the default build only, each on its listed seed, and the extra seeds named above were run outside the test list.
