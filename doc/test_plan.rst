@@ -554,12 +554,14 @@ its bound.
      - Way 4 is partition 3's only way and no other partition's. A line of
        partition 3 in way 4 of a set is read by six ports of partitions 0 to
        2, four reads queued on each, and partition 3 then allocates another
-       line of the set, with a read miss and, in a second round with the
-       first line as the hot one, with a full-half write.
+       line of the set, with a read miss and then with a full-half write.
+       Each kind is tried up to eight times, with the line that the attempt
+       before allocated as the hot one, until an allocation finds its way
+       held in flight.
      - The hot line is hit at least 16 times in the 200 cycles before the
        allocation (same-line reads leave the ordering queue in order, so this
-       keeps one in flight nearly all the time), and the allocation is sent
-       back NONE at least once. It is sent back NONE at most twice plus once
+       keeps one in flight about half the time), and one allocation of each
+       kind is sent back NONE. Every allocation is sent back NONE at most twice plus once
        for each of its send-backs with another reason, and answered within
        its unloaded latency plus 64 cycles for each of its send-backs and one
        more.

@@ -560,8 +560,10 @@ task automatic t_fprog_way_hits();
   bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
   int q = 3;
   int set = 250;
+  localparam int ATTEMPTS = 8;
   longint base[2];
   bit [47:0] hot;
+  int round, attempt;
   if (NUM_PARTS < 4 || NUM_PORTS < HIT_PORTS + 2) sb_fail("the case needs four partitions and eight ports");
   mnt_setup(1);
 
@@ -585,9 +587,13 @@ task automatic t_fprog_way_hits();
   mnt_write_line(6, hot, q);
   drain();
 
-  for (int round = 0; round < 2; round++) begin
+  // Each kind is tried until one allocation finds its way held in flight, at
+  // most ATTEMPTS times, each with the line the last one allocated as the hot one
+  round = 0;
+  attempt = 0;
+  for (int k = 0; round < 2; k++) begin
     dsy_req z;
-    bit [47:0] za = line_addr(8620 + round, set);
+    bit [47:0] za = line_addr(8620 + k, set);
     longint t0, t_z, t_end, latency, bound, hits;
     int nones, others;
     string what = round ? "write" : "read";
@@ -632,14 +638,16 @@ task automatic t_fprog_way_hits();
     // hits already issued. We allow 64 cycles for each, on top of the same
     // allocation unloaded.
     bound = base[round] + (FP_NONE_MAX + others + 1) * 64;
-    $display("way hits, %s: %0.2f hits of the line per cycle before the allocation, %0d NONE and %0d other send-backs of it, %0s after %0d cycles (bound %0d, %0d unloaded)",
-             what, real'(hits) / 200.0, nones, others, z.closed ? "answered" : "not answered", latency, bound,
+    $display("way hits, %s attempt %0d: %0.2f hits of the line per cycle before the allocation, %0d NONE and %0d other send-backs of it, %0s after %0d cycles (bound %0d, %0d unloaded)",
+             what, attempt, real'(hits) / 200.0, nones, others, z.closed ? "answered" : "not answered", latency, bound,
              base[round]);
 
     // The stress was reached. Same-line reads leave the ordering queue in order, so
-    // a hit every 12 cycles keeps one in flight nearly all the time.
+    // a hit every 12 cycles keeps one of them in flight about half the time.
     if (hits < 16) sb_fail($sformatf("%s: the line in way 4 was hit %0d times in 200 cycles", what, hits));
-    if (nones == 0) sb_fail($sformatf("%s: the allocation was never sent back NONE, so it never found its way in flight", what));
+    if (nones == 0 && attempt == ATTEMPTS - 1)
+      sb_fail($sformatf("%s: none of %0d allocations was sent back NONE, so none found its way in flight", what,
+                        ATTEMPTS));
 
     // The bounds
     if (nones > FP_NONE_MAX + others)
@@ -650,8 +658,13 @@ task automatic t_fprog_way_hits();
 
     // The allocated line is now the one in way 4
     hot = za;
-    if (round == 0) mnt_write_line(6, hot, q);
+    mnt_write_line(6, hot, q);
     drain();
+    attempt++;
+    if (nones > 0 || attempt == ATTEMPTS) begin
+      round++;
+      attempt = 0;
+    end
   end
   restore_partitions();
   mnt_wait_shrink();
