@@ -533,10 +533,10 @@ its bound.
        WBB_RES, and all 24 lines are written back. The step that holds the
        reservation is not sent back WBB_RES again at an issue after the next
        entry free (taken as in top/fprog_host_wb_quota, and the issue four
-       cycles before the record). The clean is done within the
-       walk with nothing to do plus, for each line, the longest time to a
-       free in the window, 32 cycles and two maintenance slots. Memory holds
-       every byte in scope at DONE.
+       cycles before the record). The clean is done within the walk with
+       nothing to do plus, for each line, the longest time to a free in the
+       window, 32 cycles and two maintenance slots. Memory holds every byte
+       in scope at DONE.
    * - top/fprog_recall_room
      - The host holds 177 lines exclusive and answers every recall 1,000
        cycles late. Port 2 writes 16 of them at sys scope, which fills the
@@ -561,10 +561,10 @@ its bound.
      - The hot line is hit at least 16 times in the 200 cycles before the
        allocation (same-line reads leave the ordering queue in order, so this
        keeps one in flight about half the time), and one allocation of each
-       kind is sent back NONE. Every allocation is sent back NONE at most twice plus once
-       for each of its send-backs with another reason, and answered within
-       its unloaded latency plus 64 cycles for each of its send-backs and one
-       more.
+       kind is sent back NONE. Every allocation is sent back NONE at most
+       twice plus once for each of its send-backs with another reason, and
+       is answered within its unloaded latency plus 64 cycles for each of its
+       send-backs and one more.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,
