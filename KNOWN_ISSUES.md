@@ -98,8 +98,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Forward-progress bounds
 - `top/fprog_maint_wb_quota@402` fails on this RTL: a step of the range clean that was sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only write-back entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2). The clean itself was done within its bound (409 cycles against 1,656). It passes with the write-back entry reservations of the interface specification (Write-back entry reservations) merged in, at seeds 402, 1 and 2.
-- `top/fprog_recall_room@403` fails on this RTL: after the write of port 1 was sent back WAIT_RCL_FULL, one recall of a new write of the stream was taken by the host ahead of the parked write's recall, at the first freed room. The parked write was still answered within the latency bound (1,993 cycles against 2,632), because the answers of the full record come in one burst. It passes with the rule that freed recall room goes to the RCL_FULL waiters first (interface specification, Send-back reasons) merged in, at seeds 403, 1 and 2.
-- `top/fprog_way_hits@404` fails on this RTL: partition 3's read miss in a set whose one own way holds a line that six ports keep hitting was sent back NONE 802 times and was not answered while the hits went on (6,000 cycles, bound 416). This is the design weakness above of an allocation whose last own way is held by hits. The specification's allocation hold (interface specification, Send-back reasons) bounds it at two such send-backs.
+- `top/fprog_recall_room@403` fails on this RTL: after the write of port 1 was sent back WAIT_RCL_FULL, one recall of a new write of the stream was taken by the host ahead of the parked write's recall, at the first freed room (also at seeds 1 and 2). The parked write was still answered within the latency bound (1,993 cycles against 2,632), because the answers of the full record come in one burst. It passes with the rule that freed recall room goes to the RCL_FULL waiters first (interface specification, Send-back reasons) merged in, at seeds 403, 1 and 2.
+- `top/fprog_way_hits@404` fails on this RTL: partition 3's read miss in a set whose one own way holds a line that six ports keep hitting was sent back NONE 802 times and was not answered while the hits went on (6,000 cycles, bound 416). This is the design weakness above of an allocation whose last own way is held by hits. The specification's allocation hold (interface specification, Send-back reasons) bounds it at two such send-backs. With that hold merged in, the read is sent back NONE twice and answered after 244 cycles at seeds 404, 1 and 2, but the test still fails, on its write round: none of eight full-half write allocations at each seed was sent back NONE. Each committed on its first pass, as fast as with no hits (9 cycles), and the hot line's write-back followed, so the write took the way while hits of that line came every 8 cycles. Whether a write allocation ever meets a hit in flight, and so whether the hold is reached for writes, is not shown, and the test's reach check fails on it.
 - top/fprog_host_wb_quota@401 passes on this RTL (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record here. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. It also passes with the write-back entry reservations merged in.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
 - The fprog tests run on the default build only, each on its listed seed, and the extra seeds named above were run outside the test list.
