@@ -102,4 +102,4 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/fprog_way_hits@404` fails on this RTL: partition 3's read miss in a set whose one own way holds a line that six ports keep hitting was sent back NONE 802 times and was not answered while the hits went on (6,000 cycles, bound 416). This is the design weakness above of an allocation whose last own way is held by hits. The specification's allocation hold (interface specification, Send-back reasons) bounds it at two such send-backs. With that hold merged in, the read is sent back NONE twice and answered after 244 cycles at seeds 404, 1 and 2, but the test still fails, on its write round: none of eight full-half write allocations at each seed was sent back NONE. Each committed on its first pass, as fast as with no hits (9 cycles), and the hot line's write-back followed, so the write took the way while hits of that line came every 8 cycles. Whether a write allocation ever meets a hit in flight, and so whether the hold is reached for writes, is not shown, and the test's reach check fails on it.
 - top/fprog_host_wb_quota@401 passes on this RTL (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record here. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. It also passes with the write-back entry reservations merged in.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
-- The fprog tests run on the default build only, each on its listed seed, and the extra seeds named above were run outside the test list.
+- The fprog tests run on the default build only, each on its listed seed, and the extra seeds named above were run outside the test list. With both designers' changes merged together (fp_wb at commit 11a2d39 and fp_rcl at commit ca5a61a), top/fprog_host_wb_quota@401, top/fprog_maint_wb_quota@402 and top/fprog_recall_room@403 pass and top/fprog_way_hits@404 fails on its write round as above.
