@@ -1140,6 +1140,7 @@ endtask
 `include "tests_fcov.svh"
 `include "tests_review.svh"
 `include "tests_hang.svh"
+`include "tests_fprog.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())

@@ -128,3 +128,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - hnq/alloc_hold_mix first ran with every line in four sets and maintenance holds in 3% of cycles, and both seeds failed the bench's check that other sources finish at least 500 operations while source 0 stalls (364 and 308 done), because one held set stops a quarter of all traffic and allocation holds of the four sets queue behind each other. With the lines spread over 16 sets and holds in 2% of cycles, both seeds pass (767 and 582). The cost of queued allocation holds under such crowding has not been measured beyond this.
 - top/hang_wbb_quota_zero fails on the RTL before maintenance write-backs of a partition with a write-back quota of zero were charged to partition 0 (commit 1f821a2): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). With the rule it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started and wrote back all 24 lines each.
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
+
+## Forward-progress bounds
+- `top/fprog_way_hits@404` fails: partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles, as the allocation hold of the interface specification (Send-back reasons) bounds it, but none of eight write allocations at each seed was sent back NONE. Each committed on its first pass, as fast as with no hits (9 cycles), so the write took the way while hits of that line came every 8 cycles, and the test's reach check for writes fails. Whether a write allocation ever meets a hit in flight, and so whether the hold is reached for writes, is not shown. On the RTL before the hold the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), and seeds 1 and 2 behave as 404 on both.
+- top/fprog_maint_wb_quota@402 fails on the RTL before the write-back entry reservations (commit ee57218): a step sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2), though the clean finished within its bound (409 cycles against 1,656). It passes with the reservations, at seeds 402, 1 and 2.
+- top/fprog_recall_room@403 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218): one recall of a new write was taken ahead of the parked write's at the first freed room (also at seeds 1 and 2), though the parked write was answered within the latency bound (1,993 cycles against 2,632), because the answers come in one burst. It passes with the rule, at seeds 403, 1 and 2.
+- top/fprog_host_wb_quota@401 passes with and without the reservations (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. top/hang_host_wb_reserve@209 is the test that fails without the reservations.
+- The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
+- The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters.
