@@ -1164,7 +1164,7 @@ MSHR_RES (5)   its partition has no MSHR under its quota        once the partiti
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
                its quota, or a write-back channel half of an    among those that can issue (a write-back
                absent line finds no host slot free. An entry    channel half once both are free, a
-               reserved for another waiter does not count      maintenance step at its next maintenance
+               reserved for another waiter does not count       maintenance step at its next maintenance
                (see Write-back entry reservations)              slot)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask changes
