@@ -97,7 +97,9 @@ Host I/O reads, and reads against writes on    Order free across lines (AXI does
 an AXI port                                    them); same-line chunks in arrival order.
 A read behind a pending fill of its sectors    The read joins the miss and returns the filled
                                                data, merged with every byte written before the
-                                               fill was requested.
+                                               fill was requested. A miss holds up to four
+                                               reads of each half, and a further read of that
+                                               half is sent back (MSHR) until the miss ends.
 A write behind a pending fill of its sectors   The write waits until the fill is complete and
                                                every read waiting for it has its data, then
                                                commits.
@@ -1048,6 +1050,15 @@ already failed)                     when that fetch fails too.
 Write, partial write, write-back    Issued again after the repair and committed over
 channel data, maintenance step      the restored sectors. None of them fetches.
 ==================================  =================================================
+
+A read that reaches the tag pipeline after the repair is a new miss, even if
+its port accepted it before the fetch failed, because the order between ports
+is free. It fetches the half again, and when that fetch returns OKAY the later
+reads of the half hit. For example, a copy-engine read and a client read of
+the same half are accepted in turn. The copy-engine read misses and fetches,
+the fetch fails, and the client read then commits after the REPAIR record. The
+copy-engine read gets ERR, and the client read misses, fetches the half again
+and returns OKAY.
 
 An error on one half of a line does not affect an atomic whose own half was
 fetched without error. For example, a read of half 1 misses and fetches it, an
