@@ -166,7 +166,7 @@ module dsy_mem_model (
     end
   end
 
-  // Read data: any due read, oldest first per id
+  // Read data: any due read that is not held, oldest first per id
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid <= 1'b0;
@@ -177,7 +177,7 @@ module dsy_mem_model (
         automatic int pick = -1;
         automatic int n = 0;
         foreach (rd_q[i])
-        if (rd_q[i].due <= cycle) begin
+        if (rd_q[i].due <= cycle && !mem_r_hold.exists(rd_q[i].half)) begin
           n++;
           if (pick < 0 || (mem_reorder != 0 && ($urandom % n) == 0)) pick = i;
         end

@@ -172,6 +172,7 @@ package dsy_tb_pkg;
   bit [7:0] mem_pois[bit [41:0]];
   longint mem_rerr_at[bit [41:0]][$];
   bit mem_rerr_once[bit [41:0]];
+  bit mem_r_hold[bit [41:0]];
   bit mem_berr_once[bit [40:0]];
   int mem_ar_count;
   int mem_aw_count;

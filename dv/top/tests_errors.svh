@@ -70,6 +70,31 @@ function automatic dsy_req err_half_read(int source, int index, bit [47:0] a);
   endcase
 endfunction
 
+// Wait for a request's chunk to commit
+task automatic err_wait_commit(dsy_req r, string what, longint limit = 20000);
+  longint start = cycle;
+  while (r.chunks.size() == 0 || !r.chunks[0].done) begin
+    @(posedge clk);
+    if (cycle - start > limit)
+      sb_fail($sformatf("%s: a read of source %0d did not commit within %0d cycles", what, r.src,
+                        limit));
+  end
+endtask
+
+// Wait for a write to be sent back behind the fill of its line
+task automatic err_wait_fill_sendback(dsy_req w, string what, longint limit = 20000);
+  bit [47:0] k = pend_key(w.src, 1'b1, w.addr[47:7]);
+  longint start = cycle;
+  while (!(w.chunks.size() > 0 && last_sb_cycle.exists(k) && last_sb_cycle[k] >= w.t_accept &&
+           last_sb_reason[k] == WAIT_MSHR)) begin
+    @(posedge clk);
+    if (w.chunks.size() > 0 && w.chunks[0].done)
+      sb_fail($sformatf("%s: the partial write committed while the fill was pending", what));
+    if (cycle - start > limit)
+      sb_fail($sformatf("%s: the partial write was not sent back within %0d cycles", what, limit));
+  end
+endtask
+
 // Memory read errors on a fill that reads of all three sources wait for
 task automatic t_err_fill_sources();
   bit [47:0] used[$];
@@ -88,12 +113,19 @@ task automatic t_err_fill_sources();
     clear_err_log();
     mem_rerr_once[h] = 1;
 
-    // Three reads in turn, then from round 3 on a partial write behind them
+    // Three reads in turn, then from round 3 on a partial write behind them.
+    // The failing beat is held until all of them have met the pending fill.
+    // The ports' order is free, and a read that arrived after the repair would
+    // fetch the half again and leave it valid for the reads below.
+    mem_r_hold[h] = 1;
     for (int k = 0; k < 3; k++) reads.push_back(err_half_read((i + k) % 3, i, a));
+    foreach (reads[k]) err_wait_commit(reads[k], what);
     if (i >= 3) begin
       cp_write((i + 1) % NUM_PORTS, a + 48'h20, 1'b0, {32'b0, 32'h00FF_F00F}, 3'(0));
       w = last_req;
+      err_wait_fill_sendback(w, what);
     end
+    mem_r_hold.delete(h);
     foreach (reads[k]) wait_closed(reads[k]);
     if (w != null) wait_closed(w);
     if (!mem_rerr_at.exists(h)) sb_fail($sformatf("%s: the memory returned no error", what));
@@ -107,7 +139,8 @@ task automatic t_err_fill_sources();
         sb_fail($sformatf("%s: a read of source %0d waited for the failed fill and got no error",
                           what, reads[k].src));
     end
-    if (waited == 0) sb_fail($sformatf("%s: no read waited for the failed fill", what));
+    if (waited < 3)
+      sb_fail($sformatf("%s: only %0d of 3 reads waited for the failed fill", what, waited));
     expect_err_event(what, ERRSRC_MEMRD_TB, 1'b1, a[47:7]);
 
     // Sectors restored: each source reads the half again from memory
