@@ -79,7 +79,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Of what is left of the top-level run time, most is the model. The client port's identifier allocator was circular combinational logic to Verilator (its one UNOPTFLAT warning), which it settled with a compare of the whole 255-node tree on every pass, about a tenth of the samples of top/fair_share. It is now built one vector per tree level (proved equivalent to the tree before with Yosys's equivalence commands, 146 of 146 points), and its run-time gain has not been measured. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples), and have not been changed. The assertion control check that Verilator makes on every evaluation of every concurrent assertion takes another 6%.
 
 ## Design weaknesses found and not yet fixed
-- top/err_fill_sources passes at its listed seed 71 but failed at each of seeds 1 to 6 on the tree of commit ee57218 (default build, `+rsp_ready_pct=70`), in round 3, 4 or 5: "the half was not fetched again after the error", so the reads after the error hit instead of reading memory. A form of the testbench's APB tasks that handed the whole transfer to another process, and so returned later within the same time step, made seed 71 fail the same way. Whether the check or the RTL is wrong has not been looked into.
+- top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation whose last own way is held by an older write that allocates it, or by a hit on the line in it, is still sent back WAIT_NONE, because that holder has already committed when the send-back is applied and there is no event left to wait for. Its retries are bounded only by the commits of other operations that hold the way while it is in flight (interface specification, Send-back reasons), so a partition that keeps hitting a line in another partition's last own way holds that partition's allocation back for as long as it hits, one tag slot per hit (tag_pipe/way_retry: 39 retries under 40 hits).
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - Operations parked on WAIT_RCL_FULL have no priority over operations that meet a full recall record for the first time, so a stream of new operations that need recalls can take every freed slot ahead of a parked one. The parked operation is never lost (it is woken while there is room), but its wait has no bound of its own, and no test measures it.
