@@ -88,7 +88,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Of what is left of the top-level run time, most is the model. The client port's identifier allocator was circular combinational logic to Verilator (its one UNOPTFLAT warning), which it settled with a compare of the whole 255-node tree on every pass, about a tenth of the samples of top/fair_share. It is now built one vector per tree level (proved equivalent to the tree before with Yosys's equivalence commands, 146 of 146 points), and its run-time gain has not been measured. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples), and have not been changed. The assertion control check that Verilator makes on every evaluation of every concurrent assertion takes another 6%.
 
 ## Design weaknesses found and not yet fixed
-- top/err_fill_sources passes at its listed seed 71 but failed at each of seeds 1 to 6 on the tree of commit ee57218 (default build, `+rsp_ready_pct=70`), in round 3, 4 or 5: "the half was not fetched again after the error", so the reads after the error hit instead of reading memory. A form of the testbench's APB tasks that handed the whole transfer to another process, and so returned later within the same time step, made seed 71 fail the same way. Whether the check or the RTL is wrong has not been looked into.
+- top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
 - Completions of a set held for an allocation wait for the hold to end, so for a few cycles a write-back channel message of that set cannot issue, and the messages behind it in channel order wait too. The recall-room priority and the allocation hold have not had the independent review from the documents alone that the earlier rules had (design review record).
