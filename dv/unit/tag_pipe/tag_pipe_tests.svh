@@ -561,6 +561,55 @@ task automatic test_way_retry();
   wait_units(3000);
 endtask
 
+// The same for a full-half write, which allocates without a fill. A hit on the line in
+// its only own way holds the way from its issue to its commit four cycles later, so a
+// write issued one to four cycles after the hit goes back once, and one issued five or
+// six cycles after it takes the way at once. Under a stream of hits to that line the
+// write meets the way held at least once and at most twice.
+task automatic test_way_retry_write();
+  int a, h, x;
+  int hits[$];
+  logic [LINE_W-1:0] line;
+  way_mask[2] = 16'h0001;
+
+  // The line in the way
+  line = mk_line(94, 82);
+  a = add_op(OPC_WRITE, line, 1'b0, FULL_HALF, 2, 0, 0);
+  wait_idle(3000);
+  expect_outcome(a, CS_WRITE);
+  wait_units(3000);
+
+  // A hit from another partition, then the write at each issue distance
+  for (int k = 1; k <= 6; k++) begin
+    h = add_op(OPC_READ, line, 1'b0, 64'hff, 0, 1, 0);
+    line = mk_line(95 + k, 82);
+    x = add_op(OPC_WRITE, line, 1'b0, FULL_HALF, 2, 2, k);
+    wait_idle(3000);
+    expect_outcome(h, CS_HIT);
+    expect_outcome(x, CS_WRITE);
+    $display("write issued %0d cycles after a hit on its only own way went back %0d times, %0d for held ways",
+             ops[x].first_issue - ops[h].first_issue, ops[x].none_count, ops[x].held_count);
+    if (ops[x].first_issue - ops[h].first_issue != k) fail("write not issued at the planned distance");
+    if (ops[x].none_count != (k <= 4) || ops[x].held_count != (k <= 4))
+      fail($sformatf("write issued %0d cycles after a hit went back %0d times, %0d for held ways", k,
+                     ops[x].none_count, ops[x].held_count));
+    wait_units(3000);
+  end
+
+  // Under a stream of hits to the line in the way
+  for (int i = 0; i < 40; i++) hits.push_back(add_op(OPC_READ, line, 1'b0, 64'hff, 3, 3, 0));
+  x = add_op(OPC_WRITE, mk_line(110, 82), 1'b0, FULL_HALF, 2, 4, 6);
+  wait_idle(6000);
+  expect_outcome(x, CS_WRITE);
+  $display("write allocation under %0d hits to its only own way went back %0d times, %0d for held ways",
+           hits.size(), ops[x].none_count, ops[x].held_count);
+  if (ops[x].held_count == 0) fail("write allocation never met its way held");
+  if (ops[x].none_count > 2)
+    fail($sformatf("write allocation sent back %0d times for held ways, bound 2", ops[x].none_count));
+  if (ops[x].held_count != ops[x].none_count) fail("a send-back for held ways was not reported");
+  wait_units(3000);
+endtask
+
 // Host write-back halves: an absent line goes to memory with its data and poison, also
 // when MSHRs hold every way of partition 0 in the set, and a present line is written in
 // place. Later reads of the line wait for the B before they fetch.
@@ -692,6 +741,7 @@ task automatic run_test(string name);
     "atomic_err": test_atomic_err();
     "way_inflight": test_way_inflight();
     "way_retry": test_way_retry();
+    "way_retry_write": test_way_retry_write();
     "reset": test_reset();
     "way_wait": test_way_wait();
     "host_direct": test_host_direct();

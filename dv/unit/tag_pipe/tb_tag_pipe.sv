@@ -356,6 +356,7 @@ module tb_tag_pipe;
     bit [1:0] ferr;
     int none_count;
     int held_count;
+    int first_issue;
     bit ah_want;
   } op_t;
 
@@ -423,6 +424,7 @@ module tb_tag_pipe;
     o.ferr = 0;
     o.none_count = 0;
     o.held_count = 0;
+    o.first_issue = -1;
     o.ah_want = 0;
     ops[id] = o;
     order.push_back(id);
@@ -742,6 +744,7 @@ module tb_tag_pipe;
       iss_retry = ops[id].park_cyc != 0;
       iss_fetch_err = ops[id].ferr;
       ops[id].st = ST_FLIGHT;
+      if (ops[id].first_issue < 0) ops[id].first_issue = cyc;
     end
 
     // Lookup answer for the previous cycle's lookup
