@@ -1256,6 +1256,18 @@ that holds its responses cannot keep a set held. A maintenance walk's hold on
 the same set also keeps the allocation from issuing, so the allocation gives
 its hold up and takes it again once the walk's hold has ended.
 
+An operation holds its way in flight from its issue, four cycles before its
+record in the commit stream, until that record. An allocation therefore finds
+a way held in flight only when an older operation of its set that uses that
+way, because its line is there or because it allocates the way, has its
+record in one of the four cycles before the allocation's own record. An
+operation recorded earlier holds nothing, even while its data are still on
+the way to its port, because its data are those of its commit. Reads and
+writes allocate alike. For example, under hits to the line in a partition's
+last own way recorded every 8 cycles, an allocation of that partition
+recorded 1 to 4 cycles after a hit is sent back NONE, and one recorded 5 to 7
+cycles after it takes the way on its first pass.
+
 This bounds the retries. An allocation that can issue is sent back NONE for
 held ways at most twice, and its retry under the hold allocates or is sent
 back with another reason. Each later record with another reason (NONE for a
