@@ -121,7 +121,10 @@ Features
        checked against the tree pseudo-LRU), tag_pipe/way_wait,
        tag_pipe/way_inflight, tag_pipe/way_retry (an allocation under 40 hits
        to its only own way goes back at most twice, with the set hold of the
-       ordering queue modelled), hnq/way_wake, hnq/way_one, hnq/alloc_hold and
+       ordering queue modelled), tag_pipe/way_retry_write (a full-half write
+       issued 1 to 4 cycles after a hit on the line in its only own way goes
+       back once, 5 or 6 cycles after it takes the way at once, and under 40
+       hits it goes back once or twice), hnq/way_wake, hnq/way_one, hnq/alloc_hold and
        hnq/alloc_hold_mix (send-backs for held ways at most twice in a row
        without stalls, and the allocation hold under completions, maintenance
        holds, host writes and a stalled port, with the allocation hold checker)
