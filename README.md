@@ -61,8 +61,10 @@ multiply driven net, and `make test` builds every testbench and runs every
 listed test with assertions on, from random initial state, on fixed seeds. It
 ends with a line `N passed, N failed`. The same builds count lines, branches
 and cover points, and `make coverage` merges the counts of every passing test
-and fails under 90% of the RTL's lines or branches or on a cover point that was
-never hit (test plan, section Coverage). `make formal` runs the SymbiYosys
+and fails under 90% of the RTL's lines or branches, on a cover point that was
+never hit, or on a covergroup bin that was never hit and is not listed with
+its reason in `KNOWN_ISSUES.md` (test plan, sections Coverage and Functional
+coverage). `make formal` runs the SymbiYosys
 proofs described in the formal proofs document, one per core, prints a line
 per proof and a tally, and fails on any failed or undecided proof. `make
 mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test
@@ -153,6 +155,12 @@ What works in this release, each covered by the tests named in the test lists:
   in the ordering queue until it is done. Way-mask writes that remove ways
   clean and invalidate the partition's lines there, taking turns with a
   waiting command.
+- Forward progress under contention: a write-back channel half of an absent
+  line or a maintenance step sent back for want of a write-back entry reserves
+  the next one its partition frees, freed recall room goes to the operations
+  waiting for it first, oldest first, and an allocation sent back twice because
+  operations in flight hold its ways takes a hold on its set, so its retry
+  meets no held way (interface specification, Send-back reasons).
 - Partitions: way masks, quotas and weights change under traffic, and the
   4:2:1:1 fair-share target is met at the top level for tag slots and memory
   bandwidth.
