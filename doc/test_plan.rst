@@ -604,14 +604,16 @@ its bound.
        line of the set, with a read miss and then with a full-half write.
        Each kind is tried up to eight times, with the line that the attempt
        before allocated as the hot one, until an allocation finds its way
-       held in flight.
+       held in flight. The hits are recorded every 8 cycles, and attempt n
+       sends its allocation 300 + n cycles after the hits start, so the eight
+       attempts meet every phase of that period.
      - The hot line is hit at least 16 times in the 200 cycles before the
-       allocation (same-line reads leave the ordering queue in order, so this
-       keeps one in flight about half the time), and one allocation of each
-       kind is sent back NONE. Every allocation is sent back NONE at most
-       twice plus once for each of its send-backs with another reason, and
-       is answered within its unloaded latency plus 64 cycles for each of its
-       send-backs and one more.
+       allocation (same-line reads leave the ordering queue in order, and
+       each hit holds the way for the four cycles before its record), and one
+       allocation of each kind is sent back NONE. Every allocation is sent
+       back NONE at most twice plus once for each of its send-backs with
+       another reason, and is answered within its unloaded latency plus 64
+       cycles for each of its send-backs and one more.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

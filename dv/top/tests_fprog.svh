@@ -588,7 +588,10 @@ task automatic t_fprog_way_hits();
   drain();
 
   // Each kind is tried until one allocation finds its way held in flight, at
-  // most ATTEMPTS times, each with the line the last one allocated as the hot one
+  // most ATTEMPTS times, each with the line the last one allocated as the hot
+  // one. The hits are recorded every 8 cycles and only an allocation recorded 1
+  // to 4 cycles after one meets the held way, so each attempt waits one cycle
+  // longer to reach every phase of that period.
   round = 0;
   attempt = 0;
   for (int k = 0; round < 2; k++) begin
@@ -603,7 +606,7 @@ task automatic t_fprog_way_hits();
     fp_hit_line = hot;
     fp_hit_on = 1'b1;
     for (int p = 0; p < HIT_PORTS; p++) fp_hit_feed(p, p % 3);
-    wait_cycles(300);
+    wait_cycles(300 + attempt);
     t0 = cycle;
 
     // Partition 3's allocation in the set
@@ -642,8 +645,10 @@ task automatic t_fprog_way_hits();
              what, attempt, real'(hits) / 200.0, nones, others, z.closed ? "answered" : "not answered", latency, bound,
              base[round]);
 
-    // The stress was reached. Same-line reads leave the ordering queue in order, so
-    // a hit every 12 cycles keeps one of them in flight about half the time.
+    // The stress was reached. Same-line reads leave the ordering queue in order
+    // and are recorded every 8 cycles, each holding the way for the four cycles
+    // before its record, so one is in flight about half the time. We ask for at
+    // least 16 in 200 cycles.
     if (hits < 16) sb_fail($sformatf("%s: the line in way 4 was hit %0d times in 200 cycles", what, hits));
     if (nones == 0 && attempt == ATTEMPTS - 1)
       sb_fail($sformatf("%s: none of %0d allocations was sent back NONE, so none found its way in flight", what,
