@@ -130,9 +130,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
 
 ## Forward-progress bounds
-- `top/fprog_way_hits@404` fails: partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles, as the allocation hold of the interface specification (Send-back reasons) bounds it, but none of eight write allocations at each seed was sent back NONE. Each committed on its first pass, as fast as with no hits (9 cycles), so the write took the way while hits of that line came every 8 cycles, and the test's reach check for writes fails. The cause is the test's timing, not the RTL. A write allocation finds the way held only when a hit is recorded in one of the four cycles before its own record (interface specification, Send-back reasons), and every attempt sends its allocation a fixed 300 cycles after the hits start, so the allocation meets the hits, recorded every 8 cycles, at nearly the same phase each time. A full-half write takes one cycle more than a read from the port to issue (its second data beat), so the read is recorded 4 cycles after a hit and each write traced 5 or 6 cycles after one (seed 404: hits at 26302, 27277 and 28456, writes of attempts 0 to 2 at 26307, 27283 and 28461, and attempt 0 of seeds 1 and 2 at 5 and 6 cycles). tag_pipe/way_retry_write sends a write issued 1 to 4 cycles after a hit back NONE once, as a read. With the wait made 300 plus the attempt number (a change to the test, not made here), write attempt 2 is sent back NONE twice and answered after 33 or 34 cycles, and the test passed at seeds 404, 1 and 2. On the RTL before the hold the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), and seeds 1 and 2 behave as 404 on both.
+- top/fprog_way_hits@404 passes, at seeds 404, 1, 2, 3, 4 and 5. Partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles (bound 416), as the allocation hold of the interface specification (Send-back reasons) bounds it. The hits are recorded every 8 cycles, and an allocation meets the held way only when it is recorded 1 to 4 cycles after one, so attempt n sends its allocation 300 + n cycles after the hits start and the eight attempts meet every phase of the period. Write attempts 0 and 1 took the way on their first pass, as fast as with no hits (9 cycles), and attempt 2 was sent back NONE twice and answered after 33 cycles (34 at seeds 1, 2 and 4, bound 201). With a fixed wait of 300 cycles for every attempt, each write was recorded 5 or 6 cycles after a hit, because a full-half write takes one cycle more than a read from the port to issue (its second data beat), and none of the eight was sent back NONE, so the test's reach check for writes failed. On the RTL before the hold (commit ee57218) the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), at seeds 404, 1 and 2. That run had the fixed wait, which is also the wait of the read's first attempt now, and it was not repeated with the new wait. The six seeds differ only in that write's latency (33 or 34 cycles), so the seed changes little in this test.
 - top/fprog_maint_wb_quota@402 fails on the RTL before the write-back entry reservations (commit ee57218): a step sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2), though the clean finished within its bound (409 cycles against 1,656). It passes with the reservations, at seeds 402, 1 and 2.
 - top/fprog_recall_room@403 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218): one recall of a new write was taken ahead of the parked write's at the first freed room (also at seeds 1 and 2), though the parked write was answered within the latency bound (1,993 cycles against 2,632), because the answers come in one burst. It passes with the rule, at seeds 403, 1 and 2.
 - top/fprog_host_wb_quota@401 passes with and without the reservations (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. top/hang_host_wb_reserve@209 is the test that fails without the reservations.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
-- The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters.
+- The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters, except those of top/fprog_way_hits, which ran on the default build with the counters, as make test builds it.
