@@ -44,7 +44,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
 
 ## Mutants
-- `make mutants` runs in `.ci/run` after `make formal`. In the landed run it took 748 s at four rows at a time on eight cores.
+- `make mutants` runs in `.ci/run` after `make formal`. In the two-core run of commit aab4f8f it took 732 s at two rows at a time, 1,449 CPU seconds.
 - M11 (MSHR file) is proved equivalent at 32 MSHRs, the lower end of the range, and a proof at the default 128 has not been tried. The proof assumes that every read the MSHR file stores comes from a source below NUM_SRCS. The MSHR checker asserts that in every simulation, but no proof covers the commit stage that drives those reads. That assertion holds in the whole `make test`.
 - A row is found by its text only where that text is unique in its file. The texts of M02 (ordering queue, twice) and M10 (commit stage, three times) are not, so their line numbers are kept exact by hand whenever lines above them move.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
@@ -60,32 +60,25 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The slice constraints now take port delays from a register's clock pin, as the tiles do. The flow's written constraints name a client port's register as the reference, and that is all that has been checked. Whether it removes the hold violations at the clock tree step will not be known until the slice reaches that step.
 - Before placement the small build meets 333 MHz by +52.7 ps only (synthesis step of `make pnr`, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
-- The data-bank tile (128 KiB, commit 1f821a2) meets setup and hold at both corners after global route on placement estimates (+488.3 ps setup at WC, +0.2 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its detailed route had reached 40% of its first pass, with 1,661 violations still to be repaired, when this was written, so its DRC count and extracted timing are not known.
-- The tag-pipeline tile (128 KiB, commit 1f821a2) has reached its clock tree. There its worst setup slack is +9.5 ps at WC, on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold misses by 4.7 ps at BC (TNS -14.2 ps), both on placement estimates. Its global route failed on congestion (GRT-0116) after its 30 congestion iterations and 2 hours 54 minutes, with 7,544 overflowing tracks left, 4,117 of them on M6, so neither miss has been fixed or confirmed after route. A second attempt, for example at a core utilization of 30% instead of 40% (`syn/tag_pipe/config.mk`), has not been run.
-- The gate-level run of the data array has passed on the data-bank tile's netlist after global route (15 of 15, `make gls` with `DSY_GLS_NETLIST`, tile of commit 1f821a2, bench of commit 3f5132a), and earlier on its synthesized netlist. It has not been run on the routed `6_final.v`, which did not exist yet.
+- The data-bank tile (128 KiB, commit 8271fe9) meets sign-off: routed with no router DRC violation, and no negative setup or hold slack at WC or BC on extracted parasitics (+516.9 ps setup at WC, +7.7 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its first detailed route in that run was stopped by the machine running out of memory, and the route was started again by hand from the flow's saved global route with the same configuration (the flow's `finish` target in the same work folder), and `syn/pnr_sta.tcl` and `scripts/pnr_report.py` were then run by hand as `make pnr_unit` runs them. Its detailed route needs 16.7 GB, so it cannot run beside a slice placement on this machine.
+- The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion is among the mask and tag RAMs' read data, so a floorplan that places those macros by hand, or narrower macros, would be the next thing to try.
+- The gate-level run of the data array (`make gls`) passes on the routed data-bank tile (`6_final.v` of commit 8271fe9, bench of commit aab4f8f, 15 of 15), and passed earlier on that tile's netlist after global route and on its synthesized netlist.
 - The gate-level run (`make gls`) covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - No breakdown by unit has been measured at 1 MiB on this RTL, and `make synth` at either size has not been run on it. The README gives the small build's breakdown from the synthesis step of `make pnr`.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
 - The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- Alone, on commit e7a8fca, the tag pipeline meets 3.0 ns with +412.0 ps (`make time_unit UNIT=tag_pipe`) and the host unit with +641.3 ps (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL.
+- Alone, the tag pipeline meets 3.0 ns with +412.0 ps on commit aab4f8f, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` does not finish within 60 minutes on two cores, and it has not been timed to the end there. On a clean clone of commit 05496b2 with an empty HOME it passed in 3,662 s on eight cores shared with two layout runs (lint 58 s, elaboration 20 s beside it, test 2,482 s, coverage 17 s, proofs 41 s beside coverage, mutants 1,044 s), using 13,500 CPU seconds in all (225 minutes, `time bash .ci/run`). Two cores give 7,200 CPU seconds in an hour, so on two cores the run needs at least 113 minutes, close to the 120 minutes at which CI stops. A second run, of commit 70ce597 with `dv/costs.txt` starting the longest jobs first, passed in 2,523 s on the same machine with 13,170 CPU seconds (test 1,763 s with 298 of 298 passed, mutants 637 s).
-- Of those CPU seconds, `make test` used 9,810 (16 builds 3,826, of them the three top-level builds 1,066, 980 and 890, and 298 tests 5,984), `make mutants` 3,303 for 28 rows (the two waived rows run nothing), and `make formal` 218 for 9 proofs. `dv/costs.txt` holds every job's CPU seconds from that run (`make costs`), so the schedulers now start the longest jobs first.
-- In that run the longest single jobs were the three top-level builds, mshr/fetch_only@11 (483 CPU seconds, its bench compiled at -O0), top/fair_idle_return@33 (420), top/fair_share@31 (326), top/r3_3_way_pass_mask@304 (295) and the ordering-queue build (248). The mutant rows M27 (eqy, 486) and the seven data-array rows (85 to 125 each, a rebuild of that bench each) were the dearest rows.
-- The top-level builds compile the model's evaluation code at -O1 and the testbench coroutines at -O0 (`dv/verilator_opt.mk`). On the default build with the coverage counters and an empty compiler cache, the compiles of every generated file added up to about 980 CPU seconds, against 1,431 at -O1 everywhere, 570 at -O0 everywhere and 2,043 at -Os (the last from an earlier run with output grouping). The coroutine files at -O0 cost no run time against -O1 everywhere (smoke@1 12.1 against 15.0 CPU seconds, random_mix@21 31.8 against 37.5). A model compiled at -O0 is far slower (smoke@1 had not finished after six minutes), so the unit benches' -O0 is not used at the top level.
-- The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) was measured on the mshr bench only, at -O0 and without a compiler cache: the build took 81 CPU seconds with them and 56 without, and mshr/fetch_only@11 took 43.6 and 46.7 CPU seconds with them against 60.0 and 67.1 without, two runs each back to back. The bench without the counters is slower, which was not looked into. On a top-level build the cost of the counters has not been measured.
-- The compiler cache served 483 of 1,293 compiles (37%) in that run. About 43% of the generated files of the top-level build contain the absolute path of a source file, in assertion messages and coverage points. Mutant copies now build from relative paths, but on the data array a mutant's model files differ from those of any other build in any case (see Mutants). The ordering-queue rows do share files between copies (M05 took 84 CPU seconds after the 166 of M02 in the same run), and which files they share was not looked into.
-- The cycle counts of top/fair_idle_return and top/fair_share are unchanged (the same printed shares and counts as before the testbench changes below), and every mutant row keeps the test it had. top/r3_3_way_pass_mask sets MNT_INTERVAL to 1, so its way-mask walks, which took most of its cycles, run four times faster.
-- Most of the top-level simulation time went to the testbench, found with `perf record` on top/fair_share@31. The MSHR checker compared every pair of the 128 entries on slices of the packed entry fields, in 256 assertions each cycle, and the APB tasks, which Verilator copies into every call site, left about 7,400 nonblocking-assignment flags that every cycle checked. Both are rewritten with the same checks and the same bus timing. CPU seconds (user and system) before and after, on one machine under the same kind of load: top/fair_share@31 227.7 and 125.1, top/fair_idle_return@33 286.8 and 159.4, top/r3_3_way_pass_mask@304 214.9 and 26.7, mshr/fetch_only@11 277.2 and 46.9, mshr/quota@7 57.6 and 11.2. The ordering-queue checker change made no difference that could be measured (hnq/way_one@22 54.0 and 54.7, hnq/way_one@23 62.0 and 56.8).
-- After these changes all 115 tests of the default top-level build passed in 1,246 CPU seconds, run three at a time from one build (3,643 in the CI run above, on a machine loaded differently), with top/fair_share@31 at 127.9 and top/fair_idle_return@33 at 160.2. The 11 mshr tests passed in 112 (1,069) and the 27 hnq tests in 290 (535). The small and mixed top-level builds have not been run on these changes. These are not `.ci/run` figures, and `.ci/run` has not been run on two cores since.
-- The default top-level build took 830 CPU seconds without a compiler cache before these changes. After them it has only been built with the cache, at 676 and 682 CPU seconds with most files missed, so the compile cost after the changes is not measured. The mshr bench takes 81 CPU seconds to build at -O0 and 364 at -O1. At -O1 its tests run about six times faster (fetch_only@11 7.8 against 46.9, quota@7 1.7 against 11.2), which does not win back the 283 seconds of the build now that its 11 tests take 112 seconds, so it stays at -O0.
-- Of what is left of the top-level run time, most is the model. The client port's identifier allocator was circular combinational logic to Verilator (its one UNOPTFLAT warning), which it settled with a compare of the whole 255-node tree on every pass, about a tenth of the samples of top/fair_share. It is now built one vector per tree level (proved equivalent to the tree before with Yosys's equivalence commands, 146 of 146 points), and its run-time gain has not been measured. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples), and have not been changed. The assertion control check that Verilator makes on every evaluation of every concurrent assertion takes another 6%.
+- `.ci/run` of commit aab4f8f on a clean clone, with an empty HOME, under `taskset -c 0,1` on two cores kept free of other work, passed in 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s with 320 of 320 passed, coverage 9 s, proofs 51 s beside coverage, mutants 732 s, with 6,080 CPU seconds in all (`time`, user and system). The margin to the 60-minute target is small, and the other six cores of the machine were busy with layout and other runs, which share its memory bandwidth. An earlier run of commit 70f5442, before the functional coverage, the forward-progress rules and their tests, passed in the same way in 2,982 s (lint 37 s, elaboration 11 s beside it, test 1,991 s with 301 of 301 passed, coverage 8 s, proofs 52 s beside coverage, mutants 883 s), with 5,830 CPU seconds in all.
+- On two free cores a job takes about half the CPU seconds it took on the eight shared cores of the earlier runs (13,170 CPU seconds for the run of commit 70ce597), because those were loaded well past their count. Most of the saving came from the testbench: the MSHR checker compared every pair of the 128 entries in 256 assertions each cycle, and the APB tasks, which Verilator copies into every call site, left about 7,400 nonblocking-assignment flags that every cycle checked. Both are rewritten with the same checks and the same bus timing, and on one shared machine they took top/fair_share@31 from 227.7 to 125.1 CPU seconds, top/fair_idle_return@33 from 286.8 to 159.4 and mshr/fetch_only@11 from 277.2 to 46.9. top/r3_3_way_pass_mask sets MNT_INTERVAL to 1, so its way-mask walks run four times faster (214.9 to 26.7). The client port's identifier allocator, which Verilator settled as circular logic, is now built one vector per tree level (proved equivalent to the old tree with Yosys's equivalence commands, 146 of 146 points). The 100,000-cycle fair-share window and the 300,000-cycle idle return are as before.
+- The three top-level builds are the longest jobs (573, 542 and 505 CPU seconds in the run of commit 70f5442), so on two cores the first 20 minutes go mostly to building. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples of top/fair_share), and are unchanged.
+- The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has been measured on the mshr bench only, where the bench without them was slower (mshr/fetch_only@11 43.6 and 46.7 CPU seconds with them, 60.0 and 67.1 without), which was not looked into.
 
 ## Design weaknesses found and not yet fixed
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
@@ -97,7 +90,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - While an operation waits WAIT_RCL_FULL, every other operation that needs a recall is sent back and goes through the one-at-a-time wake-up, even with room (interface specification, Send-back reasons). So while a waiter of a port that holds its responses stays parked, new recalls are sent one wake-up round trip apart instead of one per cycle. That rate has not been measured.
 - The ordering-queue proofs check that recall-room waiters are woken, not that the oldest is woken first, and no proof covers the commit stage's rule that room goes to the waiters first. Both are checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
-- The commit stage's count of recall-room waiters and the gate on `rcl_room` have not been synthesized or timed.
+- The commit stage's count of recall-room waiters and the gate on `rcl_room` have been timed only in the tag pipeline alone (+412.0 ps worst, on an unrelated path, `make time_unit UNIT=tag_pipe`, commit aab4f8f), not in the slice.
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
 - The rules added since the design review (outcomes of memory read errors, way wake-ups and the way pass, the recall record and the recall-room wait, set passes and held sets, host-channel poison and scrub logging) were read by an independent reviewer from the documents alone. The five findings and their fixes are rows R3-1 to R3-5 of the design review record. The fixes of R3-1 to R3-4 are in the RTL, and R3-5 is closed by a register rule that keeps a way and a write-back entry in partition 0. Of the three lesser points of that review, the two on bad directory entries are decided in the specification as the RTL already behaved (an entry met under WAIT_RCL_FULL is logged once, when it is dropped, and write-back channel messages neither drop nor log a bad entry), and no test checks either at the top level. The third, the scrub's logged line, is the scrub item below.
@@ -117,7 +110,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends, and the engine issues its ready slots lowest first, so such a step has no bound of its own beyond the end of the walk. No test measures it.
 - A reservation ends at any record of its holder that is not WBB_RES, a NONE send-back included (an operation of its set just ahead was sent back, or for a step a bank without credit or an older operation of its set in flight). The holder then waits without priority until its next WBB_RES record, so the bound of the specification holds only between two WBB_RES records in a row. No test measures how often a NONE record falls there.
 - The maintenance reservation is checked by the wbb bench (wb_reserve, whose step is the bench's own model of the commit stage) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``) and its use of ``wb_mnt_avail`` run only at the top level, in top/hang_host_wb_reserve (171 step WBB_RES records in its range clean of 48 lines) and wherever else a step waits for an entry. No test checks the step's bound of the specification at the top level.
-- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, and the selects by the reservations ahead) and the commit stage's set compare have not been synthesized or timed. Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
+- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, and the selects by the reservations ahead) have not been synthesized or timed. The commit stage's set compare has been timed only in the tag pipeline alone (commit aab4f8f, above). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
 - The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built, and no test measures the throughput.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.

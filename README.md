@@ -278,37 +278,45 @@ DRC count. Timing uses extracted parasitics after route and placement estimates
 before. The script fails on a missing or unparsed report and exits with 2 when
 the layout misses sign-off (not routed, a DRC violation or negative slack).
 
-The tiles below were laid out from commit 1f821a2 and the slice from d9b84e8,
-which changes only its constraints, as described above, each flow on two cores of a machine
-shared with other work. None had finished when this was written. The tile
-figures are those of `syn/pnr_sta.tcl` and `scripts/pnr_report.py` run on the
-last step each flow had finished, and the slice's come from its flow logs.
+The data-bank tile below was laid out from commit 8271fe9 (whose data bank is
+that of the present RTL) and the tag-pipeline tile from the same commit with
+a core utilization of 30%, both on a machine shared with other work. The
+slice's figures are those of commit d9b84e8, which changes only its
+constraints, as described above, and come from its flow logs. The tile figures
+are those of `syn/pnr_sta.tcl` and `scripts/pnr_report.py` run on the last step
+each flow had finished.
 
 | Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
 | --- | --- | --- | --- |
-| Last step finished | global route (detailed route in its first repair iteration, 6,079 violations at 40%, when this was written) | clock tree (global route failed on congestion) | floorplan with macros placed and the power grid (placement not started) |
-| Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 40,902 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
-| Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,180 um2, 40,701 um2, 42% | 258,343 um2 after synthesis, core 657,982 um2, 40% (floorplan log) |
-| Worst setup slack, TNS, WC and BC | +488.3 ps and 0 ps at WC, +847.0 ps and 0 ps at BC | +9.5 ps and 0 ps at WC, +621.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
-| Worst hold slack, TNS, WC and BC | +60.0 ps and 0 ps at WC, +0.2 ps and 0 ps at BC | +33.0 ps and 0 ps at WC, -4.7 ps and -14.2 ps at BC | - |
-| Wire length | 370,507 um (global route) | 778,147 um (placement HPWL) | - |
-| Router DRC violations | not yet routed | not yet routed | - |
-| Worst setup path (WC) | `in_valid` to `mop_take`, from input to output through the bank | `dir_rr_ptr[0]` to `dw_entry[35]`, from input to output through the commit stage's host check | see Cells and area by unit |
+| Last step finished | final (routed, filled, extracted) | clock tree (global route had not converged after 3 h 20 min) | floorplan with macros placed and the power grid (placement not started) |
+| Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 45,253 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
+| Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,578 um2, 54,571 um2, 32% | 258,343 um2 after synthesis, core 657,982 um2, 40% (floorplan log) |
+| Worst setup slack, TNS, WC and BC | +516.9 ps and 0 ps at WC, +881.1 ps and 0 ps at BC | +0.1 ps and 0 ps at WC, +619.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
+| Worst hold slack, TNS, WC and BC | +65.8 ps and 0 ps at WC, +7.7 ps and 0 ps at BC | +1.2 ps and 0 ps at WC, -23.1 ps and -186.8 ps at BC | - |
+| Parasitics | extracted after detailed route | placement estimates | - |
+| Wire length | 310,418 um (detailed route) | 816,458 um (placement HPWL) | - |
+| Router DRC violations | 0 | not routed | - |
+| Worst setup path (WC) | `in_vic` to `mop_take`, from input to output through the bank | `dir_rr_ptr[0]` to `dw_entry[35]`, from input to output through the commit stage's host check | see Cells and area by unit |
 
-Before detailed route the timing uses placement estimates of the wires. In the
-data bank the hold repair inserted 75 buffers after the clock tree and 67 after
-global route. In the tag pipeline it inserted 555 after the clock tree, and the
-fast corner still misses hold by 4.7 ps there, which the repair after global
-route has yet to take up. The tag pipeline's worst setup path is a
-combinational path from an input to an output, so it has 40% of the period
-after both port shares. Its global route met 13,222 overflowing tracks in
-5,796 gcells at the fifth of its congestion iterations and 8,579 in 4,603 at the
-tenth, and 7,296 in 4,338 at the fifteenth, mostly horizontal, among the mask
-and tag RAMs' read data. It failed after the thirtieth (GRT-0116), 2 hours 54
-minutes in, with 7,544 overflowing tracks, 4,117 of them on M6. Pin access alone took 34 minutes in the data bank's
-global route and 39 in the tag pipeline's. The data bank's detailed route
-finished its first pass with 8,108 violations and had repaired down to 6,079
-at 40% of its first repair iteration when this was written, at 13 GB.
+The data-bank tile meets sign-off: every net routed, no router DRC violation,
+and no negative setup or hold slack at either corner on extracted parasitics
+(`make pnr_unit UNIT=data_bank`). Its first detailed route of this run was
+stopped by the machine running out of memory in the first repair iteration
+and was started again from the saved global route. That second detailed route
+took 72 minutes on four threads and 16.7 GB at its peak, and its violations
+went from 8,108 after the first pass to 0 in the fourth repair iteration.
+
+The tag pipeline does not meet sign-off. At 40% utilization (commit 1f821a2)
+its global route failed on congestion (GRT-0116) after 2 hours 54 minutes,
+with 7,544 overflowing tracks, 4,117 of them on M6, mostly among the mask and
+tag RAMs' read data. At 30% it ran two rounds of 30 congestion iterations
+without clearing the overflow and had not finished after 3 hours 20 minutes,
+when this was written. That was the second attempt, so the tile's figures are
+those of its clock tree step above: setup is met with +0.1 ps at WC on a
+combinational path from an input to an output, which has 40% of the period
+after both port shares, and hold misses by 23.1 ps at BC (TNS -186.8 ps) on
+placement estimates, for the hold repair after global route to take up. Pin
+access alone took 36 minutes of its global route step.
 
 The first data-bank run, with port delays taken from the clock port, stopped in
 the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
@@ -327,8 +335,8 @@ found no place for the directory's cluster of macros (MPL-0040 on
 `u_hod.u_dir`). With a 1 um halo and one level (`syn/config.mk` now) it placed
 all 534 macros in 629 s and 1.8 GB, from the same floorplan, and the tap cells
 and power grid followed. The slice's placement needs 10 GB or more, which
-this machine did not have beside the data bank's detailed route, so the slice
-run was not taken past the floorplan.
+this machine did not have beside the tile routes (up to 16.7 GB), so after
+these two attempts the slice was not taken past the floorplan.
 
 ### Data RAM macros
 
@@ -369,25 +377,17 @@ assertions are left out because the netlist has none of their signals (the
 array's own assertions still run). It covers the 128 KiB tile only, and not the
 scrub and throughput tests.
 
-On commit 1f821a2 the data-bank tile had not finished its detailed route when
-this was written, so the run took the tile's netlist after global route,
-written out of the flow's `5_1_grt.odb` without its physical-only cells and
-given in `DSY_GLS_NETLIST`. All 15 tests passed, and the build took 725 s. We
-expect the routed `6_final.v` to hold the same cells, because detailed route
-only inserts antenna diodes, which this platform lacks, and the flow writes the
-final netlist without fillers and taps, but no run on `6_final.v` itself has
-been made. An earlier run on the synthesized netlist (`1_2_yosys.v`) had also
-passed all 15 tests.
+The run of `make gls` on the routed `6_final.v` of the data-bank tile of
+commit 8271fe9, with the bench of the present tree, passed all 15 tests.
+Earlier runs on that tile's netlist after global route and on its synthesized
+netlist (`1_2_yosys.v`) had also passed all 15.
 
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-below are from one `.ci/run` of commit 05496b2, in which 297 of the 298 listed
-tests passed and the one that failed, top/prog_mask_walk_order@203, was listed
-as a known issue then and has since had its test corrected. A second
-`.ci/run`, of commit 70ce597, passed all 298 tests with the same target
-figures, coverage, proofs and mutant verdicts. Figures from other commits name
-theirs.
+below are from one `.ci/run` of commit aab4f8f on a clean clone with an empty
+HOME, on two cores of its own (`taskset -c 0,1`), in which all 320 listed tests
+passed. Figures from other commits name theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -405,18 +405,19 @@ theirs.
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +391.9 ps, no failing endpoint; the worst paths run from the tag pipeline's directory line register into the directory's RAM-stage register | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
 | Synthesis at 128 KiB, cells and area, commit 2ce0a7d, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
-| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit e7a8fca | at least 0 ps | +412.0 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
+| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit aab4f8f | at least 0 ps | +412.0 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
-| Data-bank tile at 128 KiB after global route, worst setup and hold slack at WC and BC, placement estimates, commit 1f821a2 | at least 0 ps | setup +488.3 ps (WC), hold +0.2 ps (BC); detailed route not finished | `make pnr_unit UNIT=data_bank` |
-| Tag-pipeline tile at 128 KiB after the clock tree, the same, commit 1f821a2 | at least 0 ps | setup +9.5 ps (WC), hold -4.7 ps (BC); global route failed on congestion | `make pnr_unit UNIT=tag_pipe` |
-| Data array with all eight banks from the data-bank tile's netlist after global route, gate level, tile of commit 1f821a2, bench of commit 3f5132a | every test passes | 15 of 15 | `make gls` with `DSY_GLS_NETLIST` |
+| Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
+| Tag-pipeline tile at 128 KiB after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
+| Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
 | Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan with macros placed and the power grid, placement not started, slack not meaningful before placement (see Place and route) | `make pnr` |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 1,044 s at eight job slots on a shared machine, commit 05496b2 | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | not met: on eight cores shared with a layout run, the run of commit 70ce597 passed in 2,523 s and used 13,170 CPU seconds (05496b2: 3,662 s, 13,500), which is at least 110 minutes on two cores; not timed to the end on two cores | `time bash .ci/run` |
-| Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision), commit 05496b2 | `make formal` |
-| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,802 statement blocks), 99.7% of branches (1,288 of 1,292), no exclusion, commit 05496b2 | `make coverage` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 732 s at two job slots | `make mutants` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
+| Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
+| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,846 statement blocks), 99.7% of branches (1,308 of 1,312), no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
+| Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 480 of 494 hit, the other 14 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
