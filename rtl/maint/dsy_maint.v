@@ -342,6 +342,11 @@ module dsy_maint (
   reg [SLOT_W-1:0] mn_ready_slot;
   reg [SLOT_W-1:0] mn_free_slot;
   reg [SLOT_W-1:0] mn_grant_slot;
+  // Ready slots issue again in turn from the one after the last. With the lowest first, a
+  // slot that keeps being sent back WBB_RES could pass over for good the slot that holds
+  // the write-back reservation, and with it the partition's kept entry.
+  reg [SLOT_W-1:0] mn_turn_slot;
+  reg [SLOT_W-1:0] mn_turn_q;
 
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
@@ -351,9 +356,11 @@ module dsy_maint (
     mn_ready_slot = {SLOT_W{1'b0}};
     mn_free_slot  = {SLOT_W{1'b0}};
     mn_grant_slot = {SLOT_W{1'b0}};
+    mn_turn_slot  = {SLOT_W{1'b0}};
     for (i = SLOTS - 1; i >= 0; i = i - 1) begin
-      if (mn_ready_vec[i]) begin
-        mn_ready_slot = i[SLOT_W-1:0];
+      mn_turn_slot = i[SLOT_W-1:0] + mn_turn_q;
+      if (mn_ready_vec[mn_turn_slot]) begin
+        mn_ready_slot = mn_turn_slot;
       end
       if (mn_free_vec[i]) begin
         mn_free_slot = i[SLOT_W-1:0];
@@ -428,6 +435,7 @@ module dsy_maint (
       mn_st_way_q <= {SLOTS{1'b0}};
       mn_pres_q <= 1'b0;
       mn_pres_slot_q <= {SLOT_W{1'b0}};
+      mn_turn_q <= {SLOT_W{1'b0}};
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (mn_wake_vec[i] && !mn_rehold_vec[i]) begin
@@ -441,6 +449,9 @@ module dsy_maint (
       end
       if (mn_grant) begin
         mn_st_q[mn_grant_slot] <= ST_READY;
+      end
+      if (mn_pick_again) begin
+        mn_turn_q <= mn_pick_slot + 1'b1;
       end
       if (mn_pick_again || mn_pick_new) begin
         mn_st_q[mn_pick_slot] <= ST_ISSUED;
