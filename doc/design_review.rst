@@ -753,3 +753,95 @@ Two lesser points were found on the way and are not counted above:
   accepted before the walk ends issues its first step after it, and a test
   should write ``MNT_CMD`` and ``PART_WAYS`` in the first cycles in which
   PREADY is high.
+
+Review of the write-back reservations, the recall-room priority and the allocation hold
+----------------------------------------------------------------------------------------
+
+Three later rules were read again in the interface specification and the
+microarchitecture document only: write-back entry reservations for write-back
+channel halves and maintenance steps, freed recall room given to the RCL_FULL
+waiters first, and the hold that an allocation takes on its set after two
+send-backs for ways held in flight. The cases below were worked through those
+documents by hand and not run. Only R5-2 was checked against the RTL
+afterwards: the maintenance engine picked the lowest ready slot, as the case
+assumes, and it now takes ready slots in turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R5-1
+     - A clean of the whole cache runs while partition 1, with a write-back
+       quota of 1, streams writes that evict dirty lines, so its entry frees
+       only about every 100 cycles. In set X the one way left to handle holds
+       a dirty partition 1 line L, which port 2 writes back to back.
+
+       1. The step of X is sent back WBB_RES, gives up its set hold and
+          takes the reservation.
+       2. The entry frees and is kept for the step.
+       3. The step issues without the hold, a write of L is in flight, and
+          it is sent back NONE. That record ends the reservation, and the
+          kept entry goes to a partition 1 write.
+       4. The step takes the hold, issues again, finds no entry and is sent
+          back WBB_RES, which is step 1 again.
+
+       No rule bounds the rounds, so the command and every walk behind it
+       can wait as long as the two streams last. A reservation that moves
+       between two partitions that share the way at each issue loses its
+       kept entry the same way.
+     - High
+     - Not fixed. A step's reservation should end only at its commit or at
+       a send-back that waits outside the engine (WAY, MSHR), not at NONE or
+       at a change of partition, and a step whose kept entry is free should
+       take its set hold before it issues again.
+     - None yet. No test drives a NONE send-back of the holding step.
+   * - R5-2
+     - A set walk has slots on sets X and Y, each with a dirty line of
+       partition 2, whose quota of 1 is in use. The slot of Y is sent back
+       WBB_RES first and holds the reservation. The slot of X is sent back
+       WBB_RES without priority and is ready again at once. If the engine
+       always takes the lowest ready slot, the lower slots keep being issued
+       and sent back WBB_RES, the holder never issues, its reservation never
+       ends, and partition 2 can write back no dirty victim again.
+     - High
+     - Ready slots issue again in turn, from the slot after the last one
+       issued again, so the holder issues within four picks.
+     - maint/rsv_turn (whole-cache cleans with the bench's commit model
+       keeping one step's reservation). It passes on the engine before the
+       change as well, so it does not reach the starvation, and the fix
+       rests on the case above.
+   * - R5-3
+     - The allocation hold stops every other operation of its set,
+       completions included. A write-back channel half of an absent line in
+       a held set, whose entry frees while the hold lasts, is recorded later
+       than the 12 cycles the reservation rule states, and the recall answers
+       behind it wait with it.
+     - Medium
+     - Not fixed. Completions could be exempt from the allocation hold, as
+       from a maintenance hold, with the holder allowed one more NONE when a
+       completion of its set is ahead of it.
+     - None yet.
+   * - R5-4
+     - Write A is admitted before write B but meets the full recall record
+       after B. Waiters are woken oldest first by admission, so A takes the
+       first freed room, against the stated bound of B, which counts only
+       the waiters older than B at B's own record.
+     - Medium
+     - Not fixed. The bound should count the waiters admitted before B that
+       are sent back RCL_FULL before B is woken.
+     - None yet.
+   * - R5-5
+     - The list of what a woken waiter needs to issue leaves out the
+       allocation hold, so whether a woken RCL_FULL, MSHR_RES or WBB_RES
+       waiter in a held set keeps its wake-up through the hold, and holds
+       back the other waiters of that resource, or passes it on, is not
+       stated.
+     - Low
+     - Not fixed. The interface specification should add the hold to that
+       list and say which.
+     - None yet.

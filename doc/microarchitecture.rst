@@ -1054,7 +1054,8 @@ Without the mask, a request that misses and is sent back after its own fill,
 such as a host request or an atomic, can meet an invalidating step that drops
 each fill and then repeats on the set, and neither would finish.
 
-Ready slots issue before a new line or set. The walk is over when every line
+Ready slots issue before a new line or set, and they take turns, starting
+from the slot after the last one issued again. The walk is over when every line
 or set has been handed out and every slot is free. The engine then adds
 ``slot_busy`` of the write-back buffer (every in-flight table slot waiting for
 a B, whatever caused it) to the slots that its own steps filled, and it

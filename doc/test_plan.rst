@@ -167,7 +167,10 @@ Features
        of the maintenance and hold checkers
      - none, the bound is checked on every set step
    * - Way-mask walks against a waiting command
-     - maint/order_cmd, maint/order_walk, maint/order_rotate (mask writes
+     - maint/rsv_turn (the bench's commit model keeps one step's write-back
+       reservation and sends back every other step that needs an entry, and
+       whole-cache cleans must finish), maint/order_cmd, maint/order_walk,
+       maint/order_rotate (mask writes
        over partitions 3 to 1 while a command waits, and the running walk
        keeps its ways), maint/shrink, top/prog_mask_walk_order
      - none, the tests check the order of the walks

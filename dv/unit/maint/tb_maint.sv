@@ -144,6 +144,11 @@ module tb_maint;
   int ready_pct;
   int unknown_pct;
   int sb_pct;
+
+  // Write-back reservation of one step, keyed by its set as the commit stage keys it
+  bit rsv_on;
+  int rsv_set;
+  int rsv_waits;
   bit err_on_maint_b;
   bit err_seen;
   longint last_step_at;
@@ -410,7 +415,7 @@ module tb_maint;
     if (way >= 0) begin
       if (c_dirty[set][way] != 0) begin
         int sl = free_slot();
-        if (sl < 0) begin
+        if (sl < 0 || (rsv_on && rsv_set >= 0 && rsv_set != set)) begin
           r.done   = 0;
           r.more   = 0;
           r.reason = WAIT_WBB_RES;
@@ -520,6 +525,14 @@ module tb_maint;
         automatic step_t   st = pipe_q.pop_front();
         automatic result_t r = do_step(st.op, st.hot);
         automatic int set = int'(longint'(st.op[OP_LINE_LO+:LINE_W]) % NUM_SETS);
+        if (rsv_on) begin
+          if (!r.done && r.reason == WAIT_WBB_RES) begin
+            if (rsv_set < 0) rsv_set = set;
+            else if (rsv_set != set) rsv_waits++;
+          end else if (set == rsv_set) begin
+            rsv_set = -1;
+          end
+        end
         cmt_valid <= 1;
         cmt_cls <= CLS_MAINT;
         cmt_done <= r.done;
@@ -848,6 +861,9 @@ module tb_maint;
     ready_pct = 60;
     unknown_pct = 10;
     sb_pct = 5;
+    rsv_on = 0;
+    rsv_set = -1;
+    rsv_waits = 0;
     err_on_maint_b = 0;
     reset_dut();
     fill_cache();
@@ -1168,6 +1184,24 @@ module tb_maint;
           run_cmd(kind, scope, $urandom_range(NUM_PARTS - 1), $urandom_range(255), base, lines);
           if ($urandom_range(1)) fill_cache();
         end
+      end
+
+      // One step holds the write-back reservation and every other step that needs an entry
+      // is sent back WBB_RES until the holder's next record. With steps taken rarely, each
+      // send-back is back before the next take, so a ready slot that is always picked first
+      // would keep the holder from ever issuing.
+      "rsv_turn": begin
+        rsv_on = 1;
+        repeat (4) begin
+          ready_pct = 4;
+          sb_pct = 0;
+          unknown_pct = 0;
+          traffic_wb_pct = 60;
+          run_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
+          fill_cache();
+        end
+        $display("steps sent back behind the reservation %0d", rsv_waits);
+        if (rsv_waits == 0) $fatal(1, "no step waited behind the reservation");
       end
 
       default: $fatal(1, "unknown test %s", test);
