@@ -387,7 +387,10 @@ netlist (`1_2_yosys.v`) had also passed all 15.
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
 below are from one `.ci/run` of commit aab4f8f on a clean clone with an empty
 HOME, on two cores of its own (`taskset -c 0,1`), in which all 320 listed tests
-passed. Figures from other commits name theirs.
+passed. Commit 1c57fd1 then changed the order in which the maintenance engine
+takes its ready slots (design review record, row R5-2), and its `.ci/run` on
+eight free cores passed in 673 s with all 320 tests, the same target figures,
+coverage and mutant verdicts. Figures from other commits name theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
