@@ -390,7 +390,8 @@ HOME, on two cores of its own (`taskset -c 0,1`), in which all 320 listed tests
 passed. Commit 1c57fd1 then changed the order in which the maintenance engine
 takes its ready slots (design review record, row R5-2), and its `.ci/run` on
 eight free cores passed in 673 s with all 320 tests, the same target figures,
-coverage and mutant verdicts. Figures from other commits name theirs.
+covergroup bins and mutant verdicts, and 100.0% of 1,848 line blocks and 99.7%
+of branches (1,310 of 1,314). Figures from other commits name theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
