@@ -74,16 +74,17 @@ synth_unit:
 	cp $(UNIT_REPORTS)/synth_stat.txt $(UNIT_REPORTS)/2_floorplan_final.rpt $(BUILD)/synth_$(UNIT)/
 	grep -E 'period_min|worst slack max|tns max' $(BUILD)/synth_$(UNIT)/2_floorplan_final.rpt
 
-# One unit through synthesis alone, timed like the slice in make synth: make time_unit UNIT=tag_pipe
+# One unit at 1 MiB and default sizes through synthesis alone, timed like the slice in make synth:
+# make time_unit UNIT=tag_pipe
 TIME_WORK := $(or $(DSY_FLOW_DIR),$(TMPDIR)/dsy_flow)/time_$(UNIT)
 TIME_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(DSY_ROOT)/syn/$(UNIT)/config.mk \
-	WORK_HOME=$(TIME_WORK)
+	WORK_HOME=$(TIME_WORK) DSY_CAPACITY_KIB=1024 UNIT_PARAMS=
 
 time_unit:
 	mkdir -p $(TIME_WORK) $(BUILD)/time_$(UNIT)
 	cd $(TIME_WORK) && $(TIME_FLOW) clean_all > $(BUILD)/time_$(UNIT)/flow.log 2>&1
 	cd $(TIME_WORK) && $(TIME_FLOW) synth >> $(BUILD)/time_$(UNIT)/flow.log 2>&1
-	cd $(TIME_WORK) && DSY_STA_TOP=dsy_$(UNIT) DSY_STA_SDC=$(DSY_ROOT)/syn/$(UNIT)/constraint.sdc \
+	cd $(TIME_WORK) && DSY_STA_TOP=dsy_$(UNIT) DSY_STA_SDC=$(DSY_ROOT)/syn/constraint.sdc \
 		DSY_STA_LIBS="$$($(TIME_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 		DSY_STA_NETLIST="$$($(TIME_FLOW) -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')/1_2_yosys.v" \
 		sta -no_splash -exit $(DSY_ROOT)/syn/sta_unit.tcl > $(BUILD)/time_$(UNIT)/timing.rpt 2>&1; \

@@ -1,5 +1,4 @@
-# One clock at 333 MHz; ASAP7 time unit is the picosecond
-current_design dsy_l2_slice
+# One clock at 333 MHz for the slice and every tile; ASAP7 time unit is the picosecond
 
 set clk_period 3000
 create_clock -name core_clock -period $clk_period [get_ports clk]

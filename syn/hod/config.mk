@@ -1,30 +1,4 @@
-# Host-ownership directory and host agent channels alone, with the directory on macros
-export PLATFORM = asap7
+# Host-ownership unit whole, for make time_unit
 export DESIGN_NAME = dsy_hod
-export DESIGN_NICKNAME = dsy_hod
-
-export VERILOG_FILES = $(DSY_ROOT)/rtl/common/dsy_fifo.v $(DSY_ROOT)/rtl/common/dsy_ram_1r1w.v \
-  $(wildcard $(DSY_ROOT)/rtl/host/*.v)
-export VERILOG_INCLUDE_DIRS = $(DSY_ROOT)/rtl/include
-export VERILOG_DEFINES = -D DSY_ASAP7_MACROS
-export SDC_FILE = $(DSY_ROOT)/syn/hod/constraint.sdc
-
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
-export ADDER_MAP_FILE =
-export SYNTH_HIERARCHICAL = 1
-export ABC_AREA = 1
-
-MACROS = fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
+UNIT_PARAMS = NUM_WAYS 8 NUM_PORTS 4 NUM_MSHRS 32
+include $(DSY_ROOT)/syn/unit.mk

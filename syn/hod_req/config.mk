@@ -1,0 +1,4 @@
+# Host unit: dsy_hod_req
+export DESIGN_NAME = dsy_hod_req
+UNIT_PARAMS = NUM_WAYS 8 NUM_PORTS 4 NUM_MSHRS 32
+include $(DSY_ROOT)/syn/unit.mk

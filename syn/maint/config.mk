@@ -1,0 +1,3 @@
+# Maintenance engine tile
+export DESIGN_NAME = dsy_maint
+include $(DSY_ROOT)/syn/unit.mk

@@ -1,0 +1,6 @@
+# Tag pipeline of the default way count, 16 ways at 128 KiB
+export DESIGN_NAME = dsy_tag_pipe
+export DESIGN_NICKNAME = dsy_tag_pipe16
+export CORE_UTILIZATION = 30
+UNIT_PARAMS = NUM_WAYS 16 NUM_PORTS 4 NUM_MSHRS 32 NUM_PARTS 1
+include $(DSY_ROOT)/syn/unit.mk
