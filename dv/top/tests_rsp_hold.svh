@@ -60,7 +60,7 @@ function automatic int rh_watch_add(dsy_req r);
 endfunction
 
 // The last port holds its response channel for HOLD cycles while an MSHR of line x,
-// which the host holds dirty, waits to answer that port. The host then writes x back
+// which the host holds dirty, and the MSHRs of other misses wait to answer that port. The host then writes x back
 // (round 0 a DirtyEvict, round 1 the RecallAckData of a recall by another partition),
 // and its halves wait for the MSHR. With lost_tag, x's tag is flipped after the fill,
 // so x is absent and only the MSHR holds it. Two other partitions then make sys-scope
@@ -75,6 +75,7 @@ task automatic t_rsp_hold(bit lost_tag);
   localparam longint FREE_BOUND = 512;
   localparam longint TRIP = 200;
   localparam int SLOW_FILL = 1500;
+  localparam int OTHER_MISSES = 12;
   int held = NUM_PORTS - 1;
   bit [2:0] held_part = 3'(NUM_PARTS > 2 ? 2 : 0);
   bit [2:0] part_y = 3'(1 % NUM_PARTS);
@@ -92,6 +93,7 @@ task automatic t_rsp_hold(bit lost_tag);
     int set = int'(x % SETS);
     string what;
     dsy_req fills[4];
+    dsy_req others[OTHER_MISSES];
     dsy_req recaller, read_y, write_z;
     int w_y, w_z;
     longint t_hold, t_fill, t_release, t0;
@@ -117,13 +119,18 @@ task automatic t_rsp_hold(bit lost_tag);
       if (mnt_recs[i].line == x && mnt_recs[i].mask[4]) dropped = 1'b1;
     if (!dropped) sb_fail($sformatf("%s: the invalidate did not drop line %h", what, x));
 
-    // The held port's gpu-scope reads of every sector of x miss, and hits then take its
-    // response space, so the fill returns to a port with no room for the answers
+    // The held port's misses of other lines and its gpu-scope reads of every sector of x
+    // miss, and hits then take its response space, so the fills return to a port with no
+    // room for their answers, and x's answers are not the only ones waiting for room
     t_hold = cycle;
     cp_rsp_ready_pct[held] = 0;
     rh_port = held;
     rh_stalls = 0;
     mem_latency = SLOW_FILL;
+    for (int k = 0; k < OTHER_MISSES; k++) begin
+      cp_read(held, line_addr(7880 + round, 100 + k), 1'b1, '1, held_part);
+      others[k] = last_req;
+    end
     for (int k = 0; k < 4; k++) begin
       cp_read(held, {x, 7'b0} + 48'(k * 32), 1'b0, 64'hFFFF_FFFF, held_part);
       fills[k] = last_req;
@@ -187,6 +194,8 @@ task automatic t_rsp_hold(bit lost_tag);
     rh_probe_on = 1'b0;
     foreach (fills[k])
       if (fills[k].closed) sb_fail($sformatf("%s: the held port's client took a response during the hold", what));
+    foreach (others[k])
+      if (others[k].closed) sb_fail($sformatf("%s: the held port's client took a response during the hold", what));
     t_release = cycle;
     cp_rsp_ready_pct[held] = 100;
     bound = t_fill + rh_stalls + FREE_BOUND;
