@@ -845,3 +845,44 @@ assumes, and it now takes ready slots in turn.
      - Not fixed. The interface specification should add the hold to that
        list and say which.
      - None yet.
+
+Response acceptance
+-------------------
+
+Once the halves of absent lines went to memory, the remaining waits of a
+write-back channel half on an MSHR were read against a client that holds its
+response channel. The decision was to keep the dependency and state the rule
+that interconnects already require, and the case was then measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - RA-1
+     - Partition 2's client holds its response channel while an MSHR holds
+       its read of line X, which the host holds dirty, and the fill returns
+       to a port with no response space, so the MSHR stays allocated. The
+       host evicts X, and the first half of the DirtyEvict waits for the
+       MSHR. Partition 1's sys-scope read of line Y needs a recall, and the
+       host's RecallAckData of Y queues behind the DirtyEvict on the in-order
+       write-back channel. The read of Y, and every recall answer of every
+       partition, waits for partition 2's client. The same holds when X has
+       lost its tag to a parity error while the MSHR holds it.
+     - Medium
+     - Kept, and the rule is stated (interface specification, Response
+       acceptance). Every client and AXI master takes each response within
+       T_RSP cycles that depend on no request, and the slice frees an MSHR
+       within T_RSP + 512 cycles of its fill. Freeing the MSHR first would
+       need a copy of every waiting answer, because a deferred answer is read
+       from the data array later and the half must not overwrite it first.
+       Only a client that never takes its responses turns the delay into a
+       hang.
+     - top/rsp_hold_fill and top/rsp_hold_parity hold the port for 20,000
+       cycles in both cases, with a DirtyEvict and with a RecallAckData. The
+       sys-scope accesses behind the halves were answered 85 to 104 cycles
+       after the release.

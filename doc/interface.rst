@@ -249,9 +249,65 @@ response are consecutive. The status is given per beat: a beat with any
 ``cp_rsp_poison`` bit set is POISON, so the two beats of a 64-byte read can
 differ. An atomic whose old word is poisoned sets bit 0. Responses of different
 requests may come in any order. The valid stays high and the beat stable until
-``cp_rsp_ready``. A port whose client holds ``cp_rsp_ready`` low stops only its
-own traffic, because an operation issues only with response space reserved for
-it at its port.
+``cp_rsp_ready``. A port whose client holds ``cp_rsp_ready`` low stops its own
+traffic, because an operation issues only with response space reserved for it
+at its port. It can also keep an MSHR from being freed, as described next.
+
+Response acceptance
+~~~~~~~~~~~~~~~~~~~
+
+Every client must take its responses within a bounded time that does not
+depend on the acceptance or completion of any request, at this slice or at any
+other agent. We call the bound T_RSP. From the cycle in which a port accepts a
+request until it delivers that request's last response beat, the client may
+hold ``cp_rsp_ready`` low in at most T_RSP cycles in which a beat is offered.
+A client that takes no response until one of its own requests has been
+accepted or answered breaks the rule, however large T_RSP is. T_RSP belongs to
+the system around the slice. The slice works with any value, but the bounds
+below grow with it.
+
+A read that waits in an MSHR and finds no response space at its port is
+answered later from the data array, once the port has room. Nothing may write
+its sectors before then, so the MSHR is freed only when every read waiting on
+it has been answered. A port that holds its responses therefore also holds
+the MSHRs with its reads, and every operation that waits for one of them:
+
+* a write-back channel half (DirtyEvict or RecallAckData) of a line with a
+  fill pending on its half, or of an absent line that an MSHR holds after a
+  tag parity error (see Host ownership channels),
+* a write to a half with a fill pending,
+* a maintenance set step sent back WAY (see Held sets),
+* an allocation sent back WAY.
+
+The slice bounds these waits by T_RSP. An MSHR is freed at most T_RSP + 512
+cycles after the later of two cycles: the one in which the read data of its
+last fetch arrive at the memory port, and the commit of the last read that
+joins it. The 512 cycles cover up to 256 response beats of the 128 requests
+that a port can hold ahead of the answer, and the answer's own read of the
+data array. A write-back channel half that waits for the MSHR is offered again
+as soon as it is freed and issues ahead of queue operations, so it commits
+within the same bound unless its set is held for an allocation (design review
+record, row R5-3). A half of an absent line may then still wait for a write-back
+entry (see Write-back entry reservations). The other three kinds are issued
+again after the free under their own send-back rules.
+
+The write-back channel is in order and shared by every partition, so a held
+response channel is a dependency between partitions. For example, partition
+2's client holds its response channel while an MSHR holds its gpu-scope read
+of line X, which the host holds dirty. The host evicts X, and the first half of
+the DirtyEvict waits for that MSHR. Partition 1 then reads line Y at sys scope,
+and Y is held exclusive by the host. The slice recalls Y, the host's
+RecallAckData of Y queues behind the DirtyEvict, and the read of Y is answered
+only once partition 2's client takes its responses. If that client holds its
+channel for 20,000 cycles, partition 1's read waits about as long, while
+partition 1's gpu-scope reads of other lines are not delayed.
+
+We keep this dependency and state the rule, as interconnects do, rather than
+copy every waiting answer out of the data array. The copy would need room for
+every read that can wait in an MSHR, four for each half of 128 MSHRs, only to
+serve clients that do not take their responses. A client that never takes
+them stops the write-back channel, and with it the recalls of every partition,
+so the rule is needed for progress and not only for latency.
 
 Copy-engine and host I/O ports
 ------------------------------
@@ -317,6 +373,15 @@ allocated when a chunk is cut and held until its data are delivered, so a
 master that stops taking R data stops only that port. Each port has reorder
 space for 128 chunks (8 KiB), which covers a 256-cycle miss round trip at the
 port's 32 bytes per cycle.
+
+Masters follow the response rule of the client ports (see Response
+acceptance) on R and B. From a burst's AR or AW handshake until its last R
+beat or its B, the master may hold RREADY or BREADY low in at most T_RSP cycles
+in which a beat is offered, and must never wait for the acceptance or
+completion of a request first. Nothing outside an AXI port waits for its
+master, because its reads are answered into its own reorder space and never
+keep an MSHR. A master that breaks the rule stops only its own port, but that
+port carries the traffic of every partition that uses it.
 
 The host I/O port makes its writes visible in arrival order: every write chunk
 takes a sequence number when it is admitted and commits only in sequence.
@@ -546,7 +611,8 @@ reserves the next ones, so partition 0's own evictions and the maintenance
 write-backs charged to it cannot keep taking them (see Write-back entry
 reservations). The fill waits depend on an MSHR, which is freed only once its reads are
 answered, so a client port that holds its response channel can hold a data
-half back in those two cases.
+half back in those two cases, within the bound given under Client ports
+(Response acceptance).
 
 Poisoned words
 ~~~~~~~~~~~~~~

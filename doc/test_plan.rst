@@ -29,7 +29,8 @@ Build           Parameters                                          Tests
                                                                     mem_errors, part_locked_ways,
                                                                     mnt_clean_all, host_random,
                                                                     host_maint_held,
-                                                                    fcov_wait_sweep
+                                                                    fcov_wait_sweep, rsp_hold_fill,
+                                                                    rsp_hold_parity
 ``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
                                                                     axi_errors, fair_share,
                                                                     mnt_scopes, host_random,
@@ -557,6 +558,30 @@ its bound.
        WBB_RES twice in a row and both are written within 2,000 cycles, and
        the clean is done within 8,000 cycles, with every line written back,
        while stream writes are still queued.
+   * - top/rsp_hold_fill
+     - The last port, in partition 2, holds its response channel for 20,000
+       cycles. Its reads of 12 other lines and its gpu-scope reads of every
+       sector of line X, which the host holds dirty and the slice has
+       dropped, miss, and hit reads then take its response space, so the
+       fills find no room for their answers. The
+       host writes X back (a DirtyEvict, and in a second round the
+       RecallAckData of partition 3's sys-scope read of X). Partition 1 then
+       reads line Y at sys scope and partition 3 writes line Z, both held
+       dirty by the host, and port 0 reads other lines at gpu scope, one at a
+       time, until the release. On the small build, which has one partition,
+       every access is partition 0's and comes from another port.
+     - A half of X is sent back MSHR. Both halves of X commit within
+       T_RSP + 512 cycles of the fill, with T_RSP counted as the cycles in
+       which the held port offered a beat that was not taken, and the
+       accesses to Y and Z are answered within 200 cycles more. Every
+       gpu-scope read is answered within 1,000 cycles, the held port's client
+       takes nothing before the release, and afterwards everything drains and
+       X, Y and Z read back as the reference model has them.
+   * - top/rsp_hold_parity
+     - As top/rsp_hold_fill, with tag bit 0 of X's way flipped after the
+       fill, so that X is absent while its MSHR is still open.
+     - As top/rsp_hold_fill. Both halves of X are written to memory after the
+       release, and a correctable TAG event of the flipped way is logged.
    * - top/fprog_host_wb_quota
      - Partition 0 keeps one way and one write-back entry, and six ports
        write full halves of random lines of eight sets in partition 0, so

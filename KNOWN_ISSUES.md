@@ -104,7 +104,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - top/r3_2_way_pass_stall@303 fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). top/r3_3_way_pass_mask@304 fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Both pass on the merged fixes. r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which took 295 CPU seconds in the `.ci/run` of commit 05496b2.
 - top/prog_maint_hot_set@202 reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check. On the RTL from before the hold (commit 565fbee, built with this testbench less the tests and checkers of later RTL and with the two poison ports of the host channels left unconnected) the same seed fails the bound: the first clean-invalidate under the hot sets was still running 40,967 cycles after acceptance against a bound of 10,240, and it finished only at 42,120, once the hot writes had stopped.
-- A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
+- A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so the half, and the recall answers of every partition behind it on the write-back channel, wait as long as the client of such a read holds its response channel. This dependency between partitions is kept and bounded by the response rule (interface specification, Client ports, Response acceptance), so it becomes a hang only for a client that never takes its responses. Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer.
+- top/rsp_hold_fill@410 and top/rsp_hold_parity@411 hold the last port's response channel for 20,000 cycles (19,924 to 19,932 of them with a beat offered and not taken) while an MSHR of a host-held line and 12 other MSHRs wait to answer it, with a DirtyEvict and with a RecallAckData of that line, and pass on the default and the small build. Both halves were recorded 50 and 58 cycles after the release, and the sys-scope accesses behind them were answered 85 to 104 cycles after it, against about 2,000 cycles for the halves by the bound (T_RSP + 512 from the fill, whose stalled cycles began about 1,500 cycles before the fill) and 200 cycles more of the test's own for the accesses. Reads at gpu scope by another partition took at most 228 cycles during the hold. Each test took about 12 CPU seconds on the default build and 9 on the small one, on a machine loaded past its cores. Seeds 1 and 2 of an earlier version of the two tests, without the 12 other misses, gave the same figures as the listed seeds on the default build, because the case is directed. One port is held with no other load, every fetch returns OKAY and no set is held, so the part of the 512 cycles meant for a port with 128 responses owed is not reached. A write behind a pending fill, a maintenance step sent back WAY and an allocation sent back WAY are not measured against the bound, and the mixed build has not been run.
+- The register specification (Error log) does not say whether a way with a tag parity error is logged once or at every lookup that finds it. In top/rsp_hold_parity the way stays in error because the host half that meets it does not allocate, and ERR_CORR counts 2 (the half's send-back and its commit) or 3 (with a sys-scope read of the line first), so the test accepts any nonzero count of correctable TAG events.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
 - Write-back entry reservations (interface specification, Write-back entry reservations) were run on the default build only: the unit benches wbb (14 tests), tag_pipe (22), hnq (27) and maint (17) pass, and so do the 59 top-level tests whose names start with hang_, host_, mnt_, prog_, r3_ and err_ and the new top/hang_host_wb_reserve, each on its listed seed, built without coverage counters. wbb/wb_reserve@13 and tag_pipe/host_reserve@22 fail on the RTL before the reservations with its new ports tied off, first on the reservation outputs and records, and in a copy of each bench with those checks left out on the behaviour (a host half sent back WBB_RES again after room was kept for it at cycle 88, and 27 partition 0 writes taking the entry of a waiting half). top/hang_host_wb_reserve@209 fails there too: a host half under the clean's steps was sent back WBB_RES 43 times in a row and written 746 cycles after the evict, against 2 records and 41 cycles with the reservations. Its first round, with the evict under partition 0's writes only, passes on both, because parked writes are woken one at a time and the half wins that race, so it does not tell the two apart. The small and mixed builds, the rest of the suite, coverage, the proofs and the mutants (M24's equivalence proof now compares the buffer's reservation outputs too) have not been run on this RTL, and the slice checker's 12-cycle bound has been reached only in hang_host_wb_reserve.
 - Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends, so such a step has no bound of its own beyond the end of the walk, although ready slots now take turns. No test measures it.

@@ -428,6 +428,28 @@ The streaming test also prints where the miss path spends its cycles (MSHR
 life from allocation to free, memory latency, fill and answer times, stalls and
 send-backs), taken by the bound monitor `dv/top/dsy_miss_stats.sv`.
 
+A client that holds its response channel stops its own port, and it also
+keeps open every MSHR with one of its reads waiting, because an MSHR is freed
+only once its reads are answered. Other partitions meet this on the host
+write-back channel, where a DirtyEvict or RecallAckData half of a line with
+such a fill pending waits for the MSHR, and every recall answer behind it
+waits too. We keep that dependency and require every client to take its
+responses within a bounded time, T_RSP (interface specification, Response
+acceptance). The table gives what one port held for 20,000 cycles over such
+a half cost the other ports (`make test`, top/rsp_hold_fill and
+top/rsp_hold_parity, run with its flags on commit a0598fb). The held port
+also had 12 other misses and 48 hits waiting for room.
+
+| Build | Halves of the held line recorded after the release | Sys-scope accesses from other ports answered after the release | Worst gpu-scope read from port 0 during the hold |
+| --- | --- | --- | --- |
+| default | 50 and 58 cycles | 85 to 104 cycles | 228 cycles (a miss) |
+| small (one partition) | 50 and 58 cycles | 87 to 99 cycles | 227 cycles (a miss) |
+
+A held port therefore cost another partition's sys-scope accesses to
+host-held lines the length of the hold plus about 100 cycles, against the
+specification's bound of T_RSP + 512 cycles from the fill, and cost its
+gpu-scope traffic nothing.
+
 
 ## Known issues
 
