@@ -59,17 +59,18 @@ function automatic int rh_watch_add(dsy_req r);
   return rh_watch.size() - 1;
 endfunction
 
-// The last port holds its response channel for HOLD cycles while an MSHR of line x,
-// which the host holds dirty, and the MSHRs of other misses wait to answer that port. The host then writes x back
-// (round 0 a DirtyEvict, round 1 the RecallAckData of a recall by another partition),
-// and its halves wait for the MSHR. With lost_tag, x's tag is flipped after the fill,
-// so x is absent and only the MSHR holds it. Two other partitions then make sys-scope
-// accesses to host-held lines y and z, whose recall answers queue behind x's halves.
-// Both halves of x must commit within the specification's bound, T_RSP + 512 cycles from
-// the fill, with T_RSP taken as the cycles the held port offered a beat that was not
-// taken. The accesses get TRIP cycles more of the test's own, for the answers' trip
-// through the write-back channel and the accesses themselves. A partition's
-// gpu-scope reads of other lines go on meanwhile, and everything drains.
+// The last port holds its response channel for HOLD cycles while the MSHR of line x,
+// which the host holds dirty, and the MSHRs of other misses wait to answer that port.
+// The host then writes x back (round 0 a DirtyEvict, round 1 the RecallAckData of a
+// recall by another partition), and its halves wait for the MSHR. With lost_tag, x's
+// tag is flipped after the fill, so x is absent and only the MSHR holds it. Two other
+// partitions then make sys-scope accesses to host-held lines y and z, whose recall
+// answers queue behind x's halves. Both halves of x must commit within the
+// specification's bound, T_RSP + 512 cycles from the fill, with T_RSP taken as the
+// cycles in which the held port offered a beat that was not taken. The accesses get
+// TRIP cycles more of the test's own, for the answers' trip through the write-back
+// channel and the accesses themselves. Another partition's gpu-scope reads of other
+// lines go on meanwhile, and everything drains after the release.
 task automatic t_rsp_hold(bit lost_tag);
   localparam longint HOLD = 20000;
   localparam longint FREE_BOUND = 512;
