@@ -216,6 +216,8 @@ Features
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
        top/err_data_axi, top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
+       top/cov_scrub_aged (a corrected word whose scrub waits its full age
+       while atomics of every port keep its bank busy, then rewrites the word),
        top/host_parity_sources, top/host_parity_grant_overtaken,
        top/err_scrub_second_flip, tag_pipe/parity, data_array/ecc_single,
        data_array/ecc_double, data_array/ecc_random, data_array/scrub_burst
@@ -936,8 +938,9 @@ as a note, so a bin that starts to be hit shows up.
 Tests
 ~~~~~
 
-The tests of ``dv/top/tests_fcov.svh`` aim at bins that the rest of the suite
-leaves empty.
+The tests of ``dv/top/tests_fcov.svh``, and the ``fcov_`` tests of
+``dv/top/tests_cover2.svh``, aim at bins that the rest of the suite leaves
+empty.
 
 =========================  ======================================================
 Test                       Bins it aims at
@@ -990,4 +993,22 @@ top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading c
                            GrantShared is held back, and a ReadUnique and a
                            ReadShared of a line whose RecallToInvalid is answered
                            1,500 cycles late.
+top/fcov_wb_ctl_behind     ``cg_operation`` and ``cg_sendback``: CleanEvicts of
+                           lines the host holds shared, sent among atomics of the
+                           same directory set that a busy bank sends back NONE,
+                           and then from 4 cycles before to 7 cycles after eight
+                           writes of that set that meet fills in flight. Every
+                           CleanEvict must commit once, any send-back of one must
+                           be NONE, and one issued in the cycle after a send-back
+                           of its set must be sent back too.
+top/fcov_hio_read_full     ``cg_operation`` and ``cg_sendback``: a host I/O read of
+                           one or both sectors of a half, sent as the fifth read
+                           of the half while its fetch takes 1,200 cycles. It
+                           must be sent back MSHR before the fill returns, and
+                           exactly four client reads must join the miss.
+top/fcov_ways_grow         ``cg_reconfig``: a partition's way mask of one way,
+                           held by an 800-cycle miss, grown to four ways and then
+                           to three ways while four reads (then four writes) of
+                           the set wait WAY. Three of them must commit within 200
+                           cycles of the mask write, in ways of the new mask.
 =========================  ======================================================

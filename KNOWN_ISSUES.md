@@ -13,8 +13,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Coverage
 - The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. In the two-core `.ci/run` of commit aab4f8f, over all 320 passing tests of the three top-level builds and the unit benches, 480 of 494 bins were hit: cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 15/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 83/85, cg_reconfig 8/9, cg_sendback 117/123, cg_wait 38/38. Every one of the 14 bins missed is listed below with its reason. By build, measured earlier over 135 of the top-level lines: the small build alone hits no fp atomic, error-log or reconfiguration bin, because its tests of those kinds run on the default build only.
 - Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,846 blocks (commit aab4f8f, 320 passing tests). Four of 1,312 branches are missed, and none has an exclusion.
-- `rtl/data/dsy_data_bank_scrub.v:105`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
-- `rtl/miss/dsy_wbb.v:542`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
+- Tests added after that run reach three of its missed bins, each measured with the counters of its own run only (default build, listed seed), not in a coverage run of the whole suite: top/fcov_hio_read_full reaches cg_sendback.x_chunk_reason.hio_read_x_mshr and cg_operation.x_read_result.hio_read_x_fill_in_flight (4 records each), and top/fcov_ways_grow reaches cg_reconfig.cp_change.ways_grow (2 mask writes). top/fcov_wait_sweep did not reach the host I/O bins, because its host I/O read queued behind 40 client reads of the half, same-line operations leave the ordering queue in arrival order, and so the read was issued only after the miss had ended.
+- The else branch of the scrub age count (`rtl/data/dsy_data_bank_scrub.v:105`, a scrub that has waited its full age) was missed in that run and is reached by top/cov_scrub_aged, where a corrected word's scrub waits behind 320 atomics of every port to other rows of its bank. The branch was taken in 14 cycles of that test alone (default build, seed 84). top/cov_scrub_starve does not reach it, because a plain read holds its bank for one cycle, so the bank queue runs empty often enough for the scrub to issue before it ages.
+- `rtl/miss/dsy_wbb.v:542`, the else branch of the load of the write offer (`if (wr_load)`), cannot be taken in a shipped build. The offer register loads whenever it is empty or the memory scheduler is ready, and that ready is the scheduler's port-open flag, which does not depend on the memory channels and is low only while the synchronized reset is asserted and at the first clock edge after it. The write-back buffer is reset by the same synchronized reset, so at that edge the offer register is still empty and loads anyway. This is why top/cov_wb_backpressure (memory AW and W ready in 3% of cycles) does not reach it, and the wbb unit bench, which uses the real scheduler, cannot either. The branch meets the rule for an exclusion but has none yet.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in one earlier coverage run and not since. No test aims at it, so it was reached by chance.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
 - The covergroups cost about 5 to 8% of the CPU time of a long test: top/fair_share@31 took 223.3 and 211.6 CPU seconds with `+fcov_off` (sampling off) and 234.2 and 228.6 with the covergroups sampling, in two pairs of runs of one default build on a machine loaded well past its cores. On top/random_mix@21 the difference (18.7 and 19.0 s off, 18.1 and 18.5 s on) is within the spread of the runs. No build without the covergroup module was timed.
@@ -22,9 +23,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
   - A write never fetches (interface specification, Memory read errors), so it takes no MSHR and is never sent back MSHR_RES (`cg_sendback.x_chunk_reason.write_full_x_mshr_res`, `cg_sendback.x_chunk_reason.write_partial_x_mshr_res`, `cg_sendback.x_chunk_reason.ce_write_x_mshr_res`, `cg_sendback.cp_hio_write_reason.mshr_res`). These four bins can be taken out of the crosses.
 - The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets an exclusive entry or a ReadShared that meets a pending grant, which the host ownership protocol does not forbid (`cg_dir_host.cp_state.exclusive`, `cg_dir_host.x_state_request.exclusive_x_*`, `cg_dir_host.x_state_request.grant_pending_x_read_shared`).
 - The host agent requests ReadShared only for lines it does not hold, so a ReadShared meets a bad directory entry only when the entry is another line's, and that line is then forgotten with the host still holding it (interface specification, Directory and recalls). The host reference model does not follow a forgotten line, so no test drives it (`cg_dir_host.x_state_request.parity_x_read_shared`). ReadUnique meets its own line's bad entry in top/host_parity_sources.
-- No measured test has a write-back channel control message (CleanEvict, RecallAck or GrantAck) sent back, although a send-back NONE behind a sent-back operation of its set is allowed (`cg_operation.cp_wb_ctl_result.sent_back`, `cg_sendback.cp_wb_ctl_reason.none`).
-- No measured test grows a way mask without removing a way while requests are outstanding. The tests that give ways back do it after their traffic has drained (`cg_reconfig.cp_change.ways_grow`).
-- No measured test has a host I/O read sent back MSHR. Client and copy-engine reads are, and top/fcov_wait_sweep sends 40 client reads into the miss before its host I/O read (`cg_sendback.x_chunk_reason.hio_read_x_mshr`, `cg_operation.x_read_result.hio_read_x_fill_in_flight`).
+- No test has a write-back channel control message (CleanEvict, RecallAck or GrantAck) sent back (`cg_operation.cp_wb_ctl_result.sent_back`, `cg_sendback.cp_wb_ctl_reason.none`). A control message carries no data, allocates nothing and neither drops nor logs a bad directory entry, so of the NONE causes of the interface specification (Send-back reasons) only an operation of its set just ahead of it that was sent back applies to it. Messages issue one at a time, so the operation ahead is never another message. top/fcov_wb_ctl_behind issues GrantAcks and CleanEvicts in the cycle after send-backs of their directory set (atomics sent back NONE by a busy bank, and writes sent back MSHR behind fills in flight). The slice commits every one of them instead of sending it back (21 messages at seed 96, and 20, 21 and 21 at seeds 1, 2 and 3), so the test fails (`top/fcov_wb_ctl_behind@96`). Writes issued right behind a sent-back write of their cache set were recorded MSHR, not NONE, in an earlier run of this stimulus. Either the commit stage or this rule of the specification is to change, and that has not been decided. The test's other checks (every message commits once, data read back and written back) pass.
 - The error log does not tell a client read from a fill merge, a write-back, an atomic or a scrub that found a DATA error (register specification, Error log), so a correctable DATA error is counted only as DATA in cg_error_log, and the requesters are counted by the poison or error they receive at their ports, in cg_error_path.
 
 ## Error paths
