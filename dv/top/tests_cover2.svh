@@ -19,7 +19,9 @@ function automatic int cov2_records(bit [40:0] line, int src_lo, int src_hi, bit
 endfunction
 
 task automatic cov2_wait_fetch(bit [40:0] line, longint since, output longint ar_cycle);
-  while (ar_count_line(line, since) == 0) begin
+  while (ar_count_line(
+      line, since
+  ) == 0) begin
     if (cycle - since > 2000) sb_fail($sformatf("no fetch of line %h", line));
     @(posedge clk);
   end
@@ -37,27 +39,35 @@ function automatic void cov2_ctl_tally(bit [40:0] lines[$], longint since, inout
   int sb_at[longint][$];
   int shown = 0;
   foreach (lines[k]) mine[lines[k]] = 1'b1;
-  foreach (cs_log[i]) if (cs_log[i].sb_valid && cs_log[i].cyc >= since) sb_at[cs_log[i].cyc].push_back(i);
+  foreach (cs_log[i])
+  if (cs_log[i].sb_valid && cs_log[i].cyc >= since) sb_at[cs_log[i].cyc].push_back(i);
   foreach (cs_log[i]) begin
     cs_rec_t r = cs_log[i];
     if (!mine.exists(r.line) || r.src != 4'd14 || r.cyc < since) continue;
     if (r.sb_valid) begin
       if (r.sb_reason == 4'd0) sent_back++;
-      else sb_fail($sformatf("control message of %h sent back with reason %0d", r.line, r.sb_reason));
+      else
+        sb_fail($sformatf("control message of %h sent back with reason %0d", r.line, r.sb_reason));
       continue;
     end
     commits++;
     if (sb_at.exists(r.cyc - 1)) begin
       int ahead[$] = sb_at[r.cyc-1];
       foreach (ahead[k])
-        if (cs_log[ahead[k]].line[10:0] == r.line[10:0]) begin
-          cs_rec_t a = cs_log[ahead[k]];
-          if (shown++ < 2)
-            $display("[%0d] control message of %h committed, one cycle after source %0d opcode %0d of %h sent back with reason %0d",
-                     r.cyc, r.line, a.src, a.opc, a.line, a.sb_reason);
-          behind++;
-          break;
-        end
+      if (cs_log[ahead[k]].line[10:0] == r.line[10:0]) begin
+        cs_rec_t a = cs_log[ahead[k]];
+        if (shown++ < 2)
+          $display(
+              "[%0d] message of %h committed behind a send-back of %h (source %0d, reason %0d)",
+              r.cyc,
+              r.line,
+              a.line,
+              a.src,
+              a.sb_reason
+          );
+        behind++;
+        break;
+      end
     end
   end
 endfunction
@@ -94,29 +104,32 @@ task automatic t_fcov_wb_ctl_behind();
     if (bank < 0) bank = loc.bank;
     if (loc.bank == bank) hot.push_back(line_addr(COV2_CTL_TAG + 400 + 4 * k, hot_set));
   end
-  if (hot.size() < 4) sb_fail($sformatf("only %0d lines of set %0d in bank %0d", hot.size(), hot_set, bank));
+  if (hot.size() < 4)
+    sb_fail($sformatf("only %0d lines of set %0d in bank %0d", hot.size(), hot_set, bank));
 
   since = cycle;
   for (int round = 0; round < 3; round++) begin
     for (int i = 0; i < DIR_WAYS; i++) host_cmd(HCMD_RS, hline(hot_set, i));
     host_quiesce();
     for (int n = 0; n < 40; n++)
-      for (int p = 0; p < NUM_PORTS; p++)
-        cp_atomic(p, hot[$urandom % hot.size()] + 48'(($urandom % 4) * 8), AOP_ADD, ATYPE_I64,
-                  {$urandom, $urandom}, 0, 3'(1));
+    for (int p = 0; p < NUM_PORTS; p++)
+    cp_atomic(p, hot[$urandom%hot.size()] + 48'(($urandom % 4) * 8), AOP_ADD, ATYPE_I64, {
+              $urandom, $urandom}, 0, 3'(1));
     wait_cycles(40);
     for (int i = 0; i < DIR_WAYS; i++) host_cmd(HCMD_EVICT, hline(hot_set, i));
     drain();
     host_quiesce();
   end
-  foreach (cs_log[i])
-    if (cs_log[i].cyc >= since && cs_log[i].opc == 4'd2 && cs_log[i].sb_valid && cs_log[i].sb_reason == 0)
-      atomic_none++;
+  foreach (cs_log[i]) begin
+    cs_rec_t r = cs_log[i];
+    if (r.cyc >= since && r.opc == 4'd2 && r.sb_valid && r.sb_reason == 0) atomic_none++;
+  end
   if (atomic_none == 0) sb_fail("no atomic of the busy bank was sent back NONE");
   for (int i = 0; i < DIR_WAYS; i++) evicts.push_back(hline(hot_set, i));
   cov2_ctl_tally(evicts, since, commits, sent_back, behind);
   if (commits != 2 * 3 * DIR_WAYS)
-    sb_fail($sformatf("%0d control message commits among the atomics, %0d sent", commits, 2 * 3 * DIR_WAYS));
+    sb_fail($sformatf(
+            "%0d control message commits among the atomics, %0d sent", commits, 2 * 3 * DIR_WAYS));
   foreach (hot[i]) cp_read(i % NUM_PORTS, hot[i], 1'b0, 64'hFFFF_FFFF, 3'(1));
   drain();
   restore_partitions();
@@ -146,7 +159,8 @@ task automatic t_fcov_wb_ctl_behind();
       foreach (held[i]) host_cmd(HCMD_EVICT, held[i]);
       wait_cycles(-offset);
     end
-    for (int k = 0; k < 8; k++) cp_write(k % NUM_PORTS, w[k], 1'b1, {rand_mask32(), 32'hFFFF_FFFF}, 3'(0));
+    for (int k = 0; k < 8; k++)
+    cp_write(k % NUM_PORTS, w[k], 1'b1, {rand_mask32(), 32'hFFFF_FFFF}, 3'(0));
     if (offset >= 0) begin
       wait_cycles(offset);
       foreach (held[i]) host_cmd(HCMD_EVICT, held[i]);
@@ -154,38 +168,45 @@ task automatic t_fcov_wb_ctl_behind();
     drain();
     host_quiesce();
   end
-  cs_log_on = 1'b0;
+  cs_log_on   = 1'b0;
   mem_latency = 200;
   evicts.delete();
   for (int i = 0; i < DIR_WAYS; i++) evicts.push_back(hline(set, i));
   commits = 0;
   cov2_ctl_tally(evicts, since, commits, sent_back, behind);
   if (commits != 4 * COV2_CTL_ROUNDS)
-    sb_fail($sformatf("%0d control message commits behind the writes, %0d sent", commits, 4 * COV2_CTL_ROUNDS));
+    sb_fail($sformatf(
+            "%0d control message commits behind the writes, %0d sent", commits, 4 * COV2_CTL_ROUNDS
+            ));
 
   // Every written line read back, then evicted and compared in memory
   for (int round = 0; round < COV2_CTL_ROUNDS; round++)
     for (int k = 0; k < 8; k++)
-      cp_read((k + 1) % NUM_PORTS, line_addr(COV2_CTL_TAG + 4 * (8 * round + k), set), 1'b1, '1, 3'(0));
+      cp_read((k + 1) % NUM_PORTS, line_addr(COV2_CTL_TAG + 4 * (8 * round + k), set), 1'b1, '1,
+              3'(0));
   drain();
   flush_and_compare(set, 1, 20000);
   flush_and_compare(hot_set, 1, 20000);
-  $display("%0d atomics sent back NONE; control messages: %0d sent back NONE, %0d committed right behind a send-back of their set",
-           atomic_none, sent_back, behind);
-  if (sent_back == 0 && behind == 0) sb_fail("no control message was issued right behind a send-back of its set");
+  $display("%0d atomics sent back NONE", atomic_none);
+  $display(
+      "control messages: %0d sent back NONE, %0d committed right behind a send-back of their set",
+      sent_back, behind);
+  if (sent_back == 0 && behind == 0)
+    sb_fail("no control message was issued right behind a send-back of its set");
 
   // The operation just ahead was sent back, so the message should have been too
   if (behind > 0)
-    sb_fail($sformatf("%0d control messages committed in the cycle after a send-back of their set", behind));
+    sb_fail($sformatf(
+            "%0d control messages committed in the cycle after a send-back of their set", behind));
 endtask
 
 // Reads of a half that joined its miss, counted from the commit stream
 function automatic int cov2_merged(bit [40:0] line, bit half, longint since);
   int n = 0;
   foreach (cs_log[i])
-    if (cs_log[i].cyc >= since && cs_log[i].line == line && cs_log[i].half == half &&
+  if (cs_log[i].cyc >= since && cs_log[i].line == line && cs_log[i].half == half &&
         cs_log[i].src < NUM_PORTS && cs_log[i].valid && cs_log[i].outcome == 3'd1)
-      n++;
+    n++;
   return n;
 endfunction
 
@@ -212,14 +233,18 @@ task automatic t_fcov_hio_read_full();
     cp_read(0, a, 1'b1, '1, part);
     cov2_wait_fetch(l, since, ar_cycle);
     for (int k = 0; k < 3; k++) cp_read((k + 1) % NUM_PORTS, a, 1'b1, '1, part);
-    while (cov2_merged(l, half, since) < 4) begin
+    while (cov2_merged(
+        l, half, since
+    ) < 4) begin
       if (cycle - ar_cycle > 300) sb_fail($sformatf("client reads of %h did not join the miss", a));
       @(posedge clk);
     end
 
     r = axi_burst(AXI_HIO, 1'b0, 8'(round), a + 48'(round / 2 * 32), 1 - round / 2, part);
     axi_rd_q[AXI_HIO].push_back(r);
-    while (cov2_records(l, src_hio, src_hio, 1'b1, 1, since) == 0) begin
+    while (cov2_records(
+        l, src_hio, src_hio, 1'b1, 1, since
+    ) == 0) begin
       if (cycle - ar_cycle > 600) sb_fail($sformatf("host I/O read of %h not sent back MSHR", a));
       @(posedge clk);
     end
@@ -231,10 +256,11 @@ task automatic t_fcov_hio_read_full();
     cp_read(5 % NUM_PORTS, a, 1'b1, '1, part);
     drain();
     merged = cov2_merged(l, half, since);
-    if (merged != 4) sb_fail($sformatf("%0d client reads of %h joined the miss, expected 4", merged, a));
+    if (merged != 4)
+      sb_fail($sformatf("%0d client reads of %h joined the miss, expected 4", merged, a));
     hio_sent_back += cov2_records(l, src_hio, src_hio, 1'b1, 1, since);
   end
-  cs_log_on = 1'b0;
+  cs_log_on   = 1'b0;
   mem_latency = 200;
   $display("%0d host I/O send-backs MSHR with the fetch of their half in flight", hio_sent_back);
 endtask
@@ -265,10 +291,12 @@ task automatic t_fcov_ways_grow();
       else cp_write((k + 1) % NUM_PORTS, waiter[k], 1'b1, '1, 3'(p));
     end
     for (int k = 0; k < 4; k++)
-      while (cov2_records(waiter[k][47:7], 0, NUM_PORTS - 1, 1'b1, 7, since) == 0) begin
-        if (cycle - ar_cycle > 300) sb_fail($sformatf("%h not sent back WAY", waiter[k]));
-        @(posedge clk);
-      end
+    while (cov2_records(
+        waiter[k][47:7], 0, NUM_PORTS - 1, 1'b1, 7, since
+    ) == 0) begin
+      if (cycle - ar_cycle > 300) sb_fail($sformatf("%h not sent back WAY", waiter[k]));
+      @(posedge clk);
+    end
     if (outstanding == 0) sb_fail("nothing outstanding at the mask write");
 
     // The new ways go to three waiters long before the held way's fill returns
@@ -276,13 +304,15 @@ task automatic t_fcov_ways_grow();
     set_ways(p, grown[round]);
     while (1) begin
       woken = 0;
-      for (int k = 0; k < 4; k++) woken += cov2_records(waiter[k][47:7], 0, NUM_PORTS - 1, 1'b0, 0, changed) > 0;
+      for (int k = 0; k < 4; k++)
+      woken += cov2_records(waiter[k][47:7], 0, NUM_PORTS - 1, 1'b0, 0, changed) > 0;
       if (woken >= 3) break;
       if (cycle - changed > 200)
         sb_fail($sformatf("%0d of 4 WAY waiters committed 200 cycles after the mask grew", woken));
       @(posedge clk);
     end
-    if (cycle >= ar_cycle + mem_latency) sb_fail("waiters committed only after the held way's fill");
+    if (cycle >= ar_cycle + mem_latency)
+      sb_fail("waiters committed only after the held way's fill");
     drain();
 
     // Each waiter still cached sits in a way of the new mask
@@ -295,7 +325,7 @@ task automatic t_fcov_ways_grow();
     for (int k = 0; k < 4; k++) cp_read((k + 2) % NUM_PORTS, waiter[k], 1'b1, '1, 3'(p));
     drain();
   end
-  cs_log_on = 1'b0;
+  cs_log_on   = 1'b0;
   mem_latency = 200;
   restore_partitions();
   flush_and_compare(350, 2, 20000);
@@ -305,7 +335,7 @@ endtask
 // the bank keep its queue busy, because each one holds the bank for its write as well as
 // its read, so the scrub ages and closes the bank before it runs.
 task automatic t_cov_scrub_aged();
-  bit [47:0] hot[$];
+  bit [47:0] hot [$];
   bit [47:0] bad;
   logic [71:0] orig, after;
   err_regs_t e;
@@ -313,7 +343,8 @@ task automatic t_cov_scrub_aged();
   wait_ready();
   cp_max_outstanding = 128;
 
-  for (int i = 0; i < 96; i++) cp_write(i % NUM_PORTS, line_addr(COV2_SCRUB_TAG, 100 + i), 1'b0, '1, 3'(0));
+  for (int i = 0; i < 96; i++)
+    cp_write(i % NUM_PORTS, line_addr(COV2_SCRUB_TAG, 100 + i), 1'b0, '1, 3'(0));
   drain();
   for (int i = 0; i < 96; i++) begin
     dloc_t loc;
@@ -329,25 +360,28 @@ task automatic t_cov_scrub_aged();
   cp_read(0, bad, 1'b0, 64'hFFFF_FFFF, 3'(0));
   for (int n = 0; n < 40; n++)
     for (int p = 0; p < NUM_PORTS; p++) begin
-      bit [47:0] a = hot[$urandom % hot.size()] + 48'(($urandom % 4) * 8);
+      bit [47:0] a = hot[$urandom%hot.size()] + 48'(($urandom % 4) * 8);
       if ((n + p) % 2 == 0) cp_atomic(p, a, AOP_ADD, ATYPE_I64, {$urandom, $urandom}, 0, 3'(0));
       else cp_atomic(p, a + 48'(($urandom % 2) * 4), AOP_XOR, ATYPE_I32, 64'($urandom), 0, 3'(0));
     end
   drain();
 
   stored_word(bad + 48'h8, after);
-  if (after != orig) sb_fail($sformatf("word not rewritten after the atomics: %h, written as %h", after, orig));
+  if (after != orig)
+    sb_fail($sformatf("word not rewritten after the atomics: %h, written as %h", after, orig));
   read_err_regs(e);
   if (e.corr != 1 || e.uncorr != 0)
-    sb_fail($sformatf("%0d correctable and %0d uncorrectable events, expected one correctable", e.corr,
-                      e.uncorr));
+    sb_fail(
+        $sformatf(
+        "%0d correctable and %0d uncorrectable events, expected one correctable", e.corr, e.uncorr
+        ));
   clear_err_log();
   cp_read(1 % NUM_PORTS, bad, 1'b0, 64'hFFFF_FFFF, 3'(0));
   foreach (hot[i]) cp_read(i % NUM_PORTS, hot[i], 1'b0, 64'hFFFF_FFFF, 3'(0));
   drain();
   expect_no_err_event("reads after the atomics");
-  $display("bank %0d: %0d hot lines, one corrected word rewritten under %0d atomics", bank, hot.size(),
-           40 * NUM_PORTS);
+  $display("bank %0d: %0d hot lines, one corrected word rewritten under %0d atomics", bank,
+           hot.size(), 40 * NUM_PORTS);
 endtask
 
 `DSY_TEST("fcov_wb_ctl_behind", t_fcov_wb_ctl_behind())
