@@ -993,14 +993,15 @@ top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading c
                            GrantShared is held back, and a ReadUnique and a
                            ReadShared of a line whose RecallToInvalid is answered
                            1,500 cycles late.
-top/fcov_wb_ctl_behind     ``cg_operation`` and ``cg_sendback``: CleanEvicts of
-                           lines the host holds shared, sent among atomics of the
-                           same directory set that a busy bank sends back NONE,
-                           and then from 4 cycles before to 7 cycles after eight
-                           writes of that set that meet fills in flight. Every
-                           CleanEvict must commit once, any send-back of one must
-                           be NONE, and one issued in the cycle after a send-back
-                           of its set must be sent back too.
+top/fcov_wb_ctl_behind     ``cg_operation`` and ``cg_sendback``: GrantAcks and
+                           CleanEvicts of lines the host takes shared, among
+                           atomics of the same directory set that a busy bank
+                           sends back NONE, and then from 4 cycles before to 7
+                           cycles after eight writes of that set that meet fills
+                           in flight. Every message must commit once, any
+                           send-back of one must be NONE, and one issued in the
+                           cycle after a send-back of its set must be sent back
+                           too.
 top/fcov_hio_read_full     ``cg_operation`` and ``cg_sendback``: a host I/O read of
                            one or both sectors of a half, sent as the fifth read
                            of the half while its fetch takes 1,200 cycles. It
