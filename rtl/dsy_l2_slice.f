@@ -18,6 +18,7 @@ ${DSY_ROOT}/rtl/front/dsy_hnq_xt.v
 ${DSY_ROOT}/rtl/front/dsy_hnq.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_plru_touch.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_victim.v
+${DSY_ROOT}/rtl/pipe/dsy_tag_mask_group.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_host.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_commit.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_pipe.v

@@ -70,7 +70,14 @@ module dsy_tag_pipe_sva #(
     input logic [NUM_WAYS-1:0] tp_way_lock_s3,
     input logic [NUM_WAYS-1:0] tp_excl_eff_s3,
     input logic tp_tag_we_s4,
-    input logic tp_walk_busy_q
+    input logic tp_walk_busy_q,
+    input logic [NUM_WAYS-1:0] tp_mask_we,
+    input logic [SET_W-1:0] tp_wr_set_next,
+    input logic [127:0] tp_mask_wdata,
+    input logic [127:0] tp_mask_rdata,
+    input logic tp_has_way_s4,
+    input logic [SET_W-1:0] tp_set_s4,
+    input logic [WAY_W-1:0] tp_way_s4
 );
 
   // Issue history, used as the expected commit order
@@ -289,6 +296,34 @@ module dsy_tag_pipe_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) cs_sb_valid |-> cs_sb_reason == cmt_reason)
   else $error("commit stream reason disagrees with the commit feedback");
 
+  // Copy of the mask RAMs, written as the RAMs are
+  logic [SET_W-1:0] mask_wr_set;
+  logic [127:0] mask_copy[(1<<SET_W)*NUM_WAYS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_wr_set <= '0;
+    end else begin
+      mask_wr_set <= tp_wr_set_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (tp_mask_we[w]) mask_copy[int'(mask_wr_set)*NUM_WAYS+w] <= tp_mask_wdata;
+    end
+  end
+
+  // The masks are read two stages before commit. A commit that acts on a way must still
+  // see that way's mask as it stands at the start of the commit cycle, so no older
+  // operation may have rewritten it since the read.
+  wire [127:0] mask_now = mask_copy[int'(tp_set_s4)*NUM_WAYS+int'(tp_way_s4)];
+
+  a_mask_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_commit_s4 && tp_has_way_s4 |-> tp_mask_rdata == mask_now)
+  else $error("commit used a stale mask of set %0d way %0d", tp_set_s4, tp_way_s4);
+
 endmodule
 
 bind dsy_tag_pipe dsy_tag_pipe_sva #(
@@ -362,5 +397,12 @@ bind dsy_tag_pipe dsy_tag_pipe_sva #(
     .tp_way_lock_s3(tp_way_lock_s3),
     .tp_excl_eff_s3(tp_excl_eff_s3),
     .tp_tag_we_s4(tp_tag_we_s4),
-    .tp_walk_busy_q(tp_walk_busy_q)
+    .tp_walk_busy_q(tp_walk_busy_q),
+    .tp_mask_we(tp_mask_we),
+    .tp_wr_set_next(tp_wr_set_next),
+    .tp_mask_wdata(tp_mask_wdata),
+    .tp_mask_rdata(tp_mask_rdata),
+    .tp_has_way_s4(tp_has_way_s4),
+    .tp_set_s4(tp_set_s4),
+    .tp_way_s4(tp_way_s4)
 );

@@ -176,6 +176,8 @@ module dsy_tag_pipe (
   localparam SEC_ILLEGAL = 2'd3;
 
   localparam MASK_ADDR_W = SET_W + WAY_W;
+  localparam MASK_GROUP_WAYS = 4;
+  localparam MASK_GROUPS = NUM_WAYS / MASK_GROUP_WAYS;
 
   // Clock and reset
   input clk;
@@ -424,8 +426,8 @@ module dsy_tag_pipe (
 
   // RAM addresses that come from the stage registers, set in the stages below
   wire [SET_W-1:0] tp_wr_set_next;
-  wire [SET_W-1:0] tp_rd_set_next;
-  wire [NUM_WAYS-1:0] tp_mask_re_s3;
+  wire [SET_W-1:0] tp_set_s1;
+  wire [NUM_WAYS-1:0] tp_way_sel_s3;
 
   // Issue stage. The set comes in one copy per way, and the last copy serves the PLRU
   // RAM and the compare.
@@ -490,18 +492,15 @@ module dsy_tag_pipe (
     tp_dir_line_s1 <= iss_op[OP_LINE_LO+:LINE_W];
   end
 
-  // Tag, mask and PLRU RAMs. The mask RAM is split by way, so a late way choice only
-  // picks a read enable and the read address is the set alone.
+  // Tag and PLRU RAMs
   wire [NUM_WAYS*TE_W-1:0] tp_tag_rdata;
   wire [PLRU_W-1:0] tp_plru_rdata;
-  wire [NUM_WAYS*128-1:0] tp_mask_rdata_ways;
   wire [WAY_W-1:0] tp_walk_way = tp_walk_idx_q[WAY_W-1:0];
 
   genvar gw;
   generate
     for (gw = 0; gw < NUM_WAYS; gw = gw + 1) begin : g_way
       reg [SET_W-1:0] tp_wr_set_q;
-      reg [SET_W-1:0] tp_rd_set_q;
 
       // Each way's RAMs get their own copy of the write and read sets, because one
       // register or gate cannot drive the address pins of every macro in the set.
@@ -513,11 +512,6 @@ module dsy_tag_pipe (
         end else begin
           tp_wr_set_q <= tp_wr_set_next;
         end
-      end
-
-      (* keep *)
-      always @(posedge clk) begin
-        tp_rd_set_q <= tp_rd_set_next;
       end
 
       dsy_ram_1r1w #(
@@ -532,18 +526,41 @@ module dsy_tag_pipe (
           .raddr(iss_set[gw*SET_W+:SET_W]),
           .rdata(tp_tag_rdata[gw*TE_W+:TE_W])
       );
+    end
+  endgenerate
 
-      dsy_ram_1r1w #(
-          .DEPTH(NUM_SETS),
-          .WIDTH(128)
-      ) u_mask_ram (
+  // Mask RAMs in groups of ways. Every way is read in the compare stage, the mask-read
+  // stage registers one mask per group next to its macros, and the commit stage ORs the
+  // group registers. A way whose mask an older operation in flight may still rewrite is
+  // never picked (it is excluded, or the line is no longer present), so the early read
+  // needs no forwarding.
+  wire [NUM_WAYS-1:0] tp_mask_we;
+  wire [128-1:0] tp_mask_wdata = tp_walk_busy_q ? 128'd0 : tp_mask_wdata_s4;
+  wire [MASK_GROUPS*128-1:0] tp_mask_groups_s4;
+
+  generate
+    for (gw = 0; gw < NUM_WAYS; gw = gw + 1) begin : g_mask_we
+      assign tp_mask_we[gw] = tp_walk_busy_q ? (tp_walk_way == gw) :
+          (tp_mask_we_s4 & (tp_way_s4 == gw));
+    end
+  endgenerate
+
+  genvar gg;
+  generate
+    for (gg = 0; gg < MASK_GROUPS; gg = gg + 1) begin : g_mask_group
+      dsy_tag_mask_group #(
+          .NUM_SETS(NUM_SETS),
+          .GROUP_WAYS(MASK_GROUP_WAYS)
+      ) u_mask_group (
           .clk(clk),
-          .we(tp_walk_busy_q ? (tp_walk_way == gw) : (tp_mask_we_s4 & (tp_way_s4 == gw))),
-          .waddr(tp_wr_set_q),
-          .wdata(tp_walk_busy_q ? 128'd0 : tp_mask_wdata_s4),
-          .re(tp_mask_re_s3[gw]),
-          .raddr(tp_rd_set_q),
-          .rdata(tp_mask_rdata_ways[gw*128+:128])
+          .rst_n(rst_n),
+          .we(tp_mask_we[gg*MASK_GROUP_WAYS+:MASK_GROUP_WAYS]),
+          .wr_set_next(tp_wr_set_next),
+          .wdata(tp_mask_wdata),
+          .rd_valid_next(tp_valid_s1),
+          .rd_set_next(tp_set_s1),
+          .way_sel(tp_way_sel_s3[gg*MASK_GROUP_WAYS+:MASK_GROUP_WAYS]),
+          .mask(tp_mask_groups_s4[gg*128+:128])
       );
     end
   endgenerate
@@ -574,7 +591,7 @@ module dsy_tag_pipe (
 
   // RAM read stage
   wire [LINE_W-1:0] tp_line_s1 = tp_op_s1[OP_LINE_LO+:LINE_W];
-  wire [SET_W-1:0] tp_set_s1 = tp_line_s1[SET_W-1:0];
+  assign tp_set_s1 = tp_line_s1[SET_W-1:0];
   wire tp_same_s1 = tp_set_s1 == tp_set_s4;
   wire [PLRU_W-1:0] tp_plru_s1 = tp_plru_fwd_s1 ? tp_plru_fwd_data_s1 : tp_plru_rdata;
 
@@ -779,8 +796,6 @@ module dsy_tag_pipe (
     tp_same_set_s3 <= tp_set_s2 == tp_op_s3[OP_LINE_LO+:SET_W];
   end
 
-  assign tp_rd_set_next = tp_set_s2;
-
   // Mask read and victim choice
   wire [LINE_W-1:0] tp_line_s3 = tp_op_s3[OP_LINE_LO+:LINE_W];
   wire [SET_W-1:0] tp_set_s3 = tp_line_s3[SET_W-1:0];
@@ -882,7 +897,7 @@ module dsy_tag_pipe (
 
   // A maintenance step acts on its own line, so its victim fields name that line
   wire [NUM_WAYS-1:0] tp_sel_onehot_s3 = tp_mnt_set_s3 ? tp_mnt_sel_s3 : tp_hit_sel_s3;
-  wire [NUM_WAYS-1:0] tp_way_sel_s3 = tp_mnt_set_s3 ? tp_mnt_sel_s3 :
+  assign tp_way_sel_s3 = tp_mnt_set_s3 ? tp_mnt_sel_s3 :
       (tp_present_s3 ? tp_hit_sel_s3 : tp_vic_onehot_s3);
   wire tp_tgt_present_s3 = tp_mnt_set_s3 ? tp_mnt_act_s3 : tp_present_s3;
   wire [WAY_W-1:0] tp_way_s3 = tp_mnt_set_s3 ? tp_mnt_way_s3 :
@@ -927,8 +942,6 @@ module dsy_tag_pipe (
   wire [7:0] tp_vic_states_s3 = tp_mnt_s3 ? tp_line_states_s3 : tp_pick_states_s3;
   wire [3:0] tp_vic_dirty_raw_s3 = tp_mnt_s3 ? tp_line_dirty_s3 : tp_pick_dirty_s3;
 
-  assign tp_mask_re_s3 = tp_valid_s3 ? tp_way_sel_s3 : {NUM_WAYS{1'b0}};
-
   // Planned allocation and write-back
   wire tp_alloc_s3 = tp_rw_s3 & ~tp_present_s3 & tp_vic_ok_s3 & ~tp_ms_hit_s3 & ~tp_wb_eff_s3;
   wire tp_vic_valid_s3 = tp_mnt_s3 ? tp_tgt_present_s3 : tp_pick_valid_s3;
@@ -969,20 +982,14 @@ module dsy_tag_pipe (
 
   assign tp_wr_set_next = tp_walk_more ? tp_walk_next[MASK_ADDR_W-1:WAY_W] : tp_set_s3;
 
-  // Mask read data of the way read in the last cycle
-  reg [NUM_WAYS-1:0] tp_mask_sel_s4;
+  // Mask of the selected way, held by at most one group
   reg [128-1:0] tp_mask_rdata;
-
-  always @(posedge clk) begin
-    tp_mask_sel_s4 <= tp_way_sel_s3;
-  end
+  integer gi;
 
   always @(*) begin
     tp_mask_rdata = 128'd0;
-    for (wi = 0; wi < NUM_WAYS; wi = wi + 1) begin
-      if (tp_mask_sel_s4[wi]) begin
-        tp_mask_rdata = tp_mask_rdata | tp_mask_rdata_ways[wi*128+:128];
-      end
+    for (gi = 0; gi < MASK_GROUPS; gi = gi + 1) begin
+      tp_mask_rdata = tp_mask_rdata | tp_mask_groups_s4[gi*128+:128];
     end
   end
 

@@ -3,6 +3,7 @@
 ${DSY_ROOT}/rtl/common/dsy_ram_1r1w.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_plru_touch.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_victim.v
+${DSY_ROOT}/rtl/pipe/dsy_tag_mask_group.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_host.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_commit.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_pipe.v
