@@ -62,9 +62,9 @@ Client port           ``da_rsp_valid`` to ``rsp_valid``           1
 ====================  ==========================================  ======
 
 The tag pipeline stages are issue (tag RAM read address), RAM read (tag and
-PLRU data, lookups), compare and way select, mask read and victim choice,
-and commit. The commit stage drives its outputs from its stage register in the
-commit cycle.
+PLRU data, lookups), compare and way select (mask RAM read address), mask read
+and victim choice, and commit. The commit stage drives its outputs from its
+stage register in the commit cycle.
 
 Every read of top/target_hit_latency takes exactly these cycles, 12 in all
 (``make test``). In the data array, a read that finds its bank queue empty
@@ -84,11 +84,51 @@ The victim choice is the longest chain of the mask-read stage, so that stage is
 built to end soon after it. The victim and the line's fields are picked with
 one-hot way selects, the compare of the stage's set with the commit stage's
 set is registered a stage early, and the banks an operation needs are only
-picked at commit, from the registered way. The mask RAM is one RAM per way,
-read at the set alone with a read enable per way, so the late way choice
-never drives an address. Each way's RAMs take their read and write sets from
-their own copies of the stage registers, because a single register cannot
-drive the address pins of every macro in time.
+picked at commit, from the registered way. Each way's RAMs take their read
+and write sets from their own copies of the stage registers, because a single
+register cannot drive the address pins of every macro in time.
+
+The byte-valid masks are the widest read data in the pipeline: 128 bits a way,
+so 2,048 bits at 16 ways, which come from 32 register-file macros at 128 KiB.
+When the commit stage picked one of them, all that data met in one spot, and
+the 16-way tile did not route there (README, Place and route). We now split the
+mask RAMs into groups of four ways (``dsy_tag_mask_group``). Every way's mask
+is read in the compare stage, at the set alone, and in the mask-read stage the
+one-hot way select picks at most one mask per group into a register that sits
+with that group's macros. The commit stage ORs the group registers, because
+only the group of the selected way holds a mask. So 512 bits reach the commit
+stage at 16 ways, from four places, and the group muxes stay next to their
+RAMs. The late way choice only drives the group muxes and never an address.
+
+This costs no cycle. The read moved one stage earlier, so the mask still
+arrives in the commit cycle, and the budget above is unchanged. We looked at
+two other layouts:
+
+* Registering the group picks after a read in the mask-read stage, as before,
+  adds a stage between the victim choice and commit. Hit latency would be
+  13 cycles, which meets the target, but every forwarding window, the commit
+  stage's histories of recent MSHR locks and replaced lines, and the checkers
+  that count four cycles from issue to commit would all grow by a stage.
+* One RAM addressed by ``{set, way}`` and read after the compare returns only
+  one mask, but it needs the way before the mask-read stage. The hit way is
+  known then, while the victim and a maintenance step's way are not, so the
+  address would wait for the victim choice and cost a stage too. Its read data
+  would still come from as many macros, through the wrapper's row mux.
+
+The early read needs no forwarding, because an operation never acts on the
+mask of a way that an older operation in flight may still write. Only a write
+that hits or allocates writes a mask, in the way it holds at commit. Such a
+way is excluded from the victim choice of every younger operation of the set
+and from a maintenance step's choice (``tp_excl_*`` and ``tp_twr_*``). A
+younger operation that hits in that way either has the same line, which the
+ordering queue never lets into the pipeline twice, or finds its line replaced,
+so it sees the line absent. The tag pipeline checker keeps its own copy of the
+mask RAMs and asserts at every commit that acts on a way that the mask it uses
+is that way's mask at the start of the commit cycle (``a_mask_current``).
+
+The price is power. Every operation now reads all 16 ways' masks instead of
+one, and the way select drives 128 AND gates per way in the mask-read stage
+instead of one read enable.
 
 Ports to ingress
 ----------------
@@ -924,11 +964,12 @@ Mask RAM
 ~~~~~~~~
 
 The byte-valid masks of partial sectors are in one 1R1W RAM of 128-bit rows
-per way, indexed by set:
+per way, indexed by set. The ways are grouped by four, so way ``WAY`` is
+``g_way[WAY % 4]`` of group ``WAY / 4``:
 
 .. code-block:: text
 
-   u_tag_pipe.g_way[WAY].u_mask_ram.mem[SET]
+   u_tag_pipe.g_mask_group[WAY / 4].u_mask_group.g_way[WAY % 4].u_mask_ram.mem[SET]
 
 Bit ``32*s + b`` is byte ``b`` of sector ``s``. The mask RAM has no parity,
 so a changed mask is not an error but changes which bytes the line holds. It
