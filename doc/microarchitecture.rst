@@ -94,11 +94,11 @@ When the commit stage picked one of them, all that data met in one spot, and
 the 16-way tile did not route there (README, Place and route). We now split the
 mask RAMs into groups of four ways (``dsy_tag_mask_group``). Every way's mask
 is read in the compare stage, at the set alone, and in the mask-read stage the
-one-hot way select picks at most one mask per group into a register that sits
-with that group's macros. The commit stage ORs the group registers, because
-only the group of the selected way holds a mask. So 512 bits reach the commit
-stage at 16 ways, from four places, and the group muxes stay next to their
-RAMs. The late way choice only drives the group muxes and never an address.
+one-hot way select picks at most one mask per group into a register of the
+group. The commit stage ORs the group registers, because only the group of the
+selected way holds a mask. So 512 bits reach the commit stage at 16 ways,
+from four places, and the 2,048 bits of read data only travel as far as their
+group's mux. The late way choice drives those muxes and never an address.
 
 This costs no cycle. The read moved one stage earlier, so the mask still
 arrives in the commit cycle, and the budget above is unchanged. We looked at

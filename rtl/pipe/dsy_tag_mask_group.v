@@ -69,8 +69,8 @@ module dsy_tag_mask_group (
     end
   endgenerate
 
-  // Pick the selected way's mask and register it here, so that only one mask per group
-  // leaves the group's macros instead of every way's read data
+  // Pick the selected way's mask and register it here, so that one mask per group leaves
+  // the group instead of every way's read data
   reg [MASK_W-1:0] pick;
   reg [MASK_W-1:0] mask_q;
   integer w;
