@@ -61,7 +61,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Before placement the small build meets 333 MHz by +52.7 ps only (synthesis step of `make pnr`, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
 - The data-bank tile (128 KiB, commit 8271fe9) meets sign-off: routed with no router DRC violation, and no negative setup or hold slack at WC or BC on extracted parasitics (+516.9 ps setup at WC, +7.7 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its first detailed route in that run was stopped by the machine running out of memory, and the route was started again by hand from the flow's saved global route with the same configuration (the flow's `finish` target in the same work folder), and `syn/pnr_sta.tcl` and `scripts/pnr_report.py` were then run by hand as `make pnr_unit` runs them. Its detailed route needs 16.7 GB, so it cannot run beside a slice placement on this machine.
-- The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion is among the mask and tag RAMs' read data, so a floorplan that places those macros by hand, or narrower macros, would be the next thing to try.
+- The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion was among the mask and tag RAMs' read data.
+- The 16-way tile (`make pnr_unit UNIT=tag_pipe16`) has not been through global route since the masks are picked per group of four ways (commit fd375c3). At placement its routing estimate improved (2,971 overflowing tiles against 5,125 on commit 2197a53, README, Place and route), but hot spots remain along the macros' pin edges, and no run has shown that global route converges. Every register-file macro also has its 64 write-mask pins tied high, which the flow serves with one tie cell a pin (3,331 TIEHI cells in the placed 16-way tile), right in those channels.
 - The gate-level run of the data array (`make gls`) passes on the routed data-bank tile (`6_final.v` of commit 8271fe9, bench of commit aab4f8f, 15 of 15), and passed earlier on that tile's netlist after global route and on its synthesized netlist.
 - The gate-level run (`make gls`) covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - No breakdown by unit has been measured at 1 MiB on this RTL, and `make synth` at either size has not been run on it. The README gives the small build's breakdown from the synthesis step of `make pnr`.
@@ -69,7 +70,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- Alone, the tag pipeline meets 3.0 ns with +412.0 ps on commit aab4f8f, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.
+- Alone, the tag pipeline meets 3.0 ns with +408.1 ps on commit fd375c3, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.

@@ -258,7 +258,8 @@ as far as the machine allows.
 | Make target | Laid out | Configuration |
 | --- | --- | --- |
 | `make pnr_unit UNIT=data_bank` | one data bank with its atomic ALU and its data RAMs | `syn/data_bank/` |
-| `make pnr_unit UNIT=tag_pipe` | the tag pipeline with its tag, mask and PLRU RAMs | `syn/tag_pipe/` |
+| `make pnr_unit UNIT=tag_pipe` | the tag pipeline with its tag, mask and PLRU RAMs, 8 ways | `syn/tag_pipe/` |
+| `make pnr_unit UNIT=tag_pipe16` | the same at the default 16 ways | `syn/tag_pipe16/` |
 | `make pnr` | the small build (128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition) | `syn/` |
 
 The tile targets run the stock flow to detailed route, the router's DRC check
@@ -317,6 +318,33 @@ combinational path from an input to an output, which has 40% of the period
 after both port shares, and hold misses by 23.1 ps at BC (TNS -186.8 ps) on
 placement estimates, for the hold repair after global route to take up. Pin
 access alone took 36 minutes of its global route step.
+
+Those runs picked the line's mask in the commit stage, from the read data of
+all 16 ways. The masks are now read a stage earlier and picked per group of
+four ways (microarchitecture document, Hit latency budget). To see what that
+does to routing demand, we ran the 16-way tile at 30% (`syn/tag_pipe16/`)
+through placement on the RTL before the change (commit 2197a53) and after it
+(commit fd375c3). The table gives the placer's own routing estimate for its
+best routability iteration, and the worst slack after detailed placement on
+placement estimates, before any timing repair.
+
+| Figure | Mask picked at commit | Mask picked per group |
+| --- | ---: | ---: |
+| Cells after synthesis | 34,741 | 36,439 |
+| Placement HPWL | 821,673 um | 660,200 um |
+| Overflowing routing tiles | 5,125 (3.00%) | 2,971 (1.71%) |
+| Total routing overflow | 380.6 | 242.8 |
+| Weighted routing congestion | 1.168 | 1.154 |
+| Worst setup slack, WC | -15.6 ps | -41.7 ps |
+
+Both worst paths are the input-to-output path through the commit stage's host
+check above. Before the change the hot spots were in the middle of the core,
+where the 2,048 bits of mask read data met. After it they lie along the pin
+edges of the macros, where each macro brings all its pins out on one side into
+the 4 um channel between neighbours. With a 4 um halo (8 um channels) the best
+iteration left 2,668 tiles (1.53%) overflowing, with a total of 263.7 and a
+higher weighted congestion (1.181), so the tile keeps the 2 um halo. Placement is only an estimate here, and the 16-way tile has not
+yet been taken through global route on the new RTL.
 
 The first data-bank run, with port delays taken from the clock port, stopped in
 the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
@@ -409,7 +437,7 @@ of branches (1,310 of 1,314). Figures from other commits name theirs.
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +391.9 ps, no failing endpoint; the worst paths run from the tag pipeline's directory line register into the directory's RAM-stage register | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
 | Synthesis at 128 KiB, cells and area, commit 2ce0a7d, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
-| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit aab4f8f | at least 0 ps | +412.0 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
+| Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit fd375c3 | at least 0 ps | +408.1 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
