@@ -88,8 +88,8 @@ picked at commit, from the registered way. Each way's RAMs take their read
 and write sets from their own copies of the stage registers, because a single
 register cannot drive the address pins of every macro in time.
 
-The byte-valid masks are the widest read data in the pipeline: 128 bits a way,
-so 2,048 bits at 16 ways, which come from 32 register-file macros at 128 KiB.
+The byte-valid masks are the widest read data in the pipeline, with 128 bits a
+way, or 2,048 bits at 16 ways from 32 register-file macros at 128 KiB.
 When the commit stage picked one of them, all that data met in one spot, and
 the 16-way tile did not route there (README, Place and route). We now split the
 mask RAMs into groups of four ways (``dsy_tag_mask_group``). Every way's mask
@@ -113,7 +113,8 @@ two other layouts:
   one mask, but it needs the way before the mask-read stage. The hit way is
   known then, while the victim and a maintenance step's way are not, so the
   address would wait for the victim choice and cost a stage too. Its read data
-  would still come from as many macros, through the wrapper's row mux.
+  would still meet in one mux, the wrapper's row select over 16 macros at
+  128 KiB.
 
 The early read needs no forwarding, because an operation never acts on the
 mask of a way that an older operation in flight may still write. Only a write
