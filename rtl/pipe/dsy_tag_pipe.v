@@ -549,7 +549,7 @@ module dsy_tag_pipe (
   generate
     for (gg = 0; gg < MASK_GROUPS; gg = gg + 1) begin : g_mask_group
       dsy_tag_mask_group #(
-          .NUM_SETS(NUM_SETS),
+          .NUM_SETS  (NUM_SETS),
           .GROUP_WAYS(MASK_GROUP_WAYS)
       ) u_mask_group (
           .clk(clk),
