@@ -338,8 +338,9 @@ placement estimates, before any timing repair.
 | Worst setup slack, WC | -15.6 ps | -41.7 ps |
 
 Both worst paths are the input-to-output path through the commit stage's host
-check above. Before the change the hot spots were in the middle of the core,
-where the 2,048 bits of mask read data met. After it they lie along the pin
+check above. Before the change the hot spots were in the open core just beside
+the largest block of macros, where the 2,048 bits of mask read data met. After
+it they lie along the pin
 edges of the macros, where each macro brings all its pins out on one side into
 the 4 um channel between neighbours. With a 4 um halo (8 um channels) the best
 iteration left 2,668 tiles (1.53%) overflowing, with a total of 263.7 and a
