@@ -338,14 +338,16 @@ placement estimates, before any timing repair.
 | Worst setup slack, WC | -15.6 ps | -41.7 ps |
 
 Both worst paths are the input-to-output path through the commit stage's host
-check above. Before the change the hot spots were in the open core just beside
-the largest block of macros, where the 2,048 bits of mask read data met. After
-it they lie along the pin edges of the macros, where each macro brings all its
-pins out on one side into the 4 um channel between neighbours. With a 4 um halo
-(8 um channels) the best iteration left 2,668 tiles (1.53%) overflowing, with a
-total of 263.7 and a higher weighted congestion (1.181), so the tile keeps the 2
-um halo. Placement is only an estimate here, and the 16-way tile has not yet
-been taken through global route on the new RTL.
+check above. A wire-density map of the placed nets (each net's length spread
+over its bounding box) shows where the demand is. Before the change the hot
+spots were in the open core just beside the largest block of macros, where the
+2,048 bits of mask read data met. After it they lie along the pin edges of the
+macros, where each macro brings all its pins out on one side into the 4 um
+channel between neighbours. With a 4 um halo (8 um channels) the best iteration
+left 2,668 tiles (1.53%) overflowing, with a total of 263.7 and a higher
+weighted congestion (1.181), so the tile keeps the 2 um halo. Placement is only
+an estimate here, and the 16-way tile has not yet been taken through global
+route on the new RTL.
 
 The first data-bank run, with port delays taken from the clock port, stopped in
 the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
