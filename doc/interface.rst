@@ -868,11 +868,21 @@ sent back WAY or WBB_RES, because holding the set's traffic makes neither an
 MSHR nor a write-back entry free sooner. A step that has given its hold up
 takes it again without further NONE send-backs. After a WAY send-back it takes
 the hold before it is issued again. After a WBB_RES send-back it is issued
-without the hold and takes the hold at its next NONE send-back. WAY
-send-backs never count toward the hold.
+without the hold and takes the hold at its next NONE send-back, unless that
+send-back gave it the write-back entry reservation. WAY send-backs never count
+toward the hold.
+
+The step that holds the write-back entry reservation is the exception (see
+Write-back entry reservations). It is not issued while it waits for its entry,
+and once the entry is free it takes the hold before it is issued again, so
+none of its set's traffic is in flight at that issue. This applies to a line
+step too, which otherwise never holds its set. Its hold then lasts through
+NONE and WBB_RES send-backs, and ends at its commit or at a WAY or MSHR
+send-back.
 
 One set is held at a time. A step that is to take the hold while another set
-is held waits without issuing until that hold ends.
+is held waits without issuing until that hold ends. The step that holds the
+reservation takes the hold ahead of every other step that waits for it.
 
 The records of one set step in one set pass are therefore bounded as follows.
 
@@ -882,7 +892,8 @@ Record                                 Bound
 Commit (MAINT record)                  NUM_WAYS, because every commit handles at least
                                        one more way
 Send-back with reason NONE, without    2, plus one after each WBB_RES send-back that
-the hold                               ended the hold
+the hold                               ended the hold without giving the step the
+                                       reservation
 Send-back with reason NONE, while the  only while a completion of the set is ahead of the
 set is held                            step in the pipeline, an MSHR of the set was freed
                                        while the step was in the pipeline, or a data bank
@@ -1174,9 +1185,11 @@ MSHR_RES (5)   its partition has no MSHR under its quota        once the partiti
                                                                 among those that can issue
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
                its quota, or a write-back channel half of an    among those that can issue (a write-back
-               absent line finds no host slot free. An entry    channel half once both are free, a
-               reserved for another waiter does not count       maintenance step at its next maintenance
-               (see Write-back entry reservations)              slot)
+               absent line finds no host slot free. An entry    channel half once both are free, the
+               reserved for another waiter does not count       maintenance step that holds the
+               (see Write-back entry reservations)              reservation once its entry is free and it
+                                                                holds its set, any other step at its next
+                                                                maintenance slot)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask changes
 RCL_FULL (8)   it needs a new recall while 16 recalls are       once there is room, one operation at a time,
@@ -1296,46 +1309,69 @@ Write-back entry reservations
 Two kinds of WBB_RES waiter have priority over every other operation that
 needs a write-back entry: a write-back channel half of an absent line, and a
 maintenance step. Such a waiter holds a reservation from its WBB_RES record
-until its next record of any other kind, that is until it commits or is sent
-back for another reason. While it holds it, the next write-back entry that
-becomes free in the partition it is charged to is kept for it (partition 0
-for a half, and for a step the partition named in Partitions). A half's
-reservation also keeps the next free host slot. An operation or step without
-a reservation counts one entry fewer in a partition for every reservation
-held in that partition, and one fewer in the buffer as a whole for every
-reservation held, and is sent back WBB_RES instead of taking a kept entry.
-The queue's WBB_RES waiters are not woken for a kept entry. The wait of a
-half depends only on the memory port, because its host slot is freed by the
-W data of a write like its entry.
+until it commits or is sent back to wait for something other than an entry
+(WAY or MSHR for a step, MSHR for a half). A NONE send-back does not end it,
+and neither does another WBB_RES send-back. While it holds it, the next
+write-back entry that becomes free in the partition it is charged to is kept
+for it (partition 0 for a half, and for a step the partition named in
+Partitions). A half's reservation also keeps the next free host slot. An
+operation or step without a reservation counts one entry fewer in a partition
+for every reservation held in that partition, and one fewer in the buffer as
+a whole for every reservation held, and is sent back WBB_RES instead of taking
+a kept entry. The queue's WBB_RES waiters are not woken for a kept entry. The
+wait of a half depends only on the memory port, because its host slot is
+freed by the W data of a write like its entry.
 
 At most two reservations are held at a time. The write-back channel issues
 one operation at a time, so only its head half can hold one. Of the
 maintenance steps, only the first that is sent back WBB_RES while no step
 holds a reservation gets it. Another step sent back WBB_RES meanwhile waits
 without priority, and gets the reservation at its first WBB_RES record after
-that one has ended. A step that holds the reservation and is sent back
-WBB_RES again keeps it, now in the partition that this record charges it to,
-because a set step may act on a line of another owner at each issue. When a
-half and a step both hold a reservation, the older of the two is served
-first, and the younger waits for one more entry. A step's reservation that
-moves to another partition counts as taken at that record.
+that one has ended. When a half and a step both hold a reservation, the older
+of the two is served first, and the younger waits for one more entry.
 
-The reservation gives the following bound, which holds while no write-back
+The step that holds the reservation is not issued again until its entry is
+free. It then takes the hold on its set (see Held sets) and is issued under
+it, so no write of its line is in flight at that issue and no operation can
+give the line to another owner before it. A set step may still act on a line
+of another owner than at its WBB_RES record, because traffic can replace the
+line before the hold. It is then charged to that owner's partition, and if
+that partition has no entry for it, it is sent back WBB_RES. The reservation
+moves to that partition and counts as taken at that record, and the entry
+kept in the old partition goes back to its traffic. The step keeps its hold,
+so its next issue is charged to the same partition and the reservation moves
+at most once. A half is always charged to partition 0, so its reservation
+never moves. If software sets the write-back quota of the reserved partition
+to zero while the step waits, the step is issued again at once and is charged
+to partition 0 (see Partitions).
+
+The reservation gives the following bounds, which hold while no write-back
 quota is lowered. An entry of a partition becomes free for a waiter in the
 cycle the memory port takes the last W beat of one of the partition's writes
 (or, if the partition is at twice its quota of writes awaiting B, the cycle a
-B of one of them arrives). Let a half be sent back WBB_RES, and let f be the
-first cycle after its record in which an entry of partition 0 and a host slot
-become free for it, beyond those kept for an older reservation. The half is
-then issued again after f, and its next record is not WBB_RES and comes at
-most 12 cycles after f. Cycles in which the second half of an evict waits for
-room for its EvictAck do not count, because that room comes back only as the
-host takes grant channel beats. For a step, f is the same cycle for the
-partition it is charged to, and its first issue after f at which it is charged
-to that partition again is not sent back WBB_RES. The engine issues it again
-at one of its maintenance slots (see Maintenance), and the entry stays kept
-until then. A waiter therefore takes one freed entry from the traffic of its
-partition, and that traffic gets every later one.
+B of one of them arrives). Let a waiter be sent back WBB_RES, and let f be the
+first cycle after its record in which an entry of the partition it is charged
+to (and for a half also a host slot) becomes free for it, beyond those kept
+for an older reservation.
+
+* A half is issued again after f, and its next record is not WBB_RES and
+  comes at most 12 cycles after f. Cycles in which the second half of an evict
+  waits for room for its EvictAck do not count, because that room comes back
+  only as the host takes grant channel beats.
+* For the step that holds the reservation, let N be MNT_INTERVAL, or 1 when it
+  is 0. Its next record comes at most 2N + 24 cycles after f, and is not
+  WBB_RES unless the step is charged to another partition at that issue
+  (above). After a NONE record of the step that follows f, the same bound
+  runs from that record to its next one. Cycles in which another set is held
+  for a step, and cycles in which the ordering queue issues a completion, do
+  not count.
+
+A waiter therefore takes one freed entry from the traffic of its partition,
+and that traffic gets every later one. A step that takes the reservation at
+its WBB_RES record writes its line back with the first entry of its partition
+that becomes free after that record, or, if its line has changed owner, with
+the first entry of the new owner's partition that becomes free after its
+second WBB_RES record.
 
 For example, partition 0 has a write-back quota of 1 and a client of
 partition 0 streams writes that each evict a dirty line. The host sends a
@@ -1344,6 +1380,18 @@ entry holds an eviction. From that record, every partition 0 write that
 would evict is sent back WBB_RES too, and when the memory port takes the
 eviction's W beat the half is issued again and commits as WRITE, at most 12
 cycles later, whatever the client stream does.
+
+In the same way, a clean of the whole cache runs with MNT_INTERVAL 16 while
+partition 1, with a write-back quota of 1, streams writes that each evict a
+dirty line, and the last way to handle in set X holds a dirty partition 1
+line L that port 2 writes back to back. The step of X is sent back WBB_RES
+and takes the reservation, and from that record every partition 1 write that
+would evict is sent back WBB_RES. The step waits without issuing. When the
+memory port takes the W beat of the eviction in the entry, the step takes the
+hold on X, the writes of L already issued commit, and the step commits with
+the write-back of L within the bound above (56 cycles at MNT_INTERVAL 16, if
+no other set is held and no completion issues). The next partition 1 write on
+the memory port after that eviction is the write-back of L.
 
 Figures
 -------
