@@ -1388,10 +1388,11 @@ line L that port 2 writes back to back. The step of X is sent back WBB_RES
 and takes the reservation, and from that record every partition 1 write that
 would evict is sent back WBB_RES. The step waits without issuing. When the
 memory port takes the W beat of the eviction in the entry, the step takes the
-hold on X, the writes of L already issued commit, and the step commits with
-the write-back of L within the bound above (56 cycles at MNT_INTERVAL 16, if
-no other set is held and no completion issues). The next partition 1 write on
-the memory port after that eviction is the write-back of L.
+hold on X and the writes of L already issued commit. The step's next record
+comes within the bound above (56 cycles at MNT_INTERVAL 16, if no other set
+is held and no completion issues), and it commits with the write-back of L
+unless a data bank it reads has no credit. The next partition 1 write on the
+memory port after that eviction is the write-back of L.
 
 Figures
 -------

@@ -671,9 +671,12 @@ The buffer also keeps the two reservations of the interface specification
 write-back channel, and ``rsv_mnt_q`` with ``rsv_mnt_part_q`` for one
 maintenance step, with ``rsv_host_first_q`` telling which is older. The
 commit stage drives them in the commit cycle on ``rv_host_hold`` and
-``rv_host_end`` (a half sent back ``WAIT_WBB_RES``, or any other record of a
-half) and on ``rv_mnt_hold``, ``rv_mnt_part`` and ``rv_mnt_end`` (for the
-step). The buffer keeps registered counts of busy entries and table slots,
+``rv_host_end`` (a half sent back ``WAIT_WBB_RES``, or a half that commits or
+is sent back for a reason other than ``WAIT_NONE`` and ``WAIT_WBB_RES``) and
+on ``rv_mnt_hold``, ``rv_mnt_part`` and ``rv_mnt_end`` (the same for the
+step). A ``WAIT_NONE`` record leaves a reservation as it is, because the
+kept entry would otherwise go back to the partition's traffic at every
+retry. The buffer keeps registered counts of busy entries and table slots,
 and works out for every partition whether it has room for one, two or three
 more writes, in its quota and in the whole buffer, with and without the
 allocation of the cycle. The three outputs then pick from these by the number
@@ -693,7 +696,11 @@ Output                  Room beyond
 
 Like ``wa_valid``, the reservation strobes arrive late in the cycle and only
 select among results worked out ahead, so the outputs of the next cycle
-already count a reservation taken in this one. The commit stage tells the
+already count a reservation taken in this one. The buffer also tells the
+maintenance engine on ``wb_rsv_room`` that the entry of the step's
+reservation is free (``wb_free_valid`` and ``wb_mnt_avail`` of the reserved
+partition), or that this partition's quota is now zero, so the step must be
+issued again to be charged to partition 0. The commit stage tells the
 step that holds the reservation by its set, which it keeps in
 ``tp_rsv_set_q``. Steps of one walk in flight never share a set, because a
 line walk covers at most NUM_SETS consecutive lines and a set walk takes
@@ -1018,7 +1025,9 @@ partition's. The flag lags the register by one cycle, as ``wb_part_avail``
 does. A step whose set matches the maintenance reservation is checked against
 ``wb_mnt_avail`` instead, and a step sent back ``WAIT_WBB_RES`` takes the
 reservation when no step holds it, or moves it to the partition of this
-record when it already holds it.
+record when it already holds it. The holder's reservation ends at its commit
+or at a ``WAIT_WAY`` or ``WAIT_MSHR`` send-back, and ``WAIT_NONE`` leaves it
+in place.
 
 Walk and completion
 ~~~~~~~~~~~~~~~~~~~
@@ -1043,8 +1052,17 @@ sent back ``WAIT_WAY``            waiting for ``ev_ms_free`` with
 sent back ``WAIT_NONE`` by a set  waiting for the set hold, if this is the
 step                              second such send-back and the slot does not
                                   hold its set (below)
+sent back ``WAIT_WBB_RES`` and    waiting for ``wb_rsv_room``, then for the set
+holding the reservation           hold unless it still holds its set (below)
 sent back for any other reason    ready
 ================================  ============================================
+
+The engine follows the reservation from the same feedback as the commit
+stage keeps it: the first slot sent back ``WAIT_WBB_RES`` while no slot holds
+it takes it, and it ends at that slot's commit or at its ``WAIT_WAY`` or
+``WAIT_MSHR`` send-back. The slot (``mn_rsv_slot_q``) is not issued while
+``mn_room_wait_q`` is set. Because the buffer clears ``wb_rsv_room`` only when
+the kept entry is taken, the end of the wait is never missed.
 
 Each slot also keeps the ways of its set that are handled. A commit with
 ``mnt_more`` adds ``mnt_ways`` to them, the slot's repeats send ``MNT_WAYS``
@@ -1074,18 +1092,25 @@ Set hold
 
 Each slot counts the ``WAIT_NONE`` send-backs of its set step while it does
 not hold its set. At the second one the slot goes to a waiting state instead
-of ready. While no set is held, the lowest waiting slot takes the hold: the
-engine raises ``mnt_hold_valid`` with ``mnt_hold_set`` (its set, registered)
-and the slot becomes ready. The hold drops in the cycle after the owner's
+of ready. While no set is held, the slot that holds the write-back entry
+reservation takes the hold if it waits for it, and otherwise the lowest
+waiting slot: the engine raises ``mnt_hold_valid`` with ``mnt_hold_set`` (its
+set, registered) and the slot becomes ready. The reservation holder asks for
+the hold when ``wb_rsv_room`` rises, whether it is a set step or a line step,
+so it is never issued with its entry kept and its set's traffic in flight. The hold drops in the cycle after the owner's
 final commit, and the next owner can take it one cycle later, so the ordering
 queue sees it low for at least one cycle between two holds. The count clears
 when the slot takes a new set.
 
-The owner also gives the hold up when it is sent back ``WAIT_WAY`` or
-``WAIT_WBB_RES``, in the same way as after its final commit. Neither wait ends
-sooner for the set being held, and a stalled client can keep an MSHR allocated
-indefinitely, so holding the set there would stop its traffic for as long as
-that client stalls. The count stops at two and is not cleared by a give-up. A
+The owner also gives the hold up when it is sent back ``WAIT_WAY``,
+``WAIT_MSHR`` (only a line step can be) or ``WAIT_WBB_RES``, in the same way
+as after its final commit. None of these waits ends sooner for the set being
+held, and a stalled client can keep an MSHR allocated indefinitely, so
+holding the set there would stop its traffic for as long as that client
+stalls. The reservation holder is the exception at ``WAIT_WBB_RES``. It was
+issued under the hold with its entry kept, so that send-back means that its
+line has a new owner whose partition has no entry, and it keeps the hold
+while it waits, so that the line cannot change owner again. The count stops at two and is not cleared by a give-up. A
 slot that wakes from ``WAIT_WAY`` with the count at two goes back to waiting
 for the hold instead of ready, so it takes the hold before it issues again.
 After ``WAIT_WBB_RES`` the slot is ready and issues without the hold, and its

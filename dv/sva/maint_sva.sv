@@ -38,7 +38,11 @@ module dsy_maint_sva #(
     input logic [SLOT_W-1:0] hold_slot,
     input logic [SET_W-1:0] hold_set,
     input logic [SLOTS-1:0] held,
-    input logic [REP_W*SLOTS-1:0] repeats
+    input logic [REP_W*SLOTS-1:0] repeats,
+    input logic wb_rsv_room,
+    input logic rsv_q,
+    input logic [SLOT_W-1:0] rsv_slot_q,
+    input logic room_wait_q
 );
 
   // The checks start once reset has been seen low at a clock edge, because the state
@@ -49,6 +53,8 @@ module dsy_maint_sva #(
   localparam logic [1:0] ST_FREE = 2'd0;
   localparam logic [1:0] ST_ISSUED = 2'd2;
   localparam logic [1:0] ST_WAIT = 2'd3;
+  localparam logic [3:0] WAIT_NONE = 4'd0;
+  localparam logic [3:0] WAIT_MSHR = 4'd1;
   localparam logic [3:0] WAIT_WBB_RES = 4'd6;
   localparam logic [3:0] WAIT_WAY = 4'd7;
 
@@ -98,11 +104,48 @@ module dsy_maint_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed) finish |=> ev_done)
   else $error("maint: done without its interrupt event");
 
+  // Write-back entry reservation, followed from the records: the first step sent back
+  // WBB_RES while none holds it takes it, and it ends at the holder's commit or at a
+  // send-back for an MSHR or a way. The holder waits for its entry before it issues.
+  logic rsv;
+  logic [SLOT_W-1:0] rsv_slot;
+  logic rsv_room_wait;
+  wire fb_wbb = fb_valid && !fb_done && fb_reason == WAIT_WBB_RES;
+  wire fb_had = rsv && rsv_slot == fb_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv <= 1'b0;
+      rsv_slot <= '0;
+      rsv_room_wait <= 1'b0;
+    end else if (fb_wbb && (!rsv || fb_had)) begin
+      rsv <= 1'b1;
+      rsv_slot <= fb_slot;
+      rsv_room_wait <= 1'b1;
+    end else begin
+      if (fb_valid && fb_had && (fb_done || (fb_reason != WAIT_NONE && fb_reason != WAIT_WBB_RES)))
+        rsv <= 1'b0;
+      if (wb_rsv_room) rsv_room_wait <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      rsv_q == rsv && (!rsv || rsv_slot_q == rsv_slot) && room_wait_q == (rsv && rsv_room_wait))
+  else $error("maint: reservation holder differs from the records");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed)
+      mnt_valid && mnt_ready && rsv && pres_slot == rsv_slot |->
+      !rsv_room_wait && hold && hold_slot == pres_slot)
+  else $error("maint: reservation holder issued before its entry or without its set held");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed) walk_end || idle |-> !rsv)
+  else $error("maint: reservation held past the walk");
+
   // Set hold. A set step that does not hold its set is sent back without acting at most
   // REPEATS times, then waits for the hold. The owner gives the hold up only at its final
-  // commit or when it must wait for an MSHR of the set or for write-back room.
+  // commit or when it must wait for an MSHR, a way or write-back room, except that the
+  // reservation holder keeps it through WBB_RES send-backs.
   wire fb_owner = hold && hold_slot == fb_slot;
-  wire fb_release = fb_valid && !fb_done && (fb_reason == WAIT_WAY || fb_reason == WAIT_WBB_RES);
+  wire fb_release = fb_valid && !fb_done &&
+      (fb_reason == WAIT_WAY || fb_reason == WAIT_MSHR || (fb_reason == WAIT_WBB_RES && !fb_had));
   logic [SLOT_W-1:0] fb_slot_prev;
   always_ff @(posedge clk) fb_slot_prev <= fb_slot;
 
@@ -111,8 +154,8 @@ module dsy_maint_sva #(
       held[fb_slot_prev] && slot_state[2*fb_slot_prev+:2] == ST_WAIT)
   else $error("maint: set step at the repeat limit did not wait for the hold");
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
-      hold |-> slot_state[2*hold_slot+:2] != ST_FREE && slot_state[2*hold_slot+:2] != ST_WAIT &&
-      !held[hold_slot])
+      hold |-> slot_state[2*hold_slot+:2] != ST_FREE && !held[hold_slot] &&
+      (slot_state[2*hold_slot+:2] != ST_WAIT || (rsv && rsv_slot == hold_slot && rsv_room_wait)))
   else $error("maint: hold owned by a free, parked or waiting slot");
   assert property (@(posedge clk) disable iff (!rst_n || !armed)
       $fell(hold) |-> $past((fb_final || fb_release) && fb_owner))
@@ -133,7 +176,7 @@ module dsy_maint_sva #(
       for (int i = 0; i < SLOTS; i++) begin
         if (held[i] || slot_state[2*i+:2] == ST_FREE) room_wait[i] <= 1'b0;
       end
-      if (fb_valid && fb_owner && !fb_done && fb_reason == WAIT_WBB_RES)
+      if (fb_valid && fb_owner && !fb_done && fb_reason == WAIT_WBB_RES && !fb_had)
         room_wait[fb_slot] <= 1'b1;
     end
   end
@@ -190,5 +233,9 @@ bind dsy_maint dsy_maint_sva #(
     .hold_slot(mn_hold_slot_q),
     .hold_set(mn_hold_set_q),
     .held(mn_st_held_q),
-    .repeats({mn_st_rep_q[3], mn_st_rep_q[2], mn_st_rep_q[1], mn_st_rep_q[0]})
+    .repeats({mn_st_rep_q[3], mn_st_rep_q[2], mn_st_rep_q[1], mn_st_rep_q[0]}),
+    .wb_rsv_room(wb_rsv_room),
+    .rsv_q(mn_rsv_q),
+    .rsv_slot_q(mn_rsv_slot_q),
+    .room_wait_q(mn_room_wait_q)
 );

@@ -42,6 +42,7 @@ module dsy_wbb_view (
     wb_host_avail,
     wb_mnt_avail,
     wb_rsv_mnt,
+    wb_rsv_room,
     wr_valid,
     wr_idx,
     wr_id,
@@ -109,6 +110,7 @@ module dsy_wbb_view (
   output wb_host_avail;
   output [MAX_PARTS-1:0] wb_mnt_avail;
   output wb_rsv_mnt;
+  output wb_rsv_room;
   output wr_valid;
   output [WBB_W-1:0] wr_idx;
   output [MEM_ID_W-1:0] wr_id;

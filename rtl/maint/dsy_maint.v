@@ -3,8 +3,10 @@
 // maintenance issue class of the ordering queue. Up to four steps are live: they issue in
 // order, and a step that the commit stage sends back, or that must repeat on its set, is
 // issued again from its slot. A set step sent back twice gets its set held in the
-// ordering queue until it finishes, or until it must wait for an MSHR or for write-back room. Once every step has committed, the walk waits for the
-// B of every write-back then outstanding, and only then reports done.
+// ordering queue until it finishes, or until it must wait for an MSHR or for write-back
+// room, and the step that holds the write-back entry reservation waits for its entry and
+// then always issues under the hold. Once every step has committed, the walk waits for
+// the B of every write-back then outstanding, and only then reports done.
 module dsy_maint (
     clk,
     rst_n,
@@ -35,6 +37,7 @@ module dsy_maint (
     ev_ms_free_set,
     wb_slot_busy,
     wb_slot_next,
+    wb_rsv_room,
     b_valid,
     b_id,
     b_err,
@@ -137,6 +140,7 @@ module dsy_maint (
   input [SET_W-1:0] ev_ms_free_set;
   input [WBB_IFT_ENTRIES-1:0] wb_slot_busy;
   input [WBB_IFT_W-1:0] wb_slot_next;
+  input wb_rsv_room;
   input b_valid;
   // B IDs are table slots, so only their low bits matter here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -267,6 +271,11 @@ module dsy_maint (
   reg [SLOTS-1:0] mn_st_held_q;
   reg [REP_W-1:0] mn_st_rep_q[0:SLOTS-1];
 
+  // Write-back entry reservation: the slot that holds it, and whether it waits for its entry
+  reg mn_rsv_q;
+  reg [SLOT_W-1:0] mn_rsv_slot_q;
+  reg mn_room_wait_q;
+
   // Registered commit feedback and MSHR free event, applied together
   reg mn_fb_valid_q;
   reg mn_fb_done_q;
@@ -395,6 +404,21 @@ module dsy_maint (
   wire mn_fb_wait = mn_fb_park & ~mn_fb_freed;
   wire [ST_W-1:0] mn_fb_state = mn_fb_final ? ST_FREE : (mn_fb_wait ? ST_WAIT : ST_READY);
 
+  // The commit stage gives the reservation to the first step sent back WBB_RES while no
+  // step holds it, and ends it at the holder's commit or at a send-back that waits for an
+  // MSHR or a way. We follow the same records here, one cycle later.
+  wire mn_fb_on_wbb = mn_fb_reason_q == WAIT_WBB_RES;
+  wire mn_fb_on_none = mn_fb_reason_q == WAIT_NONE;
+  wire mn_fb_rsv_had = mn_rsv_q & (mn_rsv_slot_q == mn_fb_slot);
+  wire mn_fb_rsv_take = mn_fb_valid_q & ~mn_fb_done_q & mn_fb_on_wbb & (~mn_rsv_q | mn_fb_rsv_had);
+  wire mn_fb_rsv_end = mn_fb_valid_q & mn_fb_rsv_had &
+      (mn_fb_done_q | ~(mn_fb_on_wbb | mn_fb_on_none));
+
+  // The holder issues only once its entry is free, and then only under its set hold, so
+  // no write of its line in flight can send it back
+  wire mn_rsv_owner = mn_hold_q & (mn_hold_slot_q == mn_rsv_slot_q);
+  wire mn_room_wake = mn_room_wait_q & wb_rsv_room;
+
   // A set step sent back without acting counts a repeat, unless its set is already held.
   // The slot that reaches the limit waits until no other slot holds a set, so a step
   // issues no more while it waits. The count stays at the limit, so a step that gave its
@@ -407,11 +431,15 @@ module dsy_maint (
   wire mn_fb_limit = mn_fb_idle & (mn_st_rep_q[mn_fb_slot] >= REP_LAST);
   wire mn_fb_rehold = mn_fb_park & mn_fb_on_way & mn_fb_freed & mn_fb_full;
   wire mn_grant = ~mn_hold_q & (|mn_st_held_q);
+  wire mn_grant_rsv = mn_rsv_q & mn_st_held_q[mn_rsv_slot_q];
+  wire [SLOT_W-1:0] mn_grant_pick = mn_grant_rsv ? mn_rsv_slot_q : mn_grant_slot;
 
-  // The owner gives the hold up when it must wait for an MSHR of its set or for write-back
-  // room, because neither ends sooner for the set's traffic being held
+  // The owner gives the hold up when it must wait for an MSHR or for write-back room,
+  // because neither ends sooner for the set's traffic being held. The reservation holder
+  // keeps it at a WBB_RES send-back, which comes only when its line changed owner before
+  // the hold, so that the line cannot change owner again.
   wire mn_fb_release = mn_fb_owner & mn_fb_valid_q & ~mn_fb_done_q &
-      (mn_fb_on_way | (mn_fb_reason_q == WAIT_WBB_RES));
+      (mn_fb_on_way | mn_fb_on_mshr | (mn_fb_on_wbb & ~mn_fb_rsv_had));
 
   // MSHR frees that end a slot's wait, and the parked set steps that retake the hold
   reg [SLOTS-1:0] mn_wake_vec;
@@ -420,6 +448,7 @@ module dsy_maint (
   always @(*) begin
     for (i = 0; i < SLOTS; i = i + 1) begin
       mn_wake_vec[i] = (mn_st_q[i] == ST_WAIT) & ~mn_st_held_q[i] & mn_msf_valid_q &
+          ~(mn_room_wait_q & (mn_rsv_slot_q == i[SLOT_W-1:0])) &
           (mn_st_way_q[i] ? (mn_msf_set_q == mn_st_line_q[i][SET_W-1:0]) :
           (mn_msf_idx_q == mn_st_mshr_q[i]));
       mn_rehold_vec[i] = mn_wake_vec[i] & mn_st_way_q[i] & (mn_st_rep_q[i] == REP_FULL);
@@ -443,12 +472,16 @@ module dsy_maint (
         end
       end
       if (mn_fb_valid_q) begin
-        mn_st_q[mn_fb_slot] <= (mn_fb_limit || mn_fb_rehold) ? ST_WAIT : mn_fb_state;
+        mn_st_q[mn_fb_slot] <= (mn_fb_limit || mn_fb_rehold || mn_fb_rsv_take) ? ST_WAIT :
+            mn_fb_state;
         mn_st_mshr_q[mn_fb_slot] <= mn_fb_mshr_q;
         mn_st_way_q[mn_fb_slot] <= mn_fb_on_way;
       end
+      if (mn_room_wake && mn_rsv_owner) begin
+        mn_st_q[mn_rsv_slot_q] <= ST_READY;
+      end
       if (mn_grant) begin
-        mn_st_q[mn_grant_slot] <= ST_READY;
+        mn_st_q[mn_grant_pick] <= ST_READY;
       end
       if (mn_pick_again) begin
         mn_turn_q <= mn_pick_slot + 1'b1;
@@ -485,17 +518,40 @@ module dsy_maint (
         mn_st_rep_q[mn_fb_slot] <= mn_st_rep_q[mn_fb_slot] + 1'b1;
       end
       mn_st_held_q <= (mn_st_held_q | mn_rehold_vec |
-          ({{(SLOTS - 1) {1'b0}}, mn_fb_limit | mn_fb_rehold} << mn_fb_slot)) &
-          ~({{(SLOTS - 1) {1'b0}}, mn_grant} << mn_grant_slot);
+          ({{(SLOTS - 1) {1'b0}}, mn_fb_limit | mn_fb_rehold} << mn_fb_slot) |
+          ({{(SLOTS - 1) {1'b0}}, mn_room_wake & ~mn_rsv_owner} << mn_rsv_slot_q)) &
+          ~({{(SLOTS - 1) {1'b0}}, mn_grant} << mn_grant_pick);
       if (mn_grant) begin
         mn_hold_q <= 1'b1;
-        mn_hold_slot_q <= mn_grant_slot;
-        mn_hold_set_q <= mn_st_line_q[mn_grant_slot][SET_W-1:0];
+        mn_hold_slot_q <= mn_grant_pick;
+        mn_hold_set_q <= mn_st_line_q[mn_grant_pick][SET_W-1:0];
       end else if ((mn_fb_final && mn_fb_owner) || mn_fb_release) begin
         mn_hold_q <= 1'b0;
       end
       if (mn_pick_new) begin
         mn_st_rep_q[mn_free_slot] <= {REP_W{1'b0}};
+      end
+    end
+  end
+
+  // Reservation holder
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mn_rsv_q <= 1'b0;
+      mn_rsv_slot_q <= {SLOT_W{1'b0}};
+      mn_room_wait_q <= 1'b0;
+    end else begin
+      if (mn_fb_rsv_take) begin
+        mn_rsv_q <= 1'b1;
+        mn_rsv_slot_q <= mn_fb_slot;
+        mn_room_wait_q <= 1'b1;
+      end else begin
+        if (mn_fb_rsv_end) begin
+          mn_rsv_q <= 1'b0;
+        end
+        if (mn_room_wake) begin
+          mn_room_wait_q <= 1'b0;
+        end
       end
     end
   end

@@ -21,6 +21,7 @@ module dsy_wbb (
     wb_host_avail,
     wb_mnt_avail,
     wb_rsv_mnt,
+    wb_rsv_room,
     rv_host_hold,
     rv_host_end,
     rv_mnt_hold,
@@ -95,6 +96,7 @@ module dsy_wbb (
   output wb_host_avail;
   output [MAX_PARTS-1:0] wb_mnt_avail;
   output wb_rsv_mnt;
+  output wb_rsv_room;
 
   // Reservations
   input rv_host_hold;
@@ -671,6 +673,9 @@ module dsy_wbb (
   assign wb_host_avail = wb_host_avail_q;
   assign wb_mnt_avail = wb_mnt_avail_q;
   assign wb_rsv_mnt = rsv_mnt_q;
+  // A step whose reserved partition lost its quota is let go too, to be charged to partition 0
+  assign wb_rsv_room = rsv_mnt_q &
+      ((wb_free_valid_q & wb_mnt_avail_q[rsv_mnt_part_q]) | wb_part_zero_q[rsv_mnt_part_q]);
   assign wr_valid = wr_valid_q;
   assign wr_idx = wr_ent_q;
   assign wr_id = {{(MEM_ID_W - WBB_IFT_W) {1'b0}}, ent_slot_q[wr_ent_q]};

@@ -962,14 +962,16 @@ module dsy_tag_commit (
   assign tp_commit = tp_fire & ~tp_park;
 
   // Write-back entry reservations. A half or a step sent back for an entry keeps the next
-  // one until its next record of another kind.
+  // one until it commits or waits for something else. A NONE send-back must not end it,
+  // or the kept entry goes back to the partition's traffic at every retry.
   wire tp_sb_wbb = tp_send_back & (cmt_reason == WAIT_WBB_RES);
+  wire tp_sb_retry = tp_send_back & ((cmt_reason == WAIT_WBB_RES) | (cmt_reason == WAIT_NONE));
 
   assign rv_host_hold = tp_valid_s4 & tp_is_cpl & tp_sb_wbb;
-  assign rv_host_end  = tp_valid_s4 & tp_is_cpl & ~tp_sb_wbb;
+  assign rv_host_end  = tp_valid_s4 & tp_is_cpl & ~tp_sb_retry;
   assign rv_mnt_hold  = tp_valid_s4 & tp_is_mnt & tp_sb_wbb & (~wb_rsv_mnt | tp_mnt_rsv);
   assign rv_mnt_part  = tp_wb_part;
-  assign rv_mnt_end   = tp_valid_s4 & tp_mnt_rsv & ~tp_sb_wbb;
+  assign rv_mnt_end   = tp_valid_s4 & tp_mnt_rsv & ~tp_sb_retry;
 
   always @(posedge clk) begin
     if (rv_mnt_hold) begin

@@ -545,6 +545,7 @@ module dsy_l2_slice (
   wire wb_host_avail;
   wire [MAX_PARTS-1:0] wb_mnt_avail;
   wire wb_rsv_mnt;
+  wire wb_rsv_room;
   wire rv_host_hold;
   wire rv_host_end;
   wire rv_mnt_hold;
@@ -1302,6 +1303,7 @@ module dsy_l2_slice (
       .wb_host_avail(wb_host_avail),
       .wb_mnt_avail(wb_mnt_avail),
       .wb_rsv_mnt(wb_rsv_mnt),
+      .wb_rsv_room(wb_rsv_room),
       .rv_host_hold(rv_host_hold),
       .rv_host_end(rv_host_end),
       .rv_mnt_hold(rv_mnt_hold),
@@ -1544,6 +1546,7 @@ module dsy_l2_slice (
       .ev_ms_free_set(ev_ms_free_set),
       .wb_slot_busy(wb_slot_busy),
       .wb_slot_next(wb_slot_next),
+      .wb_rsv_room(wb_rsv_room),
       .b_valid(b_valid),
       .b_id(b_id),
       .b_err(b_err),

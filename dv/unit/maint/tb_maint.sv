@@ -46,6 +46,7 @@ module tb_maint;
   logic [SET_W-1:0] ev_ms_free_set;
   logic [WBB_IFT_ENTRIES-1:0] wb_slot_busy;
   logic [WBB_IFT_W-1:0] wb_slot_next;
+  logic wb_rsv_room;
   logic b_valid;
   logic [MEM_ID_W-1:0] b_id;
   logic b_err;
@@ -93,6 +94,7 @@ module tb_maint;
       .ev_ms_free_set(ev_ms_free_set),
       .wb_slot_busy(wb_slot_busy),
       .wb_slot_next(wb_slot_next),
+      .wb_rsv_room(wb_rsv_room),
       .b_valid(b_valid),
       .b_id(b_id),
       .b_err(b_err),
@@ -145,10 +147,24 @@ module tb_maint;
   int unknown_pct;
   int sb_pct;
 
-  // Write-back reservation of one step, keyed by its set as the commit stage keys it
+  // Write-back reservation of one step, keyed by its set as the commit stage keys it. The
+  // buffer keeps a table slot for it once its entry is free. With rsv_on, every other step
+  // that needs an entry is sent back while the reservation is held.
   bit rsv_on;
   int rsv_set;
+  int rsv_slot;
+  longint rsv_room_at;
+  longint rsv_room_from;
+  int rsv_room_max;
   int rsv_waits;
+  int rsv_takes;
+  int rsv_moves;
+  int rsv_kept_none;
+  int rsv_issue_wait;
+  int rsv_issue_max;
+  int move_pct;
+  int credit_pct;
+  bit rsv_bound_on;
   bit err_on_maint_b;
   bit err_seen;
   longint last_step_at;
@@ -260,7 +276,7 @@ module tb_maint;
   // Write-back buffer model
 
   function automatic int free_slot();
-    for (int i = 0; i < WBB_IFT_ENTRIES; i++) if (!slot_busy[i]) return i;
+    for (int i = 0; i < WBB_IFT_ENTRIES; i++) if (!slot_busy[i] && i != rsv_slot) return i;
     return -1;
   endfunction
 
@@ -289,6 +305,8 @@ module tb_maint;
     bit wb;
     bit drop;
     bit [NUM_WAYS-1:0] ways;
+    int slot;
+    bit credit;
   } result_t;
 
   // Fields of the command under test, to check the steps against
@@ -322,6 +340,7 @@ module tb_maint;
     int way = -1;
     bit [NUM_WAYS-1:0] seen = (set_step && set_seen.exists(set)) ? set_seen[set] : '0;
     bit [NUM_WAYS-1:0] op_ways = op[MNT_WAYS_LO+:NUM_WAYS];
+    bit room = rsv_set == set && rsv_slot >= 0;
     r = '{default: 0};
     r.reason = WAIT_NONE;
 
@@ -374,11 +393,13 @@ module tb_maint;
         r.mshr   = m;
         return r;
       end
-      if ($urandom_range(99) < sb_pct) begin
+      if (!room && $urandom_range(99) < sb_pct) begin
         r.reason = WAIT_WBB_RES;
         return r;
       end
       way = find_way(line);
+      // A write of the line still in the pipeline
+      if (way >= 0 && hot[way]) return r;
       if (way >= 0 && !(x_drop || c_dirty[set][way] != 0)) way = -1;
     end else begin
       bit [NUM_WAYS-1:0] work = '0;
@@ -404,17 +425,25 @@ module tb_maint;
         if (rewrite == 0) r.reason = WAIT_WAY;
         return r;
       end
-      if ($urandom_range(99) < sb_pct) begin
+      if (!room && $urandom_range(99) < sb_pct) begin
         r.reason = WAIT_WBB_RES;
         return r;
       end
+    end
+
+    // With its entry kept, the holder can still meet a bank without credit, or a line that
+    // traffic gave to another owner before the hold
+    if (room && $urandom_range(99) < credit_pct) begin
+      r.credit = 1;
+      return r;
     end
 
     // The step commits
     r.done = 1;
     if (way >= 0) begin
       if (c_dirty[set][way] != 0) begin
-        int sl = free_slot();
+        int sl = room ? rsv_slot : free_slot();
+        if (room && $urandom_range(99) < move_pct) sl = -1;
         if (sl < 0 || (rsv_on && rsv_set >= 0 && rsv_set != set)) begin
           r.done   = 0;
           r.more   = 0;
@@ -422,6 +451,7 @@ module tb_maint;
           return r;
         end
         take_slot(sl, 1);
+        r.slot = sl;
         r.wb = 1;
         wb_done_cnt[set][way]++;
         c_dirty[set][way] = 0;
@@ -465,12 +495,25 @@ module tb_maint;
           foreach (wait_set[k])
           if (wait_set[k] == set) $fatal(1, "set %0d step issued before an MSHR of it freed", set);
         if (mnt_op[MNT_SET] && set == stall_set && ms_line[0] != 0) stall_issues++;
+        // The holder of the reservation issues only with its entry kept and its set held
+        if (set == rsv_set) begin
+          if (rsv_slot < 0)
+            $fatal(1, "step of set %0d issued while it waits for its write-back entry", set);
+          if (!(mnt_hold_valid && int'(mnt_hold_set) == set))
+            $fatal(1, "step of set %0d issued with its entry kept but its set not held", set);
+          if (rsv_room_from >= 0) begin
+            if (rsv_issue_wait > rsv_issue_max) rsv_issue_max = rsv_issue_wait;
+            if (rsv_bound_on && rsv_issue_wait > rsv_room_max)
+              $fatal(1, "step of set %0d issued %0d cycles after its entry was kept", set,
+                     rsv_issue_wait);
+            rsv_room_from = -1;
+          end
+        end
         st.at = cycle + PIPE_DELAY;
         st.op = mnt_op;
         st.hot = '0;
-        if (mnt_op[MNT_SET])
-          for (int w = 0; w < NUM_WAYS; w++)
-          st.hot[w] = hot_wr_at[set][w] >= cycle - PIPE_DELAY && hot_wr_at[set][w] < cycle;
+        for (int w = 0; w < NUM_WAYS; w++)
+        st.hot[w] = hot_wr_at[set][w] >= cycle - PIPE_DELAY && hot_wr_at[set][w] < cycle;
         pipe_q.push_back(st);
         if (walk != last_walk) begin
           walk_log.push_back(walk);
@@ -484,7 +527,7 @@ module tb_maint;
       if (mnt_hold_valid && !(hold_from >= 0)) begin
         hold_from = cycle;
         holds_seen++;
-        if (hot_on && !(int'(mnt_hold_set) inside {hot_sets}))
+        if (hot_on && !(int'(mnt_hold_set) inside {hot_sets}) && int'(mnt_hold_set) != rsv_set)
           $fatal(1, "hold on set %0d, which has no traffic", mnt_hold_set);
       end
       if (!mnt_hold_valid) hold_from = -1;
@@ -525,12 +568,32 @@ module tb_maint;
         automatic step_t   st = pipe_q.pop_front();
         automatic result_t r = do_step(st.op, st.hot);
         automatic int set = int'(longint'(st.op[OP_LINE_LO+:LINE_W]) % NUM_SETS);
-        if (rsv_on) begin
-          if (!r.done && r.reason == WAIT_WBB_RES) begin
-            if (rsv_set < 0) rsv_set = set;
-            else if (rsv_set != set) rsv_waits++;
-          end else if (set == rsv_set) begin
-            rsv_set = -1;
+        automatic bit holder = set == rsv_set;
+        automatic bit set_held = mnt_hold_valid && int'(mnt_hold_set) == set;
+
+        // The reservation goes to the first step sent back for an entry while none is
+        // held, and lasts until that step commits or waits for an MSHR or a way
+        if (!r.done && r.reason == WAIT_WBB_RES) begin
+          if (holder) begin
+            if (rsv_slot < 0) $fatal(1, "holder of set %0d sent back before its entry", set);
+            if (!set_held) $fatal(1, "holder of set %0d lost its hold", set);
+            rsv_moves++;
+            rsv_slot = -1;
+            rsv_room_at = cycle + $urandom_range(200);
+          end else if (rsv_set < 0) begin
+            rsv_set = set;
+            rsv_slot = -1;
+            rsv_room_at = cycle + $urandom_range(200);
+            rsv_takes++;
+          end else begin
+            rsv_waits++;
+          end
+        end else if (holder) begin
+          if (r.done || r.reason == WAIT_WAY || r.reason == WAIT_MSHR) begin
+            rsv_set  = -1;
+            rsv_slot = -1;
+          end else begin
+            rsv_kept_none++;
           end
         end
         cmt_valid <= 1;
@@ -540,6 +603,7 @@ module tb_maint;
         cmt_mshr <= MSHR_W'(r.mshr);
         cm_mnt_more <= r.more;
         cm_mnt_wb <= r.wb;
+        if (r.wb) wb_slot_next <= WBB_IFT_W'(r.slot);
         cm_mnt_drop <= r.drop;
         cm_mnt_ways <= r.ways;
         last_step_at = cycle;
@@ -552,8 +616,8 @@ module tb_maint;
           wait_set.push_back(set);
           if (set == stall_set && stall_park_at < 0) stall_park_at = cycle;
         end
-        if (!r.done && (r.reason == WAIT_WAY || r.reason == WAIT_WBB_RES) && mnt_hold_valid &&
-            int'(mnt_hold_set) == set && st.op[MNT_SET]) begin
+        if (!r.done && (r.reason == WAIT_WAY || r.reason == WAIT_MSHR ||
+                        (r.reason == WAIT_WBB_RES && !holder)) && set_held) begin
           release_due = cycle + 4;
           releases_seen++;
         end
@@ -565,9 +629,10 @@ module tb_maint;
             step_commits[set] = 0;
             step_allow[set] = 0;
           end
-          if (!r.done && r.reason == WAIT_NONE) step_sb[set]++;
-          if (!r.done && r.reason == WAIT_WBB_RES && mnt_hold_valid && int'(mnt_hold_set) == set)
-            step_allow[set]++;
+          if (!r.done && r.reason == WAIT_NONE && !set_held) step_sb[set]++;
+          if (hot_on && !r.done && r.reason == WAIT_NONE && set_held && !r.credit)
+            $fatal(1, "set %0d step sent back NONE under its hold", set);
+          if (!r.done && r.reason == WAIT_WBB_RES && set_held && set != rsv_set) step_allow[set]++;
           if (r.done) step_commits[set]++;
           if (r.done && !r.more) begin
             if (step_sb[set] > max_sb_seen) max_sb_seen = step_sb[set];
@@ -593,6 +658,20 @@ module tb_maint;
         automatic int t = free_slot();
         if (t >= 0) take_slot(t, 0);
       end
+
+      // The entry of the holder frees, and its table slot is kept from then on. Cycles in
+      // which the queue cannot take the holder do not count toward its issue bound.
+      if (rsv_set >= 0 && rsv_slot < 0 && cycle >= rsv_room_at) begin
+        rsv_slot = free_slot();
+        if (rsv_slot >= 0) begin
+          rsv_room_from = cycle;
+          rsv_issue_wait = 0;
+        end
+      end
+      if (rsv_room_from >= 0 && ready_gate && !hold_drain &&
+          !(mnt_hold_valid && int'(mnt_hold_set) != rsv_set))
+        rsv_issue_wait++;
+      wb_rsv_room <= rsv_set >= 0 && rsv_slot >= 0;
 
       // One B per cycle, oldest due first
       b_valid <= 0;
@@ -635,7 +714,7 @@ module tb_maint;
 
   always_comb begin
     automatic int set = int'(longint'(mnt_op[OP_LINE_LO+:LINE_W]) % NUM_SETS);
-    hold_drain = mnt_valid && mnt_hold_valid && mnt_op[MNT_SET] && set == int'(mnt_hold_set) &&
+    hold_drain = mnt_valid && mnt_hold_valid && set == int'(mnt_hold_set) &&
         cycle - hot_last_wr[set] <= PIPE_DELAY;
   end
 
@@ -667,6 +746,10 @@ module tb_maint;
     ev_ms_free_set = '0;
     wb_slot_busy = '0;
     wb_slot_next = '0;
+    wb_rsv_room = 0;
+    rsv_set = -1;
+    rsv_slot = -1;
+    rsv_room_from = -1;
     b_valid = 0;
     b_id = '0;
     b_err = 0;
@@ -862,8 +945,15 @@ module tb_maint;
     unknown_pct = 10;
     sb_pct = 5;
     rsv_on = 0;
-    rsv_set = -1;
     rsv_waits = 0;
+    rsv_takes = 0;
+    rsv_moves = 0;
+    rsv_kept_none = 0;
+    rsv_issue_max = 0;
+    rsv_room_max = 12;
+    rsv_bound_on = 0;
+    move_pct = 0;
+    credit_pct = 0;
     err_on_maint_b = 0;
     reset_dut();
     fill_cache();
@@ -1202,6 +1292,32 @@ module tb_maint;
         end
         $display("steps sent back behind the reservation %0d", rsv_waits);
         if (rsv_waits == 0) $fatal(1, "no step waited behind the reservation");
+      end
+
+      // Steps are sent back for write-back room at random while client writes hit six sets
+      // in every cycle. The holder of the reservation must wait for its entry, take its
+      // set hold and issue under it within a few cycles, and keep both through a bank
+      // without credit and through a move of its line to another owner.
+      "rsv_hold": begin
+        ready_pct = 100;
+        unknown_pct = 0;
+        sb_pct = 30;
+        traffic_wb_pct = 3;
+        move_pct = 20;
+        credit_pct = 20;
+        rsv_bound_on = 1;
+        hot_sets = '{5, 6, 7, 40, 41, 100};
+        hot_on = 1;
+        run_cmd(MNT_CLEAN, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        fill_cache();
+        run_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_RANGE, 0, 0, line_at(3, 0), NUM_SETS);
+        fill_cache();
+        run_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_ALL, 0, 0, 0, 0);
+        hot_on = 0;
+        $display("reservations %0d, moves %0d, NONE records kept %0d, longest wait to issue %0d",
+                 rsv_takes, rsv_moves, rsv_kept_none, rsv_issue_max);
+        if (rsv_takes < 20 || rsv_moves == 0 || rsv_kept_none == 0)
+          $fatal(1, "reservations, moves or kept NONE records not reached");
       end
 
       default: $fatal(1, "unknown test %s", test);

@@ -36,11 +36,13 @@ module tb_wbb;
   wire wb_host_avail;
   wire [MAX_PARTS-1:0] wb_mnt_avail;
   wire wb_rsv_mnt;
+  wire wb_rsv_room;
   wire rv_host_hold;
   wire rv_host_end;
   wire rv_mnt_hold;
   wire rv_mnt_end;
   logic [1:0] rec_kind;  // the allocation wish is a plain one, a host half or a step
+  logic rec_none;  // the waiter's record is a NONE send-back, which takes nothing
   logic wa_want;
   wire wa_valid;
   wire [WBB_W-1:0] wa_idx;
@@ -133,19 +135,19 @@ module tb_wbb;
   logic m_rlast;
 
   // The tag pipeline takes the offered entry in the cycle it decides to. A host half or a
-  // step that is sent back for want of an entry reserves the next one, and its record of
-  // any other kind ends the reservation.
+  // step that is sent back for want of an entry reserves the next one, and keeps it through
+  // NONE send-backs until a record that takes an entry.
   localparam logic [1:0] REC_PLAIN = 2'd0;
   localparam logic [1:0] REC_HOST = 2'd1;
   localparam logic [1:0] REC_STEP = 2'd2;
 
-  assign wa_valid = wa_want && wb_free_valid &&
+  assign wa_valid = wa_want && !rec_none && wb_free_valid &&
       ((wa_direct || rec_kind == REC_HOST) ? wb_host_avail :
        (rec_kind == REC_STEP && wb_rsv_mnt) ? wb_mnt_avail[wa_part] : wb_part_avail[wa_part]);
   assign wa_idx = wb_free_idx;
-  assign rv_host_hold = wa_want && rec_kind == REC_HOST && !wa_valid;
+  assign rv_host_hold = wa_want && rec_kind == REC_HOST && !wa_valid && !rec_none;
   assign rv_host_end = wa_want && rec_kind == REC_HOST && wa_valid;
-  assign rv_mnt_hold = wa_want && rec_kind == REC_STEP && !wa_valid;
+  assign rv_mnt_hold = wa_want && rec_kind == REC_STEP && !wa_valid && !rec_none;
   assign rv_mnt_end = wa_want && rec_kind == REC_STEP && wa_valid && wb_rsv_mnt;
 
   dsy_wbb #(
@@ -168,6 +170,7 @@ module tb_wbb;
       .wb_host_avail(wb_host_avail),
       .wb_mnt_avail(wb_mnt_avail),
       .wb_rsv_mnt(wb_rsv_mnt),
+      .wb_rsv_room(wb_rsv_room),
       .rv_host_hold(rv_host_hold),
       .rv_host_end(rv_host_end),
       .rv_mnt_hold(rv_mnt_hold),
@@ -318,6 +321,10 @@ module tb_wbb;
   int inflight_cycles;  // measure reads in flight over this many cycles
   int reset_at;  // reset in mid traffic at this cycle
   int rsv_test;  // a host half and a step wait for entries under a partition 0 stream
+  int none_pct;  // chance that a waiter's record is a NONE send-back
+  bit step_waits_room;  // the step holding the reservation records only once room is kept
+  int zero_churn;  // set the last partition's quota to zero and back under traffic
+  longint quota_changed_at;
   longint watchdog;
 
   //--------------------------------------------------------------------------
@@ -357,7 +364,10 @@ module tb_wbb;
   bit mt_room_seen;
   int mt_part;
   longint mt_due;
+  longint mt_room_at;
   int rsv_holds;
+  int rsv_nones;
+  int rsv_room_zero;
   int rsv_takes;
 
   typedef struct {
@@ -494,6 +504,7 @@ module tb_wbb;
     hh_room_seen = 0;
     mt_active = 0;
     mt_room_seen = 0;
+    quota_changed_at = 0;
     vd_q.delete();
     aw_q.delete();
     w_q.delete();
@@ -528,6 +539,7 @@ module tb_wbb;
     lk_line <= '0;
     wa_want <= 1'b0;
     rec_kind <= REC_PLAIN;
+    rec_none <= 1'b0;
     wa_line <= '0;
     wa_part <= '0;
     wa_sectors <= '0;
@@ -590,6 +602,10 @@ module tb_wbb;
       fail($sformatf("wb_host_avail %b, expected %b", wb_host_avail, exp_host_avail));
     end
     if (wb_rsv_mnt !== m_rsv_mnt) fail($sformatf("wb_rsv_mnt %b, expected %b", wb_rsv_mnt, m_rsv_mnt));
+    if (wb_rsv_room !== (m_rsv_mnt && (exp_mnt_avail[m_rsv_mnt_part] || exp_zero[m_rsv_mnt_part])))
+      fail($sformatf("wb_rsv_room %b with the step's reservation %b in partition %0d", wb_rsv_room,
+                     m_rsv_mnt, m_rsv_mnt_part));
+    if (wb_rsv_room && exp_zero[m_rsv_mnt_part]) rsv_room_zero++;
     if (m_rsv_mnt && wb_mnt_avail !== exp_mnt_avail) begin
       fail($sformatf("wb_mnt_avail %b, expected %b", wb_mnt_avail, exp_mnt_avail));
     end
@@ -648,7 +664,8 @@ module tb_wbb;
       end
       data_occ[rec.part]++;
       slot_occ[rec.part]++;
-      if (data_occ[rec.part] > quota_of(rec.part) && !quota_churn) fail("data entries above quota");
+      if (data_occ[rec.part] > quota_of(rec.part) && !quota_churn && !zero_churn)
+        fail("data entries above quota");
       wb_issued++;
     end
 
@@ -747,7 +764,12 @@ module tb_wbb;
   localparam int STEP_INTERVAL = 7;
 
   task automatic observe_waiters();
-    if (wa_want && rec_kind == REC_HOST) begin
+    if (wa_want && rec_none) begin
+      // A NONE record keeps the reservation and the room kept for it
+      rsv_nones++;
+      if (rec_kind == REC_HOST) hh_due = cycle + 1;
+      else mt_due = cycle + STEP_INTERVAL;
+    end else if (wa_want && rec_kind == REC_HOST) begin
       if (rv_host_hold && hh_room_seen) fail("host half sent back again after room was kept for it");
       if (wa_valid) begin
         hh_active = 0;
@@ -759,8 +781,10 @@ module tb_wbb;
       hh_room_seen = 1;
       hh_due = cycle + PIPE_LAT;
     end
-    if (wa_want && rec_kind == REC_STEP) begin
-      if (rv_mnt_hold && mt_room_seen && int'(wa_part) == m_rsv_mnt_part)
+    if (wa_want && rec_none) begin
+    end else if (wa_want && rec_kind == REC_STEP) begin
+      if (rv_mnt_hold && mt_room_seen && int'(wa_part) == m_rsv_mnt_part &&
+          quota_changed_at < mt_room_at)
         fail("step sent back again after room was kept for it");
       if (wa_valid) begin
         mt_active = 0;
@@ -769,6 +793,7 @@ module tb_wbb;
       mt_room_seen = 0;
       mt_due = cycle + STEP_INTERVAL;
     end else if (mt_active && wb_rsv_mnt && wb_mnt_avail[m_rsv_mnt_part]) begin
+      if (!mt_room_seen) mt_room_at = cycle;
       mt_room_seen = 1;
     end
   endtask
@@ -793,6 +818,7 @@ module tb_wbb;
     if (hh_active && hh_due != 0 && cycle >= hh_due) begin
       bit half = 1'($urandom);
       rec_kind <= REC_HOST;
+      rec_none <= chance(none_pct);
       wa_want <= 1'b1;
       wa_direct <= 1'b1;
       wa_part <= '0;
@@ -800,12 +826,15 @@ module tb_wbb;
       wa_strb <= half ? {{64{1'b1}}, 64'd0} : {64'd0, {64{1'b1}}};
       wa_data <= {rand256(), rand256()};
       wa_poison <= '0;
-    end else if (mt_active && cycle >= mt_due) begin
-      // A set step may be charged to another partition at a later issue
+    end else if (mt_active && cycle >= mt_due && !(step_waits_room && m_rsv_mnt && !wb_rsv_room))
+        begin
+      // A set step may be charged to another partition at a later issue, and a partition
+      // without a quota has its write-backs charged to partition 0
       if (chance(10)) mt_part = $urandom_range(active_parts - 1);
       rec_kind <= REC_STEP;
+      rec_none <= chance(none_pct);
       wa_want <= 1'b1;
-      wa_part <= PART_W'(mt_part);
+      wa_part <= (cfg_wb_quota[mt_part*QUOTA_W+:QUOTA_W] == '0) ? '0 : PART_W'(mt_part);
       wa_sectors <= 4'b1111;
       wa_strb <= '1;
     end else if (chance(wb_pct)) begin
@@ -827,6 +856,7 @@ module tb_wbb;
     // offered again until it is taken, as the write-back channel does, and must not wait
     // for long.
     rec_kind <= REC_PLAIN;
+    rec_none <= 1'b0;
     if (rsv_test && wb_issued < wb_total) begin
       drive_reserve();
     end else if (wa_want && wa_direct && !wa_valid) begin
@@ -892,6 +922,13 @@ module tb_wbb;
     // Lookups of lines around the write-back lines
     lk_valid <= chance(70);
     lk_line  <= LINE_W'(WRITE_BASE + $urandom_range(line_pool));
+
+    // The last partition's quota goes to zero and back
+    if (zero_churn && chance(1)) begin
+      int p = active_parts - 1;
+      cfg_wb_quota[p*QUOTA_W+:QUOTA_W] <= (cfg_wb_quota[p*QUOTA_W+:QUOTA_W] == '0) ? QUOTA_W'(2) : '0;
+      quota_changed_at = cycle;
+    end
 
     // Quotas change under traffic
     if (quota_churn && chance(2)) begin
@@ -1200,6 +1237,9 @@ module tb_wbb;
     inflight_cycles = 0;
     reset_at = 0;
     rsv_test = 0;
+    none_pct = 0;
+    step_waits_room = 0;
+    zero_churn = 0;
     watchdog = 400_000;
   endtask
 
@@ -1345,6 +1385,22 @@ module tb_wbb;
         wready_pct = 40;
         rd_total = 200;
       end
+      "wb_rsv_room": begin
+        // As wb_reserve, with NONE records of both waiters in between, a step that waits
+        // for its room as the engine does, and the last partition's quota going to zero
+        rsv_test = 1;
+        wb_total = 3000;
+        wb_pct = 95;
+        host_quota = 1;
+        line_pool = 16;
+        b_lat_min = 5;
+        b_lat_max = 80;
+        wready_pct = 40;
+        rd_total = 200;
+        none_pct = 30;
+        step_waits_room = 1;
+        zero_churn = 1;
+      end
       "reset_mid": begin
         wb_total = 1500;
         wb_pct = 60;
@@ -1484,6 +1540,11 @@ module tb_wbb;
       $display("reservations taken %0d, waiters served %0d, host halves %0d", rsv_holds, rsv_takes,
                host_halves);
       if (rsv_holds < 50 || rsv_takes < 50) fail("too few waiters held a reservation");
+      if (none_pct > 0) begin
+        $display("NONE records of waiters %0d, cycles of room for a zero quota %0d", rsv_nones,
+                 rsv_room_zero);
+        if (rsv_nones < 50 || rsv_room_zero == 0) fail("too few NONE records or zero quotas");
+      end
     end
     if (host_pct > 0) begin
       $display("host halves written to memory: %0d", host_halves);
