@@ -764,7 +764,8 @@ waiters first, and the hold that an allocation takes on its set after two
 send-backs for ways held in flight. The cases below were worked through those
 documents by hand and not run. Only R5-2 was checked against the RTL
 afterwards: the maintenance engine picked the lowest ready slot, as the case
-assumes, and it now takes ready slots in turn.
+assumes, and it now takes ready slots in turn. R5-1 was fixed in the
+specification and the RTL later, and its tests are named in the row.
 
 .. list-table::
    :header-rows: 1
@@ -795,11 +796,23 @@ assumes, and it now takes ready slots in turn.
        between two partitions that share the way at each issue loses its
        kept entry the same way.
      - High
-     - Not fixed. A step's reservation should end only at its commit or at
-       a send-back that waits outside the engine (WAY, MSHR), not at NONE or
-       at a change of partition, and a step whose kept entry is free should
-       take its set hold before it issues again.
-     - None yet. No test drives a NONE send-back of the holding step.
+     - A reservation, of a step or of a write-back channel half, now ends
+       only at its holder's commit or at a send-back that waits for an MSHR
+       or a way, not at NONE. The holding step is not issued until its entry
+       is free, and then takes its set hold (a line step too) and issues
+       under it, so no write of its line is in flight. If its line changed
+       owner before the hold, it is sent back WBB_RES once, keeps the hold
+       and waits for the new owner's entry, so the reservation moves at most
+       once. The interface specification (Write-back entry reservations)
+       bounds the holder's next record at 2 x MNT_INTERVAL + 24 cycles after
+       the free.
+     - maint/rsv_hold (random WBB_RES send-backs under six hot sets, with
+       NONE records and owner changes of the holder, in set and line walks)
+       fails on the engine before the fix at its first reservation, because
+       the holder is issued again at once without its entry or its hold.
+       wbb/wb_rsv_room checks the buffer's new room output. The slice
+       checker of the step's bound runs in every top-level test. No listed
+       top-level test drives this case itself.
    * - R5-2
      - A set walk has slots on sets X and Y, each with a dirty line of
        partition 2, whose quota of 1 is in use. The slot of Y is sent back

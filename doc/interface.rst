@@ -1342,8 +1342,8 @@ kept in the old partition goes back to its traffic. The step keeps its hold,
 so its next issue is charged to the same partition and the reservation moves
 at most once. A half is always charged to partition 0, so its reservation
 never moves. If software sets the write-back quota of the reserved partition
-to zero while the step waits, the step is issued again at once and is charged
-to partition 0 (see Partitions).
+to zero while the step waits, the step is issued again without waiting for an
+entry and is charged to partition 0 (see Partitions).
 
 The reservation gives the following bounds, which hold while no write-back
 quota is lowered. An entry of a partition becomes free for a waiter in the
@@ -1368,10 +1368,10 @@ for an older reservation.
 
 A waiter therefore takes one freed entry from the traffic of its partition,
 and that traffic gets every later one. A step that takes the reservation at
-its WBB_RES record writes its line back with the first entry of its partition
-that becomes free after that record, or, if its line has changed owner, with
-the first entry of the new owner's partition that becomes free after its
-second WBB_RES record.
+its WBB_RES record, and still has a line to write back when it is issued
+again, writes it back with the first entry of its partition that becomes free
+after that record. If its line has changed owner, it uses the first entry of
+the new owner's partition that becomes free after its second WBB_RES record.
 
 For example, partition 0 has a write-back quota of 1 and a client of
 partition 0 streams writes that each evict a dirty line. The host sends a

@@ -1097,10 +1097,11 @@ reservation takes the hold if it waits for it, and otherwise the lowest
 waiting slot: the engine raises ``mnt_hold_valid`` with ``mnt_hold_set`` (its
 set, registered) and the slot becomes ready. The reservation holder asks for
 the hold when ``wb_rsv_room`` rises, whether it is a set step or a line step,
-so it is never issued with its entry kept and its set's traffic in flight. The hold drops in the cycle after the owner's
-final commit, and the next owner can take it one cycle later, so the ordering
-queue sees it low for at least one cycle between two holds. The count clears
-when the slot takes a new set.
+so it is never issued with its entry kept and its set's traffic in flight.
+The hold drops in the cycle after the owner's final commit, and the next
+owner can take it one cycle later, so the ordering queue sees it low for at
+least one cycle between two holds. The count clears when the slot takes a
+new set.
 
 The owner also gives the hold up when it is sent back ``WAIT_WAY``,
 ``WAIT_MSHR`` (only a line step can be) or ``WAIT_WBB_RES``, in the same way
@@ -1110,12 +1111,14 @@ holding the set there would stop its traffic for as long as that client
 stalls. The reservation holder is the exception at ``WAIT_WBB_RES``. It was
 issued under the hold with its entry kept, so that send-back means that its
 line has a new owner whose partition has no entry, and it keeps the hold
-while it waits, so that the line cannot change owner again. The count stops at two and is not cleared by a give-up. A
-slot that wakes from ``WAIT_WAY`` with the count at two goes back to waiting
-for the hold instead of ready, so it takes the hold before it issues again.
-After ``WAIT_WBB_RES`` the slot is ready and issues without the hold, and its
-next ``WAIT_NONE`` send-back sends it straight back to waiting for the hold.
-``WAIT_WAY`` send-backs never count.
+while it waits, so that the line cannot change owner again.
+
+The count stops at two and is not cleared by a give-up. A slot that wakes
+from ``WAIT_WAY`` with the count at two goes back to waiting for the hold
+instead of ready, so it takes the hold before it issues again. After a
+``WAIT_WBB_RES`` that did not give it the reservation, the slot is ready and
+issues without the hold, and its next ``WAIT_NONE`` send-back sends it
+straight back to waiting for the hold. ``WAIT_WAY`` send-backs never count.
 
 The ordering queue keeps the hold in its completion table, the small table
 that already blocks queue entries of a completion's or a step's line. A hold

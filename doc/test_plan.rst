@@ -193,9 +193,14 @@ Features
    * - Write-back entry reservations of write-back channel halves and
        maintenance steps
      - wbb/wb_reserve (room of every user against the rule, and no second
-       send-back of a waiter once room was kept for it), tag_pipe/host_reserve
-       (reservation records, and no partition 0 write takes a kept entry),
-       top/hang_host_wb_reserve
+       send-back of a waiter once room was kept for it), wbb/wb_rsv_room
+       (the same with NONE records of both waiters and a quota going to
+       zero, and the room output to the engine), maint/rsv_hold (the holder
+       waits for its entry, takes its set hold and issues under it, through
+       NONE records and an owner change), tag_pipe/host_reserve (reservation
+       records, and no partition 0 write takes a kept entry),
+       top/hang_host_wb_reserve, and the step's bound in the slice checker of
+       every top-level test
      - none, the tests and the reservation checkers check every record
    * - Maintenance over lines the host holds
      - top/host_maint_held, top/host_maint_random

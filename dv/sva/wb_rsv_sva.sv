@@ -1,13 +1,15 @@
 // Checker bound into dsy_l2_slice: the wait of a write-back channel half that holds a
 // write-back entry reservation. From the first cycle with room kept for it, its next record
 // must come within RSV_BOUND cycles, counting only cycles in which its own EvictAck room
-// lets it issue.
+// lets it issue. A NONE record keeps the reservation and its room, so the half must not be
+// sent back for an entry later either.
 module dsy_wb_rsv_sva #(
     parameter int WAIT_W = 4,
     parameter int CLS_W = 2,
     parameter int SRC_W = 4,
     parameter logic [CLS_W-1:0] CLS_AUX = 1,
     parameter logic [SRC_W-1:0] SRC_HCPL = 14,
+    parameter logic [WAIT_W-1:0] WAIT_NONE = 0,
     parameter logic [WAIT_W-1:0] WAIT_WBB_RES = 6,
     parameter int RSV_BOUND = 12
 ) (
@@ -24,22 +26,30 @@ module dsy_wb_rsv_sva #(
 
   logic own_record;
   logic own_wbb;
+  logic own_none;
   logic holder_q;
   logic room_seen_q;
+  logic retried_q;
   int unsigned wait_q;
 
   assign own_record = cmt_valid && (cmt_cls == CLS_AUX) && (cmt_src == SRC_HCPL);
   assign own_wbb = own_record && !cmt_done && (cmt_reason == WAIT_WBB_RES);
+  assign own_none = own_record && !cmt_done && (cmt_reason == WAIT_NONE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       holder_q <= 1'b0;
       room_seen_q <= 1'b0;
+      retried_q <= 1'b0;
       wait_q <= 0;
     end else begin
-      if (own_record) begin
+      if (own_record && own_none && holder_q) begin
+        retried_q <= 1'b1;
+        wait_q <= 0;
+      end else if (own_record) begin
         holder_q <= own_wbb;
         room_seen_q <= 1'b0;
+        retried_q <= 1'b0;
         wait_q <= 0;
       end else if (holder_q && (room_seen_q || wb_host_avail)) begin
         room_seen_q <= 1'b1;
@@ -51,7 +61,7 @@ module dsy_wb_rsv_sva #(
   // A holder is never sent back for an entry once room was kept for it
   assert property (@(posedge clk) disable iff (!rst_n) own_wbb && holder_q |-> !room_seen_q)
   else $error("hod: reserving half sent back for an entry after room was kept for it");
-  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= RSV_BOUND)
+  assert property (@(posedge clk) disable iff (!rst_n) retried_q || wait_q <= RSV_BOUND)
   else $error("hod: reserving half has no record %0d cycles after its room", RSV_BOUND);
 
 endmodule
@@ -62,6 +72,7 @@ bind dsy_l2_slice dsy_wb_rsv_sva #(
     .SRC_W(SRC_W),
     .CLS_AUX(CLS_AUX),
     .SRC_HCPL(SRC_HCPL),
+    .WAIT_NONE(WAIT_NONE),
     .WAIT_WBB_RES(WAIT_WBB_RES)
 ) u_sva (
     .clk(clk),
@@ -156,7 +167,7 @@ module dsy_wb_rsv_mnt_sva #(
           rsv_part_q  <= rv_mnt_part;
           room_seen_q <= 1'b0;
         end
-        wait_q <= 0;
+        wait_q  <= 0;
         bound_q <= 2 * interval + RSV_SLACK;
       end else if (wb_quota != quota_q) begin
         // The bound holds while no quota is lowered, so a quota write starts it again
@@ -178,8 +189,8 @@ module dsy_wb_rsv_mnt_sva #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      takes <= 0;
-      rooms <= 0;
+      takes   <= 0;
+      rooms   <= 0;
       longest <= 0;
     end else begin
       if (own_wbb && !rsv_q) takes <= takes + 1;
@@ -192,8 +203,12 @@ module dsy_wb_rsv_mnt_sva #(
 
   final begin
     if (takes != 0)
-      $display("wb_rsv: %0d step reservations, %0d records after room, longest wait %0d cycles",
-               takes, rooms, longest);
+      $display(
+          "wb_rsv: %0d step reservations, %0d records after room, longest wait %0d cycles",
+          takes,
+          rooms,
+          longest
+      );
   end
 
   // The records of the reservation are those that the write-back buffer keeps

@@ -504,8 +504,12 @@ module tb_maint;
           if (rsv_room_from >= 0) begin
             if (rsv_issue_wait > rsv_issue_max) rsv_issue_max = rsv_issue_wait;
             if (rsv_bound_on && rsv_issue_wait > rsv_room_max)
-              $fatal(1, "step of set %0d issued %0d cycles after its entry was kept", set,
-                     rsv_issue_wait);
+              $fatal(
+                  1,
+                  "step of set %0d issued %0d cycles after its entry was kept",
+                  set,
+                  rsv_issue_wait
+              );
             rsv_room_from = -1;
           end
         end
@@ -664,7 +668,7 @@ module tb_maint;
       if (rsv_set >= 0 && rsv_slot < 0 && cycle >= rsv_room_at) begin
         rsv_slot = free_slot();
         if (rsv_slot >= 0) begin
-          rsv_room_from = cycle;
+          rsv_room_from  = cycle;
           rsv_issue_wait = 0;
         end
       end

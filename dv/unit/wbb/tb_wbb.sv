@@ -603,8 +603,12 @@ module tb_wbb;
     end
     if (wb_rsv_mnt !== m_rsv_mnt) fail($sformatf("wb_rsv_mnt %b, expected %b", wb_rsv_mnt, m_rsv_mnt));
     if (wb_rsv_room !== (m_rsv_mnt && (exp_mnt_avail[m_rsv_mnt_part] || exp_zero[m_rsv_mnt_part])))
-      fail($sformatf("wb_rsv_room %b with the step's reservation %b in partition %0d", wb_rsv_room,
-                     m_rsv_mnt, m_rsv_mnt_part));
+      fail($sformatf(
+           "wb_rsv_room %b with the step's reservation %b in partition %0d",
+           wb_rsv_room,
+           m_rsv_mnt,
+           m_rsv_mnt_part
+           ));
     if (wb_rsv_room && exp_zero[m_rsv_mnt_part]) rsv_room_zero++;
     if (m_rsv_mnt && wb_mnt_avail !== exp_mnt_avail) begin
       fail($sformatf("wb_mnt_avail %b, expected %b", wb_mnt_avail, exp_mnt_avail));

@@ -98,7 +98,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
-- A step that holds its set gives the hold up at each WBB_RES send-back and takes it again at its next NONE send-back, so under traffic that keeps its partition's write-back entries busy the set is held for one step round trip in each turn. No test measures it. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
+- A step that holds its set gives the hold up at a WBB_RES send-back. If that record gives it the write-back entry reservation, it waits without issuing and takes the hold again once its entry is free. Otherwise it takes the hold again at its next NONE send-back, so under traffic that keeps its partition's write-back entries busy, while another step holds the reservation, the set is held for one step round trip in each turn. No test measures it. A step that holds the reservation keeps its hold while it waits for the entry of its line's new owner, which can stop the set's traffic for as long as that partition's write-backs take. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
 - On the RTL that charges zero-quota maintenance write-backs to partition 0, together with the host halves written to memory, the maint (17 tests), wbb (13) and tag_pipe (21) unit benches pass, and of the eighteen maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top, top/prog_* and top/r3_4_mnt_hold_stall, each on its listed seed) sixteen passed and two failed (top/prog_mask_walk_order@203 and top/prog_maint_hot_set@202, at the same cycles as before). The second case of top/prog_mask_walk_order has since been rewritten, because its window was shorter than the two walks the specification lets a waiting command wait for, and it now passes at seeds 203, 1 and 2 (default build, model code at -O1). The top level was compiled at -O1. The hnq unit bench, the small and mixed builds, the rest of the suite, the proofs and `make synth` have not been run on this RTL, so the timing of the commit stage's partition pick for a maintenance write-back is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
@@ -107,10 +107,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
 - Write-back entry reservations (interface specification, Write-back entry reservations) were run on the default build only: the unit benches wbb (14 tests), tag_pipe (22), hnq (27) and maint (17) pass, and so do the 59 top-level tests whose names start with hang_, host_, mnt_, prog_, r3_ and err_ and the new top/hang_host_wb_reserve, each on its listed seed, built without coverage counters. wbb/wb_reserve@13 and tag_pipe/host_reserve@22 fail on the RTL before the reservations with its new ports tied off, first on the reservation outputs and records, and in a copy of each bench with those checks left out on the behaviour (a host half sent back WBB_RES again after room was kept for it at cycle 88, and 27 partition 0 writes taking the entry of a waiting half). top/hang_host_wb_reserve@209 fails there too: a host half under the clean's steps was sent back WBB_RES 43 times in a row and written 746 cycles after the evict, against 2 records and 41 cycles with the reservations. Its first round, with the evict under partition 0's writes only, passes on both, because parked writes are woken one at a time and the half wins that race, so it does not tell the two apart. The small and mixed builds, the rest of the suite, coverage, the proofs and the mutants (M24's equivalence proof now compares the buffer's reservation outputs too) have not been run on this RTL, and the slice checker's 12-cycle bound has been reached only in hang_host_wb_reserve.
-- Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends, so such a step has no bound of its own beyond the end of the walk, although ready slots now take turns. No test measures it.
-- A reservation ends at any record of its holder that is not WBB_RES, a NONE send-back included (an operation of its set just ahead was sent back, or for a step a bank without credit or an older operation of its set in flight). The holder then waits without priority until its next WBB_RES record, so the bound of the specification holds only between two WBB_RES records in a row. No test measures how often a NONE record falls there.
-- The maintenance reservation is checked by the wbb bench (wb_reserve, whose step is the bench's own model of the commit stage) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``) and its use of ``wb_mnt_avail`` run only at the top level, in top/hang_host_wb_reserve (171 step WBB_RES records in its range clean of 48 lines) and wherever else a step waits for an entry. No test checks the step's bound of the specification at the top level.
-- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, and the selects by the reservations ahead) have not been synthesized or timed. The commit stage's set compare has been timed only in the tag pipeline alone (commit aab4f8f, above). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
+- Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends. The holder's own wait is now bounded, but the reservation then goes to whichever waiting slot is issued first, so a given step has no stated bound of its own beyond the end of the walk, although ready slots take turns. No test measures it.
+- The maintenance reservation is checked by the wbb bench (wb_reserve and wb_rsv_room, whose step is the bench's own model of the commit stage and the engine), by the maint bench (rsv_hold, with its own model of the commit stage and the buffer) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``), its use of ``wb_mnt_avail`` and its end of a step's reservation run only at the top level, where the slice checker of the step's bound (2 x MNT_INTERVAL + 24 cycles from the free, interface specification, Write-back entry reservations) runs in every test. The checker's exclusions (cycles with another set held for a step, or a completion issued) are wide, and no listed top-level test drives an owner change of the holder's line or a NONE send-back of the holder.
+- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, the selects by the reservations ahead, and ``wb_rsv_room``) and the maintenance engine's wait for that room and priority for the hold have not been synthesized or timed. The commit stage's set compare has been timed only in the tag pipeline alone (commit aab4f8f, above). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
 - The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built, and no test measures the throughput.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
@@ -123,7 +122,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
 
 ## Forward-progress bounds
-- A maintenance step's write-back reservation ends at any record of another kind, a NONE send-back included, so a step that issues without its set hold after a WBB_RES send-back and meets a write of its line in flight loses the kept entry, and under a stream of that partition's dirty evictions this can repeat without bound (design review record, row R5-1). Not fixed, and no test drives it.
+- A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
 - The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
 - The allocation hold stops completions of its set too, so a write-back channel half of a held set can miss the 12-cycle bound of the reservation rule, and the recall answers behind it wait with it (row R5-3). The recall-room bound counts only the waiters older than a waiter at its own record, while wake-ups go oldest first by admission (row R5-4). Whether a woken waiter of a held set keeps its wake-up is not stated (row R5-5). None is fixed or tested.
 - top/fprog_way_hits@404 passes, at seeds 404, 1, 2, 3, 4 and 5. Partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles (bound 416), as the allocation hold of the interface specification (Send-back reasons) bounds it. The hits are recorded every 8 cycles, and an allocation meets the held way only when it is recorded 1 to 4 cycles after one, so attempt n sends its allocation 300 + n cycles after the hits start and the eight attempts meet every phase of the period. Write attempts 0 and 1 took the way on their first pass, as fast as with no hits (9 cycles), and attempt 2 was sent back NONE twice and answered after 33 cycles (34 at seeds 1, 2 and 4, bound 201). With a fixed wait of 300 cycles for every attempt, each write was recorded 5 or 6 cycles after a hit, because a full-half write takes one cycle more than a read from the port to issue (its second data beat), and none of the eight was sent back NONE, so the test's reach check for writes failed. On the RTL before the hold (commit ee57218) the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), at seeds 404, 1 and 2. That run had the fixed wait, which is also the wait of the read's first attempt now, and it was not repeated with the new wait. The six seeds differ only in that write's latency (33 or 34 cycles), so the seed changes little in this test.
