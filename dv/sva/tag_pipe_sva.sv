@@ -214,8 +214,13 @@ module dsy_tag_pipe_sva #(
   else $error("maintenance reservation without a record of a step");
   a_rv_host_all :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmt_valid && cmt_cls == 2'd1 && cs_opc == 4'd5 |-> rv_host_hold || rv_host_end)
+      cmt_valid && cmt_cls == 2'd1 && cs_opc == 4'd5 |->
+      rv_host_hold || rv_host_end || (!cmt_done && cmt_reason == 4'd0))
   else $error("record of a write-back channel half that leaves the reservation alone");
+  a_rv_host_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmt_valid && !cmt_done && cmt_reason == 4'd0 |-> !rv_host_hold && !rv_host_end)
+  else $error("NONE send-back of a write-back channel half that changes its reservation");
 
   a_vic_with_wa :
   assert property (@(posedge clk) disable iff (!rst_n)

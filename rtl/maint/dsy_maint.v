@@ -384,8 +384,13 @@ module dsy_maint (
   wire mn_walking = mn_phase_q == PH_WALK;
   wire mn_left_any = mn_left_q != {LEFT_W{1'b0}};
   wire mn_pick_again = mn_walking & ~mn_pres_q & (|mn_ready_vec);
+
+  // The reservation holder, once ready, goes ahead of the turn, so it is issued at the
+  // next maintenance slot while the entry kept for it waits. The turn does not move.
+  wire mn_pick_rsv = mn_pick_again & mn_rsv_q & mn_ready_vec[mn_rsv_slot_q];
   wire mn_pick_new = mn_walking & ~mn_pres_q & ~(|mn_ready_vec) & mn_left_any & (|mn_free_vec);
-  wire [SLOT_W-1:0] mn_pick_slot = mn_pick_again ? mn_ready_slot : mn_free_slot;
+  wire [SLOT_W-1:0] mn_pick_slot = mn_pick_rsv ? mn_rsv_slot_q :
+      (mn_pick_again ? mn_ready_slot : mn_free_slot);
 
   // The walk is over once every step has committed for good
   wire mn_walk_end = mn_walking & ~mn_left_any & (&mn_free_vec) & ~mn_pres_q & mn_order_empty &
@@ -483,7 +488,7 @@ module dsy_maint (
       if (mn_grant) begin
         mn_st_q[mn_grant_pick] <= ST_READY;
       end
-      if (mn_pick_again) begin
+      if (mn_pick_again && !mn_pick_rsv) begin
         mn_turn_q <= mn_pick_slot + 1'b1;
       end
       if (mn_pick_again || mn_pick_new) begin

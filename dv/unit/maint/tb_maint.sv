@@ -954,7 +954,7 @@ module tb_maint;
     rsv_moves = 0;
     rsv_kept_none = 0;
     rsv_issue_max = 0;
-    rsv_room_max = 12;
+    rsv_room_max = 8;
     rsv_bound_on = 0;
     move_pct = 0;
     credit_pct = 0;

@@ -1447,7 +1447,8 @@ module tb_tag_pipe;
     begin
       bit is_half = cmt_valid && pipe_id[4] >= 0 && ops[pipe_id[4]].opc == OPC_COMPL;
       bit hold = is_half && !cmt_done && cmt_reason == WAIT_WBB_RES;
-      if (rv_host_hold !== hold || rv_host_end !== (is_half && !hold))
+      bit retry = is_half && !cmt_done && cmt_reason == WAIT_NONE;
+      if (rv_host_hold !== hold || rv_host_end !== (is_half && !hold && !retry))
         fail($sformatf("reservation records %b%b for a record of a half %0b sent back %0b",
                        rv_host_hold, rv_host_end, is_half, hold));
       if (rv_mnt_hold || rv_mnt_end) fail("step reservation record without a step");
@@ -1456,8 +1457,11 @@ module tb_tag_pipe;
         if (half_waiting && half_room_cyc >= 0 && cyc - half_room_cyc > max_half_wait)
           max_half_wait = cyc - half_room_cyc;
         if (hold) n_half_wbb++;
-        half_waiting  = hold;
-        half_room_cyc = -1;
+        // A NONE record keeps the reservation and the room kept for it
+        if (!(retry && half_waiting)) begin
+          half_waiting  = hold;
+          half_room_cyc = -1;
+        end
       end else if (half_waiting && half_room_cyc < 0 && wb_host_avail) begin
         half_room_cyc = cyc;
       end
