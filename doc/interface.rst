@@ -1332,8 +1332,9 @@ of the two is served first, and the younger waits for one more entry.
 
 The step that holds the reservation is not issued again until its entry is
 free. It then takes the hold on its set (see Held sets) and is issued under
-it, so no write of its line is in flight at that issue and no operation can
-give the line to another owner before it. A set step may still act on a line
+it, ahead of the other steps of the walk, so no write of its line is in
+flight at that issue and no operation can give the line to another owner
+before it. A set step may still act on a line
 of another owner than at its WBB_RES record, because traffic can replace the
 line before the hold. It is then charged to that owner's partition, and if
 that partition has no entry for it, it is sent back WBB_RES. The reservation

@@ -1073,7 +1073,10 @@ such as a host request or an atomic, can meet an invalidating step that drops
 each fill and then repeats on the set, and neither would finish.
 
 Ready slots issue before a new line or set, and they take turns, starting
-from the slot after the last one issued again. The walk is over when every line
+from the slot after the last one issued again. The slot that holds the
+reservation is the exception: once it is ready it goes first and leaves the
+turn where it was, because it is ready only with its entry kept and its set
+held. The walk is over when every line
 or set has been handed out and every slot is free. The engine then adds
 ``slot_busy`` of the write-back buffer (every in-flight table slot waiting for
 a B, whatever caused it) to the slots that its own steps filled, and it
