@@ -858,3 +858,74 @@ specification and the RTL later, and its tests are named in the row.
      - Not fixed. The interface specification should add the hold to that
        list and say which.
      - None yet.
+   * - R6-1
+     - A clean of the whole cache runs with MNT_INTERVAL 16. Partitions 1, 2
+       and 3 each have a write-back quota of 1 and stream writes that evict
+       dirty lines. In set X, way 2 holds a dirty partition 1 line, and ways
+       0 and 1 hold lines of partitions 3 and 2 with read misses that fetch
+       missing bytes, so MSHRs hold both ways.
+
+       1. The step of X acts on way 2, is sent back WBB_RES and takes the
+          reservation in partition 1.
+       2. The MSHR of way 1 is freed, partition 1's entry frees and is kept,
+          and the step takes the hold on X and issues.
+       3. Way 1 is now the lowest way with work, so the step is charged to
+          partition 2, is sent back WBB_RES and keeps the hold, and the
+          reservation moves to partition 2.
+       4. The MSHR of way 0 is freed during the hold, and at the next issue
+          the reservation moves again, to partition 3.
+
+       A write-back channel half that makes a clean lower way dirty during
+       the hold has the same effect. The documents said that the reservation
+       moves at most once.
+     - Medium
+     - The interface specification (Write-back entry reservations) now gives
+       the bound the RTL keeps: one move for a change of owner before the
+       hold and at most one for each way that becomes ready for work under
+       it, fewer than NUM_WAYS in all, each using the first free entry of
+       its new partition. The proposed fix, acting first on the way charged
+       at the record that gave or moved the reservation, needs that way from
+       the commit stage and a preferred way in the tag pipeline's pick, and
+       is not built.
+     - maint/rsv_hold moves the holder's reservation at random (8 to 17
+       moves a run over nine seeds) and checks that the holder keeps its
+       hold and issues only with its entry kept. No test frees an MSHR or
+       writes a host half into a lower way during the hold.
+   * - R6-2
+     - A clean of the whole cache runs with MNT_INTERVAL 64, and the four
+       slots of the engine are on sets with a dirty partition 1 line while
+       partition 1's only entry is busy. Slot 0 holds the reservation, and
+       slots 1 to 3 are sent back WBB_RES and ready again at once. When
+       slot 0 has its entry and its hold, the turn can still offer slots 1,
+       2 and 3 first, so its record comes about 270 cycles after the free,
+       against the 2N + 24 = 152 cycles of the specification.
+     - Medium
+     - The engine offers the holder's step as soon as it is ready, ahead of
+       the turn, and the turn does not move for it. Only a step already
+       offered can issue before it.
+     - maint/rsv_hold checks that the holder issues within 8 cycles of its
+       room in cycles in which the queue takes steps (5 at most over seeds
+       19 and 1 to 8). On the engine before the change it fails at seeds 19,
+       2 and 3 (9 cycles) and passes at seed 1. The slice checker of the
+       bound runs in every top-level test, where the longest wait in the
+       hang_, prog_, fprog_ and mnt_ tests was 35 cycles.
+   * - R6-3
+     - Partition 1 has a write-back quota of 16 and partition 2 a quota of
+       2, and partition 1 fills the buffer while the memory takes W data
+       slowly. A clean step on a dirty partition 2 line finds the buffer
+       full although partition 2 has room in its quota. The send-back table
+       gave WBB_RES only for a partition with no entry under its quota, and
+       f was defined by an entry of the step's own partition, which holds no
+       write, so by the letter of the specification the step was never
+       issued again.
+     - Medium
+     - The interface specification now gives WBB_RES also when the buffer
+       has no entry or no slot for a write awaiting B, and defines f as the
+       first cycle with room in the quota, the buffer and the slots beyond
+       the reservations ahead, whatever partition's write made it. The RTL
+       already worked this way, because the room outputs and
+       ``wb_rsv_room`` are worked out again every cycle from the counts of
+       busy entries and slots.
+     - wbb/wb_rsv_full (partition 1 may take all 16 entries, the step waits
+       in partition 2, and 59 of its rooms came after a wait for the buffer
+       or its slots). No top-level test.

@@ -1184,12 +1184,12 @@ HSEQ (4)       a host I/O write is not the next in sequence     after the write 
 MSHR_RES (5)   its partition has no MSHR under its quota        once the partition has one, oldest first
                                                                 among those that can issue
 WBB_RES (6)    its partition has no write-back entry under      once the partition has one, oldest first
-               its quota, or a write-back channel half of an    among those that can issue (a write-back
-               absent line finds no host slot free. An entry    channel half once both are free, the
-               reserved for another waiter does not count       maintenance step that holds the
-               (see Write-back entry reservations)              reservation once its entry is free and it
-                                                                holds its set, any other step at its next
-                                                                maintenance slot)
+               its quota, the buffer has no entry or no slot    among those that can issue (a write-back
+               for a write awaiting B left, or a write-back     channel half once both are free, the
+               channel half of an absent line finds no host     maintenance step that holds the
+               slot free. An entry reserved for another         reservation once its entry is free and it
+               waiter does not count (see Write-back entry      holds its set, any other step at its next
+               reservations)                                    maintenance slot)
 WAY (7)        every way of its partition's mask in the set     after a way of its mask in that set is freed,
                is held by an MSHR                               or its partition's way mask changes
 RCL_FULL (8)   it needs a new recall while 16 recalls are       once there is room, one operation at a time,
@@ -1340,20 +1340,29 @@ line before the hold. It is then charged to that owner's partition, and if
 that partition has no entry for it, it is sent back WBB_RES. The reservation
 moves to that partition and counts as taken at that record, and the entry
 kept in the old partition goes back to its traffic. The step keeps its hold,
-so its next issue is charged to the same partition and the reservation moves
-at most once. A half is always charged to partition 0, so its reservation
-never moves. If software sets the write-back quota of the reserved partition
+so no line of its set changes owner until its next issue. The hold stops
+neither MSHR frees nor completions, though, so a way whose MSHR is freed, or
+a clean line that a write-back channel half makes dirty, can become the
+lowest way with work in the set and be acted on at that issue instead. Each
+such way can move the reservation once more. The reservation therefore moves
+once for a change of owner before the hold and at most once for each way
+that becomes ready for work under it, fewer than NUM_WAYS times in all. A
+half is always charged to partition 0, so its reservation never moves. If software sets the write-back quota of the reserved partition
 to zero while the step waits, the step is issued again without waiting for an
 entry and is charged to partition 0 (see Partitions).
 
 The reservation gives the following bounds, which hold while no write-back
-quota is lowered. An entry of a partition becomes free for a waiter in the
-cycle the memory port takes the last W beat of one of the partition's writes
-(or, if the partition is at twice its quota of writes awaiting B, the cycle a
-B of one of them arrives). Let a waiter be sent back WBB_RES, and let f be the
-first cycle after its record in which an entry of the partition it is charged
-to (and for a half also a host slot) becomes free for it, beyond those kept
-for an older reservation.
+quota is lowered. A waiter needs room for one more write in the quota of the
+partition it is charged to, in the 16 entries of the buffer and in the 32
+slots for writes awaiting B (of which a partition holds at most twice its
+quota), beyond what the reservations ahead of it keep. An entry frees in the
+cycle the memory port takes the last W beat of a write, and a slot in the
+cycle its B arrives, whatever partition the write belongs to. Let a waiter be
+sent back WBB_RES, and let f be the first cycle after its record in which
+such room (and for a half also a host slot) is there for it. For example, if
+partition 1 fills the whole buffer while partition 2 has room in its quota,
+a step charged to partition 2 is sent back WBB_RES, and f is the cycle in
+which the memory port takes the W data of one of partition 1's writes.
 
 * A half is issued again after f, and its next record is not WBB_RES and
   comes at most 12 cycles after f. Cycles in which the second half of an evict
@@ -1371,8 +1380,8 @@ A waiter therefore takes one freed entry from the traffic of its partition,
 and that traffic gets every later one. A step that takes the reservation at
 its WBB_RES record, and still has a line to write back when it is issued
 again, writes it back with the first entry of its partition that becomes free
-after that record. If its line has changed owner, it uses the first entry of
-the new owner's partition that becomes free after its second WBB_RES record.
+after that record. After each move, it uses the first entry of the new
+partition that becomes free after that WBB_RES record.
 
 For example, partition 0 has a write-back quota of 1 and a client of
 partition 0 streams writes that each evict a dirty line. The host sends a

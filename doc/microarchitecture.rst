@@ -700,7 +700,9 @@ already count a reservation taken in this one. The buffer also tells the
 maintenance engine on ``wb_rsv_room`` that the entry of the step's
 reservation is free (``wb_free_valid`` and ``wb_mnt_avail`` of the reserved
 partition), or that this partition's quota is now zero, so the step must be
-issued again to be charged to partition 0. The commit stage tells the
+issued again to be charged to partition 0. It is a level worked out every
+cycle from the registered counts, so room made by a W beat or a B of any
+partition raises it, also when the step's own partition holds no write. The commit stage tells the
 step that holds the reservation by its set, which it keeps in
 ``tp_rsv_set_q``. Steps of one walk in flight never share a set, because a
 line walk covers at most NUM_SETS consecutive lines and a set walk takes

@@ -324,6 +324,8 @@ module tb_wbb;
   int none_pct;  // chance that a waiter's record is a NONE send-back
   bit step_waits_room;  // the step holding the reservation records only once room is kept
   int zero_churn;  // set the last partition's quota to zero and back under traffic
+  int stream_part;  // the partition of most plain write-backs in the reservation tests
+  int step_part;  // the step's partition when not negative
   longint quota_changed_at;
   longint watchdog;
 
@@ -368,6 +370,9 @@ module tb_wbb;
   int rsv_holds;
   int rsv_nones;
   int rsv_room_zero;
+  int rsv_room_foreign;
+  bit rsv_wait_buffer;
+  bit rsv_room_prev;
   int rsv_takes;
 
   typedef struct {
@@ -610,6 +615,13 @@ module tb_wbb;
            m_rsv_mnt_part
            ));
     if (wb_rsv_room && exp_zero[m_rsv_mnt_part]) rsv_room_zero++;
+    // Room of the step that came while its partition had room in its quota, so that the
+    // buffer or its table was what it waited for
+    if (wb_rsv_room && !rsv_room_prev && rsv_wait_buffer) rsv_room_foreign++;
+    rsv_room_prev = wb_rsv_room;
+    rsv_wait_buffer = m_rsv_mnt && !wb_rsv_room &&
+        data_occ[m_rsv_mnt_part] < quota_of(m_rsv_mnt_part) &&
+        slot_occ[m_rsv_mnt_part] < 2 * quota_of(m_rsv_mnt_part);
     if (m_rsv_mnt && wb_mnt_avail !== exp_mnt_avail) begin
       fail($sformatf("wb_mnt_avail %b, expected %b", wb_mnt_avail, exp_mnt_avail));
     end
@@ -815,6 +827,7 @@ module tb_wbb;
     if (!mt_active && chance(2)) begin
       mt_active = 1;
       mt_part = chance(50) ? 0 : $urandom_range(active_parts - 1);
+      if (step_part >= 0) mt_part = step_part;
       mt_due = cycle;
     end
     wa_direct <= 1'b0;
@@ -834,7 +847,7 @@ module tb_wbb;
         begin
       // A set step may be charged to another partition at a later issue, and a partition
       // without a quota has its write-backs charged to partition 0
-      if (chance(10)) mt_part = $urandom_range(active_parts - 1);
+      if (step_part < 0 && chance(10)) mt_part = $urandom_range(active_parts - 1);
       rec_kind <= REC_STEP;
       rec_none <= chance(none_pct);
       wa_want <= 1'b1;
@@ -842,7 +855,7 @@ module tb_wbb;
       wa_sectors <= 4'b1111;
       wa_strb <= '1;
     end else if (chance(wb_pct)) begin
-      part = chance(70) ? 0 : $urandom_range(active_parts - 1);
+      part = chance(70) ? stream_part : $urandom_range(active_parts - 1);
       do sectors = 4'($urandom); while (sectors == 4'd0);
       wa_want <= 1'b1;
       wa_part <= PART_W'(part);
@@ -1244,6 +1257,8 @@ module tb_wbb;
     none_pct = 0;
     step_waits_room = 0;
     zero_churn = 0;
+    stream_part = 0;
+    step_part = -1;
     watchdog = 400_000;
   endtask
 
@@ -1405,6 +1420,24 @@ module tb_wbb;
         step_waits_room = 1;
         zero_churn = 1;
       end
+      "wb_rsv_full": begin
+        // Quotas summing above the buffer: partition 1 may take all 16 entries and fills
+        // them, while the step waits in partition 2 with no write of its own, and W data
+        // leave slowly. The step's room comes from partition 1's frees.
+        rsv_test = 1;
+        wb_total = 2000;
+        wb_pct = 95;
+        host_quota = 1;
+        line_pool = 16;
+        b_lat_min = 5;
+        b_lat_max = 80;
+        wready_pct = 15;
+        rd_total = 200;
+        none_pct = 20;
+        step_waits_room = 1;
+        stream_part = 1;
+        step_part = 2;
+      end
       "reset_mid": begin
         wb_total = 1500;
         wb_pct = 60;
@@ -1481,6 +1514,10 @@ module tb_wbb;
       quota_start[3*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES / 8);
     end
     if (host_quota > 0) quota_start[0*QUOTA_W+:QUOTA_W] = QUOTA_W'(host_quota);
+    if (test_name == "wb_rsv_full") begin
+      quota_start[1*QUOTA_W+:QUOTA_W] = QUOTA_W'(WBB_ENTRIES);
+      quota_start[2*QUOTA_W+:QUOTA_W] = QUOTA_W'(2);
+    end
     if (rd_total == 0) rd_total = 1;
     first_access_pending = 0;
     apply_reset();
@@ -1544,10 +1581,15 @@ module tb_wbb;
       $display("reservations taken %0d, waiters served %0d, host halves %0d", rsv_holds, rsv_takes,
                host_halves);
       if (rsv_holds < 50 || rsv_takes < 50) fail("too few waiters held a reservation");
-      if (none_pct > 0) begin
+      if (zero_churn) begin
         $display("NONE records of waiters %0d, cycles of room for a zero quota %0d", rsv_nones,
                  rsv_room_zero);
         if (rsv_nones < 50 || rsv_room_zero == 0) fail("too few NONE records or zero quotas");
+      end
+      if (step_part >= 0) begin
+        $display("rooms of the step after a wait for the buffer or its table %0d",
+                 rsv_room_foreign);
+        if (rsv_room_foreign < 10) fail("too few waits for the buffer or its table");
       end
     end
     if (host_pct > 0) begin

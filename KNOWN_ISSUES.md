@@ -123,6 +123,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Forward-progress bounds
 - A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
+- A set step's write-back entry reservation can move once for each way of its set that becomes ready for work during its hold (an MSHR freed, or a clean line that a write-back channel half makes dirty), and each move waits for an entry of another partition (design review record, row R6-1). The interface specification states this bound. The fix that would keep it to one move, acting first on the way charged when the reservation was taken, is not built, and no test frees an MSHR or writes a host half into a lower way during the hold.
+- wbb/wb_rsv_room and wbb/wb_rsv_full check the room output to the engine, the second with partition quotas that sum above the buffer (design review record, row R6-3). Both fail on the buffer before the reservation changes only because that output is missing there.
 - The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn, except that the holder of the reservation goes first once its entry is kept and its set held. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
 - The allocation hold stops completions of its set too, so a write-back channel half of a held set can miss the 12-cycle bound of the reservation rule, and the recall answers behind it wait with it (row R5-3). The recall-room bound counts only the waiters older than a waiter at its own record, while wake-ups go oldest first by admission (row R5-4). Whether a woken waiter of a held set keeps its wake-up is not stated (row R5-5). None is fixed or tested.
 - top/fprog_way_hits@404 passes, at seeds 404, 1, 2, 3, 4 and 5. Partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles (bound 416), as the allocation hold of the interface specification (Send-back reasons) bounds it. The hits are recorded every 8 cycles, and an allocation meets the held way only when it is recorded 1 to 4 cycles after one, so attempt n sends its allocation 300 + n cycles after the hits start and the eight attempts meet every phase of the period. Write attempts 0 and 1 took the way on their first pass, as fast as with no hits (9 cycles), and attempt 2 was sent back NONE twice and answered after 33 cycles (34 at seeds 1, 2 and 4, bound 201). With a fixed wait of 300 cycles for every attempt, each write was recorded 5 or 6 cycles after a hit, because a full-half write takes one cycle more than a read from the port to issue (its second data beat), and none of the eight was sent back NONE, so the test's reach check for writes failed. On the RTL before the hold (commit ee57218) the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), at seeds 404, 1 and 2. That run had the fixed wait, which is also the wait of the read's first attempt now, and it was not repeated with the new wait. The six seeds differ only in that write's latency (33 or 34 cycles), so the seed changes little in this test.
