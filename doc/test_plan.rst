@@ -195,9 +195,11 @@ Features
      - wbb/wb_reserve (room of every user against the rule, and no second
        send-back of a waiter once room was kept for it), wbb/wb_rsv_room
        (the same with NONE records of both waiters and a quota going to
-       zero, and the room output to the engine), maint/rsv_hold (the holder
-       waits for its entry, takes its set hold and issues under it, through
-       NONE records and an owner change), tag_pipe/host_reserve (reservation
+       zero, and the room output to the engine), wbb/wb_rsv_full (quotas
+       that sum above the buffer, with the step's room made by another
+       partition's frees), maint/rsv_hold (the holder waits for its entry,
+       takes its set hold and issues under it ahead of the turn, through
+       NONE records and owner changes), tag_pipe/host_reserve (reservation
        records, and no partition 0 write takes a kept entry),
        top/hang_host_wb_reserve, and the step's bound in the slice checker of
        every top-level test
