@@ -801,9 +801,9 @@ specification and the RTL later, and its tests are named in the row.
        or a way, not at NONE. The holding step is not issued until its entry
        is free, and then takes its set hold (a line step too) and issues
        under it, so no write of its line is in flight. If its line changed
-       owner before the hold, it is sent back WBB_RES once, keeps the hold
-       and waits for the new owner's entry, so the reservation moves at most
-       once. The interface specification (Write-back entry reservations)
+       owner before the hold, it is sent back WBB_RES, keeps the hold and
+       waits for the new owner's entry, so the line cannot change owner
+       again (row R6-1 gives the moves that remain). The interface specification (Write-back entry reservations)
        bounds the holder's next record at 2 x MNT_INTERVAL + 24 cycles after
        the free.
      - maint/rsv_hold (random WBB_RES send-backs under six hot sets, with

@@ -1114,9 +1114,10 @@ as after its final commit. None of these waits ends sooner for the set being
 held, and a stalled client can keep an MSHR allocated indefinitely, so
 holding the set there would stop its traffic for as long as that client
 stalls. The reservation holder is the exception at ``WAIT_WBB_RES``. It was
-issued under the hold with its entry kept, so that send-back means that its
-line has a new owner whose partition has no entry, and it keeps the hold
-while it waits, so that the line cannot change owner again.
+issued under the hold with its entry kept, so that send-back means that the
+line it acted on belongs to another partition, which has no entry, and it
+keeps the hold while it waits, so that no line of the set changes owner
+meanwhile.
 
 The count stops at two and is not cleared by a give-up. A slot that wakes
 from ``WAIT_WAY`` with the count at two goes back to waiting for the hold

@@ -441,8 +441,8 @@ module dsy_maint (
 
   // The owner gives the hold up when it must wait for an MSHR or for write-back room,
   // because neither ends sooner for the set's traffic being held. The reservation holder
-  // keeps it at a WBB_RES send-back, which comes only when its line changed owner before
-  // the hold, so that the line cannot change owner again.
+  // keeps it at a WBB_RES send-back, which comes only when the line it acted on is charged
+  // to another partition than before, so that no line of the set changes owner meanwhile.
   wire mn_fb_release = mn_fb_owner & mn_fb_valid_q & ~mn_fb_done_q &
       (mn_fb_on_way | mn_fb_on_mshr | (mn_fb_on_wbb & ~mn_fb_rsv_had));
 
