@@ -14,7 +14,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. In the two-core `.ci/run` of commit aab4f8f, over all 320 passing tests of the three top-level builds and the unit benches, 480 of 494 bins were hit: cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 15/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 83/85, cg_reconfig 8/9, cg_sendback 117/123, cg_wait 38/38. Every one of the 14 bins missed is listed below with its reason. By build, measured earlier over 135 of the top-level lines: the small build alone hits no fp atomic, error-log or reconfiguration bin, because its tests of those kinds run on the default build only.
 - Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,846 blocks (commit aab4f8f, 320 passing tests). Four of 1,312 branches are missed, and none has an exclusion.
 - `rtl/data/dsy_data_bank_scrub.v:105`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
-- `rtl/miss/dsy_wbb.v:542`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
+- `rtl/miss/dsy_wbb.v:544`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in one earlier coverage run and not since. No test aims at it, so it was reached by chance.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
 - The covergroups cost about 5 to 8% of the CPU time of a long test: top/fair_share@31 took 223.3 and 211.6 CPU seconds with `+fcov_off` (sampling off) and 234.2 and 228.6 with the covergroups sampling, in two pairs of runs of one default build on a machine loaded well past its cores. On top/random_mix@21 the difference (18.7 and 19.0 s off, 18.1 and 18.5 s on) is within the spread of the runs. No build without the covergroup module was timed.
