@@ -877,8 +877,8 @@ Write-back entry reservations). It is not issued while it waits for its entry,
 and once the entry is free it takes the hold before it is issued again, so
 none of its set's traffic is in flight at that issue. This applies to a line
 step too, which otherwise never holds its set. Its hold then lasts through
-NONE and WBB_RES send-backs, and ends at its commit or at a WAY or MSHR
-send-back.
+NONE and WBB_RES send-backs, and ends at its commit with nothing left to do
+or at a WAY or MSHR send-back.
 
 One set is held at a time. A step that is to take the hold while another set
 is held waits without issuing until that hold ends. The step that holds the
@@ -1332,24 +1332,24 @@ of the two is served first, and the younger waits for one more entry.
 
 The step that holds the reservation is not issued again until its entry is
 free. It then takes the hold on its set (see Held sets) and is issued under
-it, ahead of the other steps of the walk, so no write of its line is in
-flight at that issue and no operation can give the line to another owner
-before it. A set step may still act on a line
-of another owner than at its WBB_RES record, because traffic can replace the
-line before the hold. It is then charged to that owner's partition, and if
-that partition has no entry for it, it is sent back WBB_RES. The reservation
-moves to that partition and counts as taken at that record, and the entry
-kept in the old partition goes back to its traffic. The step keeps its hold,
-so no line of its set changes owner until its next issue. The hold stops
-neither MSHR frees nor completions, though, so a way whose MSHR is freed, or
-a clean line that a write-back channel half makes dirty, can become the
-lowest way with work in the set and be acted on at that issue instead. Each
-such way can move the reservation once more. The reservation therefore moves
-once for a change of owner before the hold and at most once for each way
-that becomes ready for work under it, fewer than NUM_WAYS times in all. A
-half is always charged to partition 0, so its reservation never moves. If software sets the write-back quota of the reserved partition
-to zero while the step waits, the step is issued again without waiting for an
-entry and is charged to partition 0 (see Partitions).
+it, ahead of the other steps of the walk, so no write of its line is in flight
+at that issue and no operation can give the line to another owner before it. A
+set step may still act on a line of another owner than at its WBB_RES record,
+because traffic can replace the line before the hold. It is then charged to
+that owner's partition, and if that partition has no entry for it, it is sent
+back WBB_RES. The reservation moves to that partition and counts as taken at
+that record, and the entry kept in the old partition goes back to its traffic.
+The step keeps its hold, so no line of its set changes owner until its next
+issue. The hold stops neither MSHR frees nor completions, though, so a way
+whose MSHR is freed, or a clean line that a write-back channel half makes
+dirty, can become the lowest way with work in the set and be acted on at that
+issue instead. Each such way can move the reservation once more. The
+reservation therefore moves once for a change of owner before the hold and at
+most once for each way that becomes ready for work under it, fewer than
+NUM_WAYS times in all. A half is always charged to partition 0, so its
+reservation never moves. If software sets the write-back quota of the reserved
+partition to zero while the step waits, the step is issued again without
+waiting for an entry and is charged to partition 0 (see Partitions).
 
 The reservation gives the following bounds, which hold while no write-back
 quota is lowered. A waiter needs room for one more write in the quota of the
