@@ -274,6 +274,7 @@ module dsy_maint (
   // Write-back entry reservation: the slot that holds it, and whether it waits for its entry
   reg mn_rsv_q;
   reg [SLOT_W-1:0] mn_rsv_slot_q;
+  reg [WAY_W-1:0] mn_rsv_way_q;
   reg mn_room_wait_q;
 
   // Registered commit feedback and MSHR free event, applied together
@@ -404,11 +405,6 @@ module dsy_maint (
   wire mn_fb_on_way = mn_fb_reason_q == WAIT_WAY;
   wire mn_fb_freed = mn_msf_valid_q &
       (mn_fb_on_way ? (mn_msf_set_q == mn_fb_set) : (mn_msf_idx_q == mn_fb_mshr_q));
-  wire mn_fb_final = mn_fb_valid_q & mn_fb_done_q & ~mn_fb_more_q;
-  wire mn_fb_park = mn_fb_valid_q & ~mn_fb_done_q & (mn_fb_on_mshr | mn_fb_on_way);
-  wire mn_fb_wait = mn_fb_park & ~mn_fb_freed;
-  wire [ST_W-1:0] mn_fb_state = mn_fb_final ? ST_FREE : (mn_fb_wait ? ST_WAIT : ST_READY);
-
   // The commit stage gives the reservation to the first step sent back WBB_RES while no
   // step holds it, and ends it at the holder's commit or at a send-back that waits for an
   // MSHR or a way. We follow the same records here, one cycle later.
@@ -418,6 +414,14 @@ module dsy_maint (
   wire mn_fb_rsv_take = mn_fb_valid_q & ~mn_fb_done_q & mn_fb_on_wbb & (~mn_rsv_q | mn_fb_rsv_had);
   wire mn_fb_rsv_end = mn_fb_valid_q & mn_fb_rsv_had &
       (mn_fb_done_q | ~(mn_fb_on_wbb | mn_fb_on_none));
+
+  // The holder of a set walk is issued on the way it was charged for only, so a commit of
+  // it is never the last one of its set, and the set is issued again with every way
+  wire mn_fb_narrow = mn_fb_rsv_had & mn_set_walk_q;
+  wire mn_fb_final = mn_fb_valid_q & mn_fb_done_q & ~mn_fb_more_q & ~mn_fb_narrow;
+  wire mn_fb_park = mn_fb_valid_q & ~mn_fb_done_q & (mn_fb_on_mshr | mn_fb_on_way);
+  wire mn_fb_wait = mn_fb_park & ~mn_fb_freed;
+  wire [ST_W-1:0] mn_fb_state = mn_fb_final ? ST_FREE : (mn_fb_wait ? ST_WAIT : ST_READY);
 
   // The holder issues only once its entry is free, and then only under its set hold, so
   // no write of its line in flight can send it back
@@ -544,11 +548,13 @@ module dsy_maint (
     if (!rst_n) begin
       mn_rsv_q <= 1'b0;
       mn_rsv_slot_q <= {SLOT_W{1'b0}};
+      mn_rsv_way_q <= {WAY_W{1'b0}};
       mn_room_wait_q <= 1'b0;
     end else begin
       if (mn_fb_rsv_take) begin
         mn_rsv_q <= 1'b1;
         mn_rsv_slot_q <= mn_fb_slot;
+        mn_rsv_way_q <= mn_fb_mshr_q[WAY_W-1:0];
         mn_room_wait_q <= 1'b1;
       end else begin
         if (mn_fb_rsv_end) begin
@@ -571,7 +577,7 @@ module dsy_maint (
         mn_st_done_q[i] <= {NUM_WAYS{1'b0}};
       end
     end else begin
-      if (mn_fb_valid_q && mn_fb_done_q && mn_fb_more_q) begin
+      if (mn_fb_valid_q && mn_fb_done_q && (mn_fb_more_q || mn_fb_narrow)) begin
         mn_st_done_q[mn_fb_slot] <= mn_st_done_q[mn_fb_slot] | mn_fb_ways_q;
       end
       if (mn_pick_new) begin
@@ -765,6 +771,11 @@ module dsy_maint (
 
   reg [OP_W-1:0] mn_op;
 
+  // The holder's set step acts first on the way that it was charged for, whose line no
+  // operation can give to another owner under the hold. A way that an MSHR frees or a
+  // write-back channel half dirties under the hold waits for the next issue.
+  wire mn_pres_narrow = mn_rsv_q & (mn_pres_slot_q == mn_rsv_slot_q) & mn_set_walk_q;
+
   always @(*) begin
     mn_op = {OP_W{1'b0}};
     mn_op[OP_CODE_LO+:OPC_W] = OPC_MAINT;
@@ -772,7 +783,8 @@ module dsy_maint (
     mn_op[OP_RID_LO] = ~mn_walk_sw_q;
     mn_op[OP_PART_LO+:PART_W] = mn_walk_part_q;
     mn_op[OP_LINE_LO+:LINE_W] = mn_st_line_q[mn_pres_slot_q];
-    mn_op[MNT_WAYS_LO+:NUM_WAYS] = mn_walk_ways_q & ~mn_st_done_q[mn_pres_slot_q];
+    mn_op[MNT_WAYS_LO+:NUM_WAYS] = mn_walk_ways_q & ~mn_st_done_q[mn_pres_slot_q] &
+        (mn_pres_narrow ? ({{(NUM_WAYS - 1) {1'b0}}, 1'b1} << mn_rsv_way_q) : {NUM_WAYS{1'b1}});
     mn_op[MNT_SET] = mn_set_walk_q;
     mn_op[MNT_PART] = mn_part_filter_q;
     mn_op[MNT_RANGE] = mn_range_q;

@@ -985,8 +985,11 @@ module dsy_tag_commit (
   assign cmt_src = tp_src;
   assign cmt_rid = tp_rid;
   assign cmt_done = tp_commit;
+  // A step sent back WBB_RES names the way it acted on in the MSHR field, which the engine
+  // keeps with the reservation
   assign cmt_mshr  = (tp_fire & tp_park) ? tp_park_mshr :
-      ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}});
+      ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 :
+      ((tp_is_mnt & tp_sb_wbb) ? {{(MSHR_W - WAY_W) {1'b0}}, tp_way_s4} : {MSHR_W{1'b0}}));
 
   // Own ways held by operations in flight, which the queue counts toward a set hold
   assign cmt_way_held = tp_valid_s4 & tp_queue & ~tp_early_sb & ~dh_wait_host & tp_pre_held;

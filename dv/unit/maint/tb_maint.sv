@@ -153,6 +153,7 @@ module tb_maint;
   bit rsv_on;
   int rsv_set;
   int rsv_slot;
+  int rsv_way;
   longint rsv_room_at;
   longint rsv_room_from;
   int rsv_room_max;
@@ -164,6 +165,8 @@ module tb_maint;
   int rsv_issue_max;
   int move_pct;
   int credit_pct;
+  int dirty_lower_pct;
+  int lower_dirtied;
   bit rsv_bound_on;
   bit err_on_maint_b;
   bit err_seen;
@@ -341,6 +344,9 @@ module tb_maint;
     bit [NUM_WAYS-1:0] seen = (set_step && set_seen.exists(set)) ? set_seen[set] : '0;
     bit [NUM_WAYS-1:0] op_ways = op[MNT_WAYS_LO+:NUM_WAYS];
     bit room = rsv_set == set && rsv_slot >= 0;
+    // The holder's set step comes on the way it was charged for only
+    bit narrow = set_step && rsv_set == set;
+    bit [NUM_WAYS-1:0] narrow_ways = narrow ? (NUM_WAYS'(1) << rsv_way) : '1;
     r = '{default: 0};
     r.reason = WAIT_NONE;
 
@@ -363,7 +369,7 @@ module tb_maint;
     if (op[OP_CODE_LO+:OPC_W] != OPC_MAINT || op[OP_SRC_LO+:SRC_W] != SRC_MAINT)
       $fatal(1, "step with code %0d source %0d", op[OP_CODE_LO+:OPC_W], op[OP_SRC_LO+:SRC_W]);
     if (set_step != x_set_walk || op[MNT_DROP] != x_drop || op[MNT_PART] != x_part_f ||
-        op[MNT_RANGE] != x_range_f || op_ways != (x_ways & ~seen))
+        op[MNT_RANGE] != x_range_f || op_ways != (x_ways & ~seen & narrow_ways))
       $fatal(
           1,
           "step fields differ from the command: set %b drop %b part %b range %b ways %h",
@@ -417,6 +423,9 @@ module tb_maint;
       end
       avail = work & ~unknown;
       for (int w = NUM_WAYS - 1; w >= 0; w--) if (avail[w]) way = w;
+      if (room && way >= 0 && way != rsv_way)
+        $fatal(1, "holder of set %0d acted on way %0d, not on way %0d that it was charged for",
+               set, way, rsv_way);
       r.ways = op_ways & ~work & ~unknown;
       if (way >= 0) r.ways[way] = 1'b1;
       r.more = (unknown != 0) || ($countones(avail) > 1);
@@ -425,8 +434,9 @@ module tb_maint;
         if (rewrite == 0) r.reason = WAIT_WAY;
         return r;
       end
-      if (!room && $urandom_range(99) < sb_pct) begin
+      if (!room && way >= 0 && c_dirty[set][way] != 0 && $urandom_range(99) < sb_pct) begin
         r.reason = WAIT_WBB_RES;
+        r.mshr   = way;
         return r;
       end
     end
@@ -448,6 +458,7 @@ module tb_maint;
           r.done   = 0;
           r.more   = 0;
           r.reason = WAIT_WBB_RES;
+          r.mshr   = set_step ? way : 0;
           return r;
         end
         take_slot(sl, 1);
@@ -463,7 +474,7 @@ module tb_maint;
       end
     end
     if (!set_step) line_steps[line]++;
-    if (set_step && !r.more) begin
+    if (set_step && !r.more && !narrow) begin
       set_done[set]++;
       set_seen.delete(set);
     end else if (set_step) begin
@@ -584,8 +595,11 @@ module tb_maint;
             rsv_moves++;
             rsv_slot = -1;
             rsv_room_at = cycle + $urandom_range(200);
+            if (st.op[MNT_SET] && r.mshr != rsv_way)
+              $fatal(1, "holder of set %0d moved from way %0d to way %0d", set, rsv_way, r.mshr);
           end else if (rsv_set < 0) begin
             rsv_set = set;
+            rsv_way = r.mshr;
             rsv_slot = -1;
             rsv_room_at = cycle + $urandom_range(200);
             rsv_takes++;
@@ -670,6 +684,16 @@ module tb_maint;
         if (rsv_slot >= 0) begin
           rsv_room_from  = cycle;
           rsv_issue_wait = 0;
+          // A write-back channel half makes a clean line of a lower way dirty, as it can
+          // under the hold
+          if ($urandom_range(99) < dirty_lower_pct)
+            for (int w = 0; w < rsv_way; w++)
+            if (c_valid[rsv_set][w] && c_dirty[rsv_set][w] == 0) begin
+              c_dirty[rsv_set][w] = 4'b0001;
+              x_dirtied[rsv_set][w] |= 4'b0001;
+              lower_dirtied++;
+              break;
+            end
         end
       end
       if (rsv_room_from >= 0 && ready_gate && !hold_drain &&
@@ -958,6 +982,8 @@ module tb_maint;
     rsv_bound_on = 0;
     move_pct = 0;
     credit_pct = 0;
+    dirty_lower_pct = 0;
+    lower_dirtied = 0;
     err_on_maint_b = 0;
     reset_dut();
     fill_cache();
@@ -1309,6 +1335,7 @@ module tb_maint;
         traffic_wb_pct = 3;
         move_pct = 20;
         credit_pct = 20;
+        dirty_lower_pct = 50;
         rsv_bound_on = 1;
         hot_sets = '{5, 6, 7, 40, 41, 100};
         hot_on = 1;
@@ -1318,10 +1345,11 @@ module tb_maint;
         fill_cache();
         run_cmd(MNT_CLEAN_INVALIDATE, MNT_SCOPE_ALL, 0, 0, 0, 0);
         hot_on = 0;
-        $display("reservations %0d, moves %0d, NONE records kept %0d, longest wait to issue %0d",
-                 rsv_takes, rsv_moves, rsv_kept_none, rsv_issue_max);
-        if (rsv_takes < 20 || rsv_moves == 0 || rsv_kept_none == 0)
-          $fatal(1, "reservations, moves or kept NONE records not reached");
+        $display("reservations %0d, moves %0d, NONE records kept %0d, lower ways dirtied %0d",
+                 rsv_takes, rsv_moves, rsv_kept_none, lower_dirtied);
+        $display("longest wait to issue %0d", rsv_issue_max);
+        if (rsv_takes < 20 || rsv_moves == 0 || rsv_kept_none == 0 || lower_dirtied == 0)
+          $fatal(1, "reservations, moves, kept NONE records or dirtied lower ways not reached");
       end
 
       default: $fatal(1, "unknown test %s", test);
