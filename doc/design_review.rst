@@ -879,18 +879,17 @@ specification and the RTL later, and its tests are named in the row.
        the hold has the same effect. The documents said that the reservation
        moves at most once.
      - Medium
-     - The interface specification (Write-back entry reservations) now gives
-       the bound the RTL keeps: one move for a change of owner before the
-       hold and at most one for each way that becomes ready for work under
-       it, fewer than NUM_WAYS in all, each using the first free entry of
-       its new partition. The proposed fix, acting first on the way charged
-       at the record that gave or moved the reservation, needs that way from
-       the commit stage and a preferred way in the tag pipeline's pick, and
-       is not built.
-     - maint/rsv_hold moves the holder's reservation at random (8 to 17
-       moves a run over nine seeds) and checks that the holder keeps its
-       hold and issues only with its entry kept. No test frees an MSHR or
-       writes a host half into a lower way during the hold.
+     - As proposed. The commit stage names the way a step acted on in the
+       MSHR field of its WBB_RES record, the engine keeps it with the
+       reservation, and the holder's set step is issued with that way only.
+       A commit of that issue is never the last of its set, so the set is
+       issued again with its other ways. The reservation moves at most once.
+     - maint/rsv_hold dirties a clean lower way of the holder's set when its
+       entry is kept (8 to 13 times a run over six seeds) and checks that
+       the holder acts on the way it was charged for. On the engine before
+       the change, with the bench's check of the step's ways left out, seed
+       19 fails at cycle 1,561 (the holder of set 66 acted on way 0, not on
+       way 2). No test frees an MSHR during the hold.
    * - R6-2
      - A clean of the whole cache runs with MNT_INTERVAL 64, and the four
        slots of the engine are on sets with a dirty partition 1 line while

@@ -1339,17 +1339,17 @@ because traffic can replace the line before the hold. It is then charged to
 that owner's partition, and if that partition has no entry for it, it is sent
 back WBB_RES. The reservation moves to that partition and counts as taken at
 that record, and the entry kept in the old partition goes back to its traffic.
-The step keeps its hold, so no line of its set changes owner until its next
-issue. The hold stops neither MSHR frees nor completions, though, so a way
+The step keeps its hold. While it holds the reservation, a set step acts only
+on the way it was charged for at its latest WBB_RES record, and its next issue
+handles the other ways of the set as usual. The hold stops neither MSHR frees
+nor completions, so another way can become ready for work meanwhile (a way
 whose MSHR is freed, or a clean line that a write-back channel half makes
-dirty, can become the lowest way with work in the set and be acted on at that
-issue instead. Each such way can move the reservation once more. The
-reservation therefore moves once for a change of owner before the hold and at
-most once for each way that becomes ready for work under it, fewer than
-NUM_WAYS times in all. A half is always charged to partition 0, so its
-reservation never moves. If software sets the write-back quota of the reserved
-partition to zero while the step waits, the step is issued again without
-waiting for an entry and is charged to partition 0 (see Partitions).
+dirty), but it waits for that next issue. No operation can give the line of
+the charged way to another owner under the hold, so the reservation moves at
+most once. A half is always charged to partition 0, so its reservation never
+moves. If software sets the write-back quota of the reserved partition to zero
+while the step waits, the step is issued again without waiting for an entry
+and is charged to partition 0 (see Partitions).
 
 The reservation gives the following bounds, which hold while no write-back
 quota is lowered. A waiter needs room for one more write in the quota of the
@@ -1380,8 +1380,8 @@ A waiter therefore takes one freed entry from the traffic of its partition,
 and that traffic gets every later one. A step that takes the reservation at
 its WBB_RES record, and still has a line to write back when it is issued
 again, writes it back with the first entry of its partition that becomes free
-after that record. After each move, it uses the first entry of the new
-partition that becomes free after that WBB_RES record.
+after that record. If the reservation moves, the step uses the first entry of
+the new partition that becomes free after that WBB_RES record.
 
 For example, partition 0 has a write-back quota of 1 and a client of
 partition 0 streams writes that each evict a dirty line. The host sends a

@@ -1029,7 +1029,8 @@ does. A step whose set matches the maintenance reservation is checked against
 reservation when no step holds it, or moves it to the partition of this
 record when it already holds it. The holder's reservation ends at its commit
 or at a ``WAIT_WAY`` or ``WAIT_MSHR`` send-back, and ``WAIT_NONE`` leaves it
-in place.
+in place. A step's ``WAIT_WBB_RES`` record carries the way it acted on in
+``cmt_mshr``, which no other maintenance record uses.
 
 Walk and completion
 ~~~~~~~~~~~~~~~~~~~
@@ -1063,7 +1064,13 @@ The engine follows the reservation from the same feedback as the commit
 stage keeps it: the first slot sent back ``WAIT_WBB_RES`` while no slot holds
 it takes it, and it ends at that slot's commit or at its ``WAIT_WAY`` or
 ``WAIT_MSHR`` send-back. The slot (``mn_rsv_slot_q``) is not issued while
-``mn_room_wait_q`` is set. Because the buffer clears ``wb_rsv_room`` only when
+``mn_room_wait_q`` is set. The engine also keeps the way of the record that
+gave or moved the reservation (``mn_rsv_way_q``), and the holder of a set walk
+is issued with ``MNT_WAYS`` cut down to that way. Its commit adds the way to
+the handled ones but is never taken as the last of the set, so the slot is
+issued again with the rest of its ways. Without this, a way freed by an MSHR or
+dirtied by a write-back channel half under the hold would be the lowest with
+work and move the reservation again. Because the buffer clears ``wb_rsv_room`` only when
 the kept entry is taken, the end of the wait is never missed.
 
 Each slot also keeps the ways of its set that are handled. A commit with

@@ -108,7 +108,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
 - Write-back entry reservations (interface specification, Write-back entry reservations) were run on the default build only: the unit benches wbb (14 tests), tag_pipe (22), hnq (27) and maint (17) pass, and so do the 59 top-level tests whose names start with hang_, host_, mnt_, prog_, r3_ and err_ and the new top/hang_host_wb_reserve, each on its listed seed, built without coverage counters. wbb/wb_reserve@13 and tag_pipe/host_reserve@22 fail on the RTL before the reservations with its new ports tied off, first on the reservation outputs and records, and in a copy of each bench with those checks left out on the behaviour (a host half sent back WBB_RES again after room was kept for it at cycle 88, and 27 partition 0 writes taking the entry of a waiting half). top/hang_host_wb_reserve@209 fails there too: a host half under the clean's steps was sent back WBB_RES 43 times in a row and written 746 cycles after the evict, against 2 records and 41 cycles with the reservations. Its first round, with the evict under partition 0's writes only, passes on both, because parked writes are woken one at a time and the half wins that race, so it does not tell the two apart. The small and mixed builds, the rest of the suite, coverage, the proofs and the mutants (M24's equivalence proof now compares the buffer's reservation outputs too) have not been run on this RTL, and the slice checker's 12-cycle bound has been reached only in hang_host_wb_reserve.
 - Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends. The holder's own wait is now bounded, but the reservation then goes to whichever waiting slot is issued first, so a given step has no stated bound of its own beyond the end of the walk, although ready slots take turns. No test measures it.
-- The maintenance reservation is checked by the wbb bench (wb_reserve and wb_rsv_room, whose step is the bench's own model of the commit stage and the engine), by the maint bench (rsv_hold, with its own model of the commit stage and the buffer) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``), its use of ``wb_mnt_avail`` and its end of a step's reservation run only at the top level, where the slice checker of the step's bound (2 x MNT_INTERVAL + 24 cycles from the free, interface specification, Write-back entry reservations) runs in every test. The checker's exclusions (cycles with another set held for a step, or a completion issued) are wide, and no listed top-level test drives an owner change of the holder's line or a NONE send-back of the holder. Of the 21 default-build tests whose names start with hang_, prog_, fprog_ and mnt_, nine took step reservations (4 to 77 each, 354 in all), each holder's next record came after its room, and the longest wait from the room to that record was 35 cycles (top/mnt_back_to_back@43), where the checker's bound depends on the test's MNT_INTERVAL (26 cycles at 1, 56 at 16).
+- The maintenance reservation is checked by the wbb bench (wb_reserve and wb_rsv_room, whose step is the bench's own model of the commit stage and the engine), by the maint bench (rsv_hold, with its own model of the commit stage and the buffer) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``), its use of ``wb_mnt_avail`` and its end of a step's reservation run only at the top level, where the slice checker of the step's bound (2 x MNT_INTERVAL + 24 cycles from the free, interface specification, Write-back entry reservations) runs in every test. The checker's exclusions (cycles with another set held for a step, or a completion issued) are wide, and no listed top-level test drives an owner change of the holder's line or a NONE send-back of the holder. Of the 21 default-build tests whose names start with hang_, prog_, fprog_ and mnt_, nine took step reservations (4 to 65 each, 340 in all), each holder's next record came after its room, and the longest wait from the room to that record was 35 cycles (top/mnt_back_to_back@43), where the checker's bound depends on the test's MNT_INTERVAL (26 cycles at 1, 56 at 16).
 - The reservation logic of the write-back buffer (busy counts, room for one to four more writes, the selects by the reservations ahead, and ``wb_rsv_room``) and the maintenance engine's wait for that room and priority for the hold have not been synthesized or timed. The commit stage's set compare has been timed only in the tag pipeline alone (commit aab4f8f, above). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
 - The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built, and no test measures the throughput.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
@@ -123,7 +123,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Forward-progress bounds
 - A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
-- A set step's write-back entry reservation can move once for each way of its set that becomes ready for work during its hold (an MSHR freed, or a clean line that a write-back channel half makes dirty), and each move waits for an entry of another partition (design review record, row R6-1). The interface specification states this bound. The fix that would keep it to one move, acting first on the way charged when the reservation was taken, is not built, and no test frees an MSHR or writes a host half into a lower way during the hold.
+- The holder's set step is issued on the way it was charged for only, and the set is issued once more afterwards for its other ways (design review record, row R6-1), which costs one maintenance slot for each reservation of a set step. The commit stage passes that way to the engine in the MSHR field of the step's WBB_RES record. maint/rsv_hold makes a lower way dirty under the hold, and no test frees an MSHR of the set during the hold.
 - wbb/wb_rsv_room and wbb/wb_rsv_full check the room output to the engine, the second with partition quotas that sum above the buffer (design review record, row R6-3). Both fail on the buffer before the reservation changes only because that output is missing there.
 - The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn, except that the holder of the reservation goes first once its entry is kept and its set held. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
 - The allocation hold stops completions of its set too, so a write-back channel half of a held set can miss the 12-cycle bound of the reservation rule, and the recall answers behind it wait with it (row R5-3). The recall-room bound counts only the waiters older than a waiter at its own record, while wake-ups go oldest first by admission (row R5-4). Whether a woken waiter of a held set keeps its wake-up is not stated (row R5-5). None is fixed or tested.
