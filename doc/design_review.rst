@@ -764,7 +764,8 @@ waiters first, and the hold that an allocation takes on its set after two
 send-backs for ways held in flight. The cases below were worked through those
 documents by hand and not run. Only R5-2 was checked against the RTL
 afterwards: the maintenance engine picked the lowest ready slot, as the case
-assumes, and it now takes ready slots in turn.
+assumes, and it now takes ready slots in turn. R5-1 was fixed in the
+specification and the RTL later, and its tests are named in the row.
 
 .. list-table::
    :header-rows: 1
@@ -795,11 +796,23 @@ assumes, and it now takes ready slots in turn.
        between two partitions that share the way at each issue loses its
        kept entry the same way.
      - High
-     - Not fixed. A step's reservation should end only at its commit or at
-       a send-back that waits outside the engine (WAY, MSHR), not at NONE or
-       at a change of partition, and a step whose kept entry is free should
-       take its set hold before it issues again.
-     - None yet. No test drives a NONE send-back of the holding step.
+     - A reservation, of a step or of a write-back channel half, now ends
+       only at its holder's commit or at a send-back that waits for an MSHR
+       or a way, not at NONE. The holding step is not issued until its entry
+       is free, and then takes its set hold (a line step too) and issues
+       under it, so no write of its line is in flight. If its line changed
+       owner before the hold, it is sent back WBB_RES, keeps the hold and
+       waits for the new owner's entry, so the line cannot change owner
+       again (row R6-1 gives the moves that remain). The interface specification (Write-back entry reservations)
+       bounds the holder's next record at 2 x MNT_INTERVAL + 24 cycles after
+       the free.
+     - maint/rsv_hold (random WBB_RES send-backs under six hot sets, with
+       NONE records and owner changes of the holder, in set and line walks)
+       fails on the engine before the fix at its first reservation, because
+       the holder is issued again at once without its entry or its hold.
+       wbb/wb_rsv_room checks the buffer's new room output. The slice
+       checker of the step's bound runs in every top-level test. No listed
+       top-level test drives this case itself.
    * - R5-2
      - A set walk has slots on sets X and Y, each with a dirty line of
        partition 2, whose quota of 1 is in use. The slot of Y is sent back
@@ -845,6 +858,76 @@ assumes, and it now takes ready slots in turn.
      - Not fixed. The interface specification should add the hold to that
        list and say which.
      - None yet.
+   * - R6-1
+     - A clean of the whole cache runs with MNT_INTERVAL 16. Partitions 1, 2
+       and 3 each have a write-back quota of 1 and stream writes that evict
+       dirty lines. In set X, way 2 holds a dirty partition 1 line, and ways
+       0 and 1 hold lines of partitions 3 and 2 with read misses that fetch
+       missing bytes, so MSHRs hold both ways.
+
+       1. The step of X acts on way 2, is sent back WBB_RES and takes the
+          reservation in partition 1.
+       2. The MSHR of way 1 is freed, partition 1's entry frees and is kept,
+          and the step takes the hold on X and issues.
+       3. Way 1 is now the lowest way with work, so the step is charged to
+          partition 2, is sent back WBB_RES and keeps the hold, and the
+          reservation moves to partition 2.
+       4. The MSHR of way 0 is freed during the hold, and at the next issue
+          the reservation moves again, to partition 3.
+
+       A write-back channel half that makes a clean lower way dirty during
+       the hold has the same effect. The documents said that the reservation
+       moves at most once.
+     - Medium
+     - As proposed. The commit stage names the way a step acted on in the
+       MSHR field of its WBB_RES record, the engine keeps it with the
+       reservation, and the holder's set step is issued with that way only.
+       A commit of that issue is never the last of its set, so the set is
+       issued again with its other ways. The reservation moves at most once.
+     - maint/rsv_hold dirties a clean lower way of the holder's set when its
+       entry is kept (8 to 13 times a run over six seeds) and checks that
+       the holder acts on the way it was charged for. On the engine before
+       the change, with the bench's check of the step's ways left out, seed
+       19 fails at cycle 1,561 (the holder of set 66 acted on way 0, not on
+       way 2). No test frees an MSHR during the hold.
+   * - R6-2
+     - A clean of the whole cache runs with MNT_INTERVAL 64, and the four
+       slots of the engine are on sets with a dirty partition 1 line while
+       partition 1's only entry is busy. Slot 0 holds the reservation, and
+       slots 1 to 3 are sent back WBB_RES and ready again at once. When
+       slot 0 has its entry and its hold, the turn can still offer slots 1,
+       2 and 3 first, so its record comes about 270 cycles after the free,
+       against the 2N + 24 = 152 cycles of the specification.
+     - Medium
+     - The engine offers the holder's step as soon as it is ready, ahead of
+       the turn, and the turn does not move for it. Only a step already
+       offered can issue before it.
+     - maint/rsv_hold checks that the holder issues within 8 cycles of its
+       room in cycles in which the queue takes steps (5 at most over seeds
+       19 and 1 to 8). On the engine before the change it fails at seeds 19,
+       2 and 3 (9 cycles) and passes at seed 1. The slice checker of the
+       bound runs in every top-level test, where the longest wait in the
+       hang_, prog_, fprog_ and mnt_ tests was 35 cycles.
+   * - R6-3
+     - Partition 1 has a write-back quota of 16 and partition 2 a quota of
+       2, and partition 1 fills the buffer while the memory takes W data
+       slowly. A clean step on a dirty partition 2 line finds the buffer
+       full although partition 2 has room in its quota. The send-back table
+       gave WBB_RES only for a partition with no entry under its quota, and
+       f was defined by an entry of the step's own partition, which holds no
+       write, so by the letter of the specification the step was never
+       issued again.
+     - Medium
+     - The interface specification now gives WBB_RES also when the buffer
+       has no entry or no slot for a write awaiting B, and defines f as the
+       first cycle with room in the quota, the buffer and the slots beyond
+       the reservations ahead, whatever partition's write made it. The RTL
+       already worked this way, because the room outputs and
+       ``wb_rsv_room`` are worked out again every cycle from the counts of
+       busy entries and slots.
+     - wbb/wb_rsv_full (partition 1 may take all 16 entries, the step waits
+       in partition 2, and 59 of its rooms came after a wait for the buffer
+       or its slots). No top-level test.
 
 Response acceptance
 -------------------
