@@ -907,7 +907,7 @@ specification and the RTL later, and its tests are named in the row.
        19 and 1 to 8). On the engine before the change it fails at seeds 19,
        2 and 3 (9 cycles) and passes at seed 1. The slice checker of the
        bound runs in every top-level test, where the longest wait in the
-       hang_, prog_, fprog_ and mnt_ tests was 35 cycles.
+       ``hang_``, ``prog_``, ``fprog_`` and ``mnt_`` tests was 35 cycles.
    * - R6-3
      - Partition 1 has a write-back quota of 16 and partition 2 a quota of
        2, and partition 1 fills the buffer while the memory takes W data
