@@ -904,12 +904,11 @@ ways are done, and the stream to the set goes on until the client takes its
 response. Every issue of a step is at least MNT_INTERVAL cycles after the
 previous maintenance issue.
 
-A hold also delays two kinds of work on other sets, because they keep their
-own order. Host-port writes issue in arrival order, so a host-port write to
+A hold also delays one kind of work on other sets. Host-port writes issue in arrival order, so a host-port write to
 the held set holds back the younger host-port writes. An entry of the held set
-that was woken from a wait for an MSHR or a write-back entry stays its
-partition's woken waiter, so that partition's other waiters of the same
-resource wait for the hold too.
+that was woken from a wait for an MSHR, a write-back entry or recall room
+gives its wake-up back (see Send-back reasons), so the other waiters of that
+resource are not held.
 
 Done
 ~~~~
@@ -1203,18 +1202,23 @@ for room is never sent back RCL_FULL on that issue, so an operation's RCL_FULL
 records are never two in a row, and a recall sent while an operation waits
 RCL_FULL is always that of a waiter issued again for room.
 
-This bounds the wait. A waiter that can issue is issued again for the k-th
-room freed after its RCL_FULL record at the latest, where k-1 is the number of
-older RCL_FULL waiters that can issue, plus one if a waiter already issued
-again for room is in flight at its record. No operation that is sent back
-RCL_FULL after it, and no operation that does not wait, can take a recall
-ahead of it. For example, with 16 recalls
-outstanding, writes A, B and C of three ports, admitted in that order, wait
-RCL_FULL, and new writes that need recalls keep arriving from other ports. The
-next three recalls sent are those of A, B and C in that order, and every new
-write meanwhile is sent back RCL_FULL and waits behind them. RCL_FULL waits
-count toward the recall-wait pool as RECALL waits do (see Recall waits and
-queue quotas).
+This bounds the wait. Take a waiter B that can issue. Every room freed after
+B's RCL_FULL record goes to B, to a waiter admitted before B, or to a waiter
+that was already issued again for room and is in flight at B's record. B is
+therefore issued again for the k-th room freed after its record at the
+latest, where k-1 is the sum of three counts: the operations admitted before B
+that wait RCL_FULL at B's record, the RCL_FULL records of operations admitted
+before B between B's record and B's issue for room, and one if a waiter
+issued again for room is in flight at B's record. An operation admitted after
+B never takes a recall ahead of it, even when it met the full record first,
+and neither does an operation that does not wait. For example, with 16
+recalls outstanding, writes A, B and C of three ports, admitted in that
+order, wait RCL_FULL, and new writes that need recalls keep arriving from
+other ports. The next three recalls sent are those of A, B and C in that
+order, and every new write meanwhile is sent back RCL_FULL and waits behind
+them. If A had met the full record only after B and C, the order would be
+the same. RCL_FULL waits count toward the recall-wait pool as RECALL waits do
+(see Recall waits and queue quotas).
 
 A maintenance set step is also sent back WAY, when MSHRs hold every way it
 still has to visit (see Held sets). It waits outside the ordering queue and is
@@ -1234,12 +1238,15 @@ The wake-ups that go to one operation at a time (MSHR_RES and WBB_RES within a
 partition, RCL_FULL over all partitions, and the freed or passed way of WAY)
 are given only to an operation that can issue. Its port must have response
 space, no completion or maintenance operation of its line may be in flight, its
-set may not be held by a maintenance walk, and a host I/O write must be next
-in sequence. An operation that loses this after its wake-up and before its
-issue, for example because its client holds ``cp_rsp_ready`` low, waits again
+set may not be held by a maintenance walk or for another operation's
+allocation (below), and a host I/O write must be next in sequence. An
+operation that loses this after its wake-up and before its issue, for example
+because its client holds ``cp_rsp_ready`` low or its set is held, waits again
 within three cycles and records nothing in the commit stream, and the wake-up
 goes to the next operation that can issue. It is woken again when it can
-issue and the resource is still free. A freed or passed way with no waiter
+issue and the resource is still free. A woken waiter therefore does not keep
+its wake-up through a hold of its set, and the other waiters of the same
+resource do not wait for that hold. A freed or passed way with no waiter
 that can issue goes to the oldest waiter, which gives it back in the same way,
 so the way keeps passing among the waiters of the set until one of them can
 issue. A port that does not drain its responses therefore holds back only its
@@ -1257,13 +1264,17 @@ so its second send-back for held ways, and every later one, asks for a hold
 on its set. One set is held this way at a time. The hold goes to the oldest
 allocation that asks for it and can issue, once no other allocation holds a
 set, and an allocation waits in the queue without issuing until it has the
-hold. While it holds the set, no other operation of the set is issued (no
-chunk, host request, completion or maintenance step), and the allocation
-itself is issued once every operation of the set already issued has
-committed or been sent back. That retry meets no way held in flight. The hold
-ends at the allocation's next record, whatever it is, or when the allocation
-can no longer issue (the same rule as for a woken waiter above), so a port
-that holds its responses cannot keep a set held. A maintenance walk's hold on
+hold. While it holds the set, no other chunk, host request or maintenance
+step of the set is issued, and the allocation itself is issued once every
+such operation of the set already issued has committed or been sent back.
+Completions (write-back channel messages and the repairs of failed fetches)
+are not held, as under a maintenance hold, so a write-back channel half of
+the set keeps the bound of its write-back entry reservation. The retry under
+the hold meets no way held in flight, except by a completion of its set that
+was issued ahead of it and has not yet been recorded. The hold ends at the
+allocation's next record, whatever it is, or when the allocation can no
+longer issue (the same rule as for a woken waiter above), so a port that
+holds its responses cannot keep a set held. A maintenance walk's hold on
 the same set also keeps the allocation from issuing, so the allocation gives
 its hold up and takes it again once the walk's hold has ended.
 
@@ -1284,11 +1295,15 @@ held ways at most twice, and its retry under the hold allocates or is sent
 back with another reason. Each later record with another reason (NONE for a
 bank without credit included), and each time the allocation loses the
 ability to issue while it waits for the hold or holds it, allows one more
-such send-back. For example, under a stream of hits to the line in partition
-1's last own way, partition 1's write of another line of the set is sent back
-NONE twice, then takes the hold, the hits already issued commit, and the
-write's next record allocates the way. The hits behind it wait for that
-record.
+such send-back, and so does each retry under the hold that has a completion
+of its set ahead of it in the pipeline. For example, under a stream of hits
+to the line in partition 1's last own way, partition 1's write of another
+line of the set is sent back NONE twice, then takes the hold, the hits already
+issued commit, and the write's next record allocates the way. The hits behind
+it wait for that record, but the write-back channel does not. If a
+write-back channel half of the line in that way is issued just ahead of the
+write's retry, the write is sent back NONE a third time, takes the hold again
+and allocates on its next record.
 
 Write-back entry reservations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -190,8 +190,8 @@ A wake-up is therefore never lost, and a retry storm cannot start.
 Every single wake-up (``WAIT_MSHR_RES``, ``WAIT_WBB_RES``, ``WAIT_RCL_FULL``
 and the way of a free or pass) goes only to a waiter that can issue. It must
 have response space at its source, no completion or maintenance slot may block
-it (its line in flight or its set held), and a host write must be at the
-issue pointer. A woken waiter that loses this is parked again with the same
+it (its line in flight or its set held), its set may not be held for another
+entry's allocation, and a host write must be at the issue pointer. A woken waiter that loses this is parked again with the same
 reason. We check it a cycle late, on a registered copy of the credit compare
 (``hnq_cred_ok_q``) and only when the entry is not ready now, to keep it off
 the issue select. The parking clears the outstanding waiter of its wake
@@ -271,20 +271,30 @@ no set is held, the oldest asking entry that can issue takes the hold
 (``hnq_ah_valid_q``, ``hnq_ah_set_q`` and the entry's ``hnq_ah_own_q``). From
 the next cycle no other entry of that set is ready or can take a wake-up, an
 admitted chunk of the set does not bypass, and the in-flight table keeps
-completions and maintenance steps of the set from issuing. The holder is ready
-once no queue entry of the set is issued and no completion or maintenance
-operation of the set is in flight (``hnq_ah_busy``), which is true by the
-time the operations issued before the hold have committed. Its retry
-therefore has nothing of its set ahead of it in the pipeline and meets no way
-held in flight. The hold ends with the holder's next feedback, whatever it
+maintenance steps of the set from issuing. Completions are not held, because
+a write-back channel half must keep the bound of its write-back entry
+reservation, and the recall answers behind it wait for it. The in-flight
+table marks each slot it captures for a maintenance step (``xt_mnt_q``), and
+only those slots are compared with the held set. The holder is ready once no
+queue entry of the set is issued and no maintenance step of the set is in
+flight (``hnq_ah_busy``), which is true by the time the operations issued
+before the hold have committed. Its retry therefore has no queue entry or
+step of its set ahead of it in the pipeline. A completion of the set may be,
+and if it holds an own way of the holder, the holder is sent back
+``WAIT_NONE`` with ``cmt_way_held`` once more and asks for the hold again. We
+do not make the holder wait for completions as well, because a stream of
+write-back channel messages to one set would then keep it waiting without
+bound. The hold ends with the holder's next feedback, whatever it
 says, or when the holder, ready and waiting for the set to drain, has lost its
 response space or is blocked (the ``pos_lose`` test of woken waiters), so a
 stalled port or a maintenance walk's hold on the set takes it away. An entry
 that still asks takes it again later. The allocation hold checker tracks the
 operations in flight from the issue and feedback ports alone and asserts one
-holder at most, that nothing else of the held set issues, that the holder
-issues with its set empty, and that ``cmt_way_held`` comes only for an
-operation that had another operation of its set in flight when it issued.
+holder at most, that no queue entry or maintenance step of the held set
+issues but the holder, that the holder issues with no queue entry or step of
+its set in flight, that ``cmt_way_held`` comes only for an operation that had
+another operation of its set in flight when it issued, and the bound on those
+send-backs of the interface specification (Send-back reasons) for each entry.
 tag_pipe way_retry models the hold in its queue and checks that the
 allocation under 40 hits goes back at most twice.
 A partition with an empty way mask has nowhere to allocate and is sent back
@@ -299,7 +309,14 @@ partitions (the lowest position of the array), and wakes again once the woken
 one has committed or been sent back. The queue checker asserts that waiters
 parked with room never spend two cycles in a row without a wake-up in progress
 or a woken waiter outstanding, and the ordering-queue progress proof states
-the same property. Room comes back when the host takes a queued recall or a
+the same property. The position in the array is the admission order, so the
+wake-up order is by admission, not by the order of the ``WAIT_RCL_FULL``
+feedback, and the bound of the interface specification (Send-back reasons)
+is stated that way. Waking by feedback order would need a sequence number per
+entry and a compare tree over it. The queue checker stamps every admission
+and asserts that each wake-up goes to the oldest waiter that can issue, and
+that the waiters issued for room ahead of a waiter never outnumber the count
+that the bound allows it. Room comes back when the host takes a queued recall or a
 recall answer commits, so the wake-up depends only on the host answering its
 recalls.
 
