@@ -822,9 +822,10 @@ assumes, and it now takes ready slots in turn.
        than the 12 cycles the reservation rule states, and the recall answers
        behind it wait with it.
      - Medium
-     - Not fixed. Completions could be exempt from the allocation hold, as
-       from a maintenance hold, with the holder allowed one more NONE when a
-       completion of its set is ahead of it.
+     - Completions pass the allocation hold as they pass a maintenance
+       hold, and the holder no longer waits for them. Each retry under the
+       hold with a completion of its set ahead of it allows one more NONE
+       send-back for held ways (interface specification, Send-back reasons).
      - None yet.
    * - R5-4
      - Write A is admitted before write B but meets the full recall record
@@ -832,8 +833,10 @@ assumes, and it now takes ready slots in turn.
        first freed room, against the stated bound of B, which counts only
        the waiters older than B at B's own record.
      - Medium
-     - Not fixed. The bound should count the waiters admitted before B that
-       are sent back RCL_FULL before B is woken.
+     - The bound is now stated by admission order, which is the order the
+       queue already wakes in. It counts the waiters admitted before B that
+       wait at B's record or are sent back RCL_FULL before B is woken. Waking
+       by record order would have needed a sequence number per entry.
      - None yet.
    * - R5-5
      - The list of what a woken waiter needs to issue leaves out the
@@ -842,6 +845,9 @@ assumes, and it now takes ready slots in turn.
        back the other waiters of that resource, or passes it on, is not
        stated.
      - Low
-     - Not fixed. The interface specification should add the hold to that
-       list and say which.
+     - The hold is in that list. A woken waiter of a held set gives its
+       wake-up back within three cycles, as for any other loss of the
+       ability to issue, and is woken again after the hold. The Held sets
+       rule that kept it woken through a maintenance hold was changed to
+       match.
      - None yet.
