@@ -39,6 +39,10 @@ module dsy_hnq_sva #(
     input logic [CLS_W-1:0] cmt_cls,
     input logic [HNQ_W-1:0] cmt_idx,
     input logic cmt_done,
+    input logic [3:0] cmt_reason,
+    input logic iss_rcl_wake,
+    input logic [DEPTH-1:0] rcl_wait,
+    input logic [DEPTH-1:0] rcl_wake,
     input logic [DEPTH-1:0] hnq_vld_q,
     input logic [DEPTH-1:0] hnq_pred_vld_q,
     input logic [DEPTH-1:0] hnq_id_used_q,
@@ -343,6 +347,82 @@ module dsy_hnq_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (|way_lose) |-> (|way_given_back))
   else $error("hnq: a woken way waiter that cannot issue did not give its way back");
 
+  // Recall room by admission order. Every admission gets a stamp, kept by identifier. A
+  // waiter counts, from its RCL_FULL record, the older operations waiting then and every
+  // later RCL_FULL record of an older one, and the older waiters issued for room since.
+  localparam logic [3:0] WAIT_RCL_FULL = 4'd8;
+  longint unsigned adm_stamp_q[DEPTH];
+  longint unsigned adm_next_q;
+  logic [DEPTH-1:0] rcl_wait_id_q;
+  int unsigned rcl_allow_q[DEPTH];
+  int unsigned rcl_used_q[DEPTH];
+
+  wire rcl_record = cmt_valid && cmt_cls == CLS_QUEUE && !cmt_done && cmt_reason == WAIT_RCL_FULL;
+  wire cmt_queue = cmt_valid && cmt_cls == CLS_QUEUE;
+  wire rcl_issue = iss_valid && iss_cls == CLS_QUEUE && iss_rcl_wake;
+
+  int unsigned older_waiting;
+  logic rcl_overused;
+  always_comb begin
+    older_waiting = 0;
+    for (int k = 0; k < DEPTH; k++)
+      if (rcl_wait_id_q[k] && k != int'(cmt_idx) && adm_stamp_q[k] < adm_stamp_q[cmt_idx])
+        older_waiting++;
+    rcl_overused = 1'b0;
+    for (int k = 0; k < DEPTH; k++)
+      if (rcl_issue && rcl_wait_id_q[k] && k != int'(iss_idx) &&
+          adm_stamp_q[iss_idx] < adm_stamp_q[k] && rcl_used_q[k] + 1 > rcl_allow_q[k])
+        rcl_overused = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_next_q <= 0;
+      rcl_wait_id_q <= '0;
+      for (int k = 0; k < DEPTH; k++) begin
+        adm_stamp_q[k] <= 0;
+        rcl_allow_q[k] <= 0;
+        rcl_used_q[k] <= 0;
+      end
+    end else begin
+      if (adm_valid) begin
+        adm_stamp_q[hnq_new_id] <= adm_next_q;
+        adm_next_q <= adm_next_q + 1;
+      end
+      for (int k = 0; k < DEPTH; k++) begin
+        if (cmt_queue && k == int'(cmt_idx)) begin
+          rcl_wait_id_q[k] <= rcl_record;
+          rcl_allow_q[k] <= older_waiting;
+          rcl_used_q[k] <= 0;
+        end else if (rcl_wait_id_q[k]) begin
+          if (rcl_record && adm_stamp_q[cmt_idx] < adm_stamp_q[k])
+            rcl_allow_q[k] <= rcl_allow_q[k] + 1;
+          if (rcl_issue && k != int'(iss_idx) && adm_stamp_q[iss_idx] < adm_stamp_q[k])
+            rcl_used_q[k] <= rcl_used_q[k] + 1;
+        end
+      end
+    end
+  end
+
+  // The wake-up goes to the oldest waiter that can issue
+  logic rcl_wake_young;
+  longint unsigned rcl_wake_stamp;
+  always_comb begin
+    rcl_wake_young = 1'b0;
+    rcl_wake_stamp = 0;
+    for (int p = 0; p < DEPTH; p++) if (rcl_wake[p]) rcl_wake_stamp = adm_stamp_q[hnq_id_q[p]];
+    for (int q = 0; q < DEPTH; q++)
+      if ((|rcl_wake) && rcl_wait[q] && !rcl_wake[q] && adm_stamp_q[hnq_id_q[q]] < rcl_wake_stamp)
+        rcl_wake_young = 1'b1;
+  end
+  a_rcl_wake_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) !rcl_wake_young)
+  else $error("hnq: recall room given to a waiter admitted after another that can issue");
+
+  a_rcl_room_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) !rcl_overused)
+  else $error("hnq: more older waiters issued for room ahead of a waiter than its bound allows");
+
 endmodule
 
 bind dsy_hnq dsy_hnq_sva #(
@@ -384,6 +464,10 @@ bind dsy_hnq dsy_hnq_sva #(
     .cmt_cls(cmt_cls),
     .cmt_idx(cmt_idx),
     .cmt_done(cmt_done),
+    .cmt_reason(cmt_reason),
+    .iss_rcl_wake(iss_rcl_wake),
+    .rcl_wait(pos_wait_rcl),
+    .rcl_wake(hnq_rcl_wake_oh),
     .hnq_vld_q(hnq_vld_q),
     .hnq_pred_vld_q(hnq_pred_vld_q),
     .hnq_id_used_q(hnq_id_used_q),

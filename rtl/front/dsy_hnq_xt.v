@@ -61,7 +61,7 @@ module dsy_hnq_xt (
   input hold_valid;
   input [SET_W-1:0] hold_set;
 
-  // Set held for an allocation in the queue, and whether an operation of it is in flight
+  // Set held for an allocation in the queue, and whether a step of it is in flight
   input ah_valid;
   input [SET_W-1:0] ah_set;
   output ah_busy;
@@ -101,6 +101,7 @@ module dsy_hnq_xt (
   reg [XT_SLOTS-1:0] xt_vld_q;
   reg [XT_SLOTS-1:0] xt_iss_q;
   reg [XT_SLOTS-1:0] xt_hold_q;
+  reg [XT_SLOTS-1:0] xt_mnt_q;
   reg [LINE_W-1:0] xt_line_q[0:XT_SLOTS-1];
   reg [XT_SLOTS-1:0] xt_dep_q[0:XT_SLOTS-1];
   reg xt_aux_pend_q;
@@ -197,11 +198,13 @@ module dsy_hnq_xt (
   // Queue operations of the held set still between issue and commit
   wire xt_hold_busy = |(line_busy & xt_hold_q);
 
-  // Slots of the set held for an allocation: they wait, and those issued keep it waiting
+  // Steps of the set held for an allocation wait, and those issued keep the holder waiting.
+  // Completions pass the hold, so that a write-back channel half keeps its reservation
+  // bound, and the holder does not wait for them either.
   wire [XT_SLOTS-1:0] xt_ah_match;
   generate
     for (gs = 0; gs < XT_SLOTS; gs = gs + 1) begin : g_ah
-      assign xt_ah_match[gs] = ah_valid && !xt_hold_q[gs] && (xt_line_q[gs][SET_W-1:0] == ah_set);
+      assign xt_ah_match[gs] = ah_valid && xt_mnt_q[gs] && (xt_line_q[gs][SET_W-1:0] == ah_set);
     end
   endgenerate
   assign ah_busy = |(xt_ah_match & xt_vld_q & xt_iss_q);
@@ -229,6 +232,7 @@ module dsy_hnq_xt (
       xt_vld_q <= {XT_SLOTS{1'b0}};
       xt_iss_q <= {XT_SLOTS{1'b0}};
       xt_hold_q <= {XT_SLOTS{1'b0}};
+      xt_mnt_q <= {XT_SLOTS{1'b0}};
       xt_aux_pend_q <= 1'b0;
       xt_aux_slot_q <= {XT_W{1'b0}};
       xt_mnt_pend_q <= 1'b0;
@@ -243,11 +247,13 @@ module dsy_hnq_xt (
           xt_vld_q[j]  <= 1'b1;
           xt_iss_q[j]  <= 1'b0;
           xt_hold_q[j] <= xt_cap_hold;
+          xt_mnt_q[j]  <= xt_cap_mnt;
           xt_dep_q[j]  <= xt_cap_dep;
         end else begin
           if (free_oh[j]) begin
             xt_vld_q[j]  <= 1'b0;
             xt_hold_q[j] <= 1'b0;
+            xt_mnt_q[j]  <= 1'b0;
           end
           if (xt_push && (xt_push_slot == j[XT_W-1:0])) begin
             xt_iss_q[j] <= 1'b1;

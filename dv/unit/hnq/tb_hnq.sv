@@ -184,6 +184,9 @@ module tb_hnq;
   int decoy_pct;  // frees in a way waiter's set, mostly of ways its partition lacks
   int mask_chg_pm;  // way-mask changes per thousand cycles
   bit one_set;  // every line in one set, and at most one way free pending in it
+  bit check_cpl_pass;  // completions issue through allocation holds
+  bit check_rcl_adm;  // recall room by admission order, whatever the record order
+  bit check_hold_wake;  // woken waiters of a held set give their wake-up back
 
   // ---------------------------------------------------------------------------
   // Model of the queue
@@ -209,6 +212,7 @@ module tb_hnq;
     bit woken_res;
     bit woken_rcl;
     bit crowded;
+    bit cpl_crowded;
     int held_run;
     bit way_woken;
     int fetch;
@@ -368,6 +372,9 @@ module tb_hnq;
     mask_chg_pm = 0;
     hold_pct = 0;
     set_share = 0;
+    check_cpl_pass = 0;
+    check_rcl_adm = 0;
+    check_hold_wake = 0;
   endtask
 
   task automatic configure();
@@ -522,6 +529,80 @@ module tb_hnq;
         starve_to = 1800;
         credit_cap = 4;
         msrsv_pct = 10;
+      end
+      // Allocation holds in four shared sets under a stream of completions of the same
+      // lines. Completions must not wait for a hold, and a retry under the hold may go back
+      // for held ways only with a completion of its set ahead of it.
+      "alloc_hold_cpl": begin
+        n_ops = 2500;
+        n_lines = 16;
+        set_share = 4;
+        adm_pct = 80;
+        hwr_pct = 0;
+        held_pct = 70;
+        aux_pct = 40;
+        w_done = 60;
+        w_none = 10;
+        w_mshr = 5;
+        w_wb = 5;
+        w_rcl = 0;
+        w_msres = 5;
+        w_wbres = 5;
+        w_way = 10;
+        avail_mode = 0;
+        credit_cap = 64;
+        drain_pct = 100;
+        msrsv_pct = 0;
+        check_cpl_pass = 1;
+      end
+      // Recall-room waiters whose record order differs from their admission order
+      "rcl_adm_order": begin
+        n_ops = 1000;
+        n_parts_used = NUM_PARTS;
+        n_lines = 200;
+        hwr_pct = 0;
+        lat_spread = 3;
+        w_done = 25;
+        w_none = 10;
+        w_mshr = 5;
+        w_wb = 0;
+        w_rcl = 5;
+        w_msres = 0;
+        w_wbres = 0;
+        w_rclf = 55;
+        rcl_mode = 2;
+        ev_near_pct = 20;
+        avail_mode = 0;
+        credit_cap = 32;
+        drain_pct = 100;
+        msrsv_pct = 0;
+        check_rcl_adm = 1;
+      end
+      // Resource and recall-room waiters in sets that maintenance walks and allocations
+      // hold, with the resources free, so a woken waiter of a held set must pass its
+      // wake-up on
+      "wake_hold": begin
+        n_ops = 3000;
+        n_lines = 32;
+        set_share = 8;
+        hwr_pct = 0;
+        w_done = 35;
+        w_none = 0;
+        w_mshr = 0;
+        w_wb = 0;
+        w_rcl = 5;
+        w_msres = 20;
+        w_wbres = 20;
+        w_rclf = 20;
+        held_pct = 40;
+        rcl_mode = 1;
+        mnt_pct = 3;
+        hold_pct = 20;
+        avail_mode = 1;
+        credit_cap = 64;
+        drain_pct = 100;
+        msrsv_pct = 0;
+        check_hold_wake = 1;
       end
       // Recall-room waiters of eight partitions, woken oldest first
       "rcl_order": begin
@@ -764,11 +845,13 @@ module tb_hnq;
         if (s != serial && o.part == r.part && o.woken_res && o.reason == r.reason && o.state == M_FLIGHT)
           fail($sformatf("two woken waiters in partition %0d", r.part));
         if (s != serial && o.part == r.part && o.state == M_PARKED && o.reason == r.reason &&
-            o.adm_cyc < r.adm_cyc && o.park_cyc < r.park_cyc && credit_cap >= 32)
+            o.adm_cyc < r.adm_cyc && o.park_cyc < r.park_cyc && credit_cap >= 32 &&
+            !held_lately(o.line) && !line_blocked(o.line))
           fail($sformatf("waiter %0d woken ahead of older waiter %0d", serial, s));
       end
       r.woken_res = 1;
       res_stall[r.part][(r.reason == WAIT_MSHR_RES) ? 0 : 1] = 0;
+      hold_stall[r.part][(r.reason == WAIT_MSHR_RES) ? 0 : 1] = 0;
     end else begin
       r.woken_res = 0;
     end
@@ -784,6 +867,15 @@ module tb_hnq;
     if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL) begin
       foreach (ops[s]) begin
         OpRec o = ops[s];
+        // By admission, not by record: an older op parked well before this wake-up with
+        // space at its port goes first, whenever it met the full record
+        if (check_rcl_adm && s != serial && o.state == M_PARKED && o.reason == WAIT_RCL_FULL &&
+            o.adm_cyc < r.adm_cyc && o.park_cyc + 6 < cyc && has_space(o.src))
+          fail($sformatf("recall-room waiter %0d woken ahead of waiter %0d admitted before it",
+                         serial, s));
+        if (s != serial && o.state == M_PARKED && o.reason == WAIT_RCL_FULL &&
+            o.adm_cyc > r.adm_cyc && o.park_cyc < r.park_cyc)
+          rcl_adm_reorder++;
         if (s != serial && o.woken_rcl && o.state == M_FLIGHT)
           fail($sformatf("recall-room waiters %0d and %0d woken together", s, serial));
         if (s != serial && o.state == M_PARKED && o.reason == WAIT_RCL_FULL && !o.hwr &&
@@ -795,6 +887,7 @@ module tb_hnq;
       r.woken_rcl = 1;
       rcl_woken_issues++;
       rcl_stall = 0;
+      hold_stall_rcl = 0;
     end else begin
       r.woken_rcl = 0;
     end
@@ -814,7 +907,13 @@ module tb_hnq;
     end
 
     r.crowded = 0;
-    foreach (pipe[k]) if (SET_W'(pipe[k].line) == SET_W'(r.line)) r.crowded = 1;
+    r.cpl_crowded = 0;
+    foreach (pipe[k]) begin
+      if (SET_W'(pipe[k].line) == SET_W'(r.line)) begin
+        r.crowded = 1;
+        if (pipe[k].kind == 1) r.cpl_crowded = 1;
+      end
+    end
 
     r.state = M_FLIGHT;
     r.fresh = 0;
@@ -926,6 +1025,10 @@ module tb_hnq;
     if (res_parked > 0) model_avail();
     model_rcl_room();
     model_res_stall();
+    if (mnt_hold_valid) set_held_cyc[longint'(mnt_hold_set)] = cyc;
+    if (u_dut.hnq_ah_valid_q) set_held_cyc[longint'(u_dut.hnq_ah_set_q)] = cyc;
+    if (check_hold_wake) model_hold_wake();
+    if (check_cpl_pass) model_cpl_pass();
 
     // Admission
     if (adm_valid) model_admit();
@@ -986,6 +1089,7 @@ module tb_hnq;
     if (pipe.size() == 0) fail("commit with nothing in flight");
     e = pipe.pop_front();
     lines_in_flight[e.line] = 0;
+    line_free_cyc[e.line] = cyc;
     if (e.kind != 0) begin
       line_xop_until[e.line] = cyc;
       return;
@@ -1021,8 +1125,11 @@ module tb_hnq;
           r.held_run++;
           held_runs++;
           if (r.held_run > held_max_run) held_max_run = r.held_run;
-          if (r.held_run > 2 && starve_src < 0 && aux_pct == 0 && mnt_pct == 0 && hwr_pct == 0)
+          // A completion of the set ahead of the retry under the hold allows one more
+          if (r.held_run > 2 && starve_src < 0 && mnt_pct == 0 && hwr_pct == 0 &&
+              (aux_pct == 0 || !r.cpl_crowded))
             fail($sformatf("op %0d sent back for held ways %0d times in a row", e.serial, r.held_run));
+          if (r.held_run > 2) held_cpl_extra++;
         end else begin
           r.held_run = 0;
         end
@@ -1171,6 +1278,99 @@ module tb_hnq;
           fail($sformatf("partition %0d resource %0d waiters parked for 400 cycles while free", p, k));
       end
     end
+  endtask
+
+  // Waiters outside held sets must not wait for a hold: one that can issue, parked while
+  // its resource is free, sees a woken waiter of its kind issue within HOLD_WAKE_LIMIT
+  // cycles, whatever the waiters of held sets do
+  localparam int HOLD_WAKE_LIMIT = 40;
+  int hold_stall[MAX_PARTS][2];
+  int hold_stall_rcl;
+  int hold_contended;
+  int hold_gives;
+  int held_cpl_extra;
+  int rcl_adm_reorder;
+
+  function automatic bit set_held(longint line);
+    return (mnt_hold_valid && SET_W'(line) == mnt_hold_set) ||
+        (u_dut.hnq_ah_valid_q && SET_W'(line) == u_dut.hnq_ah_set_q);
+  endfunction
+
+  // Held now or in the last few cycles, when a wake-up being issued now was decided
+  longint set_held_cyc[longint];
+  function automatic bit held_lately(longint line);
+    longint set = longint'(SET_W'(line));
+    return set_held_cyc.exists(set) && set_held_cyc[set] + 6 >= cyc;
+  endfunction
+
+  function automatic bit line_blocked(longint line);
+    return (lines_in_flight.exists(line) && lines_in_flight[line] > 0) ||
+        (line_xop_until.exists(line) && line_xop_until[line] + 4 >= cyc);
+  endfunction
+
+  task automatic model_hold_wake();
+    bit free_rcl = 0;
+    bit held_rcl = 0;
+    for (int p = 0; p < MAX_PARTS; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        int reason = (k == 0) ? WAIT_MSHR_RES : WAIT_WBB_RES;
+        bit avail = (k == 0) ? ms_part_avail[p] : wb_part_avail[p];
+        bit free_waiter = 0;
+        bit held_waiter = 0;
+        foreach (ops[s]) begin
+          OpRec r = ops[s];
+          if (r.state == M_PARKED && r.part == p && r.reason == reason && has_space(r.src)) begin
+            if (set_held(r.line)) held_waiter = 1;
+            else if (!line_blocked(r.line)) free_waiter = 1;
+          end
+        end
+        if (free_waiter && held_waiter && avail) hold_contended++;
+        if (free_waiter && avail) hold_stall[p][k]++;
+        else hold_stall[p][k] = 0;
+        if (hold_stall[p][k] > HOLD_WAKE_LIMIT)
+          fail($sformatf("partition %0d resource %0d: a waiter outside held sets not woken for %0d cycles",
+                         p, k, HOLD_WAKE_LIMIT));
+      end
+    end
+    foreach (ops[s]) begin
+      OpRec r = ops[s];
+      if (r.state == M_PARKED && r.reason == WAIT_RCL_FULL && has_space(r.src)) begin
+        if (set_held(r.line)) held_rcl = 1;
+        else if (!line_blocked(r.line)) free_rcl = 1;
+      end
+    end
+    if (free_rcl && held_rcl && rcl_room) hold_contended++;
+    if (free_rcl && rcl_room) hold_stall_rcl++;
+    else hold_stall_rcl = 0;
+    if (hold_stall_rcl > HOLD_WAKE_LIMIT)
+      fail($sformatf("a recall-room waiter outside held sets not woken for %0d cycles",
+                     HOLD_WAKE_LIMIT));
+    // Wake-ups given back because the waiter's set is held
+    for (int k = 0; k < DEPTH; k++) begin
+      if ((u_dut.hnq_lose_ms[k] || u_dut.hnq_lose_wb[k] || u_dut.hnq_lose_rcl[k]) &&
+          (u_dut.pos_ah_block[k] || (|u_dut.hnq_blk_q[k])))
+        hold_gives++;
+    end
+  endtask
+
+  // A completion whose line is idle is taken within CPL_WAIT_LIMIT cycles, also while an
+  // allocation holds its set
+  localparam int CPL_WAIT_LIMIT = 6;
+  int cpl_wait_run;
+  int cpl_in_hold;
+  longint line_free_cyc[longint];
+  task automatic model_cpl_pass();
+    longint line = longint'(aux_op[OP_LINE_LO+:LINE_W]);
+    bit busy = (lines_in_flight.exists(line) && lines_in_flight[line] > 0) ||
+        (line_free_cyc.exists(line) && line_free_cyc[line] + 3 >= cyc);
+    if (aux_valid && !aux_ready && !busy) cpl_wait_run++;
+    else cpl_wait_run = 0;
+    if (cpl_wait_run > CPL_WAIT_LIMIT)
+      fail($sformatf("completion of line %0h not taken for %0d cycles with its line idle", line,
+                     CPL_WAIT_LIMIT));
+    if (iss_valid && iss_cls == CLS_AUX && u_dut.hnq_ah_valid_q &&
+        iss_op[OP_LINE_LO+:SET_W] == u_dut.hnq_ah_set_q)
+      cpl_in_hold++;
   endtask
 
   // A free wakes one way waiter, and a woken waiter that parks on WAIT_WAY again ends the
@@ -1577,9 +1777,16 @@ module tb_hnq;
       mnt_hold_valid <= 1'b0;
     end else if (!mnt_hold_valid && admitted < n_ops && chance(hold_pct)) begin
       logic [SET_W-1:0] set = SET_W'(line_pool[urand(n_lines)]);
+      // Aim some holds at the set of a waiter that has just been woken
+      if (check_hold_wake && chance(70)) begin
+        for (int k = 0; k < DEPTH; k++) begin
+          if (u_dut.pos_woken_ms[k] || u_dut.pos_woken_wb[k] || u_dut.pos_woken_rcl[k])
+            set = u_dut.hnq_line_q[k*LINE_W+:SET_W];
+        end
+      end
       mnt_hold_valid <= 1'b1;
       mnt_hold_set <= set;
-      hold_until = t + 20 + urand(300);
+      hold_until = t + 20 + urand(check_hold_wake ? 40 : 300);
       // The engine offers the step of the held set with the hold
       if (!mnt_valid || mnt_issue_due) begin
         mnt_valid <= 1'b1;
@@ -1932,6 +2139,20 @@ module tb_hnq;
       fail("no recall-room wait was parked and woken");
     $display("send-backs for held ways %0d, most in a row %0d", held_runs, held_max_run);
     if (held_pct > 0 && held_max_run < 2) fail("no op was sent back for held ways twice in a row");
+    if (check_cpl_pass) begin
+      $display("completions issued in a set held for an allocation %0d, send-backs for held ways past two %0d",
+               cpl_in_hold, held_cpl_extra);
+      if (cpl_in_hold < 20) fail("too few completions met an allocation hold");
+    end
+    if (check_rcl_adm) begin
+      $display("younger waiters recorded first, summed over recall-room wake-ups: %0d", rcl_adm_reorder);
+      if (rcl_adm_reorder < 10) fail("too few waiters recorded out of admission order");
+    end
+    if (check_hold_wake) begin
+      $display("cycles with waiters of one resource in held and free sets %0d, wake-ups given back for a hold %0d",
+               hold_contended, hold_gives);
+      if (hold_contended < 50 || hold_gives < 10) fail("too few woken waiters met a hold");
+    end
     $display("event offsets after send-back: +0 %0d, +1 %0d, +2 %0d, +3 %0d", ev_offset_hits[0],
              ev_offset_hits[1], ev_offset_hits[2], ev_offset_hits[3]);
     $display("woken resource waiters that committed: %0d", dr3_woken_success);
