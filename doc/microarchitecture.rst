@@ -139,6 +139,16 @@ write-back channel messages) go first, then maintenance at most once in
 The queue never issues an operation of a line while another operation of that
 line, of any class, is between issue and commit.
 
+The queue is split into five modules. ``dsy_hnq`` keeps the entry array, the
+partition grant, the way wake-ups and both set holds, and instantiates the
+others. ``dsy_hnq_issue`` picks the oldest ready entry of the granted
+partition, reads its payload RAM, and holds the issue register, the read set
+copies and the host-write pointer. ``dsy_hnq_count`` hands out entry
+identifiers and keeps the occupancy counts and the recall-wait pool.
+``dsy_hnq_xt`` is the in-flight table of completion and maintenance
+operations, and ``dsy_hnq_wake`` one single wake-up (``WAIT_MSHR_RES``,
+``WAIT_WBB_RES`` or ``WAIT_RCL_FULL``).
+
 Response space
 --------------
 

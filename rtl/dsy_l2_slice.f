@@ -15,6 +15,8 @@ ${DSY_ROOT}/rtl/port/dsy_axi_port.v
 ${DSY_ROOT}/rtl/front/dsy_ingress.v
 ${DSY_ROOT}/rtl/front/dsy_hnq_wake.v
 ${DSY_ROOT}/rtl/front/dsy_hnq_xt.v
+${DSY_ROOT}/rtl/front/dsy_hnq_count.v
+${DSY_ROOT}/rtl/front/dsy_hnq_issue.v
 ${DSY_ROOT}/rtl/front/dsy_hnq.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_plru_touch.v
 ${DSY_ROOT}/rtl/pipe/dsy_tag_victim.v

@@ -199,10 +199,10 @@ bind dsy_hnq dsy_hnq_cover #(
 ) u_cover (
     .clk(clk),
     .rst_n(rst_n),
-    .count(hnq_count_q),
+    .count(u_count.hnq_count_q),
     .occ(hnq_occ),
     .quota(cfg_hnq_quota),
-    .pool_count(hnq_pool_cnt_q),
+    .pool_count(u_count.hnq_pool_cnt_q),
     .pool_room(hnq_pool_room),
     .pool_enter_try(|pos_sback && (hnq_cm_reason_q == WAIT_RECALL || hnq_cm_reason_q == WAIT_RCL_FULL))
 );

@@ -10,7 +10,7 @@ depth 12
 abc bmc3
 
 [script]
-read_slang -I. -DHNQ_FV_COUNT dsy_fifo.v dsy_ram_1r1w.v dsy_wfq_any.sv dsy_hnq_wake.v dsy_hnq_xt.v dsy_hnq.v dsy_hnq_fv.sv --top dsy_hnq_fv -G PIPE=4
+read_slang -I. -DHNQ_FV_COUNT dsy_fifo.v dsy_ram_1r1w.v dsy_wfq_any.sv dsy_hnq_wake.v dsy_hnq_xt.v dsy_hnq_count.v dsy_hnq_issue.v dsy_hnq.v dsy_hnq_fv.sv --top dsy_hnq_fv -G PIPE=4
 prep -flatten -top dsy_hnq_fv
 memory_map
 opt -fast
@@ -23,6 +23,8 @@ setundef -zero -init
 ../../rtl/common/dsy_ram_1r1w.v
 ../../rtl/front/dsy_hnq_wake.v
 ../../rtl/front/dsy_hnq_xt.v
+../../rtl/front/dsy_hnq_count.v
+../../rtl/front/dsy_hnq_issue.v
 ../../rtl/front/dsy_hnq.v
 ../../rtl/include/dsy_defs.vh
 ../../rtl/include/dsy_params.vh

@@ -11,13 +11,13 @@
 [gold]
 read_verilog -I gold/rtl/include gold/rtl/front/dsy_hnq.v
 chparam -set HNQ_DEPTH 8 dsy_hnq
-read_verilog -lib -I gold/rtl/include gold/rtl/front/dsy_hnq_wake.v gold/rtl/front/dsy_hnq_xt.v gold/rtl/front/dsy_wfq.v gold/rtl/common/dsy_ram_1r1w.v
+read_verilog -lib -I gold/rtl/include gold/rtl/front/dsy_hnq_wake.v gold/rtl/front/dsy_hnq_xt.v gold/rtl/front/dsy_hnq_count.v gold/rtl/front/dsy_hnq_issue.v gold/rtl/front/dsy_wfq.v gold/rtl/common/dsy_ram_1r1w.v
 prep -top dsy_hnq
 
 [gate]
 read_verilog -I gate/rtl/include gate/rtl/front/dsy_hnq.v
 chparam -set HNQ_DEPTH 8 dsy_hnq
-read_verilog -lib -I gate/rtl/include gate/rtl/front/dsy_hnq_wake.v gate/rtl/front/dsy_hnq_xt.v gate/rtl/front/dsy_wfq.v gate/rtl/common/dsy_ram_1r1w.v
+read_verilog -lib -I gate/rtl/include gate/rtl/front/dsy_hnq_wake.v gate/rtl/front/dsy_hnq_xt.v gate/rtl/front/dsy_hnq_count.v gate/rtl/front/dsy_hnq_issue.v gate/rtl/front/dsy_wfq.v gate/rtl/common/dsy_ram_1r1w.v
 prep -top dsy_hnq
 
 # The reason registers stay in the partitions that read the event, so the

@@ -1,8 +1,8 @@
 // Home-node ordering queue. Entries sit in a collapsing array in admission order, so the
 // oldest ready entry of a partition is the first one found from position 0. Each cycle the
-// fair scheduler grants a partition with ready entries, and the next cycle the oldest of
-// them is picked, its payload read and its issue registered. Completion and maintenance
-// operations hold their line in a small table that blocks queue entries of that line.
+// fair scheduler grants a partition with ready entries, and the next cycle the issue side
+// picks the oldest of them. Completion and maintenance operations hold their line in a
+// small table that blocks queue entries of that line.
 module dsy_hnq (
     clk,
     rst_n,
@@ -75,10 +75,6 @@ module dsy_hnq (
   localparam ID_W = HNQ_W;
   localparam XT_SLOTS = 8;
   localparam XT_W = 3;
-
-  // Recall-wait pool
-  localparam POOL_ENTRIES = 16;
-  localparam POOL_CNT_W = 5;
 
   // Entry states
   localparam ST_W = 2;
@@ -364,8 +360,6 @@ module dsy_hnq (
   reg [DEPTH-1:0] hnq_hwr_q;
   reg [HSEQ_W-1:0] hnq_hseq_q[0:DEPTH-1];
 
-  reg [POS_W:0] hnq_count_q;
-  reg [DEPTH-1:0] hnq_id_used_q;
 
   // Admitted chunk fields
   wire [LINE_W-1:0] adm_line = adm_op[OP_LINE_LO+:LINE_W];
@@ -378,11 +372,11 @@ module dsy_hnq (
 
   // Response space for an issue in the next cycle
   wire [NUM_SRCS-1:0] hnq_cred_ok;
-  reg [NUM_SRCS-1:0] hnq_iss_rsv_q;
+  wire [NUM_SRCS-1:0] hnq_iss_rsv;
   generate
     for (gs = 0; gs < NUM_SRCS; gs = gs + 1) begin : g_cred
       wire [RSP_CREDIT_W-1:0] credit = rsp_credit[gs*RSP_CREDIT_W+:RSP_CREDIT_W];
-      assign hnq_cred_ok[gs] = hnq_iss_rsv_q[gs] ? (credit >= 3) : (credit >= 2);
+      assign hnq_cred_ok[gs] = hnq_iss_rsv[gs] ? (credit >= 3) : (credit >= 2);
     end
   endgenerate
 
@@ -402,8 +396,8 @@ module dsy_hnq (
   wire [SRC_CODES-1:0] hnq_cred_q_by_src = {{(SRC_CODES - NUM_SRCS) {1'b1}}, hnq_cred_ok_q};
 
   // Host-write issue pointer
-  reg [HSEQ_W-1:0] hnq_hptr_q;
-  wire [HSEQ_W-1:0] hnq_hptr_inc = hnq_hptr_q + 1'b1;
+  wire [HSEQ_W-1:0] hnq_hptr;
+  wire [HSEQ_W-1:0] hnq_hptr_inc = hnq_hptr + 1'b1;
 
   // In-flight table of completion and maintenance operations
   wire [XT_SLOTS-1:0] hnq_xt_free_oh;
@@ -446,6 +440,8 @@ module dsy_hnq (
   wire [DEPTH-1:0] pos_part_oh[0:MAX_PARTS-1];
   wire [MAX_PARTS*DEPTH-1:0] pos_part_flat;
   wire [DEPTH*ID_W-1:0] pos_id_flat;
+  wire [DEPTH*SRC_W-1:0] pos_src_flat;
+  wire [DEPTH*2-1:0] pos_ferr_flat;
 
   generate
     for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_dec
@@ -465,7 +461,7 @@ module dsy_hnq (
           !pos_ah_block[gk] && !(hnq_ah_want_q[gk] && !(hnq_ah_own_q[gk] && !hnq_ah_busy)) &&
           !hnq_pred_vld_q[gk] && !(|hnq_blk_q[gk]);
       assign pos_cred[gk] = hnq_cred_by_src[hnq_src_q[gk]];
-      assign pos_hptr[gk] = !hnq_hwr_q[gk] || (hnq_hseq_q[gk] == hnq_hptr_q);
+      assign pos_hptr[gk] = !hnq_hwr_q[gk] || (hnq_hseq_q[gk] == hnq_hptr);
       assign pos_hnext[gk] = hnq_hwr_q[gk] && (hnq_hseq_q[gk] == hnq_hptr_inc);
 
       // Able to issue once woken: response space, line and set not blocked, and a host
@@ -497,6 +493,8 @@ module dsy_hnq (
     end
     for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_id_flat
       assign pos_id_flat[gk*ID_W+:ID_W] = hnq_id_q[gk];
+      assign pos_src_flat[gk*SRC_W+:SRC_W] = hnq_src_q[gk];
+      assign pos_ferr_flat[gk*2+:2] = hnq_ferr_q[gk];
     end
   endgenerate
 
@@ -518,59 +516,23 @@ module dsy_hnq (
   wire hnq_any_ready = |pos_ready;
 
   // ---------------------------------------------------------------------------
-  // Slot owner and issue pick
+  // Slot owner and pick
 
   reg [SLOT_W-1:0] hnq_slot_s2;
   reg [PART_W-1:0] hnq_part_s2;
 
-  // Oldest ready entry of the granted partition
-  wire [DEPTH-1:0] hnq_pick_vec = pos_ready & pos_part_oh[hnq_part_s2] &
-      {DEPTH{hnq_slot_s2 == SLOT_QUEUE}};
-  wire [DEPTH-1:0] hnq_pick_oh = first_one(hnq_pick_vec);
-  wire hnq_pick_go = |hnq_pick_vec;
-
-  reg [ID_W-1:0] hnq_pick_id;
-  reg [SRC_W-1:0] hnq_pick_src;
-  reg hnq_pick_hwr;
-  reg hnq_pick_retry;
-  reg [1:0] hnq_pick_ferr;
-  reg hnq_pick_rcl;
-  always @(*) begin : pick_gather
-    integer i;
-    hnq_pick_id = {ID_W{1'b0}};
-    hnq_pick_src = {SRC_W{1'b0}};
-    hnq_pick_hwr = 1'b0;
-    hnq_pick_retry = 1'b0;
-    hnq_pick_ferr = 2'b00;
-    hnq_pick_rcl = 1'b0;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      hnq_pick_id = hnq_pick_id | ({ID_W{hnq_pick_oh[i]}} & hnq_id_q[i]);
-      hnq_pick_src = hnq_pick_src | ({SRC_W{hnq_pick_oh[i]}} & hnq_src_q[i]);
-      hnq_pick_hwr = hnq_pick_hwr | (hnq_pick_oh[i] & hnq_hwr_q[i]);
-      hnq_pick_retry = hnq_pick_retry | (hnq_pick_oh[i] & hnq_retry_q[i]);
-      hnq_pick_ferr = hnq_pick_ferr | ({2{hnq_pick_oh[i]}} & hnq_ferr_q[i]);
-      hnq_pick_rcl = hnq_pick_rcl | (hnq_pick_oh[i] & pos_woken_rcl[i]);
-    end
-  end
+  // Oldest ready entry of the granted partition, picked on the issue side
+  wire [DEPTH-1:0] hnq_pick_oh;
 
   // ---------------------------------------------------------------------------
   // Admission
 
   wire hnq_free_any = |pos_free;
-  wire [POS_W:0] hnq_new_pos = hnq_count_q - {{POS_W{1'b0}}, hnq_free_any};
+  wire [POS_W:0] hnq_count;
+  wire [POS_W:0] hnq_new_pos = hnq_count - {{POS_W{1'b0}}, hnq_free_any};
 
-  // Lowest unused identifier
-  wire [DEPTH-1:0] hnq_new_id_oh = first_one(~hnq_id_used_q);
-  reg [ID_W-1:0] hnq_new_id;
-  always @(*) begin : new_id_enc
-    integer i;
-    hnq_new_id = {ID_W{1'b0}};
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      if (hnq_new_id_oh[i]) begin
-        hnq_new_id = hnq_new_id | i[ID_W-1:0];
-      end
-    end
-  end
+  // Lowest unused identifier, from the occupancy counts
+  wire [ID_W-1:0] hnq_new_id;
 
   // Link to the tail of the line's chain
   wire [DEPTH-1:0] hnq_link_oh = pos_adm_match & hnq_tail_q & {DEPTH{adm_valid}};
@@ -591,7 +553,7 @@ module dsy_hnq (
   wire hnq_adm_cred = hnq_cred_by_src[adm_src];
   wire hnq_byp_go = hnq_byp_try && !hnq_link_go && !(|hnq_new_blk) && hnq_adm_cred &&
       !(hnq_ah_valid_q && (adm_line[SET_W-1:0] == hnq_ah_set_q)) &&
-      (!adm_hwr || (adm_hseq == hnq_hptr_q));
+      (!adm_hwr || (adm_hseq == hnq_hptr));
 
   // ---------------------------------------------------------------------------
   // Resource waiters
@@ -1020,7 +982,7 @@ module dsy_hnq (
   end
 
   // ---------------------------------------------------------------------------
-  // Occupancy
+  // Occupancy and recall-wait pool
 
   reg [PART_W-1:0] hnq_free_part;
   reg [PART_W-1:0] hnq_sback_part;
@@ -1040,67 +1002,30 @@ module dsy_hnq (
     end
   end
 
-  // Recall-wait pool: at most POOL_ENTRIES entries, and a quarter of its queue quota (at
-  // least one) for each partition. Entries enter one per cycle but many can wake together.
-  reg [POOL_CNT_W-1:0] hnq_pool_cnt_q;
-  reg [POOL_CNT_W-1:0] hnq_pool_part_q[0:MAX_PARTS-1];
-  wire hnq_pool_enter_any = |pos_pool_enter;
-  wire [QUOTA_W-1:0] hnq_sback_quota = cfg_hnq_quota[hnq_sback_part*QUOTA_W+:QUOTA_W];
-  wire [QUOTA_W-1:0] hnq_sback_share = (hnq_sback_quota < 8) ? 1 : (hnq_sback_quota >> 2);
-  assign hnq_pool_room = (hnq_pool_cnt_q < POOL_ENTRIES[POOL_CNT_W-1:0]) &&
-      ({{(QUOTA_W - POOL_CNT_W) {1'b0}}, hnq_pool_part_q[hnq_sback_part]} < hnq_sback_share);
-
-  // A pooled entry leaves the pool when it is freed
-  wire hnq_free_pool = |(pos_free & hnq_pool_q);
-
-  reg [HNQ_CNT_W-1:0] hnq_occ_q[0:MAX_PARTS-1];
-  reg [HNQ_CNT_W-1:0] hnq_free_q;
-  wire [DEPTH-1:0] hnq_cm_id_oh;
-  wire [DEPTH-1:0] hnq_adm_id_oh = hnq_new_id_oh & {DEPTH{adm_valid}};
-
-  generate
-    for (gk = 0; gk < DEPTH; gk = gk + 1) begin : g_id_free
-      assign hnq_cm_id_oh[gk] = hnq_free_any && (hnq_cm_idx_q == gk);
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin : count_seq
-    integer i;
-    if (!rst_n) begin
-      hnq_count_q <= {(POS_W + 1) {1'b0}};
-      hnq_id_used_q <= {DEPTH{1'b0}};
-      hnq_free_q <= DEPTH[HNQ_CNT_W-1:0];
-      hnq_pool_cnt_q <= {POOL_CNT_W{1'b0}};
-      for (i = 0; i < MAX_PARTS; i = i + 1) begin
-        hnq_occ_q[i] <= {HNQ_CNT_W{1'b0}};
-        hnq_pool_part_q[i] <= {POOL_CNT_W{1'b0}};
-      end
-    end else begin
-      hnq_pool_cnt_q <= hnq_pool_cnt_q + {{(POOL_CNT_W - 1) {1'b0}}, hnq_pool_enter_any} -
-          {{(POOL_CNT_W - 1) {1'b0}}, hnq_free_pool};
-      hnq_count_q <= hnq_new_pos + {{POS_W{1'b0}}, adm_valid};
-      hnq_id_used_q <= (hnq_id_used_q & ~hnq_cm_id_oh) | hnq_adm_id_oh;
-      hnq_free_q <= hnq_free_q + {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any} -
-          {{(HNQ_CNT_W - 1) {1'b0}}, adm_valid};
-      for (i = 0; i < MAX_PARTS; i = i + 1) begin
-        hnq_occ_q[i] <= hnq_occ_q[i] +
-            {{(HNQ_CNT_W - 1) {1'b0}}, adm_valid && (adm_part == i[PART_W-1:0])} -
-            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_free_any && !hnq_free_pool &&
-             (hnq_free_part == i[PART_W-1:0])} -
-            {{(HNQ_CNT_W - 1) {1'b0}}, hnq_pool_enter_any && (hnq_sback_part == i[PART_W-1:0])};
-        hnq_pool_part_q[i] <= hnq_pool_part_q[i] +
-            {{(POOL_CNT_W - 1) {1'b0}}, hnq_pool_enter_any && (hnq_sback_part == i[PART_W-1:0])} -
-            {{(POOL_CNT_W - 1) {1'b0}}, hnq_free_pool && (hnq_free_part == i[PART_W-1:0])};
-      end
-    end
-  end
-
-  generate
-    for (gp = 0; gp < MAX_PARTS; gp = gp + 1) begin : g_occ
-      assign hnq_occ[gp*HNQ_CNT_W+:HNQ_CNT_W] = hnq_occ_q[gp];
-    end
-  endgenerate
-  assign hnq_free = hnq_free_q;
+  dsy_hnq_count #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .HNQ_DEPTH(HNQ_DEPTH)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_hnq_quota(cfg_hnq_quota),
+      .adm_valid(adm_valid),
+      .adm_part(adm_part),
+      .free_any(hnq_free_any),
+      .free_idx(hnq_cm_idx_q),
+      .free_part(hnq_free_part),
+      .free_pool(|(pos_free & hnq_pool_q)),
+      .pool_enter(|pos_pool_enter),
+      .sback_part(hnq_sback_part),
+      .new_id(hnq_new_id),
+      .count(hnq_count),
+      .pool_room(hnq_pool_room),
+      .hnq_occ(hnq_occ),
+      .hnq_free(hnq_free)
+  );
 
   // ---------------------------------------------------------------------------
   // Completion and maintenance in-flight table
@@ -1215,124 +1140,58 @@ module dsy_hnq (
   end
 
   // ---------------------------------------------------------------------------
-  // Issue register and payload RAM
+  // Issue side
 
   assign hnq_aux_go = (hnq_slot_s2 == SLOT_AUX) && aux_valid;
   assign hnq_mnt_go = (hnq_slot_s2 == SLOT_MNT) && mnt_valid;
   assign aux_ready  = hnq_aux_go;
   assign mnt_ready  = hnq_mnt_go;
 
-  wire [OP_W-1:0] hnq_pay_rdata;
-
-  dsy_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(OP_W)
-  ) u_payload (
+  dsy_hnq_issue #(
+      .CAPACITY_KIB(CAPACITY_KIB),
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .HNQ_DEPTH(HNQ_DEPTH),
+      .XT_W(XT_W)
+  ) u_issue (
       .clk(clk),
-      .we(adm_valid),
-      .waddr(hnq_new_id[POS_W-1:0]),
-      .wdata(adm_op),
-      .re(hnq_pick_go),
-      .raddr(hnq_pick_id[POS_W-1:0]),
-      .rdata(hnq_pay_rdata)
+      .rst_n(rst_n),
+      .slot_queue(hnq_slot_s2 == SLOT_QUEUE),
+      .slot_part(hnq_part_s2),
+      .pos_ready(pos_ready),
+      .part_oh(pos_part_flat),
+      .pos_id(pos_id_flat),
+      .pos_src(pos_src_flat),
+      .pos_hwr(hnq_hwr_q),
+      .pos_retry(hnq_retry_q),
+      .pos_ferr(pos_ferr_flat),
+      .pos_woken_rcl(pos_woken_rcl),
+      .adm_valid(adm_valid),
+      .adm_op(adm_op),
+      .new_id(hnq_new_id),
+      .byp_go(hnq_byp_go),
+      .aux_go(hnq_aux_go),
+      .aux_op(aux_op),
+      .aux_slot(hnq_aux_slot),
+      .mnt_go(hnq_mnt_go),
+      .mnt_op(mnt_op),
+      .mnt_slot(hnq_mnt_slot),
+      .sback_hwr(hnq_sback_hwr),
+      .sback_hseq(hnq_sback_hseq),
+      .pick_oh(hnq_pick_oh),
+      .hptr(hnq_hptr),
+      .iss_valid(iss_valid),
+      .iss_cls(iss_cls),
+      .iss_idx(iss_idx),
+      .iss_op(iss_op),
+      .iss_set(iss_set),
+      .iss_retry(iss_retry),
+      .iss_fetch_err(iss_fetch_err),
+      .iss_rcl_wake(iss_rcl_wake),
+      .iss_rsv(hnq_iss_rsv)
   );
 
-  reg hnq_iss_valid_q;
-  reg [CLS_W-1:0] hnq_iss_cls_q;
-  reg [HNQ_W-1:0] hnq_iss_idx_q;
-  reg hnq_iss_retry_q;
-  reg [1:0] hnq_iss_ferr_q;
-  reg hnq_iss_rcl_q;
-  reg hnq_iss_ram_q;
-  reg [OP_W-1:0] hnq_iss_op_q;
-
-  wire [NUM_SRCS-1:0] hnq_pick_rsv = {{(NUM_SRCS - 1) {1'b0}}, 1'b1} << hnq_pick_src;
-  wire [NUM_SRCS-1:0] hnq_byp_rsv = {{(NUM_SRCS - 1) {1'b0}}, 1'b1} << adm_src;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hnq_iss_valid_q <= 1'b0;
-      hnq_iss_cls_q   <= CLS_QUEUE;
-      hnq_iss_idx_q   <= {HNQ_W{1'b0}};
-      hnq_iss_retry_q <= 1'b0;
-      hnq_iss_ferr_q  <= 2'b00;
-      hnq_iss_rcl_q   <= 1'b0;
-      hnq_iss_ram_q   <= 1'b0;
-      hnq_iss_rsv_q   <= {NUM_SRCS{1'b0}};
-    end else begin
-      hnq_iss_valid_q <= hnq_aux_go || hnq_mnt_go || hnq_pick_go || hnq_byp_go;
-      hnq_iss_cls_q <= hnq_aux_go ? CLS_AUX : hnq_mnt_go ? CLS_MAINT : CLS_QUEUE;
-      hnq_iss_idx_q <= hnq_aux_go ? {{(HNQ_W - XT_W) {1'b0}}, hnq_aux_slot} :
-          hnq_mnt_go ? {{(HNQ_W - XT_W) {1'b0}}, hnq_mnt_slot} :
-          hnq_pick_go ? hnq_pick_id : hnq_new_id;
-      hnq_iss_retry_q <= hnq_pick_go && hnq_pick_retry;
-      hnq_iss_ferr_q <= hnq_pick_ferr & {2{hnq_pick_go}};
-      hnq_iss_rcl_q <= hnq_pick_go && hnq_pick_rcl;
-      hnq_iss_ram_q <= hnq_pick_go;
-      hnq_iss_rsv_q <= hnq_pick_go ? hnq_pick_rsv : hnq_byp_go ? hnq_byp_rsv : {NUM_SRCS{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hnq_aux_go) begin
-      hnq_iss_op_q <= aux_op;
-    end else if (hnq_mnt_go) begin
-      hnq_iss_op_q <= mnt_op;
-    end else if (hnq_byp_go) begin
-      hnq_iss_op_q <= adm_op;
-    end
-  end
-
-  assign iss_valid = hnq_iss_valid_q;
-  assign iss_cls = hnq_iss_cls_q;
-  assign iss_idx = hnq_iss_idx_q;
-  assign iss_retry = hnq_iss_retry_q;
-  assign iss_fetch_err = hnq_iss_ferr_q;
-  assign iss_rcl_wake = hnq_iss_rcl_q;
-  assign iss_rsv = hnq_iss_rsv_q;
-  assign iss_op = hnq_iss_ram_q ? hnq_pay_rdata : hnq_iss_op_q;
-
-  // Read set copies
-  // The tag pipeline reads the set on every way's macros in the issue cycle, so the
-  // set leaves in one copy per way and one for the PLRU RAM and the forwarding compare.
-  // Each copy has its own select register, because a single payload mux cannot drive
-  // the address pins of every macro. Keep stops synthesis from merging the registers.
-  genvar gc;
-  generate
-    for (gc = 0; gc <= NUM_WAYS; gc = gc + 1) begin : g_set_copy
-      reg hnq_set_ram_q;
-
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          hnq_set_ram_q <= 1'b0;
-        end else begin
-          hnq_set_ram_q <= hnq_pick_go;
-        end
-      end
-
-      assign iss_set[gc*SET_W+:SET_W] = hnq_set_ram_q ? hnq_pay_rdata[OP_LINE_LO+:SET_W] :
-          hnq_iss_op_q[OP_LINE_LO+:SET_W];
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------
-  // Host-write pointer
-
-  // A sent-back host write older than the pointer pulls it back, and that wins over an
-  // issue in the same cycle, whose write will then be sent back by the commit stage.
-  wire [HSEQ_W-1:0] hnq_hptr_gap = hnq_sback_hseq - hnq_hptr_q;
-  wire hnq_hptr_rewind = hnq_sback_hwr && hnq_hptr_gap[HSEQ_W-1];
-  wire hnq_host_issue = (hnq_pick_go && hnq_pick_hwr) || (hnq_byp_go && adm_hwr);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hnq_hptr_q <= {HSEQ_W{1'b0}};
-    end else if (hnq_hptr_rewind) begin
-      hnq_hptr_q <= hnq_sback_hseq;
-    end else if (hnq_host_issue) begin
-      hnq_hptr_q <= hnq_hptr_inc;
-    end
-  end
+  assign iss_rsv = hnq_iss_rsv;
 
 endmodule

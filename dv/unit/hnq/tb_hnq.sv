@@ -1417,7 +1417,7 @@ module tb_hnq;
     for (int p = 0; p < MAX_PARTS; p++) begin
       // Recall waiters in the pool are not counted against the partition
       int want = adm_part_cnt[p] - done_part_prev[p];
-      int pooled = int'(u_dut.hnq_pool_part_q[p]);
+      int pooled = int'(u_dut.u_count.hnq_pool_part_q[p]);
       if (pooled > ((8 + 4 * p) / 4 > 1 ? (8 + 4 * p) / 4 : 1))
         fail($sformatf("partition %0d holds %0d pool entries, above its share", p, pooled));
       if (int'(hnq_occ[p*HNQ_CNT_W+:HNQ_CNT_W]) + pooled != want)
