@@ -208,7 +208,11 @@ the issue select. The parking clears the outstanding waiter of its wake
 module (``drop_part``), so the level wake-up picks the next waiter that can
 issue, and the entry itself is woken again once it can issue. A parked way
 waiter gives its way back through the pass, one per cycle and never in a cycle
-in which a commit passes a way. The free and the pass prefer the oldest
+in which a commit passes a way. The waiters that cannot issue take turns in
+position order, from the position after the last one to give back
+(``hnq_give_ptr_q``). Lowest position first would let two old waiters that
+cannot issue, each alone in its set and so given its way straight back, keep
+the turn from a younger one indefinitely. The free and the pass prefer the oldest
 candidate that can issue and fall back to the oldest candidate, which gives
 the way straight back, so the pass goes round the waiters of the set every
 two cycles until one of them can issue. A pass is never dropped for want of

@@ -681,7 +681,36 @@ module dsy_hnq (
   // beside a commit that passes a way.
   wire [DEPTH-1:0] hnq_cm_leave_oh = hnq_wkh_q & (pos_free | pos_sback);
   wire hnq_cm_leave = |hnq_cm_leave_oh;
-  wire [DEPTH-1:0] hnq_lose_way_oh = first_one(pos_woken_way & pos_lose) & {DEPTH{!hnq_cm_leave}};
+
+  // Waiters that cannot issue give their ways back in turn, from the position after the
+  // last one. The oldest first would starve a younger one, because a waiter alone in its
+  // set gets its way straight back and is soon the oldest to give back again.
+  reg [POS_W-1:0] hnq_give_ptr_q;
+  wire [DEPTH-1:0] hnq_give_cand = pos_woken_way & pos_lose;
+  wire [DEPTH-1:0] hnq_give_upper = hnq_give_cand & ({DEPTH{1'b1}} << hnq_give_ptr_q);
+  wire [DEPTH-1:0] hnq_lose_way_oh = first_one(
+      (|hnq_give_upper) ? hnq_give_upper : hnq_give_cand
+  ) & {DEPTH{!hnq_cm_leave}};
+
+  reg [POS_W-1:0] hnq_give_pos;
+  always @(*) begin : give_enc
+    integer i;
+    hnq_give_pos = {POS_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (hnq_lose_way_oh[i]) begin
+        hnq_give_pos = hnq_give_pos | i[POS_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hnq_give_ptr_q <= {POS_W{1'b0}};
+    end else if (|hnq_lose_way_oh) begin
+      hnq_give_ptr_q <= hnq_give_pos + 1'b1;
+    end
+  end
+
   wire [DEPTH-1:0] hnq_leave_oh = hnq_cm_leave_oh | hnq_lose_way_oh;
   reg [SET_W-1:0] hnq_pass_set_or;
   reg [WAY_W-1:0] hnq_pass_way_or;
