@@ -42,6 +42,12 @@ Proof                      Unit and size                     Kind         Proper
                                                                           woken and not ready for more than three cycles in a row, and
                                                                           a way waiter in that state for three cycles sees a way given
                                                                           back
+``hnq_cpl_pass_bmc13``     as the order proof                depth 13     a completion whose line has no queue entry in flight and no
+                                                                          older slot of its line claims the next issue slot, also
+                                                                          while an allocation holds its set
+``hnq_rcl_order_bmc10``    as the order proof                depth 10     a recall-room wake-up never passes a waiter that can issue
+                                                                          and was admitted earlier, whatever the order of their
+                                                                          RCL_FULL records
 ``mshr_bmc16``             MSHR file, 4 entries,             depth 16     one MSHR per line; allocation, fill and free name the right
                            2 partitions, 4 lines                          entries; every waiting read answered once and never lost
                                                                           with its entry; MSHR quota never exceeded
@@ -72,7 +78,13 @@ The ordering-queue harness replaces the fair scheduler by a free choice, so
 its properties hold for any grant order, and starts data flops at zero. It
 reports held ways (``cmt_way_held``) freely with any send-back without a
 reason, so the allocation hold can be taken and given up at any step of the
-three proofs, but no proof states the bound on those send-backs. Its
+proofs, but no proof states the bound on those send-backs. A cover run by hand
+reached the first allocation hold at step 12, which is why the completion
+proof runs to depth 13. On the queue before completions passed the hold, that
+proof fails at step 12, with a completion of the held set kept waiting. The
+recall-room order proof stamps each admission by entry identifier, and a
+cover run by hand reached a wake-up past a younger waiter recorded first at
+step 9. Its
 count proof also carries a cover statement, an entry in the recall-wait pool,
 which is not part of ``make formal``. A cover run of the earlier queue, in
 which a woken waiter went back into its partition's occupancy, reached it at
