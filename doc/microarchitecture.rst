@@ -208,11 +208,15 @@ the issue select. The parking clears the outstanding waiter of its wake
 module (``drop_part``), so the level wake-up picks the next waiter that can
 issue, and the entry itself is woken again once it can issue. A parked way
 waiter gives its way back through the pass, one per cycle and never in a cycle
-in which a commit passes a way. The waiters that cannot issue take turns in
-position order, from the position after the last one to give back
-(``hnq_give_ptr_q``). Lowest position first would let two old waiters that
-cannot issue, each alone in its set and so given its way straight back, keep
-the turn from a younger one indefinitely. The free and the pass prefer the oldest
+in which a commit passes a way. Among the waiters that cannot issue, every other
+give-back goes to the oldest and the rest in turn from the position after the
+last one to give back (``hnq_give_turn_q``, ``hnq_give_ptr_q``). Oldest first
+alone would let two old waiters that cannot issue, each alone in its set and
+so given its way straight back, keep the turn from a younger one without
+bound. Taking turns alone would leave the oldest waiting while younger ones
+give back, and the progress proof requires a give-back in every cycle in
+which a waiter has been stuck for three cycles, which a waiter passed over
+can miss in a cycle where it briefly looks able to issue. The free and the pass prefer the oldest
 candidate that can issue and fall back to the oldest candidate, which gives
 the way straight back, so the pass goes round the waiters of the set every
 two cycles until one of them can issue. A pass is never dropped for want of

@@ -682,14 +682,16 @@ module dsy_hnq (
   wire [DEPTH-1:0] hnq_cm_leave_oh = hnq_wkh_q & (pos_free | pos_sback);
   wire hnq_cm_leave = |hnq_cm_leave_oh;
 
-  // Waiters that cannot issue give their ways back in turn, from the position after the
-  // last one. The oldest first would starve a younger one, because a waiter alone in its
-  // set gets its way straight back and is soon the oldest to give back again.
+  // Waiters that cannot issue give their ways back oldest first and in turn from the
+  // position after the last one, alternately. Oldest first alone would starve a younger
+  // one, because a waiter alone in its set gets its way straight back and is soon the
+  // oldest to give back again.
   reg [POS_W-1:0] hnq_give_ptr_q;
+  reg hnq_give_turn_q;
   wire [DEPTH-1:0] hnq_give_cand = pos_woken_way & pos_lose;
   wire [DEPTH-1:0] hnq_give_upper = hnq_give_cand & ({DEPTH{1'b1}} << hnq_give_ptr_q);
   wire [DEPTH-1:0] hnq_lose_way_oh = first_one(
-      (|hnq_give_upper) ? hnq_give_upper : hnq_give_cand
+      (hnq_give_turn_q && (|hnq_give_upper)) ? hnq_give_upper : hnq_give_cand
   ) & {DEPTH{!hnq_cm_leave}};
 
   reg [POS_W-1:0] hnq_give_pos;
@@ -705,9 +707,11 @@ module dsy_hnq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hnq_give_ptr_q <= {POS_W{1'b0}};
+      hnq_give_ptr_q  <= {POS_W{1'b0}};
+      hnq_give_turn_q <= 1'b0;
     end else if (|hnq_lose_way_oh) begin
-      hnq_give_ptr_q <= hnq_give_pos + 1'b1;
+      hnq_give_ptr_q  <= hnq_give_pos + 1'b1;
+      hnq_give_turn_q <= !hnq_give_turn_q;
     end
   end
 
