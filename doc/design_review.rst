@@ -826,7 +826,11 @@ assumes, and it now takes ready slots in turn.
        hold, and the holder no longer waits for them. Each retry under the
        hold with a completion of its set ahead of it allows one more NONE
        send-back for held ways (interface specification, Send-back reasons).
-     - None yet.
+     - hnq/alloc_hold_cpl (completions of held sets, and the send-backs
+       past two each with a completion ahead), which fails on the RTL
+       before the change, and the proof hnq_cpl_pass_bmc13, which fails
+       there at step 12. The allocation hold checker asserts the send-back
+       count in every test.
    * - R5-4
      - Write A is admitted before write B but meets the full recall record
        after B. Waiters are woken oldest first by admission, so A takes the
@@ -837,7 +841,10 @@ assumes, and it now takes ready slots in turn.
        queue already wakes in. It counts the waiters admitted before B that
        wait at B's record or are sent back RCL_FULL before B is woken. Waking
        by record order would have needed a sequence number per entry.
-     - None yet.
+     - hnq/rcl_adm_order and the proof hnq_rcl_order_bmc10 check the wake
+       order by admission, and the queue checker asserts the order and the
+       count in every test. The test passes on the RTL before the change
+       as well, because only the statement changed.
    * - R5-5
      - The list of what a woken waiter needs to issue leaves out the
        allocation hold, so whether a woken RCL_FULL, MSHR_RES or WBB_RES
@@ -850,4 +857,7 @@ assumes, and it now takes ready slots in turn.
        ability to issue, and is woken again after the hold. The Held sets
        rule that kept it woken through a maintenance hold was changed to
        match.
-     - None yet.
+     - hnq/wake_hold (maintenance and allocation holds aimed at woken
+       waiters, and waiters of free sets woken within 40 cycles). It passes
+       on the RTL before the change too, which already gave the wake-up
+       back.

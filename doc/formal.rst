@@ -168,7 +168,13 @@ proved at the same depths in 22 s, 26 s and 12 s of process time. After the taki
 failed-fetch marks by half were added, and the progress proof was given a
 port that may stall, the three were proved again at the same depths, one at a
 time at a load average near 17, in 109 s (count), 136 s (order) and 167 s
-(progress) of wall time.
+(progress) of wall time. The two newer ordering-queue rows are from a run of
+the five queue proofs alone, one at a time at a load average near 24, on the
+queue with the split issue side and the alternating way give-back, in which
+the count, order and progress proofs took 44 s, 40 s and 78 s of wall time.
+A whole ``make formal`` on the queue just before the alternating give-back
+proved all eleven, two at a time, in 283 s of wall time and 118 s of process
+time.
 
 =========================  ===========  ==========================================  =======
 Proof                      Kind         Result                                      Time
@@ -176,6 +182,8 @@ Proof                      Kind         Result                                  
 ``hnq_count_bmc12``        depth 12     proved                                      45 s
 ``hnq_order_bmc9``         depth 9      proved                                      63 s
 ``hnq_progress_bmc13``     depth 13     proved                                      34 s
+``hnq_cpl_pass_bmc13``     depth 13     proved                                      24 s
+``hnq_rcl_order_bmc10``    depth 10     proved                                      34 s
 ``dir_own``                depth 5      proved                                      32 s
 ``dir_parity``             depth 4      proved                                      49 s
 ``ingress_quota``          unbounded    proved                                      20 s

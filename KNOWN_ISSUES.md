@@ -48,6 +48,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - M11 (MSHR file) is proved equivalent at 32 MSHRs, the lower end of the range, and a proof at the default 128 has not been tried. The proof assumes that every read the MSHR file stores comes from a source below NUM_SRCS. The MSHR checker asserts that in every simulation, but no proof covers the commit stage that drives those reads. That assertion holds in the whole `make test`.
 - A row is found by its text only where that text is unique in its file. The texts of M02 (ordering queue, twice) and M10 (commit stage, three times) are not, so their line numbers are kept exact by hand whenever lines above them move.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
+- The ordering queue's issue side and occupancy counts moved into dsy_hnq_issue and dsy_hnq_count. M02 moved from line 993 to 988 of dsy_hnq.v and M18 from 249 to 245, with their texts unchanged, and M18.eqy reads the two new files as library cells beside the others. Run alone (`MUTANTS="M02 M18" scripts/run_mutants.sh`), M02 is killed by hnq/smoke@1 (33 CPU seconds) and M18 is proved equivalent (102 CPU seconds). No other row is on a line that moved.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 - `make mutants` at `JOBS=2` with an empty compiler cache, on eight cores shared with other jobs (load average about 23): before the shared builds (commit ee57218), the whole table took 2,788 CPU seconds and 3,730 s, and its seven proof rows 1,325 of them (M27 392, M21 248, M11 194, M18 188, M24 167, M23 71, M04 66). After them, a run of the 21 rows that build a bench took 1,015 CPU seconds and 1,145 s, against 1,462 for the same rows in the run before, with every row killed by its test. A whole-table run after the change was stopped after ten minutes for lack of time, so the whole-table figure after it is not measured. The proof rows run the same commands as before.
 - The data-array bench is rebuilt by nine rows. Those rows took 644 CPU seconds before (60 to 90 each) and 267 after (158 for the first, 12 to 15 for each other), and the three port rows 105 and 84. The compiler cache served 1,422 of 1,837 compiles in the run after the change, and 257 of 598 in the whole-table run before it.
@@ -84,12 +85,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
-- Completions of a set held for an allocation wait for the hold to end, so for a few cycles a write-back channel message of that set cannot issue, and the messages behind it in channel order wait too. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
-- The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. It is checked by the allocation hold checker's assertions and by hnq/alloc_hold and tag_pipe/way_retry in simulation.
+- Completions pass an allocation hold (interface specification, Send-back reasons), so the holder's retry can meet a way held in flight by a completion of its set issued just ahead of it, and each such retry allows one more NONE send-back. Under a stream of write-back channel messages to one set, the allocation's send-backs are bounded by that stream and not by a constant. hnq/alloc_hold_cpl drives completions into held sets with the bench's own commit model, and no top-level test drives a write-back channel half into a set held for an allocation. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
+- The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. The proof hnq_cpl_pass_bmc13 shows that a completion passes the hold, and the first hold is reached only at step 12, so no proof reaches the record of a retry under the hold. The bound is asserted per entry by the allocation hold checker in every unit and top-level test, and hnq/alloc_hold, hnq/alloc_hold_cpl and tag_pipe/way_retry check it against their own models.
 - The allocation hold's set compare over every queue entry, and its busy OR feeding the holder's readiness, sit on the issue-select path and have not been synthesized or timed.
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - While an operation waits WAIT_RCL_FULL, every other operation that needs a recall is sent back and goes through the one-at-a-time wake-up, even with room (interface specification, Send-back reasons). So while a waiter of a port that holds its responses stays parked, new recalls are sent one wake-up round trip apart instead of one per cycle. That rate has not been measured.
-- The ordering-queue proofs check that recall-room waiters are woken, not that the oldest is woken first, and no proof covers the commit stage's rule that room goes to the waiters first. Both are checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
+- The ordering-queue proofs check that recall-room waiters are woken, and hnq_rcl_order_bmc10 that each wake-up goes to the waiter admitted first among those that can issue, whatever the order of their RCL_FULL records (8 entries, depth 10, a wake-up past a younger waiter recorded first is reached at step 9 in a cover run done by hand). No proof states the count of the recall-room bound, and none covers the commit stage's rule that room goes to the waiters first. The queue checker asserts the order and the count of the bound (interface specification, Send-back reasons) in every unit and top-level test (a_rcl_wake_oldest, a_rcl_room_bound). The rest is checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
 - The commit stage's count of recall-room waiters and the gate on `rcl_room` have been timed only in the tag pipeline alone (+412.0 ps worst, on an unrelated path, `make time_unit UNIT=tag_pipe`, commit aab4f8f), not in the slice.
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
@@ -125,7 +126,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Forward-progress bounds
 - A maintenance step's write-back reservation ends at any record of another kind, a NONE send-back included, so a step that issues without its set hold after a WBB_RES send-back and meets a write of its line in flight loses the kept entry, and under a stream of that partition's dirty evictions this can repeat without bound (design review record, row R5-1). Not fixed, and no test drives it.
 - The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
-- The allocation hold stops completions of its set too, so a write-back channel half of a held set can miss the 12-cycle bound of the reservation rule, and the recall answers behind it wait with it (row R5-3). The recall-room bound counts only the waiters older than a waiter at its own record, while wake-ups go oldest first by admission (row R5-4). Whether a woken waiter of a held set keeps its wake-up is not stated (row R5-5). None is fixed or tested.
+- Rows R5-3 to R5-5 of the design review record are fixed in the interface specification (Send-back reasons, Held sets), and R5-3 also in the queue, whose completions now pass an allocation hold. hnq/alloc_hold_cpl@32 and @33 fail on the queue before that change (commit 2197a53, run with the new bench and checkers), where a completion of a held set was not taken within 6 cycles with its line idle (cycles 52 and 50), and pass on the new queue. The proof hnq_cpl_pass_bmc13 fails on the old queue at step 12 and passes on the new one. hnq/rcl_adm_order@34 and @35 and hnq/wake_hold@36 and @37 pass on the old queue too, with the same cycle counts, because the queue already woke recall-room waiters by admission and already took a wake-up back from a waiter whose set was held. Only the specification changed there, and its Held sets rule had said the opposite of the queue for woken waiters. No top-level test drives a write-back channel half into a set held for an allocation, so the 12-cycle bound of the slice checker has not been reached in that case. The six new hnq lines took 5.0 and 5.5 (alloc_hold_cpl), 10.3 and 10.2 (rcl_adm_order) and 7.2 and 6.2 (wake_hold) CPU seconds, 44 in all, and the two new proofs 6 and 8, on a machine loaded to about three times its cores. The whole hnq bench (39 lines) took 370 CPU seconds there.
+- hnq/alloc_hold_mix@31 failed after completions passed the allocation hold (the queue checker's 64-cycle bound on a woken way waiter that cannot issue, at cycle 1168), while it passes on the queue before. Two older way waiters of a stalled port, each alone in its set, gave their ways back in alternate cycles and got them straight back, and the lowest-position-first give-back never reached a younger waiter whose set a maintenance walk held. Way waiters now give their ways back oldest first and in turn, alternately (microarchitecture document, Commit feedback), and the test passes. Taking turns alone failed the progress proof at step 12 (a waiter passed over for three cycles, then briefly seen able to issue, with no give-back in that cycle). The alternation has not been proved to bound the wait of a younger waiter. It rests on the queue checker's 64-cycle bound in simulation. The give-back order was the same on the queue before, so the starvation could happen there too, and that seed did not reach it.
 - top/fprog_way_hits@404 passes, at seeds 404, 1, 2, 3, 4 and 5. Partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles (bound 416), as the allocation hold of the interface specification (Send-back reasons) bounds it. The hits are recorded every 8 cycles, and an allocation meets the held way only when it is recorded 1 to 4 cycles after one, so attempt n sends its allocation 300 + n cycles after the hits start and the eight attempts meet every phase of the period. Write attempts 0 and 1 took the way on their first pass, as fast as with no hits (9 cycles), and attempt 2 was sent back NONE twice and answered after 33 cycles (34 at seeds 1, 2 and 4, bound 201). With a fixed wait of 300 cycles for every attempt, each write was recorded 5 or 6 cycles after a hit, because a full-half write takes one cycle more than a read from the port to issue (its second data beat), and none of the eight was sent back NONE, so the test's reach check for writes failed. On the RTL before the hold (commit ee57218) the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), at seeds 404, 1 and 2. That run had the fixed wait, which is also the wait of the read's first attempt now, and it was not repeated with the new wait. The six seeds differ only in that write's latency (33 or 34 cycles), so the seed changes little in this test.
 - top/fprog_maint_wb_quota@402 fails on the RTL before the write-back entry reservations (commit ee57218): a step sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2), though the clean finished within its bound (409 cycles against 1,656). It passes with the reservations, at seeds 402, 1 and 2.
 - top/fprog_recall_room@403 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218): one recall of a new write was taken ahead of the parked write's at the first freed room (also at seeds 1 and 2), though the parked write was answered within the latency bound (1,993 cycles against 2,632), because the answers come in one burst. It passes with the rule, at seeds 403, 1 and 2.

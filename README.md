@@ -418,7 +418,7 @@ of branches (1,310 of 1,314). Figures from other commits name theirs.
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 732 s at two job slots | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
-| Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
+| Proofs at small sizes | pass | 11 of 11 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,846 statement blocks), 99.7% of branches (1,308 of 1,312), no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
 | Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 480 of 494 hit, the other 14 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
