@@ -904,11 +904,11 @@ ways are done, and the stream to the set goes on until the client takes its
 response. Every issue of a step is at least MNT_INTERVAL cycles after the
 previous maintenance issue.
 
-A hold also delays one kind of work on other sets. Host-port writes issue in arrival order, so a host-port write to
-the held set holds back the younger host-port writes. An entry of the held set
-that was woken from a wait for an MSHR, a write-back entry or recall room
-gives its wake-up back (see Send-back reasons), so the other waiters of that
-resource are not held.
+A hold also delays one kind of work on other sets. Host-port writes issue in
+arrival order, so a host-port write to the held set holds back the younger
+host-port writes. An entry of the held set that was woken from a wait for an
+MSHR, a write-back entry or recall room gives its wake-up back (see Send-back
+reasons), so the other waiters of that resource are not held.
 
 Done
 ~~~~
