@@ -127,7 +127,9 @@ Features
        hits it goes back once or twice), hnq/way_wake, hnq/way_one, hnq/alloc_hold and
        hnq/alloc_hold_mix (send-backs for held ways at most twice in a row
        without stalls, and the allocation hold under completions, maintenance
-       holds, host writes and a stalled port, with the allocation hold checker)
+       holds, host writes and a stalled port, with the allocation hold checker),
+       hnq/alloc_hold_cpl (completions of a held set taken within 6 cycles, and
+       a third send-back for held ways only with a completion of the set ahead)
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,
@@ -209,7 +211,10 @@ Features
      - top/cov_recall_backlog, top/r2_5_recall_pool, top/prog_recall_flood,
        top/r3_2_rcl_room_stall, top/r3_5_host_part0_empty, hnq/rcl_full,
        hnq/wake_stall, hnq/rcl_order (recall-room waiters of every partition
-       woken oldest first), top/prog_rcl_priority
+       woken oldest first), hnq/rcl_adm_order (woken by admission order when
+       their records come in another order), hnq/wake_hold (woken waiters of
+       held sets give their wake-up back, and waiters of other sets are woken
+       within 40 cycles), top/prog_rcl_priority
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
