@@ -835,19 +835,29 @@ specification and the RTL later, and its tests are named in the row.
        than the 12 cycles the reservation rule states, and the recall answers
        behind it wait with it.
      - Medium
-     - Not fixed. Completions could be exempt from the allocation hold, as
-       from a maintenance hold, with the holder allowed one more NONE when a
-       completion of its set is ahead of it.
-     - None yet.
+     - Completions pass the allocation hold as they pass a maintenance
+       hold, and the holder no longer waits for them. Each retry under the
+       hold with a completion of its set ahead of it allows one more NONE
+       send-back for held ways (interface specification, Send-back reasons).
+     - hnq/alloc_hold_cpl (completions of held sets, and the send-backs
+       past two each with a completion ahead), which fails on the RTL
+       before the change, and the proof hnq_cpl_pass_bmc13, which fails
+       there at step 12. The allocation hold checker asserts the send-back
+       count in every test.
    * - R5-4
      - Write A is admitted before write B but meets the full recall record
        after B. Waiters are woken oldest first by admission, so A takes the
        first freed room, against the stated bound of B, which counts only
        the waiters older than B at B's own record.
      - Medium
-     - Not fixed. The bound should count the waiters admitted before B that
-       are sent back RCL_FULL before B is woken.
-     - None yet.
+     - The bound is now stated by admission order, which is the order the
+       queue already wakes in. It counts the waiters admitted before B that
+       wait at B's record or are sent back RCL_FULL before B is woken. Waking
+       by record order would have needed a sequence number per entry.
+     - hnq/rcl_adm_order and the proof hnq_rcl_order_bmc10 check the wake
+       order by admission, and the queue checker asserts the order and the
+       count in every test. The test passes on the RTL before the change
+       as well, because only the statement changed.
    * - R5-5
      - The list of what a woken waiter needs to issue leaves out the
        allocation hold, so whether a woken RCL_FULL, MSHR_RES or WBB_RES
@@ -855,9 +865,15 @@ specification and the RTL later, and its tests are named in the row.
        back the other waiters of that resource, or passes it on, is not
        stated.
      - Low
-     - Not fixed. The interface specification should add the hold to that
-       list and say which.
-     - None yet.
+     - The hold is in that list. A woken waiter of a held set gives its
+       wake-up back within three cycles, as for any other loss of the
+       ability to issue, and is woken again after the hold. The Held sets
+       rule that kept it woken through a maintenance hold was changed to
+       match.
+     - hnq/wake_hold (maintenance and allocation holds aimed at woken
+       waiters, and waiters of free sets woken within 40 cycles). It passes
+       on the RTL before the change too, which already gave the wake-up
+       back.
    * - R6-1
      - A clean of the whole cache runs with MNT_INTERVAL 16. Partitions 1, 2
        and 3 each have a write-back quota of 1 and stream writes that evict

@@ -180,6 +180,16 @@ write-back channel messages) go first, then maintenance at most once in
 The queue never issues an operation of a line while another operation of that
 line, of any class, is between issue and commit.
 
+The queue is split into five modules. ``dsy_hnq`` keeps the entry array, the
+partition grant, the way wake-ups and both set holds, and instantiates the
+others. ``dsy_hnq_issue`` picks the oldest ready entry of the granted
+partition, reads its payload RAM, and holds the issue register, the read set
+copies and the host-write pointer. ``dsy_hnq_count`` hands out entry
+identifiers and keeps the occupancy counts and the recall-wait pool.
+``dsy_hnq_xt`` is the in-flight table of completion and maintenance
+operations, and ``dsy_hnq_wake`` one single wake-up (``WAIT_MSHR_RES``,
+``WAIT_WBB_RES`` or ``WAIT_RCL_FULL``).
+
 Response space
 --------------
 
@@ -231,15 +241,23 @@ A wake-up is therefore never lost, and a retry storm cannot start.
 Every single wake-up (``WAIT_MSHR_RES``, ``WAIT_WBB_RES``, ``WAIT_RCL_FULL``
 and the way of a free or pass) goes only to a waiter that can issue. It must
 have response space at its source, no completion or maintenance slot may block
-it (its line in flight or its set held), and a host write must be at the
-issue pointer. A woken waiter that loses this is parked again with the same
+it (its line in flight or its set held), its set may not be held for another
+entry's allocation, and a host write must be at the issue pointer. A woken waiter that loses this is parked again with the same
 reason. We check it a cycle late, on a registered copy of the credit compare
 (``hnq_cred_ok_q``) and only when the entry is not ready now, to keep it off
 the issue select. The parking clears the outstanding waiter of its wake
 module (``drop_part``), so the level wake-up picks the next waiter that can
 issue, and the entry itself is woken again once it can issue. A parked way
 waiter gives its way back through the pass, one per cycle and never in a cycle
-in which a commit passes a way. The free and the pass prefer the oldest
+in which a commit passes a way. Among the waiters that cannot issue, every other
+give-back goes to the oldest and the rest in turn from the position after the
+last one to give back (``hnq_give_turn_q``, ``hnq_give_ptr_q``). Oldest first
+alone would let two old waiters that cannot issue, each alone in its set and
+so given its way straight back, keep the turn from a younger one without
+bound. Taking turns alone would leave the oldest waiting while younger ones
+give back, and the progress proof requires a give-back in every cycle in
+which a waiter has been stuck for three cycles, which a waiter passed over
+can miss in a cycle where it briefly looks able to issue. The free and the pass prefer the oldest
 candidate that can issue and fall back to the oldest candidate, which gives
 the way straight back, so the pass goes round the waiters of the set every
 two cycles until one of them can issue. A pass is never dropped for want of
@@ -312,20 +330,30 @@ no set is held, the oldest asking entry that can issue takes the hold
 (``hnq_ah_valid_q``, ``hnq_ah_set_q`` and the entry's ``hnq_ah_own_q``). From
 the next cycle no other entry of that set is ready or can take a wake-up, an
 admitted chunk of the set does not bypass, and the in-flight table keeps
-completions and maintenance steps of the set from issuing. The holder is ready
-once no queue entry of the set is issued and no completion or maintenance
-operation of the set is in flight (``hnq_ah_busy``), which is true by the
-time the operations issued before the hold have committed. Its retry
-therefore has nothing of its set ahead of it in the pipeline and meets no way
-held in flight. The hold ends with the holder's next feedback, whatever it
+maintenance steps of the set from issuing. Completions are not held, because
+a write-back channel half must keep the bound of its write-back entry
+reservation, and the recall answers behind it wait for it. The in-flight
+table marks each slot it captures for a maintenance step (``xt_mnt_q``), and
+only those slots are compared with the held set. The holder is ready once no
+queue entry of the set is issued and no maintenance step of the set is in
+flight (``hnq_ah_busy``), which is true by the time the operations issued
+before the hold have committed. Its retry therefore has no queue entry or
+step of its set ahead of it in the pipeline. A completion of the set may be,
+and if it holds an own way of the holder, the holder is sent back
+``WAIT_NONE`` with ``cmt_way_held`` once more and asks for the hold again. We
+do not make the holder wait for completions as well, because a stream of
+write-back channel messages to one set would then keep it waiting without
+bound. The hold ends with the holder's next feedback, whatever it
 says, or when the holder, ready and waiting for the set to drain, has lost its
 response space or is blocked (the ``pos_lose`` test of woken waiters), so a
 stalled port or a maintenance walk's hold on the set takes it away. An entry
 that still asks takes it again later. The allocation hold checker tracks the
 operations in flight from the issue and feedback ports alone and asserts one
-holder at most, that nothing else of the held set issues, that the holder
-issues with its set empty, and that ``cmt_way_held`` comes only for an
-operation that had another operation of its set in flight when it issued.
+holder at most, that no queue entry or maintenance step of the held set
+issues but the holder, that the holder issues with no queue entry or step of
+its set in flight, that ``cmt_way_held`` comes only for an operation that had
+another operation of its set in flight when it issued, and the bound on those
+send-backs of the interface specification (Send-back reasons) for each entry.
 tag_pipe way_retry models the hold in its queue and checks that the
 allocation under 40 hits goes back at most twice.
 A partition with an empty way mask has nowhere to allocate and is sent back
@@ -340,7 +368,14 @@ partitions (the lowest position of the array), and wakes again once the woken
 one has committed or been sent back. The queue checker asserts that waiters
 parked with room never spend two cycles in a row without a wake-up in progress
 or a woken waiter outstanding, and the ordering-queue progress proof states
-the same property. Room comes back when the host takes a queued recall or a
+the same property. The position in the array is the admission order, so the
+wake-up order is by admission, not by the order of the ``WAIT_RCL_FULL``
+feedback, and the bound of the interface specification (Send-back reasons)
+is stated that way. Waking by feedback order would need a sequence number per
+entry and a compare tree over it. The queue checker stamps every admission
+and asserts that each wake-up goes to the oldest waiter that can issue, and
+that the waiters issued for room ahead of a waiter never outnumber the count
+that the bound allows it. Room comes back when the host takes a queued recall or a
 recall answer commits, so the wake-up depends only on the host answering its
 recalls.
 
