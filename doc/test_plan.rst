@@ -617,6 +617,58 @@ its bound.
        back NONE at most twice plus once for each of its send-backs with
        another reason, and is answered within its unloaded latency plus 64
        cycles for each of its send-backs and one more.
+   * - top/fprog_mnt_rsv_none
+     - Partition 1 keeps two ways and one write-back entry and has a dirty
+       line in each of sets 96, 224, 352 and 480, which ports 0 to 3 write
+       back to back in partition 2. A whole-cache clean runs at MNT_INTERVAL
+       2, and once the walk has passed sets 0 to 7, ports 4 to 7 write
+       partition 1 lines there, so nearly every write evicts a dirty line.
+     - Every hot step is sent back WBB_RES, at least one meets a write of its
+       line in flight, and the hot steps do not overlap. The step that holds
+       the reservation keeps it through NONE send-backs: after the next
+       entry free (taken as in top/fprog_host_wb_quota) it is not sent back
+       WBB_RES, each of its records comes within 2N + 24 cycles of the free
+       or of its NONE record before, and at most one other write ends on the
+       memory port between its WBB_RES record and its own line's first W
+       beat. The clean is done within twice the walk with nothing to do
+       plus, for each hot line, two maintenance slots, the pipeline and a
+       wake-up for each of two NONE issues, the longest time to a free and
+       2N + 24 cycles.
+   * - top/fprog_alloc_hold_compl
+     - Partition 3 has one way, and ports 4 to 7 each write a partition 3
+       line of set 333, so the set is held for one allocation after another.
+       Partition 0 keeps one write-back entry, the host writes back 12 lines
+       of that set that are absent from the slice (DirtyEvict), and partition
+       1 reads another absent line of the set that the host holds dirty, so
+       its RecallAckData follows them.
+     - At least 10 hold windows (an allocation's second NONE record in a row
+       to its next record), all 26 host halves are written, at least 12 of
+       them wait for the entry, and at least one entry free falls in a hold
+       window. After each half's WBB_RES record, its first record after the
+       next free of partition 0's entry comes within 12 cycles of that free
+       and no later record of it is WBB_RES. The read is answered within the
+       bound of top/fprog_host_wb_quota with 12 cycles per half in place of
+       the wake-up, and the host's data read back.
+   * - top/fprog_rcl_late_waiter
+     - The host holds 18 lines exclusive and answers recalls 1,000 cycles
+       late. A read misses with a 400-cycle fill, and host I/O writes W0 to
+       its half and A to a host-held line follow, so A waits HSEQ behind W0.
+       Port 2 then fills the recall record and port 1's write B meets it.
+     - A is admitted before B and sent back RCL_FULL after B, and no room is
+       freed before A's record. A's recall is taken before B's, A's is
+       decided within 32 cycles of the first room freed after B's record and
+       B's within 32 cycles of the second.
+   * - top/fprog_held_wakeup
+     - Partition 3 has one way and ports 4 to 7 write four partition 3 lines
+       of set 333 as in top/fprog_alloc_hold_compl. With 16 recalls
+       outstanding and answered 1,000 cycles late, six writes of host-held
+       lines of set 333 and then three of other sets wait RCL_FULL, admitted
+       in that order.
+     - Every waiter is sent back RCL_FULL in admission order, and at least
+       one room is freed in a hold window of set 333 while one of its writes
+       waits. While a write of another set waits, the j-th recall decided
+       comes within 32 cycles of the j-th room or of the recall before it,
+       so no room waits for a hold of set 333.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,
