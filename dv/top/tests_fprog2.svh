@@ -223,14 +223,8 @@ task automatic t_fprog_mnt_rsv_none();
   $display("hot steps: whole-cache clean %0s %0d cycles after acceptance, bound %0d (%0d with nothing to do)",
            (st & MNT_DONE) ? "done" : "still running", t_done, bound, base_time);
 
-  // The stress was reached
-  if (hot_written != HOT) sb_fail($sformatf("%0d of %0d hot lines were written back under the streams", hot_written, HOT));
-  if (wbb_sets < HOT / 2) sb_fail($sformatf("only %0d hot steps were sent back WBB_RES", wbb_sets));
-  if (fp2_rsv_nones == 0) sb_fail("no hot step met a write of its line in flight");
-  if (client_wbb == 0) sb_fail("no partition 1 write waited for its write-back entry");
-  if (overlap != 0) sb_fail($sformatf("test setup: %0d hot steps overlapped", overlap));
-
-  // The bounds
+  // The bounds, ahead of the checks of the stress, whose shape a step that
+  // never gets its entry would change
   if (fp2_rsv_again != 0)
     sb_fail($sformatf("%0d issues of the reservation's holder after its entry freed were sent back WBB_RES",
                       fp2_rsv_again));
@@ -241,6 +235,13 @@ task automatic t_fprog_mnt_rsv_none();
     sb_fail($sformatf("%0d reservations let another partition 1 write take the kept entry", fp2_rsv_overtaken));
   if (!(st & MNT_DONE) || t_done > bound)
     sb_fail($sformatf("the whole-cache clean took %0d cycles under the hot writes, bound %0d", t_done, bound));
+
+  // The stress was reached
+  if (hot_written != HOT) sb_fail($sformatf("%0d of %0d hot lines were written back under the streams", hot_written, HOT));
+  if (wbb_sets < HOT / 2) sb_fail($sformatf("only %0d hot steps were sent back WBB_RES", wbb_sets));
+  if (fp2_rsv_nones == 0) sb_fail("no hot step met a write of its line in flight");
+  if (client_wbb == 0) sb_fail("no partition 1 write waited for its write-back entry");
+  if (overlap != 0) sb_fail($sformatf("test setup: %0d hot steps overlapped", overlap));
 
   foreach (hot[i]) begin
     cp_read(i, hot[i], 1'b1, '1, 3'(2));
