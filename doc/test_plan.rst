@@ -619,11 +619,12 @@ its bound.
        cycles for each of its send-backs and one more.
    * - top/fprog_mnt_rsv_none
      - Partition 1 keeps two ways and one write-back entry and has a dirty
-       line in each of sets 96, 224, 352 and 480, which ports 0 to 3 write
-       back to back in partition 2. A whole-cache clean runs at MNT_INTERVAL
-       2, and once the walk has passed sets 0 to 7, ports 4 to 7 write
-       partition 1 lines there, so nearly every write evicts a dirty line.
-     - Every hot step is sent back WBB_RES, at least one meets a write of its
+       line in each of eight sets, 56 sets apart from set 64, which ports 0
+       to 3 write back to back in partition 2, two lines each. A whole-cache
+       clean runs at MNT_INTERVAL 2, and once the walk has passed sets 0 to
+       7, ports 4 to 7 write partition 1 lines there, so nearly every write
+       evicts a dirty line.
+     - Half the hot steps are sent back WBB_RES, at least one meets a write of its
        line in flight, and the hot steps do not overlap. The step that holds
        the reservation keeps it through NONE send-backs: after the next
        entry free (taken as in top/fprog_host_wb_quota) it is not sent back

@@ -97,41 +97,48 @@ function automatic void fp2_mnt_reservations(longint since, int quota, longint l
   end
 endfunction
 
-// Back-to-back full-half writes of one line from one port
+// Back-to-back full-half writes of a few lines from one port, in turn
 bit fp2_hot_on;
 
-task automatic fp2_hot_feed(int port, bit [47:0] line, int part);
+task automatic fp2_hot_feed(int port, bit [47:0] lines[$], int part);
   fork
-    while (fp2_hot_on) begin
-      while (cp_req_q[port].size() < 2) cp_write(port, line + 48'(($urandom % 2) * 64), 1'b1, '1, 3'(part));
-      @(posedge clk);
+    begin
+      int next = 0;
+      while (fp2_hot_on) begin
+        while (cp_req_q[port].size() < 2) begin
+          cp_write(port, lines[next] + 48'(($urandom % 2) * 64), 1'b1, '1, 3'(part));
+          next = (next + 1) % lines.size();
+        end
+        @(posedge clk);
+      end
     end
   join_none
 endtask
 
 // A whole-cache clean meets dirty lines of partition 1, whose write-back quota is
 // 1, while four ports stream partition 1 writes that evict dirty lines and four
-// other ports each write one of the dirty lines back to back. They write in
+// other ports write eight of the dirty lines back to back, two each. They write in
 // partition 2, which leaves the lines partition 1's but keeps the writers out of
 // partition 1's queue quota, which the stream fills. The step of such a
 // set is sent back WBB_RES for the entry and NONE for the write of its line in
 // flight, and the NONE must not cost it the entry kept for it.
 task automatic t_fprog_mnt_rsv_none();
   localparam int INTERVAL = 2;
-  localparam int HOT = 4;
+  localparam int HOT = 8;
+  localparam int WRITERS = 4;
   localparam int STREAM_PORTS = 4;
   localparam int STREAM_SETS = 8;
   localparam longint STREAM_MAX = 12000;
   int part = 1;
   int spacing = INTERVAL + 2 > 4 ? INTERVAL + 2 : 4;
-  int hot_set[HOT] = '{96, 224, 352, 480};
+  int hot_set[HOT] = '{64, 120, 176, 232, 288, 344, 400, 456};
   bit [47:0] hot[HOT];
   bit [31:0] st;
   longint base_time, t_stream, t_end, t_done, gap, per_line, bound;
   int hot_written, client_wbb, overlap, wbb_sets;
   bit [40:0] set_line[int];
-  if (NUM_PARTS < 2 || NUM_PORTS < HOT + STREAM_PORTS || SETS <= hot_set[HOT-1])
-    sb_fail("the case needs two partitions, eight ports and the default set count");
+  if (NUM_PARTS < 3 || NUM_PORTS < WRITERS + STREAM_PORTS || SETS <= hot_set[HOT-1])
+    sb_fail("the case needs three partitions, eight ports and the default set count");
   mnt_setup(INTERVAL);
 
   // The walk with nothing to do
@@ -145,7 +152,7 @@ task automatic t_fprog_mnt_rsv_none();
   reg_write(reg_part(part, 2), {8'b0, 8'd1, 8'(NUM_MSHRS / NUM_PARTS), 8'd32});
   for (int i = 0; i < HOT; i++) begin
     hot[i] = line_addr(8700 + i, hot_set[i]);
-    mnt_write_line(i, hot[i], part);
+    mnt_write_line(i % WRITERS, hot[i], part);
   end
   drain();
 
@@ -153,7 +160,12 @@ task automatic t_fprog_mnt_rsv_none();
   // passed the stream's sets, so that only the hot sets meet it
   fp_log_start();
   fp2_hot_on = 1'b1;
-  for (int i = 0; i < HOT; i++) fp2_hot_feed(i, hot[i], 2);
+  for (int p = 0; p < WRITERS; p++) begin
+    bit [47:0] pair[$];
+    pair.push_back(hot[p]);
+    pair.push_back(hot[p+WRITERS]);
+    fp2_hot_feed(p, pair, 2);
+  end
   wait_cycles(50);
   mnt_command(MNT_CLEAN, MNT_ALL);
   while (mnt_recs.size() == mnt_first_rec || int'(mnt_recs[$].line % SETS) < STREAM_SETS) begin
@@ -162,7 +174,7 @@ task automatic t_fprog_mnt_rsv_none();
   end
   fp_evict_on = 1'b1;
   fp_evict_writes = 0;
-  for (int p = 0; p < STREAM_PORTS; p++) fp_evict_feed(HOT + p, part, 0, STREAM_SETS);
+  for (int p = 0; p < STREAM_PORTS; p++) fp_evict_feed(WRITERS + p, part, 0, STREAM_SETS);
   t_stream = cycle;
 
   // Both streams run until every hot line has been written back by the walk
@@ -244,8 +256,8 @@ task automatic t_fprog_mnt_rsv_none();
   if (overlap != 0) sb_fail($sformatf("test setup: %0d hot steps overlapped", overlap));
 
   foreach (hot[i]) begin
-    cp_read(i, hot[i], 1'b1, '1, 3'(2));
-    cp_read(i, hot[i] + 48'h40, 1'b1, '1, 3'(2));
+    cp_read(i % NUM_PORTS, hot[i], 1'b1, '1, 3'(2));
+    cp_read(i % NUM_PORTS, hot[i] + 48'h40, 1'b1, '1, 3'(2));
   end
   drain();
   restore_partitions();
@@ -411,7 +423,11 @@ endtask
 
 task automatic fp2_hold_start(int set, longint tag);
   fp2_hot_on = 1'b1;
-  for (int p = 4; p < 8; p++) fp2_hot_feed(p, line_addr(tag + p - 4, set), FP2_HOLD_PART);
+  for (int p = 4; p < 8; p++) begin
+    bit [47:0] one[$];
+    one.push_back(line_addr(tag + p - 4, set));
+    fp2_hot_feed(p, one, FP2_HOLD_PART);
+  end
 endtask
 
 // Cycles of a window covered by hold windows
