@@ -135,7 +135,7 @@ task automatic t_fprog_mnt_rsv_none();
   bit [47:0] hot[HOT];
   bit [31:0] st;
   longint base_time, t_stream, t_end, t_done, gap, per_line, bound;
-  int hot_written, client_wbb, overlap, wbb_sets;
+  int hot_written, client_wbb, overlap, wbb_sets, busy_sets;
   bit [40:0] set_line[int];
   if (NUM_PARTS < 3 || NUM_PORTS < WRITERS + STREAM_PORTS || SETS <= hot_set[HOT-1])
     sb_fail("the case needs three partitions, eight ports and the default set count");
@@ -202,12 +202,20 @@ task automatic t_fprog_mnt_rsv_none();
   fp2_mnt_reservations(mnt_accept, 1, 2 * INTERVAL + 24, set_line);
 
   wbb_sets = 0;
+  busy_sets = 0;
   foreach (hot_set[i]) begin
     cs_rec_t recs[$];
     bit wbb = 1'b0;
+    int writes = 0;
     fp2_set_records(hot_set[i], mnt_accept, recs);
     foreach (recs[k]) if (recs[k].sb_valid && recs[k].sb_reason == WAIT_WBB_RES) wbb = 1'b1;
     if (wbb) wbb_sets++;
+    if (recs.size() > 0)
+      foreach (cs_log[k])
+        if (cs_log[k].valid && cs_log[k].outcome == CS_WRITE && cs_log[k].line == hot[i][47:7] &&
+            cs_log[k].cyc >= recs[0].cyc - 32 && cs_log[k].cyc < recs[0].cyc)
+          writes++;
+    if (writes > 0) busy_sets++;
   end
 
   // Hot steps one at a time, so that no other set is held for a step while one
@@ -251,7 +259,8 @@ task automatic t_fprog_mnt_rsv_none();
   // The stress was reached
   if (hot_written != HOT) sb_fail($sformatf("%0d of %0d hot lines were written back under the streams", hot_written, HOT));
   if (wbb_sets < HOT / 2) sb_fail($sformatf("only %0d hot steps were sent back WBB_RES", wbb_sets));
-  if (fp2_rsv_nones == 0) sb_fail("no hot step met a write of its line in flight");
+  if (busy_sets != HOT)
+    sb_fail($sformatf("only %0d hot lines were written in the 32 cycles before their step's first record", busy_sets));
   if (client_wbb == 0) sb_fail("no partition 1 write waited for its write-back entry");
   if (overlap != 0) sb_fail($sformatf("test setup: %0d hot steps overlapped", overlap));
 
