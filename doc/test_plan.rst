@@ -619,9 +619,9 @@ its bound.
        cycles for each of its send-backs and one more.
    * - top/fprog_mnt_rsv_none
      - Partition 1 keeps two ways and one write-back entry and has a dirty
-       line in each of eight sets, 56 sets apart from set 64, which ports 0
+       line in each of eight sets, 57 sets apart from set 64, which ports 0
        to 3 write back to back in partition 2, two lines each. A whole-cache
-       clean runs at MNT_INTERVAL 2, and once the walk has passed sets 0 to
+       clean runs at MNT_INTERVAL 3, and once the walk has passed sets 0 to
        7, ports 4 to 7 write partition 1 lines there, so nearly every write
        evicts a dirty line.
      - Half the hot steps are sent back WBB_RES, every hot line is written in

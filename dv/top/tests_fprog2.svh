@@ -121,9 +121,11 @@ endtask
 // partition 2, which leaves the lines partition 1's but keeps the writers out of
 // partition 1's queue quota, which the stream fills. The step of such a
 // set is sent back WBB_RES for the entry and NONE for the write of its line in
-// flight, and the NONE must not cost it the entry kept for it.
+// flight, and the NONE must not cost it the entry kept for it. Steps issue five
+// cycles apart and the hot sets are 57 sets apart, so that each hot step meets
+// the writes of its line at another phase of their period.
 task automatic t_fprog_mnt_rsv_none();
-  localparam int INTERVAL = 2;
+  localparam int INTERVAL = 3;
   localparam int HOT = 8;
   localparam int WRITERS = 4;
   localparam int STREAM_PORTS = 4;
@@ -131,7 +133,7 @@ task automatic t_fprog_mnt_rsv_none();
   localparam longint STREAM_MAX = 12000;
   int part = 1;
   int spacing = INTERVAL + 2 > 4 ? INTERVAL + 2 : 4;
-  int hot_set[HOT] = '{64, 120, 176, 232, 288, 344, 400, 456};
+  int hot_set[HOT] = '{64, 121, 178, 235, 292, 349, 406, 463};
   bit [47:0] hot[HOT];
   bit [31:0] st;
   longint base_time, t_stream, t_end, t_done, gap, per_line, bound;
