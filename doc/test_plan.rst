@@ -624,7 +624,7 @@ its bound.
        clean runs at MNT_INTERVAL 3, and once the walk has passed sets 0 to
        7, ports 4 to 7 write partition 1 lines there, so nearly every write
        evicts a dirty line.
-     - Half the hot steps are sent back WBB_RES, every hot line is written in
+     - Two hot steps are sent back WBB_RES, every hot line is written in
        the 32 cycles before its step's first record, and the hot steps do not
        overlap. The step that holds
        the reservation keeps it through NONE send-backs: after the next

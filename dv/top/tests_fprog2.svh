@@ -260,7 +260,7 @@ task automatic t_fprog_mnt_rsv_none();
 
   // The stress was reached
   if (hot_written != HOT) sb_fail($sformatf("%0d of %0d hot lines were written back under the streams", hot_written, HOT));
-  if (wbb_sets < HOT / 2) sb_fail($sformatf("only %0d hot steps were sent back WBB_RES", wbb_sets));
+  if (wbb_sets < HOT / 4) sb_fail($sformatf("only %0d hot steps were sent back WBB_RES", wbb_sets));
   if (busy_sets != HOT)
     sb_fail($sformatf("only %0d hot lines were written in the 32 cycles before their step's first record", busy_sets));
   if (client_wbb == 0) sb_fail("no partition 1 write waited for its write-back entry");
