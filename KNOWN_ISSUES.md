@@ -132,3 +132,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/fprog_host_wb_quota@401 passes with and without the reservations (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. top/hang_host_wb_reserve@209 is the test that fails without the reservations.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
 - The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters, except those of top/fprog_way_hits, which ran on the default build with the counters, as make test builds it.
+- top/fprog_mnt_rsv_none@405 fails on the RTL before the write-back reservation was kept through NONE send-backs (commit 2197a53): the step of set 178 was sent back WBB_RES at cycle 14398, the entry it had kept freed 6 cycles later, and the step was sent back WBB_RES again three times after that free while three partition 1 writes went to memory ahead of its write-back. It fails there at seeds 1 and 2 too, each with one such WBB_RES record, and in every case the clean itself was done within its bound (about 2,650 cycles against 6,400). An earlier version of the test, whose hot steps met the writes at one phase only, failed there at seeds 405 and 2 with a step sent back WBB_RES 343 and 59 times, and its clean took 9,637 cycles against 5,420 at seed 405, but it passed at seed 1. The test's check of each record of the holder against the free (2N + 24 cycles) relies on no other set being held for a step and no completion issuing in that time, which the commit stream cannot show, so the hot sets are 57 sets apart and the test fails if two hot steps overlap. A step's NONE send-backs under its hold for a bank without credit have no bound in the specification, so the clean's bound allows two NONE issues per hot line only.
+- top/fprog_alloc_hold_compl@406 fails on the RTL before completions passed the allocation hold (commit 2197a53), at the slice checker of the reservation bound (a reserving host half with no record 12 cycles after its room), before the test's own checks run. Its hold windows are taken from the commit stream (an allocation's second NONE record in a row to its next record), so they can include cycles in which the set was not held, and a NONE record for an operation ahead that was sent back counts toward them too.
+- top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the RTL before the rules of rows R5-4 and R5-5 (commit 2197a53). The recall-room bound is now stated by admission order, which that RTL already followed: write A, admitted before write B but sent back RCL_FULL after it, had its recall taken first, as the bound now says and the earlier text, which gave B the first room, did not. The specification gives no figure for the time from a wake-up to the issue, so top/fprog_held_wakeup allows 32 cycles from each room, which is longer than an allocation hold. It therefore checks that no room waits for a hold of the waiters' set, but cannot tell a waiter that gives its wake-up back from one that keeps it for one short hold, and it cannot place a hold between a wake-up and its issue from the ports.
+- top/fprog_mnt_rsv_none@405, top/fprog_alloc_hold_compl@406, top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the merge of the two sets of fixes (reservations at commit d207ec9, ordering queue at commit 941ffc0), at their listed seeds and at seeds 1 and 2, on the default build with the coverage counters, and take about 9, 4.5, 3 and 3.5 CPU seconds there. On the reservation fixes alone (commit 143dbbf) an earlier version of top/fprog_mnt_rsv_none passed and top/fprog_alloc_hold_compl failed at the slice checker as before, and on the ordering-queue fixes alone (commit 74053b0) top/fprog_alloc_hold_compl passed (the 12 halves' next records came at most 8 cycles after their frees) and the earlier top/fprog_mnt_rsv_none failed. The small and mixed builds were not run.
