@@ -1143,6 +1143,7 @@ endtask
 `include "tests_fprog.svh"
 `include "tests_rsp_hold.svh"
 `include "tests_cover2.svh"
+`include "tests_fprog2.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
