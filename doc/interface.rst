@@ -1223,12 +1223,13 @@ issued again only once that has changed. The table gives the rule for each
 =============  ===============================================  =============================================
 Reason         Given when                                       Issued again
 =============  ===============================================  =============================================
-NONE (0)       the operation can go ahead at once (an           at once, or for held ways from the second
-               operation of its set just ahead of it was sent   time on once it holds its set (below)
-               back, an own way is held by an older operation
-               in flight, a data bank it needs has no credit,
-               a bad directory entry was dropped, or its
-               partition has an empty way mask)
+NONE (0)       the operation can go ahead at once (the          at once, or for held ways from the second
+               operation just ahead of it was to replace its    time on once it holds its set (below)
+               line and was sent back, an own way is held by
+               an older operation in flight, a data bank it
+               needs has no credit, a bad directory entry was
+               dropped, or its partition has an empty way
+               mask)
 MSHR (1)       a fill of its sectors is pending, or the         after that MSHR finishes
                MSHR's list of waiting reads is full
 RECALL (2)     the line must be recalled, or its recall or      after a recall answer, GrantAck or evict of
@@ -1251,10 +1252,25 @@ RCL_FULL (8)   it needs a new recall while 16 recalls are       once there is ro
 =============  ===============================================  =============================================
 
 When several reasons hold at once, the record names the first that applies
-in this order: HSEQ, NONE for an operation ahead that was sent back, the
-directory's reasons (RECALL, RCL_FULL, or NONE after a dropped entry), the
-line and set state (MSHR, WB or WAY), MSHR_RES, WBB_RES, and last NONE for a
-bank without credit.
+in this order: HSEQ, NONE for a replacement of its line just ahead that was
+sent back, the directory's reasons (RECALL, RCL_FULL, or NONE after a dropped
+entry), the line and set state (MSHR, WB or WAY), MSHR_RES, WBB_RES, and last
+NONE for a bank without credit.
+
+The operation just ahead is the one recorded in the cycle before. It was to
+replace the line when it is an allocation whose victim is the way that holds
+the line, or a maintenance step that drops the line. Nothing else that a
+sent-back operation ahead did in flight sends the younger one back NONE under
+this rule. The ways it held count under the rule for held ways below, its PLRU
+update only moves the younger one's victim, and an operation further ahead
+has been decided before the younger one is. A maintenance set step is not
+sent back for this, because it leaves such a way for a repeat (see Held sets).
+Any operation whose line is cached can be sent back this way, a write-back
+channel control message too. For example, partition 0 has one way, which
+holds a line that the host holds shared, and no MSHR under its quota. A
+partition 0 read that misses in that set is sent back MSHR_RES, and a
+CleanEvict of the host's line recorded in the next cycle is sent back NONE and
+commits when it is issued again.
 
 A recall is decided only at a RECALL record. RCL_FULL sends no recall and
 changes no directory state, so the operation decides again when it is issued

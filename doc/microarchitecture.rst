@@ -386,6 +386,16 @@ From the next cycle until commit the tag pipeline applies ``ev_ms_fill``,
 tag, mask and PLRU writes, its way choices and its write-back allocations to
 younger operations of the same set, so a read of a line that an older
 operation is evicting sees the line absent and in the write-back buffer.
+Replacements and PLRU updates reach the earlier stages only once they have
+committed. The mask-read stage cannot wait for that, because the commit
+decision comes late in the same cycle, so it takes the PLRU update and any
+replacement by the operation in commit as done. A wrong PLRU guess only moves
+the younger operation's victim, and the commit stage registers the PLRU it
+passes on from the real outcome. A wrong replacement guess matters when the
+younger operation's line was in the replaced way, so that operation goes back
+with ``WAIT_NONE`` (``depend_s3``, registered as ``tp_dep_fail_s4``). A
+maintenance set step is left out, since it has already put that way aside for
+a repeat. No other send-back of an operation ahead sends the younger one back.
 
 The MSHR file's answer leaves out one change of the lookup cycle: the
 allocation or merge requested by the commit stage in that same cycle. That
