@@ -1021,12 +1021,16 @@ top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading c
 top/fcov_wb_ctl_behind     ``cg_operation`` and ``cg_sendback``: GrantAcks and
                            CleanEvicts of lines the host takes shared, among
                            atomics of the same directory set that a busy bank
-                           sends back NONE, and then from 4 cycles before to 7
+                           sends back NONE, then from 4 cycles before to 7
                            cycles after eight writes of that set that meet fills
-                           in flight. Every message must commit once, any
-                           send-back of one must be NONE, and one issued in the
-                           cycle after a send-back of its set must be sent back
-                           too.
+                           in flight, and last in 24 rounds from 2 cycles before
+                           to 1 cycle after a partition 0 miss that is sent back
+                           MSHR_RES while partition 0's only way holds the
+                           host's line. Every message must commit once, and any
+                           send-back of one must be NONE. A message recorded
+                           right after the send-back of an atomic or write that
+                           keeps its line must commit, and one recorded right
+                           after the miss must be sent back.
 top/fcov_hio_read_full     ``cg_operation`` and ``cg_sendback``: a host I/O read of
                            one or both sectors of a half, sent as the fifth read
                            of the half while its fetch takes 1,200 cycles. It

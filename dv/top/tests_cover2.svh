@@ -6,6 +6,7 @@ localparam longint COV2_WAY_TAG = 8400;
 localparam longint COV2_SCRUB_TAG = 8500;
 localparam int COV2_CTL_DSET = 200;
 localparam int COV2_CTL_ROUNDS = 12;
+localparam int COV2_CTL_STEPS = 24;
 
 function automatic int cov2_records(bit [40:0] line, int src_lo, int src_hi, bit sent_back,
                                     int reason, longint since);
@@ -28,54 +29,82 @@ task automatic cov2_wait_fetch(bit [40:0] line, longint since, output longint ar
   ar_cycle = cycle;
 endtask
 
-// Control messages of the given lines (the host's GrantAcks and CleanEvicts): commits,
-// NONE send-backs, and commits issued in the cycle after a sent-back operation of their
-// directory set, and so of their cache set. A record comes four cycles after its issue
-// and one operation issues a cycle, so such a commit is recorded one cycle after the
-// send-back.
-function automatic void cov2_ctl_tally(bit [40:0] lines[$], longint since, inout int commits,
+// Control messages of the given lines (the host's GrantAcks and CleanEvicts), judged by
+// the record one cycle ahead of each, which is the operation issued right before it. A
+// message right behind a sent-back allocation that was to replace its line (one of
+// `replacing`) must be sent back NONE. Behind a send-back of a line that stays present
+// (one of `present`) it must commit.
+function automatic void cov2_ctl_tally(bit [40:0] lines[$], bit [40:0] present[$],
+                                       bit [40:0] replacing[$], longint since, inout int commits,
                                        inout int sent_back, inout int behind);
   bit mine[bit [40:0]];
+  bit kept[bit [40:0]];
+  bit taken[bit [40:0]];
   int sb_at[longint][$];
   int shown = 0;
   foreach (lines[k]) mine[lines[k]] = 1'b1;
+  foreach (present[k]) kept[present[k]] = 1'b1;
+  foreach (replacing[k]) taken[replacing[k]] = 1'b1;
   foreach (cs_log[i])
   if (cs_log[i].sb_valid && cs_log[i].cyc >= since) sb_at[cs_log[i].cyc].push_back(i);
+
   foreach (cs_log[i]) begin
     cs_rec_t r = cs_log[i];
+    bit ahead_kept = 1'b0;
+    bit ahead_taken = 1'b0;
     if (!mine.exists(r.line) || r.src != 4'd14 || r.cyc < since) continue;
-    if (r.sb_valid) begin
-      if (r.sb_reason == 4'd0) sent_back++;
-      else
-        sb_fail($sformatf("control message of %h sent back with reason %0d", r.line, r.sb_reason));
-      continue;
-    end
-    commits++;
+
+    // Send-back of the operation issued right before, in the same cache set
     if (sb_at.exists(r.cyc - 1)) begin
       int ahead[$] = sb_at[r.cyc-1];
-      foreach (ahead[k])
-      if (cs_log[ahead[k]].line[10:0] == r.line[10:0]) begin
+      foreach (ahead[k]) begin
         cs_rec_t a = cs_log[ahead[k]];
+        if (longint'(a.line) % SETS != longint'(r.line) % SETS) continue;
+        ahead_kept  = kept.exists(a.line);
+        ahead_taken = taken.exists(a.line);
         if (shown++ < 2)
           $display(
-              "[%0d] message of %h committed behind a send-back of %h (source %0d, reason %0d)",
+              "[%0d] message of %h %s behind a send-back of %h (source %0d, reason %0d)",
               r.cyc,
               r.line,
+              r.sb_valid ? "sent back" : "committed",
               a.line,
               a.src,
               a.sb_reason
           );
-        behind++;
-        break;
       end
     end
+
+    if (r.sb_valid) begin
+      if (r.sb_reason != 4'd0)
+        sb_fail($sformatf("control message of %h sent back with reason %0d", r.line, r.sb_reason));
+      if (ahead_kept)
+        sb_fail($sformatf("[%0d] message of %h sent back behind a kept line", r.cyc, r.line));
+      sent_back++;
+      continue;
+    end
+    commits++;
+    if (ahead_taken)
+      sb_fail($sformatf(
+              "[%0d] control message of %h committed behind a sent-back miss", r.cyc, r.line));
+    if (ahead_kept) behind++;
   end
 endfunction
+
+// MSHR quota of partition 0, with its other quotas at their reset values
+task automatic cov2_mshr_quota(int quota);
+  int wq = 16 / NUM_PARTS;
+  if (wq == 0) wq = 1;
+  reg_write(reg_part(0, 2), {8'b0, 8'(wq), 8'(quota), 8'(128 / NUM_PARTS)});
+endtask
 
 // Write-back channel control messages issued right behind sent-back operations of their
 // set. The host takes lines shared and sends CleanEvicts of them among atomics that a
 // busy bank sends back, and then at offsets that move by one cycle against eight writes
-// that meet fills in flight. Every line of a phase is in one directory set.
+// that meet fills in flight. Neither of these replaces the host's line, so every message
+// commits. Last, partition 0 keeps one way, which holds the host's line, and has no
+// MSHR left, so its miss in that set is sent back MSHR_RES with the way still planned
+// for it. A CleanEvict issued right behind that miss must be sent back NONE.
 task automatic t_fcov_wb_ctl_behind();
   int set = COV2_CTL_DSET % SETS;
   int hot_set = (COV2_CTL_DSET + 50) % SETS;
@@ -84,7 +113,10 @@ task automatic t_fcov_wb_ctl_behind();
   int commits = 0;
   int sent_back = 0;
   int behind = 0;
+  int evict_sent_back = 0;
   bit [40:0] evicts[$];
+  bit [40:0] kept[$];
+  bit [40:0] taking[$];
   bit [47:0] hot[$];
   longint since;
   wait_ready();
@@ -107,6 +139,7 @@ task automatic t_fcov_wb_ctl_behind();
   if (hot.size() < 4)
     sb_fail($sformatf("only %0d lines of set %0d in bank %0d", hot.size(), hot_set, bank));
 
+  // Atomics of a busy bank
   since = cycle;
   for (int round = 0; round < 3; round++) begin
     for (int i = 0; i < DIR_WAYS; i++) host_cmd(HCMD_RS, hline(hot_set, i));
@@ -126,7 +159,8 @@ task automatic t_fcov_wb_ctl_behind();
   end
   if (atomic_none == 0) sb_fail("no atomic of the busy bank was sent back NONE");
   for (int i = 0; i < DIR_WAYS; i++) evicts.push_back(hline(hot_set, i));
-  cov2_ctl_tally(evicts, since, commits, sent_back, behind);
+  foreach (hot[i]) kept.push_back(hot[i][47:7]);
+  cov2_ctl_tally(evicts, kept, taking, since, commits, sent_back, behind);
   if (commits != 2 * 3 * DIR_WAYS)
     sb_fail($sformatf(
             "%0d control message commits among the atomics, %0d sent", commits, 2 * 3 * DIR_WAYS));
@@ -134,9 +168,10 @@ task automatic t_fcov_wb_ctl_behind();
   drain();
   restore_partitions();
 
-  // Two lines the host holds shared per round
+  // Writes behind fills in flight, two lines the host holds shared per round
   mem_latency = 400;
   since = cycle;
+  kept.delete();
   for (int round = 0; round < COV2_CTL_ROUNDS; round++) begin
     int offset = round - 4;
     bit [40:0] held[2] = '{hline(set, 2 * (round % 4)), hline(set, 2 * (round % 4) + 1)};
@@ -148,6 +183,7 @@ task automatic t_fcov_wb_ctl_behind();
     start = cycle;
     for (int k = 0; k < 8; k++) begin
       w[k] = line_addr(COV2_CTL_TAG + 4 * (8 * round + k), set);
+      kept.push_back(w[k][47:7]);
       cp_read(k % NUM_PORTS, w[k], 1'b1, '1, 3'(0));
     end
     for (int k = 0; k < 8; k++) begin
@@ -168,15 +204,84 @@ task automatic t_fcov_wb_ctl_behind();
     drain();
     host_quiesce();
   end
-  cs_log_on   = 1'b0;
   mem_latency = 200;
   evicts.delete();
   for (int i = 0; i < DIR_WAYS; i++) evicts.push_back(hline(set, i));
   commits = 0;
-  cov2_ctl_tally(evicts, since, commits, sent_back, behind);
+  cov2_ctl_tally(evicts, kept, taking, since, commits, sent_back, behind);
   if (commits != 4 * COV2_CTL_ROUNDS)
     sb_fail($sformatf(
             "%0d control message commits behind the writes, %0d sent", commits, 4 * COV2_CTL_ROUNDS
+            ));
+
+  // Misses of partition 0 that were to take the way of the host's line. A CleanEvict
+  // issued up to four cycles ahead holds that way and delays the miss by about ten
+  // cycles, so only offsets near zero put the message right behind it. They are repeated
+  // to get past the one-cycle jitter of the two paths.
+  set_ways(0, 16'h0002);
+  since = cycle;
+  evicts.delete();
+  kept.delete();
+  commits = 0;
+  for (int round = 0; round < COV2_CTL_STEPS; round++) begin
+    int dset = COV2_CTL_DSET + 8 + round;
+    int offset = round % 4 - 2;
+    int port = round % NUM_PORTS;
+    bit [40:0] held = hline(dset, 0);
+    bit [47:0] miss = line_addr(COV2_CTL_TAG + 600 + round, dset % SETS);
+    longint start;
+    longint miss_sb = -1;
+    int records = 0;
+
+    evicts.push_back(held);
+    taking.push_back(miss[47:7]);
+    host_cmd(HCMD_RS, held);
+    host_quiesce();
+    cov2_mshr_quota(0);
+    start = cycle;
+    if (offset < 0) begin
+      host_cmd(HCMD_EVICT, held);
+      wait_cycles(-offset);
+    end
+    cp_read(port, miss, 1'b1, '1, 3'(0));
+    if (offset >= 0) begin
+      wait_cycles(offset);
+      host_cmd(HCMD_EVICT, held);
+    end
+    wait_cycles(60);
+    cov2_mshr_quota(NUM_MSHRS / NUM_PARTS);
+    drain();
+    host_quiesce();
+
+    // The miss waits for an MSHR of its partition. Before that it can be sent back NONE
+    // while the message ahead holds the way.
+    foreach (cs_log[i])
+    if (cs_log[i].cyc >= start && cs_log[i].line == miss[47:7] && cs_log[i].src == 4'(port)) begin
+      if (cs_log[i].sb_valid && cs_log[i].sb_reason == 4'd5) begin
+        miss_sb = cs_log[i].cyc;
+        break;
+      end
+      if (!cs_log[i].sb_valid || cs_log[i].sb_reason != 4'd0)
+        sb_fail($sformatf("miss of %h not sent back MSHR_RES or NONE", miss[47:7]));
+    end
+    if (miss_sb < 0) sb_fail($sformatf("miss of %h never sent back MSHR_RES", miss[47:7]));
+    foreach (cs_log[i])
+    if (cs_log[i].cyc >= start && cs_log[i].line == held && cs_log[i].src == 4'd14) begin
+      if (records++ == 0 && cs_log[i].cyc == miss_sb + 1) evict_sent_back++;
+    end
+  end
+  cs_log_on = 1'b0;
+  restore_partitions();
+  sent_back = 0;
+  cov2_ctl_tally(evicts, kept, taking, since, commits, sent_back, behind);
+  if (commits != 2 * COV2_CTL_STEPS)
+    sb_fail($sformatf(
+            "%0d control message commits among the misses, %0d sent", commits, 2 * COV2_CTL_STEPS));
+  if (sent_back != evict_sent_back)
+    sb_fail($sformatf(
+            "%0d CleanEvicts sent back, %0d recorded right behind a sent-back miss",
+            sent_back,
+            evict_sent_back
             ));
 
   // Every written line read back, then evicted and compared in memory
@@ -188,16 +293,11 @@ task automatic t_fcov_wb_ctl_behind();
   flush_and_compare(set, 1, 20000);
   flush_and_compare(hot_set, 1, 20000);
   $display("%0d atomics sent back NONE", atomic_none);
-  $display(
-      "control messages: %0d sent back NONE, %0d committed right behind a send-back of their set",
-      sent_back, behind);
-  if (sent_back == 0 && behind == 0)
-    sb_fail("no control message was issued right behind a send-back of its set");
-
-  // The operation just ahead was sent back, so the message should have been too
-  if (behind > 0)
-    sb_fail($sformatf(
-            "%0d control messages committed in the cycle after a send-back of their set", behind));
+  $display("control messages: %0d committed behind kept lines, %0d sent back NONE behind misses",
+           behind, sent_back);
+  if (behind == 0) sb_fail("no control message was issued right behind a send-back of its set");
+  if (sent_back == 0)
+    sb_fail("no CleanEvict was issued right behind a sent-back miss that was to take its way");
 endtask
 
 // Reads of a half that joined its miss, counted from the commit stream

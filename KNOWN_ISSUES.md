@@ -23,7 +23,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
   - A write never fetches (interface specification, Memory read errors), so it takes no MSHR and is never sent back MSHR_RES (`cg_sendback.x_chunk_reason.write_full_x_mshr_res`, `cg_sendback.x_chunk_reason.write_partial_x_mshr_res`, `cg_sendback.x_chunk_reason.ce_write_x_mshr_res`, `cg_sendback.cp_hio_write_reason.mshr_res`). These four bins can be taken out of the crosses.
 - The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets an exclusive entry or a ReadShared that meets a pending grant, which the host ownership protocol does not forbid (`cg_dir_host.cp_state.exclusive`, `cg_dir_host.x_state_request.exclusive_x_*`, `cg_dir_host.x_state_request.grant_pending_x_read_shared`).
 - The host agent requests ReadShared only for lines it does not hold, so a ReadShared meets a bad directory entry only when the entry is another line's, and that line is then forgotten with the host still holding it (interface specification, Directory and recalls). The host reference model does not follow a forgotten line, so no test drives it (`cg_dir_host.x_state_request.parity_x_read_shared`). ReadUnique meets its own line's bad entry in top/host_parity_sources.
-- No test has a write-back channel control message (CleanEvict, RecallAck or GrantAck) sent back (`cg_operation.cp_wb_ctl_result.sent_back`, `cg_sendback.cp_wb_ctl_reason.none`). A control message carries no data, allocates nothing and neither drops nor logs a bad directory entry, so of the NONE causes of the interface specification (Send-back reasons) only an operation of its set just ahead of it that was sent back applies to it. Messages issue one at a time, so the operation ahead is never another message. top/fcov_wb_ctl_behind issues GrantAcks and CleanEvicts in the cycle after send-backs of their directory set (atomics sent back NONE by a busy bank, and writes sent back MSHR behind fills in flight). The slice commits every one of them instead of sending it back (21 messages at seed 96, and 20, 21 and 21 at seeds 1, 2 and 3), so the test fails (`top/fcov_wb_ctl_behind@96`). Writes issued right behind a sent-back write of their cache set were recorded MSHR, not NONE, in an earlier run of this stimulus. Either the commit stage or this rule of the specification is to change, and that has not been decided. The test's other checks (every message commits once, data read back and written back) pass.
+- The interface specification (Send-back reasons) had an operation sent back NONE whenever an operation of its set just ahead of it was sent back, which is broader than the slice. The commit stage sends it back only when the operation just ahead was to replace its line (an allocation whose victim is the way of the line, or a maintenance step that drops it), because everything else that operation did in flight is either a held way, covered by its own rule, or changes only the younger operation's victim. The specification now states that narrower rule. The control messages that top/fcov_wb_ctl_behind first sent right behind atomics and writes of their set commit as that rule says, since those operations keep the message's line. The test now also sends CleanEvicts right behind a partition 0 miss that is sent back MSHR_RES while partition 0's only way holds the host's line, and those are sent back NONE (6, 9, 5 and 7 of 24 rounds at seeds 96, 1, 2 and 3), so both control-message send-back bins are reached. The test passes on those four seeds on the default build and has not run on the small or mixed build.
 - The error log does not tell a client read from a fill merge, a write-back, an atomic or a scrub that found a DATA error (register specification, Error log), so a correctable DATA error is counted only as DATA in cg_error_log, and the requesters are counted by the poison or error they receive at their ports, in cg_error_path.
 
 ## Error paths
