@@ -349,14 +349,87 @@ module dsy_hnq_fv #(
       // Quota accounting: a partition's entries are in its occupancy or in the
       // recall-wait pool, and the pool holds at most its share of each partition
       for (int p = 0; p < 2; p++) begin
-        assert (hnq_occ[p*8+:8] + 8'(u_dut.hnq_pool_part_q[p]) ==
+        assert (hnq_occ[p*8+:8] + 8'(u_dut.u_count.hnq_pool_part_q[p]) ==
                 adm_part_cnt[p] - done_part_cnt_q[p]);
-        assert (8'(u_dut.hnq_pool_part_q[p]) <= ((quota_in[p] < 8) ? 8'd1 : (quota_in[p] >> 2)));
+        assert (8'(u_dut.u_count.hnq_pool_part_q[p]) <= ((quota_in[p] < 8) ? 8'd1 : (quota_in[p] >> 2)));
       end
-      assert (u_dut.hnq_pool_cnt_q <= 5'd16);
+      assert (u_dut.u_count.hnq_pool_cnt_q <= 5'd16);
 
       // Reached within the depth: an entry in the pool
-      cover (u_dut.hnq_pool_cnt_q != 0);
+      cover (u_dut.u_count.hnq_pool_cnt_q != 0);
+    end
+  end
+`endif
+
+`ifdef HNQ_FV_CPL_PASS
+  // Completions pass an allocation hold: a pending completion whose line has no queue entry
+  // in flight and no older slot of its line always claims the next issue slot, or owns this
+  // one, so a write-back channel half never waits for a hold of its set
+  wire [2:0] cpl_slot = u_dut.u_xt.xt_aux_slot_q;
+  wire cpl_free = u_dut.u_xt.xt_aux_pend_q && aux_valid && !u_dut.hnq_xt_line_busy[cpl_slot] &&
+      !(|(u_dut.u_xt.xt_dep_q[cpl_slot] & u_dut.u_xt.xt_vld_q));
+  always_comb begin
+    if (rst_n && !init) begin
+      assert (!cpl_free || u_dut.hnq_aux_elig || aux_ready);
+      cover (cpl_free && u_dut.hnq_ah_valid_q &&
+             u_dut.u_xt.xt_line_q[cpl_slot][6:0] == u_dut.hnq_ah_set_q[6:0]);
+    end
+  end
+`endif
+
+`ifdef HNQ_FV_RCL_ORDER
+  // Recall room by admission order: each admission is stamped by its identifier, and a
+  // recall-room wake-up never passes a waiter that can issue and was admitted earlier,
+  // whatever order their RCL_FULL records came in
+  logic [7:0] stamp_q[DEPTH];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < DEPTH; k++) stamp_q[k] <= '0;
+    end else if (adm_valid) begin
+      stamp_q[u_dut.hnq_new_id[2:0]] <= adm_total;
+    end
+  end
+
+  logic [7:0] wake_stamp;
+  logic wake_young;
+  always_comb begin
+    wake_stamp = '0;
+    wake_young = 1'b0;
+    for (int p = 0; p < DEPTH; p++)
+      if (u_dut.hnq_rcl_wake_oh[p]) wake_stamp = stamp_q[u_dut.hnq_id_q[p][2:0]];
+    for (int q = 0; q < DEPTH; q++)
+      if ((|u_dut.hnq_rcl_wake_oh) && u_dut.pos_wait_rcl[q] && !u_dut.hnq_rcl_wake_oh[q] &&
+          stamp_q[u_dut.hnq_id_q[q][2:0]] < wake_stamp)
+        wake_young = 1'b1;
+  end
+
+  // Reached within the depth: a wake-up with a younger waiter recorded first
+  logic [7:0] rcl_rec_q[DEPTH];
+  logic [7:0] rec_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_count <= '0;
+      for (int k = 0; k < DEPTH; k++) rcl_rec_q[k] <= '0;
+    end else if (cmt_valid && cmt_cls == CLS_QUEUE && !cmt_done && cmt_reason == 4'd8) begin
+      rec_count <= rec_count + 1'b1;
+      rcl_rec_q[cmt_idx[2:0]] <= rec_count;
+    end
+  end
+  logic wake_reordered;
+  always_comb begin
+    wake_reordered = 1'b0;
+    for (int p = 0; p < DEPTH; p++)
+      for (int q = 0; q < DEPTH; q++)
+        if (u_dut.hnq_rcl_wake_oh[p] && u_dut.pos_wait_rcl[q] && q != p &&
+            stamp_q[u_dut.hnq_id_q[q][2:0]] > stamp_q[u_dut.hnq_id_q[p][2:0]] &&
+            rcl_rec_q[u_dut.hnq_id_q[q][2:0]] < rcl_rec_q[u_dut.hnq_id_q[p][2:0]])
+          wake_reordered = 1'b1;
+  end
+
+  always_comb begin
+    if (rst_n && !init) begin
+      assert (!wake_young);
+      cover (wake_reordered);
     end
   end
 `endif
