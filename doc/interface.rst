@@ -279,17 +279,37 @@ the MSHRs with its reads, and every operation that waits for one of them:
 * a maintenance set step sent back WAY (see Held sets),
 * an allocation sent back WAY.
 
-The slice bounds these waits by T_RSP. An MSHR is freed at most T_RSP + 512
-cycles after the later of two cycles: the one in which the read data of its
-last fetch arrive at the memory port, and the commit of the last read that
-joins it. The 512 cycles cover up to 256 response beats of the 128 requests
-that a port can hold ahead of the answer, and the answer's own read of the
-data array. A write-back channel half that waits for the MSHR is offered again
-as soon as it is freed and issues ahead of queue operations, so it commits
-within the same bound unless its set is held for an allocation (design review
-record, row R5-3). A half of an absent line may then still wait for a write-back
-entry (see Write-back entry reservations). The other three kinds are issued
-again after the free under their own send-back rules.
+The slice bounds these waits by T_RSP. An MSHR is freed at most
+T_RSP + 512 + A cycles after the later of two cycles: the one in which the read
+data of its last fetch arrive, and the commit of the last read that joins it.
+Data arrive at the R handshake on the memory port. A is the number of reads
+waiting in the MSHR file in that cycle, at most 8 x NUM_MSHRS (1,024 at the
+default build), because the file answers its waiting reads one per cycle on
+one path that every port shares. The 512 cycles cover up to 256 response beats
+of the 128 requests that a port can hold ahead of the answer, and the answer's
+own read of the data array.
+
+For example, every client is always ready, so T_RSP is zero, and eight ports
+each read the same 128 absent lines, four reads to each half. The 128 MSHRs
+hold 1,024 reads, and memory returns the 256 fetches back to back in 256
+cycles. The answers take at least 1,024 cycles, so the MSHR answered last is
+freed at least 768 cycles after its data arrived. When those data arrive,
+about 256 reads have been answered and about 768 still wait, and A covers
+them.
+
+The bound runs from the R handshake, and the slice takes R at one beat per
+cycle only while it has fill buffer space (see Memory port). Nothing here
+bounds how long that space can stay full while answers are behind, so the
+delay of R under an answer backlog, and of the fetches behind it, is not
+bounded by this specification.
+
+A write-back channel half that waits for the MSHR is offered again as soon as
+it is freed and issues ahead of queue operations, so it commits within the
+same bound. A set hold does not delay it, because completions pass both the
+allocation hold and the maintenance hold (see Send-back reasons and Held
+sets). A half of an absent line may then still wait for a write-back entry
+(see Write-back entry reservations). The other three kinds are issued again
+after the free under their own send-back rules.
 
 The write-back channel is in order and shared by every partition, so a held
 response channel is a dependency between partitions. For example, partition

@@ -1142,6 +1142,7 @@ endtask
 `include "tests_hang.svh"
 `include "tests_fprog.svh"
 `include "tests_rsp_hold.svh"
+`include "tests_r6.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
