@@ -647,6 +647,72 @@ its bound.
        back NONE at most twice plus once for each of its send-backs with
        another reason, and is answered within its unloaded latency plus 64
        cycles for each of its send-backs and one more.
+   * - top/r6_1_rsv_lower_way
+     - Partitions 3, 2 and 1 own ways 0, 1 and 2 and have a write-back quota
+       of 1 each, which their clients keep busy with dirty evictions in other
+       sets while memory takes W in 3% of cycles. In set 20, way 2 holds a
+       dirty partition 1 line, and ways 0 and 1 hold lines with 8 written
+       bytes whose reads of the whole half fetch the rest. A whole-cache
+       clean runs at MNT_INTERVAL 16. The fetch of way 1 is held until the
+       step of the set is sent back WBB_RES, and the fetch of way 0 until
+       the step's next record.
+     - The step is sent back WBB_RES while both fetches are held, and all
+       three lines of the set are written back. No reservation of the step
+       (from a WBB_RES record to its commit or a WAY or MSHR send-back) has
+       more than two WBB_RES records.
+   * - top/r6_2_rsv_turn
+     - Partition 1 keeps two ways and one write-back entry, has one dirty
+       line in each of sets 8 to 11, and four ports write full halves of
+       random lines of four other sets in partition 1. A whole-cache clean
+       runs at MNT_INTERVAL 64 until the four lines are written back, and at
+       MNT_INTERVAL 1 after that.
+     - At least one reservation is held while two other sets' steps are
+       sent back WBB_RES. For every reservation, the holder's first record
+       from four cycles after the next entry free (read off the memory port
+       as in top/fprog_maint_wb_quota) is not WBB_RES and comes within
+       2 x 64 + 24 cycles of the free, not counting the cycles in which an
+       earlier holder's set is held (from its free to the last commit of
+       its set). The test prints how many other steps were recorded in
+       between.
+   * - top/r6_3_rsv_full_buffer
+     - Partition 1 has a write-back quota of 16 and partition 2 of 2. Four
+       ports of partition 1 write full halves that evict dirty lines, with
+       memory W taken in 4% of cycles (first round, the buffer full) or every
+       B delayed 1,500 cycles (second round, the table of writes awaiting B
+       full). A line clean of a dirty partition 2 line follows, and once its
+       step has been sent back WBB_RES the host evicts a dirty line that is
+       not cached. The stream stops 2,000 or 4,000 cycles later.
+     - In the first round both the step and the first half are sent back
+       WBB_RES. Room is taken at the next last W beat (first round) or B
+       (second round), the older waiter's first and the younger's second.
+       The step's next record after that comes within 2 x 2 + 24 cycles and
+       the half's within 12, and neither is WBB_RES. The clean is done within
+       8,000 cycles of the end of the stream.
+   * - top/r6_4_answer_backlog
+     - Eight ports each read the same 128 absent lines of partition 1, even
+       ports half 0 and odd ports half 1, so that 128 MSHRs would hold 1,024
+       reads. The first line (Z) is held dirty by the host. Memory holds every
+       fetch until nothing has moved for 300 cycles, the host then evicts Z,
+       and memory returns the other fetches back to back and Z's last.
+     - No read is sent back MSHR while fewer than four reads of its half wait
+       in the miss, all 256 fetches are sent before the release, and at least
+       512 reads wait when Z's data arrive (its later R handshake before the
+       first half's record). Both halves of the DirtyEvict commit within
+       512 + A cycles of that, with A the reads not yet answered then and
+       T_RSP zero. The test prints each line's longest time from data to
+       answer and the cycles in which R was offered and not taken. The host's
+       data read back.
+   * - top/r6_5_dir_entry_steal
+     - Directory set 1500 holds eight lines that the host holds shared.
+       Partition 0 has way 0 alone and keeps missing in the cache set of line
+       A, one read at a time, each sent once the one before is answered. The host answers every recall after 1,000
+       cycles, asks for A, which is not cached, and asks for another cached,
+       fully valid line of the set at each of A's first four fetches.
+     - A is fetched and another line is asked for during a fetch. A is
+       granted within 12,000 cycles, and its request is sent back RECALL at
+       most twice. The test prints when each request was taken at the port
+       and recorded, and how many other lines were granted between A's first
+       fetch and its grant.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

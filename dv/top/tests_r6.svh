@@ -5,11 +5,15 @@ bit r6_r_on;
 bit [41:0] r6_ar_half[256];
 longint r6_r_cycle[bit [41:0]];
 longint r6_r_stalls;
+int r6_r_count;
 
 always @(posedge clk)
   if (!in_reset) begin
     if (m_arvalid && m_arready) r6_ar_half[m_arid] = m_araddr[47:6];
-    if (r6_r_on && m_rvalid && m_rready) r6_r_cycle[r6_ar_half[m_rid]] = cycle;
+    if (r6_r_on && m_rvalid && m_rready) begin
+      r6_r_cycle[r6_ar_half[m_rid]] = cycle;
+      r6_r_count++;
+    end
     if (r6_r_on && m_rvalid && !m_rready) r6_r_stalls++;
   end
 
@@ -25,19 +29,22 @@ function automatic longint r6_first_record(bit [3:0] src, bit [40:0] line, longi
 endfunction
 
 // The MSHR file answers its waiting reads one per cycle. Eight ports each read
-// the same 128 absent lines, four reads to each half, and memory returns the 256
-// fetches back to back once every read has joined its miss. The host holds the
-// last line (Z) dirty and evicts it while Z's fetch is held, so the DirtyEvict
-// waits for Z's MSHR behind the answers of every port.
+// the same 128 absent lines, four reads to each half, and memory holds every
+// fetch until the reads have joined their misses. The host holds the first line
+// (Z) dirty and evicts it, so the DirtyEvict waits for Z's MSHR. Memory then
+// returns the other fetches back to back and Z's last.
 task automatic t_r6_4_answer_backlog();
   localparam int LINES = 128;
+  localparam int READS = 8;
+  localparam int PER_HALF = 4;
   localparam longint LIMIT = 60000;
+  localparam longint QUIET = 300;
   bit [40:0] lines[$];
   bit [40:0] z;
   dsy_req reads[$];
-  longint t0, t_release, arrival, joined, bound, worst_lag;
+  longint t0, t_quiet, t_release, t_z, arrival, joined, bound, worst_lag, first_r;
   longint half_rec[2];
-  int backlog, worst_line, ar_base;
+  int backlog, worst_line, ar_base, ar_held, z_fetches, r_base, sent_back, with_room, prev_ar, prev_log;
   if (NUM_PORTS < 8 || NUM_PARTS < 2 || NUM_MSHRS < LINES) sb_fail("the case needs eight ports, two partitions and 128 MSHRs");
   mnt_setup(1);
   max_cycles = cycle + LIMIT;
@@ -53,13 +60,13 @@ task automatic t_r6_4_answer_backlog();
   drain();
   mnt_command(MNT_CLEAN_INVAL, MNT_RANGE, 0, '0, {z, 7'b0}, 1);
   mnt_wait();
-  for (int i = 0; i < LINES - 1; i++) begin
+  lines.push_back(z);
+  for (int i = 1; i < LINES; i++) begin
     bit [47:0] a = line_addr(9100, i);
     lines.push_back(a[47:7]);
   end
-  lines.push_back(z);
 
-  // Every fetch is held until all 1,024 reads have joined their misses
+  // Every fetch is held until the reads have joined their misses and nothing moves
   mem_reorder = 0;
   mem_latency = 20;
   foreach (lines[i]) begin
@@ -69,22 +76,24 @@ task automatic t_r6_4_answer_backlog();
   fp_log_start();
   r6_r_cycle.delete();
   r6_r_stalls = 0;
+  r6_r_count = 0;
   r6_r_on = 1'b1;
   cp_max_outstanding = 128;
   ar_base = mem_ar_count;
   foreach (lines[i])
-    for (int p = 0; p < 8; p++) reads.push_back(gpu_read(p, lines[i], 1'(p / 4), 1'b0, 3'(1)));
+    for (int p = 0; p < READS; p++) reads.push_back(gpu_read(p, lines[i], 1'(p % 2), 1'b0, 3'(1)));
   t0 = cycle;
-  while (mem_ar_count - ar_base < 2 * LINES || pending_chunks() != 0) begin
+  t_quiet = cycle;
+  prev_ar = mem_ar_count;
+  prev_log = cs_log.size();
+  while (cycle - t_quiet < QUIET) begin
     @(posedge clk);
-    if (cycle - t0 > 20000) begin
-      int reasons[int];
-      foreach (cs_log[i]) if (cs_log[i].sb_valid) reasons[int'(cs_log[i].sb_reason)]++;
-      foreach (reasons[k]) $display("answer backlog: %0d send-backs with reason %0d", reasons[k], k);
-      sb_fail($sformatf("%0d of 256 fetches sent and %0d chunks uncommitted after 20,000 cycles",
-                        mem_ar_count - ar_base, pending_chunks()));
-    end
+    if (mem_ar_count != prev_ar || cs_log.size() != prev_log) t_quiet = cycle;
+    prev_ar = mem_ar_count;
+    prev_log = cs_log.size();
+    if (cycle - t0 > 20000) sb_fail("reads still moving 20,000 cycles after they were queued");
   end
+  ar_held = mem_ar_count - ar_base;
 
   // The DirtyEvict of Z waits for Z's MSHR
   host_cmd(HCMD_EVICT, z);
@@ -94,9 +103,18 @@ task automatic t_r6_4_answer_backlog();
     if (cycle - t0 > 2000) sb_fail("the DirtyEvict of Z was not sent back for its MSHR");
   end
 
-  // Memory returns every fetch back to back
+  // Memory returns the other fetches back to back, then Z's
   wait_cycles(4);
+  z_fetches = 0;
+  foreach (mem_ar_log_half[i]) if (mem_ar_log_half[i][41:1] == z) z_fetches++;
   t_release = cycle;
+  r_base = r6_r_count;
+  for (int i = 1; i < LINES; i++) begin
+    mem_r_hold.delete({lines[i], 1'b0});
+    mem_r_hold.delete({lines[i], 1'b1});
+  end
+  while (r6_r_count - r_base < ar_held - z_fetches && cycle - t_release < 2000) @(posedge clk);
+  t_z = cycle;
   mem_r_hold.delete();
   drain(LIMIT / 2);
   host_quiesce();
@@ -105,52 +123,90 @@ task automatic t_r6_4_answer_backlog();
   mem_reorder = 1;
   mem_latency = 200;
 
-  // Z's data arrive at the later of its two R handshakes, and the last read
-  // that joined Z committed before the release
-  arrival = r6_r_cycle.exists({z, 1'b0}) && r6_r_cycle.exists({z, 1'b1}) ?
-      (r6_r_cycle[{z, 1'b0}] > r6_r_cycle[{z, 1'b1}] ? r6_r_cycle[{z, 1'b0}] : r6_r_cycle[{z, 1'b1}]) : -1;
-  joined = 0;
-  foreach (reads[i])
-    if (reads[i].chunks.size() > 0 && reads[i].chunks[0].line == z && reads[i].chunks[0].commit_cycle > joined)
-      joined = reads[i].chunks[0].commit_cycle;
-
-  // Reads still waiting at Z's arrival. A read counts until its first response
-  // beat, which can only add the few reads whose answers are on their way to
-  // the port.
-  backlog = 0;
-  foreach (reads[i])
-    if (reads[i].chunks[0].outcome == CS_MISS && (!reads[i].closed || reads[i].t_first_rsp > arrival)) backlog++;
-
-  // Each line's last answer against its own arrival
-  worst_lag = 0;
-  worst_line = -1;
-  foreach (lines[i]) begin
-    longint a = r6_r_cycle[{lines[i], 1'b0}] > r6_r_cycle[{lines[i], 1'b1}] ? r6_r_cycle[{lines[i], 1'b0}] :
-        r6_r_cycle[{lines[i], 1'b1}];
-    longint last = 0;
-    for (int p = 0; p < 8; p++) if (reads[8 * i + p].t_first_rsp + 1 > last) last = reads[8 * i + p].t_first_rsp + 1;
-    if (last - a > worst_lag) begin
-      worst_lag = last - a;
-      worst_line = i;
-    end
-  end
+  // Z's records, and the data and reads of the MSHR that the first half waited for
   half_rec[0] = -1;
   half_rec[1] = -1;
   foreach (cs_log[i])
     if (cs_log[i].valid && cs_log[i].src == SRC_HCPL && cs_log[i].line == z && cs_log[i].outcome == CS_WRITE &&
         half_rec[cs_log[i].half] < 0)
       half_rec[cs_log[i].half] = cs_log[i].cyc;
+  arrival = -1;
+  for (int h = 0; h < 2; h++)
+    if (r6_r_cycle.exists({z, 1'(h)}) && r6_r_cycle[{z, 1'(h)}] > arrival &&
+        (half_rec[0] < 0 || r6_r_cycle[{z, 1'(h)}] < half_rec[0]))
+      arrival = r6_r_cycle[{z, 1'(h)}];
+  joined = 0;
+  foreach (reads[i])
+    if (reads[i].chunks[0].line == z && reads[i].chunks[0].outcome == CS_MISS &&
+        reads[i].chunks[0].commit_cycle > joined && reads[i].chunks[0].commit_cycle < t_release)
+      joined = reads[i].chunks[0].commit_cycle;
+
+  // Reads waiting at Z's arrival. A read counts from its commit until its first
+  // response beat, which can only add the few reads whose answers are on their
+  // way to the port.
+  backlog = 0;
+  foreach (reads[i])
+    if (reads[i].chunks[0].outcome == CS_MISS && reads[i].chunks[0].commit_cycle <= arrival &&
+        (!reads[i].closed || reads[i].t_first_rsp > arrival))
+      backlog++;
+
+  // Reads sent back MSHR while fewer than four reads of their half waited in the miss
+  sent_back = 0;
+  with_room = 0;
+  foreach (cs_log[i])
+    if (cs_log[i].sb_valid && cs_log[i].sb_reason == WAIT_MSHR && int'(cs_log[i].src) < READS &&
+        cs_log[i].cyc < t_release) begin
+      int waiting = 0;
+      sent_back++;
+      foreach (reads[k])
+        if (reads[k].chunks[0].line == cs_log[i].line && reads[k].chunks[0].half == cs_log[i].half &&
+            reads[k].chunks[0].outcome == CS_MISS && reads[k].chunks[0].commit_cycle < cs_log[i].cyc &&
+            reads[k].t_first_rsp > cs_log[i].cyc)
+          waiting++;
+      if (waiting < PER_HALF) begin
+        with_room++;
+        if (with_room <= 2)
+          $display("answer backlog: read of line %h half %0d from port %0d sent back MSHR at %0d with %0d reads of its half waiting",
+                   cs_log[i].line, cs_log[i].half, cs_log[i].src, cs_log[i].cyc, waiting);
+      end
+    end
+
+  // Each line's last answer against its own data
+  worst_lag = 0;
+  worst_line = -1;
+  first_r = -1;
+  foreach (lines[i]) begin
+    longint a = -1;
+    longint last = 0;
+    for (int h = 0; h < 2; h++)
+      if (r6_r_cycle.exists({lines[i], 1'(h)})) begin
+        if (r6_r_cycle[{lines[i], 1'(h)}] > a) a = r6_r_cycle[{lines[i], 1'(h)}];
+        if (first_r < 0 || r6_r_cycle[{lines[i], 1'(h)}] < first_r) first_r = r6_r_cycle[{lines[i], 1'(h)}];
+      end
+    for (int p = 0; p < READS; p++)
+      if (reads[READS * i + p].t_first_rsp + 1 > last) last = reads[READS * i + p].t_first_rsp + 1;
+    if (a >= 0 && last - a > worst_lag) begin
+      worst_lag = last - a;
+      worst_line = i;
+    end
+  end
 
   // T_RSP is zero, because every client takes its responses at once
   bound = (arrival > joined ? arrival : joined) + 512 + backlog;
-  $display("answer backlog: R released at %0d, first R at %0d, Z's data at %0d, last read of Z joined at %0d, %0d reads waiting then",
-           t_release, r6_r_cycle[{lines[0], 1'b0}], arrival, joined, backlog);
+  $display("answer backlog: %0d fetches sent before the release, %0d read send-backs for an MSHR (%0d with room in their half)",
+           ar_held, sent_back, with_room);
+  $display("answer backlog: R released at %0d, first R at %0d, Z's released at %0d, Z's data at %0d, last read of Z joined at %0d, %0d reads waiting then",
+           t_release, first_r, t_z, arrival, joined, backlog);
   $display("answer backlog: Z's halves recorded at %0d and %0d, bound %0d (%0d cycles after the data), %0d R cycles not taken",
            half_rec[0], half_rec[1], bound, bound - arrival, r6_r_stalls);
   $display("answer backlog: longest from a line's data to its last answer %0d cycles (line %0d of %0d)", worst_lag,
            worst_line, LINES);
 
   // The stress was reached
+  if (with_room != 0)
+    sb_fail($sformatf("%0d reads were sent back MSHR while fewer than %0d reads of their half waited in the miss",
+                      with_room, PER_HALF));
+  if (ar_held != 2 * LINES) sb_fail($sformatf("%0d of %0d fetches were sent before the release", ar_held, 2 * LINES));
   if (arrival < 0) sb_fail("Z's fetches were not seen on R");
   if (backlog < 512) sb_fail($sformatf("only %0d reads waited when Z's data arrived", backlog));
 
@@ -469,18 +525,33 @@ task automatic t_r6_3_rsv_full_buffer();
   mnt_wait_shrink();
 endtask
 
-// Partition 0 misses in one cache set, one read at a time, each to a new line
+// Host requests taken at the port
+bit r6_req_on;
+longint r6_req_cycle[$];
+bit [40:0] r6_req_line[$];
+
+always @(posedge clk)
+  if (!in_reset && r6_req_on && ho_req_valid && ho_req_ready) begin
+    r6_req_cycle.push_back(cycle);
+    r6_req_line.push_back(ho_req_addr[47:7]);
+  end
+
 bit r6_miss_on;
 int r6_miss_count;
 
+// Partition 0 misses in one cache set, one read at a time, each to a new line.
+// Each read waits for the one before, so that the reads that wait for the way
+// do not fill partition 0's queue quota, which the host's requests share.
 task automatic r6_miss_feed(int port, int set);
   fork
-    while (r6_miss_on) begin
-      if (cp_req_q[port].size() == 0) begin
+    begin
+      dsy_req r;
+      while (r6_miss_on) begin
         cp_read(port, line_addr(9300 + r6_miss_count, set), 1'b1, '1, 3'(0));
+        r = last_req;
         r6_miss_count++;
+        while (!r.closed) @(posedge clk);
       end
-      @(posedge clk);
     end
   join_none
 endtask
@@ -500,8 +571,8 @@ task automatic t_r6_5_dir_entry_steal();
   bit [15:0] all = 16'((32'h1 << NUM_WAYS) - 1);
   bit [40:0] a;
   bit [40:0] steal[$];
-  longint t0, t_grant;
-  int set, ar_seen, fetches, steals_sent, recalls;
+  longint t0, t_grant, t_fetch;
+  int set, ar_seen, fetches, steals_sent, recalls, stolen;
   if (NUM_PARTS < 2 || NUM_PORTS < 2) sb_fail("the case needs two partitions and two ports");
   mnt_setup(1);
   max_cycles = cycle + 4 * LIMIT;
@@ -534,6 +605,9 @@ task automatic t_r6_5_dir_entry_steal();
   wait_cycles(300);
   t0 = cycle;
   ar_seen = mem_ar_log_half.size();
+  r6_req_cycle.delete();
+  r6_req_line.delete();
+  r6_req_on = 1'b1;
   host_cmd(HCMD_RS, a);
 
   // A new line of D asked for during each fetch of A
@@ -561,13 +635,24 @@ task automatic t_r6_5_dir_entry_steal();
   host_quiesce();
   cs_log_on = 1'b0;
 
+  r6_req_on = 1'b0;
+
   // Records of A's request, and the recalls of the set
+  foreach (r6_req_line[i])
+    $display("directory entry: %0d request of %0s taken at the port", r6_req_cycle[i],
+             r6_req_line[i] == a ? "A" : "another line");
+  t_fetch = -1;
+  stolen = 0;
   recalls = 0;
   foreach (cs_log[i])
     if (int'(cs_log[i].src) == host_src && dir_set_of(cs_log[i].line) == DSET && cs_log[i].cyc >= t0) begin
       $display("directory entry: %0d request of %0s %0s", cs_log[i].cyc, cs_log[i].line == a ? "A" : "another line",
                cs_log[i].valid ? "granted" : $sformatf("sent back %0d", cs_log[i].sb_reason));
       if (cs_log[i].line == a && cs_log[i].sb_valid && cs_log[i].sb_reason == WAIT_RECALL) recalls++;
+      if (cs_log[i].line == a && cs_log[i].sb_valid && cs_log[i].sb_reason == WAIT_MSHR && t_fetch < 0)
+        t_fetch = cs_log[i].cyc;
+      if (cs_log[i].line != a && cs_log[i].valid && t_fetch >= 0 && (t_grant < 0 || cs_log[i].cyc < t_grant))
+        stolen++;
     end
   foreach (host_rcl_log_line[i])
     if (host_rcl_log_cycle[i] >= t0 && dir_set_of(host_rcl_log_line[i]) == DSET)
@@ -575,9 +660,9 @@ task automatic t_r6_5_dir_entry_steal();
   foreach (mem_ar_log_half[i])
     if (mem_ar_log_cycle[i] >= t0 && mem_ar_log_half[i][41:1] == a)
       $display("directory entry: %0d fetch of A half %0d", mem_ar_log_cycle[i], mem_ar_log_half[i][0]);
-  $display("directory entry: A %0s after %0d cycles, %0d fetches of A, %0d other lines asked for during them, %0d RECALL records of A's request, %0d partition 0 misses in its set",
+  $display("directory entry: A %0s after %0d cycles, %0d fetches of A, %0d other lines asked for during them and %0d granted between A's first fetch and its grant, %0d RECALL records of A's request, %0d partition 0 misses in its set",
            t_grant >= 0 ? "granted" : "not granted", (t_grant >= 0 ? t_grant : cycle) - t0, fetches, steals_sent,
-           recalls, r6_miss_count);
+           stolen, recalls, r6_miss_count);
 
   // The stress was reached
   if (fetches == 0) sb_fail("A was never fetched");
@@ -595,12 +680,23 @@ endtask
 // A reservation starts at a WBB_RES record while no set step holds one, and
 // ends at the holder's commit or at a WAY or MSHR send-back. Its next record
 // after the first free of the partition's entry must come within the bound of
-// the interface specification (Write-back entry reservations).
+// the interface specification (Write-back entry reservations), less the cycles
+// in which another set is held for a step. We take a holder's set as held from
+// its free to the last commit of its set, when it has nothing left to do.
 int r6_rsv_count;
 int r6_rsv_late;
 int r6_rsv_contested;
 int r6_rsv_passed_max;
 longint r6_rsv_worst;
+
+function automatic longint r6_set_last_commit(int set, longint since);
+  longint last = -1;
+  foreach (cs_log[i])
+    if (cs_log[i].src == 4'(SRC_MAINT_TB) && cs_log[i].valid && int'(cs_log[i].line) % SETS == set &&
+        cs_log[i].cyc >= since)
+      last = cs_log[i].cyc;
+  return last;
+endfunction
 
 function automatic void r6_set_reservations(longint since, int quota, longint limit);
   bit holding = 1'b0;
@@ -609,6 +705,31 @@ function automatic void r6_set_reservations(longint since, int quota, longint li
   bit others[int];
   int passed;
   bit judged;
+  int held_set[$];
+  longint held_from[$];
+  longint held_to[$];
+
+  // Every reservation and the time its set stays held
+  foreach (cs_log[i]) begin
+    cs_rec_t r = cs_log[i];
+    int s = int'(r.line) % SETS;
+    if (r.src != 4'(SRC_MAINT_TB) || r.cyc < since) continue;
+    if (!holding && r.sb_valid && r.sb_reason == WAIT_WBB_RES) begin
+      holding = 1'b1;
+      holder = s;
+      f = fp_free_after(r.cyc, quota);
+      if (f >= 0) begin
+        held_set.push_back(s);
+        held_from.push_back(f);
+        held_to.push_back(r6_set_last_commit(s, f));
+      end
+    end else if (holding && s == holder &&
+                 (r.valid || (r.sb_valid && (r.sb_reason == WAIT_WAY || r.sb_reason == WAIT_MSHR))))
+      holding = 1'b0;
+  end
+
+  // Each holder's record against the bound
+  holding = 1'b0;
   r6_rsv_count = 0;
   r6_rsv_late = 0;
   r6_rsv_contested = 0;
@@ -638,15 +759,21 @@ function automatic void r6_set_reservations(longint since, int quota, longint li
       continue;
     end
     if (f >= 0 && r.cyc >= f + FP_ISSUE_TO_RECORD + 1 && !judged) begin
+      longint held_other = 0;
+      longint counted;
+      foreach (held_set[k])
+        if (held_set[k] != holder && held_to[k] > f && held_from[k] < r.cyc)
+          held_other += (held_to[k] < r.cyc ? held_to[k] : r.cyc) - (held_from[k] > f ? held_from[k] : f);
+      counted = r.cyc - f - held_other;
       judged = 1'b1;
-      if (r.cyc - f > r6_rsv_worst) r6_rsv_worst = r.cyc - f;
+      if (counted > r6_rsv_worst) r6_rsv_worst = counted;
       if (passed > r6_rsv_passed_max) r6_rsv_passed_max = passed;
       if (others.num() >= 2) r6_rsv_contested++;
-      if (wbb || r.cyc > f + limit) begin
+      if (wbb || counted > limit) begin
         r6_rsv_late++;
         if (r6_rsv_late <= 4)
-          $display("reservation of set %0d: WBB_RES at %0d, entry free at %0d, next record at %0d (%s), %0d other steps recorded in between",
-                   holder, t_start, f, r.cyc, wbb ? "WBB_RES again" : "late", passed);
+          $display("reservation of set %0d: WBB_RES at %0d, entry free at %0d, next record at %0d (%s), %0d cycles with another set held, %0d other steps recorded in between",
+                   holder, t_start, f, r.cyc, wbb ? "WBB_RES again" : "late", held_other, passed);
       end
     end
     if (r.valid || (r.sb_valid && (r.sb_reason == WAIT_WAY || r.sb_reason == WAIT_MSHR))) holding = 1'b0;
@@ -704,7 +831,7 @@ task automatic t_r6_2_rsv_turn();
   cs_log_on = 1'b0;
 
   r6_set_reservations(mnt_accept, 1, limit);
-  $display("reservation turn: %0d partition 1 writes, %0d of %0d hot lines written back, %0d reservations, %0d of them with two or more other sets sent back WBB_RES while waiting, longest from a free to the holder's record %0d cycles (bound %0d), at most %0d other steps recorded in between",
+  $display("reservation turn: %0d partition 1 writes, %0d of %0d hot lines written back, %0d reservations, %0d of them with two or more other sets sent back WBB_RES while waiting, longest from a free to the holder's record %0d cycles without those with another set held (bound %0d), at most %0d other steps recorded in between",
            fp_evict_writes, written, HOT_SETS, r6_rsv_count, r6_rsv_contested, r6_rsv_worst, limit,
            r6_rsv_passed_max);
 
