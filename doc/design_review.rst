@@ -905,3 +905,231 @@ that interconnects already require, and the case was then measured.
        cycles in both cases, with a DirtyEvict and with a RecallAckData. The
        sys-scope accesses behind the halves were answered 85 to 104 cycles
        after the release.
+
+Review of the changed forward-progress rules
+--------------------------------------------
+
+The forward-progress rules changed after rows R5-1 to R5-5 were read again in
+the interface specification and the microarchitecture document only: the
+reservation that ends only at its holder's commit or at a wait outside the
+engine, the set hold that the holder takes before it issues again,
+completions passing an allocation hold, the recall-room bound by admission
+order, the woken waiters of a held set, and the response acceptance rule. The
+cases were worked through by hand, and a top-level test of each was written
+afterwards from the specification. For R6-1 to R6-3 the Fix column gives the
+proposal of the review. A lesser point was found on the way: Response
+acceptance still excepted a write-back channel half of a set held for an
+allocation from its bound, which the fix of R5-3 made wrong, and the
+exception has been removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R6-1
+     - A clean of the whole cache runs with MNT_INTERVAL 16. Partitions 1, 2
+       and 3 each have a write-back quota of 1 and stream writes that evict
+       dirty lines, so their entries free only now and then. In set X, way 2
+       holds a dirty partition 1 line. Ways 0 and 1 hold lines of partitions
+       3 and 2, each with a partly written sector and a read miss that
+       fetches the missing bytes, so MSHRs hold both ways.
+
+       1. The step of X treats ways 0 and 1 as unknown, acts on way 2 and is
+          charged to partition 1, which has no free entry. It is sent back
+          WBB_RES and takes the reservation.
+       2. The MSHR of way 1 is freed. Partition 1's next entry frees and is
+          kept, and the step takes the hold on X and issues.
+       3. Way 1 is now the lowest known way that needs work, so the step acts
+          on it and is charged to partition 2, which has no free entry. It is
+          sent back WBB_RES and keeps the hold, and the reservation moves to
+          partition 2. Partition 1's kept entry goes back to its traffic.
+       4. While the step waits, the MSHR of way 0 is freed, because the hold
+          stops neither MSHR frees nor completions.
+       5. Partition 2's entry frees and is kept. The step issues, acts on way
+          0, is charged to partition 3 and is sent back WBB_RES again. The
+          reservation moves a second time, and partition 2's entry goes back
+          unused.
+
+       A host DirtyEvict written under the hold into a clean line of a lower
+       way not yet handled has the same effect. The moves are bounded by the
+       ways of the set, but the documents state that the reservation moves at
+       most once and that the step uses the first entry of the new owner's
+       partition after its second WBB_RES record. Set X, and every host-port
+       write behind one to X, waits for each extra entry.
+     - Medium
+     - A set step that holds the reservation records the way it was charged
+       for at the record that gave or moved the reservation, and its next
+       issue acts on that way first. Nothing under the hold can give that
+       way's line another owner, so the reservation moves at most once. Ways
+       that become known or dirty under the hold are left for the step's
+       later repeats.
+     - top/r6_1_rsv_lower_way sets up the case, frees the MSHR of way 1 at
+       the step's first WBB_RES record and that of way 0 at its next record,
+       and checks that no reservation sees more than two WBB_RES records. It
+       sends no DirtyEvict into a lower way. Before the fix one reservation
+       saw three, moving from partition 1 to 2 to 3. With the fix each of
+       the three reservations saw one.
+   * - R6-2
+     - A clean of the whole cache runs with MNT_INTERVAL 64, so steps issue
+       at least 66 cycles apart. Partition 1 has a write-back quota of 1, and
+       its entry is busy. The engine's four slots are on sets X, Y1, Y2 and
+       Y3, each with a dirty partition 1 line to write back.
+
+       1. Slot 0 (set X) is sent back WBB_RES and takes the reservation.
+       2. Slots 1 to 3 are sent back WBB_RES without priority at each issue
+          and are ready again at once, so they keep taking the maintenance
+          issue slots in turn.
+       3. Partition 1's entry frees in cycle f and is kept for slot 0, which
+          takes the hold on X and becomes ready. The engine has just offered
+          slot 1's step, and the turn then goes to slots 2 and 3 before
+          slot 0.
+       4. Slot 0 issues about 4 x 66 cycles after f, and its record comes
+          about 270 cycles after f. The interface specification gives
+          2N + 24 = 152 cycles, and no other set is held and no completion
+          issues to account for the difference. Set X stays held and the
+          kept entry idle all that time.
+
+       The bound fits one step ahead of the holder, while the turn among
+       ready slots (microarchitecture document, Walk and completion, and row
+       R5-2) allows three. The bound that runs from a NONE record of the
+       holder fails in the same way.
+     - Medium
+     - Once the holder has its entry and its hold, the engine offers its step
+       next, ahead of the turn. Only the step already offered can then issue
+       before it, and 2N + 24 holds. Widening the bound instead would keep
+       the set held for up to four step intervals.
+     - top/r6_2_rsv_turn runs the four slots above at MNT_INTERVAL 64 under
+       partition 1's evictions and checks every reservation against the
+       bound, not counting cycles in which an earlier holder's set is held.
+       In 17 and 18 reservations, 11 and 12 of them with two other steps sent
+       back WBB_RES meanwhile, the longest counted wait was 130 cycles with
+       the holder going first, and 132 with the fix of R6-1 as well, where
+       the record came 189 cycles after the free and the previous holder's
+       set stayed held for 57 of them through its repeat.
+   * - R6-3
+     - Partition 1 has a write-back quota of 16 and partition 2 a quota of 2.
+       The sum is above the 16 entries of the buffer, which nothing in the
+       interface specification forbids. Partition 1 streams writes that
+       evict dirty lines and fills the buffer, and the memory takes W data
+       slowly.
+
+       1. A clean step on a dirty partition 2 line finds the buffer full.
+          Partition 2 has room in its quota, and the send-back table gives
+          WBB_RES only for a partition with no entry under its quota, so the
+          specification does not say what the step records.
+       2. Following the microarchitecture, which counts room in the whole
+          buffer, the step is sent back WBB_RES and takes the reservation in
+          partition 2, which holds no write.
+       3. Memory takes the W beat of a partition 1 write. Partition 1 counts
+          one entry fewer for the reservation and leaves the freed entry.
+       4. The interface specification keeps for the step only an entry that
+          frees in its own partition, and defines f the same way. Partition 2
+          has no write to free, so f never comes and the step is not issued
+          again. Once partition 1 stops, the walk never ends by the letter of
+          the specification.
+
+       A write-back channel half waits in the same way when partition 0
+       holds no write and the buffer is full. So does any waiter held back by
+       the 32-line table of writes awaiting B, whose slots free at a B of
+       another partition. The microarchitecture wakes the step on
+       ``wb_rsv_room`` (``wb_free_valid`` and ``wb_mnt_avail``), but does not
+       say whether ``wb_free_valid`` is a level or whether a B that frees a
+       table slot raises it.
+     - Medium
+     - The interface specification gives WBB_RES also for a full buffer or
+       table, and defines f as the first cycle in which the charged partition
+       has room in its quota, the buffer and the table beyond the
+       reservations ahead of the waiter, whichever partition's write made the
+       room. The microarchitecture document states that ``wb_rsv_room`` is a
+       level worked out from that room.
+     - top/r6_3_rsv_full_buffer fills the buffer (W slow) and then the
+       table (B slow) from partition 1 and checks a line clean of a
+       partition 2 line and a DirtyEvict of an absent line against the
+       bounds from the first room. The step's next record came 13 and 12
+       cycles after room (bound 28), the half's 11 and 10 (bound 12), and
+       the clean finished after the stream stopped, before and after the
+       fix of R6-1.
+   * - R6-4
+     - Every client is always ready, so T_RSP can be taken as zero. Each of
+       the eight client ports has 128 outstanding 64-byte reads. They read
+       128 absent lines, eight reads to a line and four to each half, so 128
+       MSHRs fetch both halves and hold 1,024 reads between them. The host
+       holds the last of these lines (Z) dirty and sends a DirtyEvict of it.
+
+       1. Memory returns the 256 fetches back to back at one R beat a cycle,
+          so the last arrives 255 cycles after the first.
+       2. The MSHR file answers its waiting reads on one path, one a cycle,
+          so the 1,024 answers take at least 1,024 cycles from the first
+          arrival.
+       3. Whatever order the file answers in, the MSHR that gets the last
+          answer had its data by the 255th cycle, so it is freed at least 768
+          cycles after its data arrived. The stated bound is T_RSP + 512, or
+          512 cycles here.
+       4. If the file holds back R while its answers are behind, the later
+          fetches reach the memory port late for the same reason, and no
+          stated bound covers that delay.
+       5. The first half of Z's DirtyEvict waits for its MSHR, and every
+          recall answer of every partition waits behind it on the write-back
+          channel.
+
+       The 512 cycles cover the beats of one port ahead of the answer, but
+       not the answers to other ports that share the MSHR file's path.
+     - Medium
+     - Add the answer path to the bound. An MSHR is freed at most
+       T_RSP + 512 + A cycles after the later of the two cycles, where A is
+       the number of reads waiting in the file when its data arrive (at most
+       8 x NUM_MSHRS, which is 1,024 at the default build), and the data
+       arrive at the R handshake. The specification also states that R is
+       taken at one beat a cycle whatever the answer backlog, or bounds that
+       back-pressure. The bound, the R handshake and the missing bound on R
+       are now stated (interface specification, Client ports, Response
+       acceptance).
+     - top/r6_4_answer_backlog issues the 1,024 reads with every fetch held,
+       then returns them back to back with the DirtyEvict's line last. It
+       fails before the bound: the slice sends the fourth read of a half
+       back MSHR once its miss holds seven reads, so only 192 fetches were
+       sent and 297 reads waited when the line's data arrived. The halves
+       were then recorded 80 and 88 cycles after the data (bound 809), and R
+       was offered and not taken in 580 cycles.
+   * - R6-5
+     - Directory set D is full of lines that the host holds shared, with no
+       recall outstanding and every grant acknowledged. Line A of D is not
+       cached. Partition 0 has one way in A's cache set, and a partition 0
+       client streams reads that miss in that set.
+
+       1. The host sends ReadShared of A. D is full, so the request recalls
+          victim V1 and is sent back RECALL.
+       2. The host answers V1. The request is issued again, finds V1's entry
+          free and A absent, fetches both halves and is sent back MSHR. The
+          entry is taken only at the grant (row R3-1).
+       3. During the fetch the host sends ReadShared of B, another line of D
+          that is cached and fully valid. B takes the free entry and is
+          granted, and D is full again.
+       4. After the fill the request of A finds D full, recalls victim V2 and
+          is sent back RECALL. While the host takes its time to answer, a
+          partition 0 miss takes the one way and A leaves the cache.
+       5. The host answers V2. The request finds V2's entry free and A
+          absent, and fetches again, which is step 2.
+
+       Each round recalls one of the host's lines and fetches A once more.
+       For as long as the host keeps requesting new lines of D, the request
+       of A never gets an entry. The interface specification says only that
+       a request waits for a directory entry, and gives no bound.
+     - Medium
+     - A host request takes its directory entry at the record that starts
+       its fetch, as a pending entry of its line with GPEND set. No other
+       request can take it or pick it as a victim, and it becomes shared or
+       exclusive at the grant. A request that must fetch again after a
+       replacement keeps its entry.
+     - top/r6_5_dir_entry_steal has the host answer each recall after
+       1,000 cycles and ask for a new cached line of D at each of the first
+       four fetches of A, while partition 0 misses in A's cache set one read
+       at a time. It requires A to be granted with at most two RECALL
+       records. It fails: A was fetched five times and granted only after
+       the four other lines had each taken the entry, with five RECALL
+       records and 6,803 cycles after its request.

@@ -133,3 +133,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/fprog_host_wb_quota@401 passes with and without the reservations (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. top/hang_host_wb_reserve@209 is the test that fails without the reservations.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
 - The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters, except those of top/fprog_way_hits, which ran on the default build with the counters, as make test builds it.
+- `top/r6_1_rsv_lower_way@601` fails: a set step that held the write-back entry reservation was sent back WBB_RES three times in one reservation (cycles 36,686, 36,794 and 36,974), because the MSHRs of two lower ways were freed under its hold and it acted on each in turn, moving the reservation from partition 1 to 2 to 3 (design review record, row R6-1). It passes once the holder acts first on the way it was charged for, with three reservations of one WBB_RES record each. The DirtyEvict into a lower clean way that the row also names is not driven.
+- `top/r6_4_answer_backlog@604` fails: the slice sends a read back MSHR when its miss holds seven reads (four of one half and three of the other), where the interface specification (Ordering and visibility) lets a miss hold four reads of each half. 96 reads were sent back, so 192 of the 256 fetches were sent and 297 reads waited when the evicted line's data arrived, against the 1,024 of row R6-4. Its DirtyEvict halves were recorded 80 and 88 cycles after the data (bound 809 with that backlog). The specification or the MSHR file's list has to change.
+- The interface specification (Client ports, Response acceptance) bounds an MSHR's free from the R handshake, but nothing bounds how long the slice may hold R back while its answers are behind. In top/r6_4_answer_backlog, R was offered and not taken in 580 cycles while 190 fetches returned, so under an answer backlog the delay of R, and of the fetches behind it, is not bounded.
+- `top/r6_5_dir_entry_steal@605` fails: a host ReadShared of A was fetched five times and sent back RECALL five times, because at each fetch a ReadShared of another cached line of the same directory set took the entry that A's recall had freed (row R6-5, not fixed). A was granted 6,803 cycles after its request, only once the test stopped asking for other lines after four.
+- top/r6_2_rsv_turn@602 and top/r6_3_rsv_full_buffer@603 pass. r6_2 leaves out of the bound the cycles in which an earlier holder's set is held, from its entry free to its set's last commit, which it takes from the commit stream because the hold is not seen at the ports. With the fix of R6-1 the previous holder keeps its set held through its repeat step, and one record came 189 cycles after its free, 57 of them with that set held (bound 152 without them). In r6_3 the step and the half waited with the buffer full and then with the table of writes awaiting B full, and took room that another partition's write freed, as the fix of row R6-3 gives it.
+- The five r6 tests run on the default build only, each on its listed seed, and took 10.1, 11.7, 5.4, 3.0 and 5.6 CPU seconds (r6_1 to r6_5) on a machine loaded past its cores.
