@@ -1145,8 +1145,8 @@ exception has been removed.
        of A never gets an entry. The interface specification says only that
        a request waits for a directory entry, and gives no bound.
      - Medium
-     - A host request takes its directory entry at the record that starts
-       its fetch, as a pending entry of its line with GPEND set. No other
+     - Not fixed. Proposed: a host request takes its directory entry at the
+       record that starts its fetch, as a pending entry of its line with GPEND set. No other
        request can take it or pick it as a victim, and it becomes shared or
        exclusive at the grant. A request that must fetch again after a
        replacement keeps its entry.
