@@ -16,7 +16,7 @@ BUILDS := default small
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
 SLANG := slang --top $(TOP) -f $(RTL_F) --error-limit=50
 
-.PHONY: all lint test coverage elab formal model synth pnr pnr_unit gls synth_unit time_unit mutants costs clean
+.PHONY: all lint test coverage elab formal model soak synth pnr pnr_unit gls synth_unit time_unit mutants costs clean
 
 all: lint test elab
 
@@ -42,6 +42,13 @@ formal:
 
 model:
 	scripts/run_model.sh $(BUILD)/model
+
+# Randomized soak of every build, outside CI: make soak SEEDS=50 runs seeds 1000 to 1049 of each
+SEEDS ?= 50
+SOAK_FIRST ?= 1000
+
+soak:
+	scripts/run_soak.sh $(BUILD)/soak $(SEEDS) $(SOAK_FIRST) 2
 
 # Full size unless SYNTH_KIB is given, for example 128 for the size that pnr places
 SYNTH_KIB ?= 1024

@@ -1141,6 +1141,7 @@ endtask
 `include "tests_review.svh"
 `include "tests_hang.svh"
 `include "tests_fprog.svh"
+`include "tests_soak.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
