@@ -651,6 +651,77 @@ its bound.
      - ERR_CORR and ERR_UNCORR are both 1, the last error is an uncorrectable
        DATA error in the line, and a later read answers poison.
 
+Soak
+----
+
+``make soak SEEDS=N`` runs top/soak on seeds 1000 to 1000+N-1 of each of the
+three builds, outside CI. Every source runs at once under the reference model
+for about 40,000 to 70,000 cycles a seed, in two phases with a reset of the
+slice, the memory model and the host agent between them. Each client port
+keeps up to two requests queued: reads and writes of random size and mask at
+both scopes on a shared pool, on a pool whose lines each belong to one
+partition, on the host's lines and on cold lines that force evictions, and
+integer atomics of every operation on the shared and owned pools. A
+floating-point region takes fp32, fp16 and bf16 atomics of every operation and
+plain reads. The copy engine and host I/O run random bursts, and the host agent
+requests, stores and evicts at random.
+
+Meanwhile one process runs a shuffled list of actions, each kind at least once
+a phase.
+
+==========================  =====================================================
+Action                      What it does
+==========================  =====================================================
+maintenance                 A command of random kind and scope (a short range, a
+                            range longer than NUM_SETS, a partition with or
+                            without a way mask, or the whole cache), waited for
+                            and checked as in the maintenance tests
+configuration               A way mask, a quota or a weight of a random
+                            partition, or an MSHR quota of zero for 200 to 500
+                            cycles
+data error                  One or two flipped bits in a word of a dirty line,
+                            found by a read, an atomic, a copy-engine read or a
+                            later write-back
+tag parity                  A flipped tag, state or parity bit of a clean or a
+                            dirty line, then a read that must miss
+directory parity            A flipped bit in the entry of a line the host holds
+                            exclusive, then a GPU write or a sys-scope read that
+                            must recall the line to invalid exactly once
+memory read errors          Errors on 1% to 3% of memory reads for 500 to 1,500
+                            cycles, or on eight chosen halves
+backpressure                New ready probabilities (30% to 100%) on every client
+                            response, AXI R and B and host grant and recall
+                            channel, 40% to 100% on the memory port, a new B
+                            delay, and slow recall answers (400 cycles) on every
+                            other change
+==========================  =====================================================
+
+The data and tag errors go to lines of partition 0 in the top eight sets,
+which no other source uses, and the directory errors to directory sets 2032 to
+2039. Each is injected while no command and no way-mask walk runs, so nothing
+moves the line between the probe of its way and the flip. The phase ends by
+stopping the floating-point atomics, reading their words back and replaying the
+log against softfloatpy. Half of the resets come in a maintenance walk, and
+the first request after each reset must be taken in the first ready cycle.
+
+The checks are those of the reference model on every response, grant and
+write-back, plus the following.
+
+* Every request, AXI burst and host request is answered within 10,000 cycles
+  of acceptance. The specification gives no such figure, so this is an
+  allowance of 50 memory round trips.
+* No valid that the bench drives waits for its ready longer than the same
+  bound.
+* At the end, after every source has drained, the host's clean copies equal
+  the serialization order, every line the host holds is recalled by a GPU
+  write, a clean-invalidate of the whole cache leaves memory equal to the order
+  in every written half, no half that the order never wrote has changed, and
+  every memory write has its B except those lost at the reset.
+
+A read that commits as a miss after its fetch has returned an error but
+before the REPAIR record of its half is still in that miss, so the reference
+model accepts ERR (or SLVERR) for it.
+
 Review cases
 ------------
 

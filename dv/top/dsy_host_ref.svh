@@ -236,14 +236,21 @@ endfunction
 function automatic void host_repair(cs_rec_t rec);
   if (host_repaired.exists(rec.line)) host_repaired[rec.line] |= rec.mask[7:0];
   else host_repaired[rec.line] = rec.mask[7:0];
+  for (int s = 0; s < 4; s++)
+  if (rec.mask[s]) begin
+    bit [41:0] h = {rec.line, 1'(s / 2)};
+    if (!host_rewritten.exists(h)) host_rewritten[h] = '0;
+    host_rewritten[h][(s%2)*32+:32] = '0;
+  end
 endfunction
 
 // Words of a grant after its own failed fetch, in the repaired sectors of a
 // half whose latest memory read failed (a half read again without error since
 // its repair was filled by that read). A word with an invalid byte is poisoned.
-// Every word of a sector that went back to invalid has one. In a sector that
-// went back to partial the model does not know which bytes are valid, so a
-// word there is either marked or carries the image's data.
+// Every word of a sector that went back to invalid has one, unless every byte
+// of it has been written since the repair. In a sector that went back to
+// partial the model does not know which bytes are valid, so a word there is
+// either marked or carries the image's data.
 function automatic void host_failed_words(bit [40:0] line, output bit [15:0] bad,
                                           output bit [15:0] partial);
   bad = '0;
@@ -255,6 +262,13 @@ function automatic void host_failed_words(bit [40:0] line, output bit [15:0] bad
     if (mem_rerr_at[h][$] != mem_r_last[h]) continue;
     if (host_repaired[line][4+s]) partial[s*4+:4] = 4'hF;
     else bad[s*4+:4] = 4'hF;
+  end
+  for (int w = 0; w < 16; w++) begin
+    bit [41:0] h = {line, 1'(w / 8)};
+    if (host_rewritten.exists(h) && host_rewritten[h][(w%8)*8+:8] == 8'hFF) begin
+      bad[w] = 1'b0;
+      partial[w] = 1'b0;
+    end
   end
 endfunction
 
@@ -290,6 +304,8 @@ function automatic bit host_commit(cs_rec_t rec);
     s.either = s.either & ~s.pois & ~s.skip;
     s.cyc = rec.cyc;
     host_repaired.delete(line);
+    host_rewritten.delete({line, 1'b0});
+    host_rewritten.delete({line, 1'b1});
     host_grant_exp[line].push_back(s);
     st_host_req++;
     host_dir_grants++;
@@ -417,5 +433,6 @@ function automatic void host_ref_reset();
   host_rcl_taken.delete();
   host_rcl_audit_q.delete();
   host_repaired.delete();
+  host_rewritten.delete();
   host_parity_lines.delete();
 endfunction

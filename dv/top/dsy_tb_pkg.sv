@@ -204,6 +204,9 @@ package dsy_tb_pkg;
   bit [7:0] img_pois[bit [41:0]];
   bit [7:0] img_unk[bit [41:0]];
 
+  // Bytes written since the latest REPAIR of their sector, for the host grant check
+  bit [63:0] host_rewritten[bit [41:0]];
+
   // Scoreboard state
   dsy_chunk pend[bit [47:0]][$];
   dsy_chunk hio_order[$];
@@ -359,6 +362,7 @@ package dsy_tb_pkg;
     img_data[h] = d;
     img_pois[h] = p;
     img_unk[h]  = u;
+    if (host_rewritten.exists(h)) host_rewritten[h] |= mask;
     fp_touch(h, mask, 1'b1);
     if (mnt_snap.exists(h)) mnt_rewritten[h] |= mask;
   endfunction
@@ -569,6 +573,7 @@ package dsy_tb_pkg;
     end
     if (rec.src == SRC_REPAIR || rec.opc == OPC_REPAIR || rec.outcome == CS_REPAIR) begin
       host_repair(rec);
+      repair_log(rec);
       st_repair++;
       return;
     end
@@ -678,11 +683,33 @@ package dsy_tb_pkg;
     return 0;
   endfunction
 
-  // A memory read error that reached the fill of this chunk makes an error response legal
+  // REPAIR records by half, for the error rule below
+  longint repair_at[bit [41:0]][$];
+
+  function automatic void repair_log(cs_rec_t rec);
+    for (int half = 0; half < 2; half++)
+      if (rec.mask[half*2+:2] != 0) repair_at[{rec.line, 1'(half)}].push_back(rec.cyc);
+  endfunction
+
+  // A memory read error that reached the fill of this chunk makes an error
+  // response legal. A read that commits as a miss after the failed beat came
+  // back but before the REPAIR record of its half still joins that miss, so
+  // the error may also lie between the last repair before the commit and the
+  // first one after it.
   function automatic bit mem_err_covers(dsy_chunk c);
     bit [41:0] h = {c.line, c.half};
+    longint last_repair = 0;
+    longint next_repair = -1;
     if (c.outcome != CS_MISS || !mem_rerr_at.exists(h)) return 0;
     foreach (mem_rerr_at[h][i]) if (mem_rerr_at[h][i] > c.commit_cycle) return 1;
+    if (repair_at.exists(h))
+      foreach (repair_at[h][i]) begin
+        if (repair_at[h][i] <= c.commit_cycle) last_repair = repair_at[h][i];
+        else if (next_repair < 0) next_repair = repair_at[h][i];
+      end
+    if (next_repair < 0) return 0;
+    foreach (mem_rerr_at[h][i])
+      if (mem_rerr_at[h][i] > last_repair && mem_rerr_at[h][i] <= next_repair) return 1;
     return 0;
   endfunction
 

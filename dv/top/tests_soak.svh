@@ -44,11 +44,15 @@ int soak_n_fp_checked;
 
 // Completion watchdog
 string soak_oldest_what;
+longint soak_ready_at;
 
 always @(posedge clk)
   if (soak_watch && !in_reset && cycle[5:0] == 0) begin
-    longint oldest = 0;
-    string what = "";
+    longint oldest;
+    longint since;
+    string what;
+    oldest = 0;
+    what = "";
     foreach (cp_out[k])
     if (cycle - cp_out[k].t_accept > oldest) begin
       oldest = cycle - cp_out[k].t_accept;
@@ -67,10 +71,14 @@ always @(posedge clk)
       oldest = cycle - axi_wr_out[k][i].t_accept;
       what = $sformatf("AXI %0d write addr %h", k / 256, axi_wr_out[k][i].addr);
     end
+    // The agent may queue a request during the reset walk, before its channel is ready
     foreach (host_lines[l])
-    if (host_lines[l].pending != HREQ_NONE && cycle - host_lines[l].t_request > oldest) begin
-      oldest = cycle - host_lines[l].t_request;
-      what = $sformatf("host request of line %h", l);
+    if (host_lines[l].pending != HREQ_NONE && cycle >= soak_ready_at) begin
+      since = (host_lines[l].t_request > soak_ready_at) ? host_lines[l].t_request : soak_ready_at;
+      if (cycle - since > oldest) begin
+        oldest = cycle - since;
+        what = $sformatf("host request of line %h", l);
+      end
     end
     if (oldest > soak_oldest) begin
       soak_oldest = oldest;
@@ -291,7 +299,7 @@ task automatic soak_maintenance();
   hm_wait_done(limit, "in the soak");
 endtask
 
-// Partition configuration, in the ranges the configuration test uses
+// Partition configuration
 task automatic soak_config();
   int p = $urandom % NUM_PARTS;
   case ($urandom % 4)
@@ -302,9 +310,11 @@ task automatic soak_config();
       set_ways(p, m);
       soak_n_ways++;
     end
+    // A write-back or MSHR quota of zero stops the partition's misses until it is
+    // raised again, which is specified, so a lasting quota is never zero here
     1: begin
-      reg_write(reg_part(p, 2), {8'b0, 8'(p == 0 ? 1 + $urandom % 3 : $urandom % 4),
-                                 8'($urandom % (NUM_MSHRS / 2 + 1)), 8'(1 + $urandom % 32)});
+      reg_write(reg_part(p, 2), {8'b0, 8'(1 + $urandom % 3), 8'(1 + $urandom % (NUM_MSHRS / 2)),
+                                 8'(1 + $urandom % 32)});
       soak_n_quota++;
     end
     2: begin
@@ -543,6 +553,7 @@ task automatic soak_reset();
   $display("[%0d] soak: reset with %0d requests outstanding, host holding %0d lines", cycle,
            outstanding, host_held_lines());
   clear_stimulus();
+  soak_ready_at = 64'h7FFF_FFFF_FFFF_FFFF;
   rst_n <= 1'b0;
   in_reset = 1'b1;
   wait_cycles(3);
@@ -564,6 +575,7 @@ task automatic soak_reset();
   last_progress = cycle;
   host_last_progress = cycle;
   wait_ready();
+  soak_ready_at = ready_cycle;
   @(negedge clk);
   if (first.t_accept != ready_cycle)
     sb_fail($sformatf("first request accepted at %0d, ports ready at %0d", first.t_accept,

@@ -102,6 +102,24 @@ then recompile only the files of the mutated module. `.ci/run` installs ccache a
 
 `make model` runs the protocol models, outside CI.
 
+`make soak SEEDS=N` runs the randomized soak, also outside CI. It builds the
+default, small and mixed builds once, as `make test` does but without the
+coverage counters, and runs top/soak on seeds 1000 to 1000+N-1 of each, two at
+a time. A seed runs every source at once under the reference model: all client
+ports with reads, writes and every integer and floating-point atomic, the copy
+engine, host I/O and the host agent, while maintenance commands of every kind
+and scope, way-mask, quota and weight changes, injected data, tag, directory
+and memory read errors and new backpressure settings follow each other, with a
+reset of the slice, the memory and the host agent between its two phases (test
+plan, section Soak). Every request must be answered within 10,000 cycles, and
+at the end every source is drained and memory and the host's copies are
+compared with the order after a whole-cache clean-invalidate. The script
+prints one line a seed (build, seed, PASS or FAIL, cycles, wall and CPU
+seconds) and a tally per build and in all, and fails on any failure. The soak
+does not check the error log, and it leaves out memory write errors, malformed
+requests, unsupported bursts, disabled partitions and host-poisoned words
+(`KNOWN_ISSUES.md`, section Soak).
+
 ## Features
 
 What works in this release, each covered by the tests named in the test lists:
