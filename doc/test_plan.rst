@@ -718,9 +718,14 @@ write-back, plus the following.
   in every written half, no half that the order never wrote has changed, and
   every memory write has its B except those lost at the reset.
 
-A read that commits as a miss after its fetch has returned an error but
-before the REPAIR record of its half is still in that miss, so the reference
-model accepts ERR (or SLVERR) for it.
+Two rules of the reference model come from mixing memory read errors with
+other traffic. A read that commits as a miss after its fetch has returned an
+error but before the REPAIR record of its half is still in that miss, so the
+model accepts ERR (or SLVERR) for it. And a word of a repaired sector that has
+been written in every byte since the repair is valid, so a host grant must
+carry it unmarked with its written data. For example, a client read's fetch of
+half 0 fails, a full-half write then fills half 0 again, and a ReadShared of
+the line is granted without a fetch: no word of half 0 may be marked.
 
 Review cases
 ------------

@@ -131,19 +131,23 @@ function automatic bit [47:0] soak_own_addr(int li);
   return line_addr(SOAK_OWN_TAG + li / soak_ns, li % soak_ns);
 endfunction
 
+// Four lines of floating-point words. With one line, the atomics queued on it
+// held a copy-engine read behind them for 7,000 cycles.
 function automatic void soak_fp_setup();
-  bit [47:0] base = line_addr(SOAK_FP_TAG, soak_fp_set);
   soak_fp_words.delete();
   soak_fp_types.delete();
-  for (int k = 0; k < 8; k++) begin
-    soak_fp_words.push_back(base + 48'(k * 4));
-    soak_fp_types.push_back(ATYPE_F32);
-  end
-  for (int k = 0; k < 8; k++) begin
-    soak_fp_words.push_back(base + 48'h40 + 48'(k * 2));
-    soak_fp_types.push_back(ATYPE_F16);
-    soak_fp_words.push_back(base + 48'h60 + 48'(k * 2));
-    soak_fp_types.push_back(ATYPE_BF16);
+  for (int l = 0; l < 4; l++) begin
+    bit [47:0] base = line_addr(SOAK_FP_TAG, soak_fp_set + l);
+    for (int k = 0; k < 8; k++) begin
+      soak_fp_words.push_back(base + 48'(k * 4));
+      soak_fp_types.push_back(ATYPE_F32);
+    end
+    for (int k = 0; k < 8; k++) begin
+      soak_fp_words.push_back(base + 48'h40 + 48'(k * 2));
+      soak_fp_types.push_back(ATYPE_F16);
+      soak_fp_words.push_back(base + 48'h60 + 48'(k * 2));
+      soak_fp_types.push_back(ATYPE_BF16);
+    end
   end
 endfunction
 
@@ -209,8 +213,8 @@ function automatic void soak_axi_request();
   int port = $urandom % 2;
   dsy_req r;
   if ($urandom % 8 == 0)
-    r = axi_burst(port, 1'b0, 8'($urandom % 4), line_addr(SOAK_FP_TAG, soak_fp_set), 3,
-                  rand_part());
+    r = axi_burst(port, 1'b0, 8'($urandom % 4), line_addr(SOAK_FP_TAG, soak_fp_set + $urandom % 4),
+                  3, rand_part());
   else
     r = axi_burst(port, $urandom % 2, 8'($urandom % 4), line_addr(40, $urandom % (soak_ns / 2)),
                   $urandom % 8, rand_part());
@@ -501,25 +505,30 @@ task automatic soak_fp_check();
   soak_fp_on = 1'b0;
   foreach (soak_fp_reqs[i]) wait_closed(soak_fp_reqs[i], soak_req_bound);
   soak_fp_reqs.delete();
-  foreach (soak_fp_words[i]) begin
-    int n = atomic_bytes(soak_fp_types[i]);
-    dsy_req r;
-    fp_rec_t e;
-    if (!fp_words.exists(soak_fp_words[i])) continue;
 
-    // A read can meet an injected memory read error after a maintenance drop
+  // Both halves of every line, read whole; a read can meet an injected memory
+  // read error after a maintenance drop, so it is repeated then
+  for (int l = 0; l < 4; l++)
+  for (int half = 0; half < 2; half++) begin
+    bit [47:0] a = line_addr(SOAK_FP_TAG, soak_fp_set + l) + 48'(half * 64);
+    dsy_req r;
     for (int t = 0; t < 4; t++) begin
-      cp_read(i % NUM_PORTS, soak_fp_words[i] & ~48'h1F, 1'b0, 64'hFFFF_FFFF, 3'(0));
+      cp_read((l * 2 + half) % NUM_PORTS, a, 1'b1, '1, 3'(0));
       r = last_req;
       wait_closed(r, soak_req_bound);
       if (r.rsp_status == RSP_OK) break;
     end
-    if (r.rsp_status != RSP_OK)
-      sb_fail($sformatf("final read of %h answered %0d", soak_fp_words[i], r.rsp_status));
-    e = '{kind: "F", addr: soak_fp_words[i], atype: soak_fp_types[i], aop: 0, operand: 0,
-          value: 64'(r.rsp_data[0] >> (8 * soak_fp_words[i][4:0])) & ((64'h1 << (8 * n)) - 1),
-          filled: 1};
-    fp_log.push_back(e);
+    if (r.rsp_status != RSP_OK) sb_fail($sformatf("final read of %h answered %0d", a, r.rsp_status));
+    foreach (soak_fp_words[i])
+    if (soak_fp_words[i][47:6] == a[47:6] && fp_words.exists(soak_fp_words[i])) begin
+      int n = atomic_bytes(soak_fp_types[i]);
+      bit [4:0] offset = soak_fp_words[i][4:0];
+      fp_rec_t e;
+      e = '{kind: "F", addr: soak_fp_words[i], atype: soak_fp_types[i], aop: 0, operand: 0,
+            value: 64'(r.rsp_data[soak_fp_words[i][5]] >> (8 * offset)) & ((64'h1 << (8 * n)) - 1),
+            filled: 1};
+      fp_log.push_back(e);
+    end
   end
   if (fp_lost.size() != 0) sb_fail("floating-point words lost track of their values");
   void'($value$plusargs("fp_log=%s", prefix));
