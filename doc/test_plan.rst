@@ -656,7 +656,7 @@ Soak
 
 ``make soak SEEDS=N`` runs top/soak on seeds 1000 to 1000+N-1 of each of the
 three builds, outside CI. Every source runs at once under the reference model
-for about 40,000 to 70,000 cycles a seed, in two phases with a reset of the
+for 20,000 to 90,000 cycles a seed (about 36,000 on average on the small build and 56,000 and 66,000 on the default and mixed builds), in two phases with a reset of the
 slice, the memory model and the host agent between them. Each client port
 keeps up to two requests queued: reads and writes of random size and mask at
 both scopes on a shared pool, on a pool whose lines each belong to one
@@ -718,14 +718,19 @@ write-back, plus the following.
   in every written half, no half that the order never wrote has changed, and
   every memory write has its B except those lost at the reset.
 
-Two rules of the reference model come from mixing memory read errors with
-other traffic. A read that commits as a miss after its fetch has returned an
-error but before the REPAIR record of its half is still in that miss, so the
-model accepts ERR (or SLVERR) for it. And a word of a repaired sector that has
+Three rules of the reference model come from mixing sources. A read that
+commits as a miss after its fetch has returned an error but before the REPAIR
+record of its half is still in that miss, so the model accepts ERR (or SLVERR)
+for it. A word of a repaired sector that has
 been written in every byte since the repair is valid, so a host grant must
 carry it unmarked with its written data. For example, a client read's fetch of
 half 0 fails, a full-half write then fills half 0 again, and a ReadShared of
-the line is granted without a fetch: no word of half 0 may be marked.
+the line is granted without a fetch: no word of half 0 may be marked. Last, a
+host data half of an absent line commits without waiting for a write-back of
+its line that was recorded just before it, so the first memory write of the
+half within 2,000 cycles of the half's record may carry the data from before
+it. The half's own write follows that write's B and is checked against the
+order as usual.
 
 Review cases
 ------------

@@ -151,6 +151,7 @@
       c.old_known = 0;
       u[w] = 1'b1;
       img_unk[h] = u;
+      if (mnt_snap.exists(h)) mnt_rewritten[h] |= c.mask;
       if (!fp_taken.exists(h)) fp_taken[h] = '0;
       fp_taken[h][w] = 1'b1;
       return;

@@ -82,13 +82,33 @@ module dsy_mem_model (
     if (tbl[line] == 0) tbl.delete(line);
   endfunction
 
+  function automatic bit writeback_matches(bit [511:0] wd, bit [63:0] ws, bit [7:0] wu,
+                                           bit [511:0] img, bit [7:0] ip, bit [7:0] iu);
+    for (int w = 0; w < 8; w++) begin
+      if (ws[w*8+:8] == 0 || iu[w]) continue;
+      if (ip[w] != wu[w]) return 0;
+      if (ip[w]) continue;
+      for (int b = w * 8; b < w * 8 + 8; b++) if (ws[b] && wd[b*8+:8] != img[b*8+:8]) return 0;
+    end
+    return 1;
+  endfunction
+
   // Write-back data must equal the serialized image, because no write to
-  // the line can commit until this write has its B
+  // the line can commit until this write has its B. A host half of an absent
+  // line is the exception: it commits without waiting, and its own write then
+  // follows the B of one recorded before it, which may still carry the data
+  // from before the half.
   function automatic void check_writeback(bit [41:0] h, bit [511:0] wd, bit [63:0] ws,
                                           bit [7:0] wu, wr_t e);
     bit [511:0] img = img_get(h);
     bit [  7:0] ip = img_pget(h);
     bit [  7:0] iu = img_uget(h);
+    if (!e.from_maint && host_prior_data.exists(h) && cycle - host_prior_cycle[h] <= 2000 &&
+        !writeback_matches(wd, ws, wu, img, ip, iu) &&
+        writeback_matches(wd, ws, wu, host_prior_data[h], host_prior_pois[h], host_prior_unk[h])) begin
+      st_host_prior_wb++;
+      return;
+    end
     if (e.from_maint) begin
       img = e.copy.data[h[0]];
       ip  = e.copy.pois[h[0]];
@@ -272,6 +292,10 @@ module dsy_mem_model (
         automatic bit wl = w_last_q.pop_front();
         mem_w_t log;
         if (wb_check_image) check_writeback(h, wd, ws, wu, aw_q[0]);
+        host_prior_cycle.delete(h);
+        host_prior_data.delete(h);
+        host_prior_pois.delete(h);
+        host_prior_unk.delete(h);
         for (int b = 0; b < 64; b++) if (ws[b]) d[b*8+:8] = wd[b*8+:8];
         for (int w = 0; w < 8; w++)
         if (ws[w*8+:8] == 8'hFF) p[w] = wu[w];

@@ -207,6 +207,14 @@ package dsy_tb_pkg;
   // Bytes written since the latest REPAIR of their sector, for the host grant check
   bit [63:0] host_rewritten[bit [41:0]];
 
+  // A half's image before a host data half committed over it, kept until the
+  // next memory write of the half, for 2,000 cycles at most
+  longint host_prior_cycle[bit [41:0]];
+  bit [511:0] host_prior_data[bit [41:0]];
+  bit [7:0] host_prior_pois[bit [41:0]];
+  bit [7:0] host_prior_unk[bit [41:0]];
+  int st_host_prior_wb;
+
   // Scoreboard state
   dsy_chunk pend[bit [47:0]][$];
   dsy_chunk hio_order[$];

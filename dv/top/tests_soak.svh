@@ -126,6 +126,15 @@ always @(posedge clk) begin
   end
 end
 
+// Memory writes of the traced line, as the slice offers them
+always @(posedge clk)
+  if (soak_watch && trace_on) begin
+    if (m_awvalid && m_awready && m_awaddr[47:7] == trace_line)
+      $display("[%0d] trace: memory AW id %h addr %h len %0d", cycle, m_awid, m_awaddr, m_awlen);
+    if (m_wvalid && m_wready)
+      $display("[%0d] trace: memory W beat strobe %h word 4 %h", cycle, m_wstrb, m_wdata[4*64+:64]);
+  end
+
 // Pools
 function automatic bit [47:0] soak_own_addr(int li);
   return line_addr(SOAK_OWN_TAG + li / soak_ns, li % soak_ns);
@@ -317,8 +326,10 @@ task automatic soak_config();
     // A write-back or MSHR quota of zero stops the partition's misses until it is
     // raised again, which is specified, so a lasting quota is never zero here
     1: begin
-      reg_write(reg_part(p, 2), {8'b0, 8'(1 + $urandom % 3), 8'(1 + $urandom % (NUM_MSHRS / 2)),
-                                 8'(1 + $urandom % 32)});
+      bit [31:0] quota = {8'b0, 8'(1 + $urandom % 3), 8'(1 + $urandom % (NUM_MSHRS / 2)),
+                          8'(1 + $urandom % 32)};
+      reg_write(reg_part(p, 2), quota);
+      $display("[%0d] soak: partition %0d quotas %h", cycle, p, quota);
       soak_n_quota++;
     end
     2: begin
@@ -484,6 +495,7 @@ task automatic soak_chaos(int extra);
   kinds.shuffle();
   foreach (kinds[n]) begin
     wait_cycles(100 + $urandom % 300);
+    $display("[%0d] soak: action %0d", cycle, kinds[n]);
     case (kinds[n])
       0: soak_maintenance();
       1: soak_config();
@@ -670,6 +682,8 @@ task automatic t_soak();
            soak_n_ways, soak_n_quota, soak_n_weight, soak_n_mshr_zero, soak_n_knobs);
   $display("soak: %0d single and %0d double data errors, %0d tag and %0d directory parity errors, %0d memory error bursts",
            soak_n_ecc1, soak_n_ecc2, soak_n_tag, soak_n_dpar, soak_n_rerr);
+  $display("soak: %0d write-backs carried a half's data from before a host half of its line",
+           st_host_prior_wb);
   $display("soak: %0d int and %0d fp atomics, %0d fp log records replayed, %0d atomic fetch errors",
            st_int_atomic, st_fp_atomic, soak_n_fp_checked, st_atomic_fetch_err);
   host_stats();

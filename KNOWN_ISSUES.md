@@ -40,7 +40,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The soak leaves out memory write errors, because a maintenance command whose write-back meets one finishes with ERROR, which its command check does not accept. It also leaves out malformed client requests, unsupported AXI bursts, disabled partitions and words the host marks poisoned, each of which has its directed test. A directory parity error in the soak is always met first by an operation of the bad entry's own line, because the host reference model does not follow a line that an operation of another line makes the slice forget.
 - In the soak, a partition command with a way mask is checked by its records and counters only, and one without a mask by its records and by memory for the soak's pool of lines that only that partition touches. Commands over the whole cache and over ranges are checked against memory for every line in scope.
 - Data and tag errors are injected only while no command and no way-mask walk runs, on lines that no other source touches, so a walk meets such an error only when it was left in place before the command. No soak action flips a bit while its line is moving.
-- The soak's completion bound of 10,000 cycles is an allowance, not a figure of the specification, which bounds no end-to-end latency. With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. How long a chunk may wait behind operations of its own line is not bounded by the specification, and no test measures it.
+- `top_small/soak@1008` and `top_small/soak@1001` fail the soak's completion bound on the small build, where partition 0 is the only partition. With its write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES are not issued again while a maintenance walk runs, 6,274 cycles in the first case, although memory takes writes all the while. Whether the walk's reservations may hold the partition's other waiters that long is not clear from the specification (Write-back entry reservations says the traffic gets every entry after the reserved one).
+- `top_small/soak@1030` fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced.
+- `top_small/soak@1048` fails the bound checker of the reservation rule (`dv/sva/wb_rsv_sva.sv`): a reserving host half has no record 12 cycles after its room. This may be row R5-3 of the design review record (an allocation hold stops the completions of its set), which had no test. It was not traced.
+- The four failing soak seeds above run in `make test` at about 5 to 8 CPU seconds each. They were reproduced on builds without the coverage counters only.
+- The soak's completion bound of 10,000 cycles is an allowance, not a figure of the specification, which bounds no end-to-end latency. With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. In the passing seeds of `make soak SEEDS=50` the slowest answer took 3,414 cycles on the default build, 7,278 on the mixed build and 9,832 on the small build, so the bound leaves little room on the small build. How long a chunk may wait behind operations of its own line is not bounded by the specification, and no test measures it.
 
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
