@@ -128,12 +128,8 @@ end
 
 // Memory writes of the traced line, as the slice offers them
 always @(posedge clk)
-  if (soak_watch && trace_on) begin
-    if (m_awvalid && m_awready && m_awaddr[47:7] == trace_line)
-      $display("[%0d] trace: memory AW id %h addr %h len %0d", cycle, m_awid, m_awaddr, m_awlen);
-    if (m_wvalid && m_wready)
-      $display("[%0d] trace: memory W beat strobe %h word 4 %h", cycle, m_wstrb, m_wdata[4*64+:64]);
-  end
+  if (soak_watch && trace_on && m_awvalid && m_awready && m_awaddr[47:7] == trace_line)
+    $display("[%0d] trace: memory AW id %h addr %h len %0d", cycle, m_awid, m_awaddr, m_awlen);
 
 // Pools
 function automatic bit [47:0] soak_own_addr(int li);

@@ -440,7 +440,7 @@ of branches (1,310 of 1,314). Figures from other commits name theirs.
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,846 statement blocks), 99.7% of branches (1,308 of 1,312), no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
 | Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 480 of 494 hit, the other 14 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
-| Soak, seeds 1000 to 1049 of each build, commit bc16ccd with the reference model of this commit for the seeds that failed | no failure | 137 of 150 passed at first (8,622,023 cycles, 2,562 CPU s, about 21, 9 and 21 CPU s a seed on the default, small and mixed builds). Nine of the 13 failures came from three reference-model rules, since corrected, and pass now. Four seeds of the small build still fail (`KNOWN_ISSUES.md`, section Soak) | `make soak SEEDS=50` |
+| Soak, seeds 1000 to 1049 of each build (commit bc16ccd, failing seeds run again on the corrected reference model) | no failure | 137 of 150 passed (8,622,023 cycles, 2,562 CPU s, about 21, 9 and 21 CPU s a seed on the default, small and mixed builds). Nine of the 13 failures came from three rules of the reference model and pass since they were corrected. Four seeds of the small build still fail (`KNOWN_ISSUES.md`, section Soak) | `make soak SEEDS=50` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
