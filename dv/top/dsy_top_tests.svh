@@ -1145,6 +1145,7 @@ endtask
 `include "tests_cover2.svh"
 `include "tests_fprog2.svh"
 `include "tests_r6.svh"
+`include "tests_soak.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())

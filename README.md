@@ -102,6 +102,24 @@ then recompile only the files of the mutated module. `.ci/run` installs ccache a
 
 `make model` runs the protocol models, outside CI.
 
+`make soak SEEDS=N` runs the randomized soak, also outside CI. It builds the
+default, small and mixed builds once, as `make test` does but without the
+coverage counters, and runs top/soak on seeds 1000 to 1000+N-1 of each, two at
+a time. A seed runs every source at once under the reference model: all client
+ports with reads, writes and every integer and floating-point atomic, the copy
+engine, host I/O and the host agent, while maintenance commands of every kind
+and scope, way-mask, quota and weight changes, injected data, tag, directory
+and memory read errors and new backpressure settings follow each other, with a
+reset of the slice, the memory and the host agent between its two phases (test
+plan, section Soak). Every request must be answered within 10,000 cycles, and
+at the end every source is drained and memory and the host's copies are
+compared with the order after a whole-cache clean-invalidate. The script
+prints one line a seed (build, seed, PASS or FAIL, cycles, wall and CPU
+seconds) and a tally per build and in all, and fails on any failure. The soak
+does not check the error log, and it leaves out memory write errors, malformed
+requests, unsupported bursts, disabled partitions and host-poisoned words
+(`KNOWN_ISSUES.md`, section Soak).
+
 ## Features
 
 What works in this release, each covered by the tests named in the test lists:
@@ -453,6 +471,7 @@ of branches (1,310 of 1,314). Figures from other commits name theirs.
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,846 statement blocks), 99.7% of branches (1,308 of 1,312), no exclusion | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
 | Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 480 of 494 hit, the other 14 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
+| Soak, seeds 1000 to 1049 of each build (commit bc16ccd, failing seeds run again on the corrected reference model) | no failure | 137 of 150 passed (8,622,023 cycles, 2,562 CPU s, about 21, 9 and 21 CPU s a seed on the default, small and mixed builds). Nine of the 13 failures came from three rules of the reference model and pass since they were corrected. Four seeds of the small build still fail (`KNOWN_ISSUES.md`, section Soak) | `make soak SEEDS=50` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
