@@ -47,7 +47,7 @@ module dsy_mshr_fv (
   wire [MSHR_W-1:0] lk_ms_idx;
   wire [3:0] lk_ms_pend;
   wire [1:0] lk_ms_merge_ok;
-  wire lk_ms_full;
+  wire [1:0] lk_ms_full;
   wire [NUM_WAYS-1:0] lk_ms_way_lock;
   wire ms_free_valid;
   wire [MSHR_W-1:0] ms_free_idx;
@@ -126,7 +126,7 @@ module dsy_mshr_fv (
   wire [3:0] half_sectors = op_half_q ? 4'b1100 : 4'b0011;
   wire [3:0] pend_here = lk_ms_pend & half_sectors;
   wire tag_free = ~wait_q[rid_next_q[2:0]];
-  wire do_merge = op_q & lk_ms_hit & ~lk_ms_full & lk_ms_merge_ok[op_half_q] & tag_free;
+  wire do_merge = op_q & lk_ms_hit & ~lk_ms_full[op_half_q] & lk_ms_merge_ok[op_half_q] & tag_free;
   wire do_alloc = op_q & ~lk_ms_hit & ms_free_valid & ms_part_avail[op_part_q] &
       ~lk_ms_way_lock[env_way] & tag_free;
 

@@ -114,7 +114,7 @@ module dsy_mshr (
   output [MSHR_W-1:0] lk_ms_idx;
   output [4-1:0] lk_ms_pend;
   output [2-1:0] lk_ms_merge_ok;
-  output lk_ms_full;
+  output [2-1:0] lk_ms_full;
   output [NUM_WAYS-1:0] lk_ms_way_lock;
 
   // Allocate or merge
@@ -246,7 +246,7 @@ module dsy_mshr (
   wire [NUM_MSHRS-1:0] lk_valid_x;
   wire [NUM_MSHRS*4-1:0] lk_pend_x;
   wire [NUM_MSHRS*2-1:0] lk_merge_ok_x;
-  wire [NUM_MSHRS-1:0] lk_full_x;
+  wire [NUM_MSHRS*2-1:0] lk_full_x;
   wire [NUM_MSHRS-1:0] ent_merge;
   wire [NUM_MSHRS-1:0] retire_req;
   wire [NUM_MSHRS-1:0] repair_req;
@@ -353,7 +353,6 @@ module dsy_mshr (
         {2{close_gnt[2*ge+1] & ~reopen[1]}}, {2{close_gnt[2*ge] & ~reopen[0]}}
       };
       wire any_err = half_err_q[2*ge] | half_err_q[2*ge+1];
-      wire [2-1:0] lk_list_full;
 
       for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
         localparam HI = 2 * ge + gh;
@@ -385,7 +384,7 @@ module dsy_mshr (
         // Lookup view: this cycle's own events, but not the commit stage's request
         assign lk_merge_ok_x[HI] = ~half_fetch_q[HI] |
             (~half_closed_q[HI] & ~close_gnt[HI] & ~half_err_q[HI] & ~(ld_hit & ld_err));
-        assign lk_list_full[gh] = &(occ_q & ~occ_clear);
+        assign lk_full_x[HI] = &(occ_q & ~occ_clear);
 
         // Fetched halves finish by closing, or by answering every read with an error
         assign half_ok[HI] = ~half_fetch_q[HI] | half_closed_q[HI] | (half_err_q[HI] & idle);
@@ -418,7 +417,6 @@ module dsy_mshr (
       assign lk_valid_x[ge] = ent_valid_q[ge] & ~ent_retire_q[ge];
       assign lk_pend_x[ge*4+:4] = ent_pend_q[ge*4+:4] &
           ~{{2{close_gnt[2*ge+1]}}, {2{close_gnt[2*ge]}}};
-      assign lk_full_x[ge] = |lk_list_full;
 
       assign rep_commit[ge] = cmt_valid & cmt_done & (cmt_cls == CLS_AUX) & (cmt_src == SRC_REPAIR) &
           (cmt_rid == {{(RID_W - MSHR_W) {1'b0}}, IDX});
@@ -483,7 +481,7 @@ module dsy_mshr (
   reg [MSHR_W-1:0] lk_idx_d;
   reg [4-1:0] lk_pend_d;
   reg [2-1:0] lk_merge_ok_d;
-  reg lk_full_d;
+  reg [2-1:0] lk_full_d;
   reg [NUM_WAYS-1:0] lk_lock_d;
   integer e;
 
@@ -491,7 +489,7 @@ module dsy_mshr (
     lk_idx_d = {MSHR_W{1'b0}};
     lk_pend_d = 4'b0000;
     lk_merge_ok_d = 2'b00;
-    lk_full_d = 1'b0;
+    lk_full_d = 2'b00;
     lk_lock_d = {NUM_WAYS{1'b0}};
     for (e = 0; e < NUM_MSHRS; e = e + 1) begin
       lk_match[e] = lk_valid_x[e] & (ent_line_q[e*LINE_W+:LINE_W] == lk_line);
@@ -499,7 +497,7 @@ module dsy_mshr (
         lk_idx_d = lk_idx_d | e[MSHR_W-1:0];
         lk_pend_d = lk_pend_d | lk_pend_x[e*4+:4];
         lk_merge_ok_d = lk_merge_ok_d | lk_merge_ok_x[2*e+:2];
-        lk_full_d = lk_full_d | lk_full_x[e];
+        lk_full_d = lk_full_d | lk_full_x[2*e+:2];
       end
       if (lk_valid_x[e] && (ent_line_q[e*LINE_W+:SET_W] == lk_set)) begin
         lk_lock_d[ent_way_q[e*WAY_W+:WAY_W]] = 1'b1;
@@ -511,7 +509,7 @@ module dsy_mshr (
   reg [MSHR_W-1:0] lk_idx_q;
   reg [4-1:0] lk_pend_q;
   reg [2-1:0] lk_merge_ok_q;
-  reg lk_full_q;
+  reg [2-1:0] lk_full_q;
   reg [NUM_WAYS-1:0] lk_lock_q;
 
   always @(posedge clk or negedge rst_n) begin

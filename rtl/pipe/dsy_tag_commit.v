@@ -237,7 +237,7 @@ module dsy_tag_commit (
   input [MSHR_W-1:0] ms_idx_s3;
   input [3:0] ms_pend_s3;
   input [1:0] ms_merge_ok_s3;
-  input ms_full_s3;
+  input [1:0] ms_full_s3;
   input wb_hit_s3;
   input wb_done_s3;
   input late_free_s3;
@@ -453,7 +453,7 @@ module dsy_tag_commit (
   reg [MSHR_W-1:0] tp_ms_idx_s4;
   reg [3:0] tp_ms_pend_s4;
   reg [1:0] tp_ms_merge_ok_s4;
-  reg tp_ms_full_s4;
+  reg [1:0] tp_ms_full_s4;
   reg tp_wb_hit_s4;
   reg tp_wb_done_s4;
   reg tp_late_free_s4;
@@ -644,7 +644,7 @@ module dsy_tag_commit (
   wire [1:0] tp_half_need = {|tp_mask[63:32], |tp_mask[31:0]};
   wire [3:0] tp_need = tp_half ? {tp_half_need, 2'b00} : {2'b00, tp_half_need};
   wire tp_merge_ok = tp_half ? tp_ms_merge_ok_s4[1] : tp_ms_merge_ok_s4[0];
-  wire tp_can_merge = tp_merge_ok & ~tp_ms_full_s4;
+  wire tp_can_merge = tp_merge_ok & ~(tp_half ? tp_ms_full_s4[1] : tp_ms_full_s4[0]);
   wire tp_bytes_ok = &(tp_half_bytes | ~tp_mask);
 
   // A host request reads the whole line, so every sector must be valid

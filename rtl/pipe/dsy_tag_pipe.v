@@ -238,7 +238,7 @@ module dsy_tag_pipe (
   input [MSHR_W-1:0] lk_ms_idx;
   input [4-1:0] lk_ms_pend;
   input [2-1:0] lk_ms_merge_ok;
-  input lk_ms_full;
+  input [2-1:0] lk_ms_full;
   input [NUM_WAYS-1:0] lk_ms_way_lock;
   input lk_wb_hit;
 
@@ -746,7 +746,7 @@ module dsy_tag_pipe (
   reg [MSHR_W-1:0] tp_ms_idx_s3;
   reg [3:0] tp_ms_pend_s3;
   reg [1:0] tp_ms_merge_ok_s3;
-  reg tp_ms_full_s3;
+  reg [1:0] tp_ms_full_s3;
   reg [NUM_WAYS-1:0] tp_way_lock_s3;
   reg tp_wb_hit_s3;
   reg tp_wb_done_s3;

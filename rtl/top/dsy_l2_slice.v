@@ -494,7 +494,7 @@ module dsy_l2_slice (
   wire [MSHR_W-1:0] lk_ms_idx;
   wire [3:0] lk_ms_pend;
   wire [1:0] lk_ms_merge_ok;
-  wire lk_ms_full;
+  wire [1:0] lk_ms_full;
   wire [NUM_WAYS-1:0] lk_ms_way_lock;
   wire lk_wb_hit;
 

@@ -39,7 +39,7 @@ module tb_mshr #(
   wire [MSHR_W-1:0] lk_ms_idx;
   wire [3:0] lk_ms_pend;
   wire [1:0] lk_ms_merge_ok;
-  wire lk_ms_full;
+  wire [1:0] lk_ms_full;
   wire [NUM_WAYS-1:0] lk_ms_way_lock;
   wire ms_free_valid;
   wire [MSHR_W-1:0] ms_free_idx;
@@ -234,6 +234,7 @@ module tb_mshr #(
   int quota[MAX_PARTS];
   bit quota_walk;
   bit stream;
+  bit half_groups;
   int reset_at;
   longint watchdog;
 
@@ -306,13 +307,13 @@ module tb_mshr #(
     longint lcyc;
     bit exp_hit;
     int exp_idx;
-    bit exp_full;
+    bit [1:0] exp_full;
     bit [NUM_WAYS-1:0] exp_lock;
     bit hit;
     int idx;
     bit [3:0] pend;
     bit [1:0] mok;
-    bit full;
+    bit [1:0] full;
     bit [NUM_WAYS-1:0] lock;
   } flight_t;
   flight_t flight[$];
@@ -373,6 +374,8 @@ module tb_mshr #(
   int n_full;
   int n_fetch;
   int n_fetch_full;
+  int n_join_beside_full;
+  int n_both_full;
   bit running;
 
   // Commit drive of this cycle
@@ -446,6 +449,7 @@ module tb_mshr #(
     pct_iss = 20;
     quota_walk = 0;
     stream = 0;
+    half_groups = 0;
     reset_at = -1;
     watchdog = 200_000;
     for (int s = 0; s < NUM_SRCS; s++) credit_cap[s] = 16;
@@ -552,6 +556,16 @@ module tb_mshr #(
         stream = 1;
         for (int s = 0; s < NUM_SRCS; s++) credit_cap[s] = 64;
       end
+      "half_full": begin
+        n_ops = 400;
+        n_lines = 8;
+        n_sets = 4;
+        window = 80;
+        pct_partial = 0;
+        mem_lat_min = 300;
+        mem_lat_max = 400;
+        half_groups = 1;
+      end
       "reset": begin
         n_ops = 2500;
         pct_err = 5;
@@ -656,6 +670,17 @@ module tb_mshr #(
         l = (stream_next / 2) % n_lines;
         op.kind = KIND_READ;
         op.h = stream_next % 2;
+        op.mask = '1;
+        stream_next++;
+      end else if (half_groups) begin
+        // Groups of ten on one line: four reads of one half, four of the other, a
+        // fifth read of either half, and an evict so that the next group misses again
+        int group = stream_next / 10;
+        int slot = stream_next % 10;
+        int first = (group + group / n_lines) % 2;
+        l = group % n_lines;
+        op.kind = (slot == 9) ? KIND_EVICT : KIND_READ;
+        op.h = (slot < 4) ? first : (slot < 8) ? 1 - first : $urandom_range(1);
         op.mask = '1;
         stream_next++;
       end else begin
@@ -794,8 +819,8 @@ module tb_mshr #(
 
     // Reads
     if (f.hit && pend_h != 0) begin
-      if (f.full || !f.mok[h]) begin
-        if (f.full) n_full++;
+      if (f.full[h] || !f.mok[h]) begin
+        if (f.full[h]) n_full++;
         park_mshr(l, f.idx);
         return;
       end
@@ -812,7 +837,7 @@ module tb_mshr #(
     end
     if (f.hit) begin
       if (!f.mok[h]) fail("a closed half still misses bytes");
-      if (f.full) begin
+      if (f.full[h]) begin
         n_full++;
         park_mshr(l, f.idx);
         return;
@@ -851,7 +876,9 @@ module tb_mshr #(
     if (sb[op.src][op.rid].valid) fail("RID reused while outstanding");
     sb[op.src][op.rid] = r;
     sb_count++;
+    if (mreaders[e][1-h] == LIST_SLOTS) n_join_beside_full++;
     mreaders[e][h]++;
+    if (mreaders[e][h] == LIST_SLOTS && mreaders[e][1-h] == LIST_SLOTS) n_both_full++;
     commit_reader_valid = 1;
     commit_reader_e = e;
     commit_reader_h = h;
@@ -1134,7 +1161,8 @@ module tb_mshr #(
         if (f.exp_hit && lk_ms_idx != f.exp_idx) fail("lk_ms_idx differs from the model");
         if (lk_ms_way_lock !== f.exp_lock)
           fail($sformatf("lk_ms_way_lock %h, model %h", lk_ms_way_lock, f.exp_lock));
-        if (f.exp_hit && lk_ms_full !== f.exp_full) fail("lk_ms_full differs from the model");
+        if (f.exp_hit && lk_ms_full !== f.exp_full)
+          fail($sformatf("lk_ms_full %b, model %b", lk_ms_full, f.exp_full));
         flight[i].hit  = lk_ms_hit;
         flight[i].idx  = lk_ms_idx;
         flight[i].pend = lk_ms_pend;
@@ -1358,7 +1386,7 @@ module tb_mshr #(
         if (ml[e] == l) begin
           flight[$].exp_hit  = 1;
           flight[$].exp_idx  = e;
-          flight[$].exp_full = (mreaders[e][0] == LIST_SLOTS) || (mreaders[e][1] == LIST_SLOTS);
+          flight[$].exp_full = {mreaders[e][1] == LIST_SLOTS, mreaders[e][0] == LIST_SLOTS};
         end
         if (set_of(ml[e]) == set_of(l)) flight[$].exp_lock[mway[e]] = 1;
       end
@@ -1403,7 +1431,7 @@ module tb_mshr #(
     mem_inflight_max = 0;
     {ops_made, ops_done, n_alloc, n_merge, n_merge_fetch, n_hit, n_write, n_evict} = '0;
     {n_err_rsp, n_repair, n_rsp, n_stale, n_poison_rsp, n_beats, n_mop_read, n_late_merge, n_beat_stall, n_err_event, n_mr_err, n_full} = '0;
-    {n_fetch, n_fetch_full} = '0;
+    {n_fetch, n_fetch_full, n_join_beside_full, n_both_full} = '0;
     do_reset();
     done = 0;
     while (!done) begin
@@ -1449,6 +1477,13 @@ module tb_mshr #(
       "fetch_only":
       if (n_fetch < 50 || n_fetch_full < 5)
         fail($sformatf("%0d atomic fetches, %0d beside a full list", n_fetch, n_fetch_full));
+      "half_full": begin
+        // Every group fills both lists and sends its fifth read back
+        $display("half_full: %0d groups, %0d reads joined beside a full list, %0d entries with both lists full, %0d reads sent back on a full list",
+                 n_ops / 10, n_join_beside_full, n_both_full, n_full);
+        if (n_both_full != n_ops / 10 || n_join_beside_full != 4 * n_both_full || n_full < n_ops / 10)
+          fail("a group did not fill both lists of its miss");
+      end
       "credit": if (n_write < 100 || n_mop_read < 20) fail("too few writes or deferred answers");
       "error":
       if (n_repair == 0 || n_err_rsp == 0 || n_err_event == 0 || n_free_err == 0)

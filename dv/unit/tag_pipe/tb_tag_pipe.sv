@@ -76,7 +76,7 @@ module tb_tag_pipe;
   logic [MSHR_W-1:0] lk_ms_idx;
   logic [3:0] lk_ms_pend;
   logic [1:0] lk_ms_merge_ok;
-  logic lk_ms_full;
+  logic [1:0] lk_ms_full;
   logic [NUM_WAYS-1:0] lk_ms_way_lock;
   logic lk_wb_hit;
   logic dir_lk_valid;
@@ -547,7 +547,7 @@ module tb_tag_pipe;
   logic [1:0] m_fetched[NUM_MSHRS];
   logic [1:0] m_filled[NUM_MSHRS];
   int m_fill_at[NUM_MSHRS][2];
-  int m_reads[NUM_MSHRS];
+  int m_reads[NUM_MSHRS][2];
   int m_free_at[NUM_MSHRS];
   bit m_error[NUM_MSHRS];
   logic [1:0] m_err_half[NUM_MSHRS];
@@ -718,7 +718,7 @@ module tb_tag_pipe;
   logic [MSHR_W-1:0] lk_pend_idx;
   logic [3:0] lk_pend_pend;
   logic [1:0] lk_pend_merge;
-  logic lk_pend_full;
+  logic [1:0] lk_pend_full;
   logic [NUM_WAYS-1:0] lk_pend_lock;
   logic lk_pend_wb;
   int free_cand;
@@ -883,7 +883,7 @@ module tb_tag_pipe;
     logic [3:0] hsec = h ? 4'b1100 : 4'b0011;
     logic [3:0] pend = (me >= 0) ? m_pend[me] : 4'd0;
     logic [1:0] mok = (me >= 0) ? ms_merge_ok(me) : 2'b00;
-    bit can_merge = (me >= 0) && mok[h] && (m_reads[me] < ms_max_reads);
+    bit can_merge = (me >= 0) && mok[h] && (m_reads[me][h] < ms_max_reads);
     bit bytes_ok = 1;
     logic [NUM_WAYS-1:0] excl;
     bit unknown, any;
@@ -1213,9 +1213,10 @@ module tb_tag_pipe;
       $display("rtl: elig %b inval %b plru %b", dbg_elig[id], dbg_inval[id], dbg_plru[id]);
       if (x.mshr >= 0)
         $display(
-            "mshr %0d reads %0d fetched %b filled %b err %0d pend %b need %b | rtl hit %0d full %0d mok %b pend %b late_fill %0d ma_new %0d fetch %b",
+            "mshr %0d reads %0d/%0d fetched %b filled %b err %0d pend %b need %b | rtl hit %0d full %b mok %b pend %b late_fill %0d ma_new %0d fetch %b",
             x.mshr,
-            m_reads[x.mshr],
+            m_reads[x.mshr][0],
+            m_reads[x.mshr][1],
             m_fetched[x.mshr],
             m_filled[x.mshr],
             m_error[x.mshr],
@@ -1481,7 +1482,7 @@ module tb_tag_pipe;
         m_pend[e] = ma_pend;
         m_fetched[e] = ma_fetch;
         m_filled[e] = 2'b00;
-        m_reads[e] = ma_rd_valid ? 1 : 0;
+        for (int h = 0; h < 2; h++) m_reads[e][h] = (ma_rd_valid && int'(ma_rd_half) == h) ? 1 : 0;
         m_free_at[e] = -1;
         m_error[e] = 0;
         m_err_half[e] = 2'b00;
@@ -1510,7 +1511,7 @@ module tb_tag_pipe;
           m_free_at[e] = -1;
         end
         m_pend[e] |= ma_pend;
-        if (ma_rd_valid) m_reads[e]++;
+        if (ma_rd_valid) m_reads[e][ma_rd_half]++;
       end
     end
 
@@ -1620,7 +1621,7 @@ module tb_tag_pipe;
         lk_pend_idx   = e[MSHR_W-1:0];
         lk_pend_pend  = m_pend[e];
         lk_pend_merge = ms_merge_ok(e);
-        lk_pend_full  = m_reads[e] >= ms_max_reads;
+        lk_pend_full  = {m_reads[e][1] >= ms_max_reads, m_reads[e][0] >= ms_max_reads};
       end
       lk_pend_lock = ms_way_lock(lk_line[SET_W-1:0]);
       lk_pend_wb = wb_has(lk_line);
