@@ -1114,12 +1114,12 @@ exception has been removed.
        are now stated (interface specification, Client ports, Response
        acceptance).
      - top/r6_4_answer_backlog issues the 1,024 reads with every fetch held,
-       then returns them back to back with the DirtyEvict's line last. It
-       fails before the bound: the slice sends the fourth read of a half
-       back MSHR once its miss holds seven reads, so only 192 fetches were
-       sent and 297 reads waited when the line's data arrived. The halves
-       were then recorded 80 and 88 cycles after the data (bound 809), and R
-       was offered and not taken in 580 cycles.
+       then returns them back to back with the DirtyEvict's line last. Every
+       read joins its miss and all 256 fetches are sent. The test fails
+       before the bound, because R was offered and not taken in 698 cycles
+       while the file answered, so only 84 reads waited when the line's data
+       arrived, where the test needs 512. The halves were recorded 90 and 98
+       cycles after the data (bound 596).
    * - R6-5
      - Directory set D is full of lines that the host holds shared, with no
        recall outstanding and every grant acknowledged. Line A of D is not

@@ -451,7 +451,7 @@ Signal                Meaning
 ``lk_ms_pend``        sectors whose fill is not yet in the array
 ``lk_ms_merge_ok``    per half, a read of that half may merge (its fill is not
                       yet merged, or it has no fetch and one can be added)
-``lk_ms_full``        the entry's list of waiting reads is full
+``lk_ms_full``        per half, the list of waiting reads of that half is full
 ``lk_ms_way_lock``    ways of the line's set that MSHRs hold
 ``lk_wb_hit``         the line is in the write-back buffer or its in-flight
                       table, so it is waiting for a B response
