@@ -1479,8 +1479,9 @@ module tb_mshr #(
         fail($sformatf("%0d atomic fetches, %0d beside a full list", n_fetch, n_fetch_full));
       "half_full": begin
         // Every group fills both lists and sends its fifth read back
-        $display("half_full: %0d groups, %0d reads joined beside a full list, %0d entries with both lists full, %0d reads sent back on a full list",
-                 n_ops / 10, n_join_beside_full, n_both_full, n_full);
+        $display(
+            "half_full: %0d groups, %0d reads joined beside a full list, %0d entries with both lists full, %0d reads sent back on a full list",
+            n_ops / 10, n_join_beside_full, n_both_full, n_full);
         if (n_both_full != n_ops / 10 || n_join_beside_full != 4 * n_both_full || n_full < n_ops / 10)
           fail("a group did not fill both lists of its miss");
       end
