@@ -49,6 +49,7 @@ SYNTH_KIB ?= 1024
 synth:
 	scripts/run_flow.sh synth $(BUILD)/synth_$(SYNTH_KIB)k $(SYNTH_KIB)
 
+# Every tile of syn/tiles.list through route, two at a time at most
 pnr:
 	scripts/run_flow.sh pnr $(BUILD)/pnr
 
@@ -58,7 +59,7 @@ UNIT_KIB ?= 128
 pnr_unit:
 	scripts/run_flow.sh unit $(BUILD)/pnr_$(UNIT)_$(UNIT_KIB)k $(UNIT) $(UNIT_KIB)
 
-# Data-array bench with every bank from the routed data-bank tile: make pnr_unit UNIT=data_bank first
+# Reset check of every routed tile and the data-array bench on the routed data bank, after make pnr
 gls:
 	scripts/run_gls.sh $(BUILD)/gls
 

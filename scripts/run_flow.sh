@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# Run the OpenROAD flow: synth of the slice (1 MiB unless a size is given), pnr of the
-# slice's small build, or unit, one hardened tile from syn/<unit> through route (128 KiB
-# unless a size is given)
+# Run the OpenROAD flow: synth of the slice (1 MiB unless a size is given), unit, one tile
+# from syn/<unit> through route (128 KiB unless a size is given), or pnr, every tile of
+# syn/tiles.list
 set -u
 target=${1:?synth, pnr or unit}
 out=$(realpath -m "${2:-build/$target}")
@@ -11,7 +11,38 @@ export TMPDIR=/tmp
 config=$root/syn/config.mk
 case $target in
   synth) kib=${3:-1024}; steps=synth; name=${target}_${kib}k ;;
-  pnr) kib=128; steps=finish; name=${target}_small; export DSY_BUILD=small ;;
+  pnr)
+    tiles=$root/syn/tiles.list
+    [ -f "$tiles" ] || { echo "pnr: no $tiles"; exit 2; }
+    mkdir -p "$out"
+
+    # Two tiles at a time at most, fewer when cores or memory are short
+    slots=$(( $(nproc) / 3 ))
+    [ "$slots" -gt 2 ] && slots=2
+    [ "$slots" -lt 1 ] && slots=1
+    memory_gb=$(awk '/^MemTotal/ { print int($2 / 1048576) }' /proc/meminfo)
+    declare -A tile_gb
+    used_gb=0
+    while read -r tile gb; do
+      while [ ${#tile_gb[@]} -gt 0 ] &&
+        { [ ${#tile_gb[@]} -ge "$slots" ] || [ $((used_gb + gb)) -gt "$memory_gb" ]; }; do
+        wait -n
+        for pid in "${!tile_gb[@]}"; do
+          if ! kill -0 "$pid" 2> /dev/null; then
+            used_gb=$((used_gb - tile_gb[$pid]))
+            unset "tile_gb[$pid]"
+          fi
+        done
+      done
+      echo "pnr: $tile started $(date +%T)"
+      "$0" unit "$out/$tile" "$tile" 128 > "$out/$tile.log" 2>&1 &
+      tile_gb[$!]=$gb
+      used_gb=$((used_gb + gb))
+    done < <(grep -v '^\s*#' "$tiles" | grep -v '^\s*$')
+    wait
+    "$root/scripts/pnr_report.py" --tiles "$tiles" "$out" | tee "$out/summary.txt"
+    exit "${PIPESTATUS[0]}"
+    ;;
   unit)
     unit=${3:?unit name}; kib=${4:-128}; steps=finish; name=${unit}_${kib}k
     config=$root/syn/$unit/config.mk

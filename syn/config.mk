@@ -8,15 +8,6 @@ export VERILOG_INCLUDE_DIRS = $(DSY_ROOT)/rtl/include
 export VERILOG_DEFINES = -D DSY_ASAP7_MACROS
 export VERILOG_TOP_PARAMS = CAPACITY_KIB $(DSY_CAPACITY_KIB)
 
-# make pnr lays out the lower end of every other parameter as well
-ifeq ($(DSY_BUILD),small)
-export DESIGN_NICKNAME = dsy_l2_slice_small
-export VERILOG_TOP_PARAMS = CAPACITY_KIB 128 NUM_WAYS 8 NUM_PORTS 4 NUM_MSHRS 32 NUM_PARTS 1
-# The floorplan's timing repair works from wire-load estimates on the unbuffered netlist,
-# where the slice is tens of nanoseconds short, and it did not finish in 45 minutes.
-# We only take out the synthesis buffers and leave repair to placement.
-export REMOVE_ABC_BUFFERS = 1
-endif
 export SDC_FILE = $(DSY_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang

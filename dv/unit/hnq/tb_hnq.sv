@@ -10,7 +10,8 @@ module tb_hnq;
   `include "dsy_params.vh"
   `include "dsy_defs.vh"
 
-  localparam int DEPTH = HNQ_ENTRIES;
+  parameter int HNQ_DEPTH = HNQ_ENTRIES;
+  localparam int DEPTH = HNQ_DEPTH;
   localparam longint WATCHDOG = 4000;
   localparam longint TEST_LIMIT = 400_000;
 
@@ -83,7 +84,8 @@ module tb_hnq;
       .NUM_WAYS(NUM_WAYS),
       .NUM_PORTS(NUM_PORTS),
       .NUM_MSHRS(NUM_MSHRS),
-      .NUM_PARTS(NUM_PARTS)
+      .NUM_PARTS(NUM_PARTS),
+      .HNQ_DEPTH(HNQ_DEPTH)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
