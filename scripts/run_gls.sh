@@ -102,13 +102,13 @@ parts=${DSY_GLS_PARTS:-reset bank}
 reset_pass=0
 reset_fail=0
 if [[ " $parts " == *" reset "* ]]; then
-  while read -r tile _; do
+  for tile in ${DSY_GLS_TILES:-$(grep -v '^\s*#' syn/tiles.list | awk '{ print $1 }')}; do
     if reset_check "$tile"; then
       reset_pass=$((reset_pass + 1))
     else
       reset_fail=$((reset_fail + 1))
     fi
-  done < <(grep -v '^\s*#' syn/tiles.list | grep -v '^\s*$')
+  done
   echo "reset checks: $reset_pass passed, $reset_fail failed"
 fi
 [[ " $parts " == *" bank "* ]] || { [ $reset_fail -eq 0 ]; exit; }
