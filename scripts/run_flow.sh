@@ -21,7 +21,7 @@ case $target in
     [ "$slots" -gt 2 ] && slots=2
     [ "$slots" -lt 1 ] && slots=1
     memory_gb=$(awk '/^MemTotal/ { print int($2 / 1048576) }' /proc/meminfo)
-    declare -A tile_gb
+    declare -A tile_gb=()
     used_gb=0
     while read -r tile gb; do
       while [ ${#tile_gb[@]} -gt 0 ] &&
