@@ -207,8 +207,9 @@ same way, with every port given the slice's 30% share of the period.
 ### Cells and area by unit
 
 The table gives every unit of the small build (128 KiB, 8 ways, 4 client ports,
-32 MSHRs, 1 partition) as `scripts/timing_report.py` prints it for the
-synthesis step of `make pnr` on commit d9b84e8. The macros are 192
+32 MSHRs, 1 partition) as `scripts/timing_report.py` printed it for the
+synthesis of the small build on commit d9b84e8, when `make pnr` still laid the
+slice out whole. The macros are 192
 fakeram7_256x32, 206 fakeregfile_128x64, 135 fakeregfile_32x46 and one
 fakeregfile_64x64. Before placement the worst setup slack at the slow corner is
 +52.7 ps with no failing endpoint. The worst paths run from the commit stage's
@@ -249,94 +250,98 @@ Since then the ordering queue has grown by 32,486 cells, the tag pipeline by
 
 ## Place and route
 
-The slice is too large to lay out whole here. Its small build synthesizes to
-963,066 cells (commit d9b84e8), and the flow routes about 30,000 cells an hour
-on these machines.
-We therefore harden two tiles through the whole flow and take the slice itself
-as far as the machine allows.
+The slice is too large to lay out whole on these machines. Its small build
+synthesizes to 963,066 cells (commit d9b84e8), and the flow routes about
+30,000 cells an hour here. `make pnr` therefore lays it out unit by unit: each
+unit of the small build (128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1
+partition) is a tile that goes through the whole stock flow, from synthesis to
+detailed route, the router's DRC check and extraction. Every tile takes the
+shared configuration `syn/unit.mk` and the slice's constraints
+`syn/constraint.sdc`, and its own `syn/<tile>/config.mk` holds only what differs
+(the top module, its parameters and, where needed, the die size). The tiles are
+listed in `syn/tiles.list`. Identical instances are laid out once, so one client
+port stands for all four and one data bank for all eight. The two AXI ports
+differ in their source number and get a tile each.
 
-| Make target | Laid out | Configuration |
+The clock is 333 MHz at the slow (WC) and fast (BC) corners. Every port gets the
+slice's budget of 30% of the period as its maximum delay and 5% as its minimum
+delay. These delays are taken from the clock's arrival at one of the tile's own
+registers, because the blocks around a tile hang off the same clock tree. Taken
+from the clock port, every input would have to make up the whole insertion delay
+with hold buffers, and the first data-bank run stopped at the resizer's buffer
+limit that way.
+
+A tile meets sign-off when every net is routed, the router reports no DRC
+violation, and neither corner has negative setup or hold slack on extracted
+parasitics. After a tile's flow, `syn/pnr_sta.tcl` loads the last step reached
+and `scripts/pnr_report.py` prints its figures (cells, macros, area,
+utilization, worst slack and TNS of setup and hold at each corner, wire length,
+DRC count, worst path, and the flow's wall time and peak memory summed and taken
+over its step logs). Timing uses extracted parasitics after route and placement
+estimates before. `make pnr` runs the tiles two at a time at most, fewer when
+the machine has under six cores or too little memory for the figures in
+`syn/tiles.list`, and then prints one row a tile. It fails when a tile's report
+is missing or cannot be parsed, and passes only when every tile meets sign-off.
+`make pnr_unit UNIT=<tile>` runs one tile.
+
+### Tiles and the units they stand for
+
+Most units fit a tile whole. Three are too large for these machines, and they
+are laid out smaller or in parts, as described below the table.
+
+| Tile | Unit of the small build | Laid out |
 | --- | --- | --- |
-| `make pnr_unit UNIT=data_bank` | one data bank with its atomic ALU and its data RAMs | `syn/data_bank/` |
-| `make pnr_unit UNIT=tag_pipe` | the tag pipeline with its tag, mask and PLRU RAMs | `syn/tag_pipe/` |
-| `make pnr` | the small build (128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition) | `syn/` |
+| `ingress` | ingress arbiter | whole |
+| `hnq` | ordering queue | 32 of its 128 entries |
+| `tag_pipe` | tag pipeline, 8 ways | whole |
+| `tag_pipe16` | tag pipeline at the default 16 ways, 128 KiB | whole |
+| `data_bank` | one of the 8 data banks, with its atomic ALU and data RAMs | whole, at the default parameters |
+| `data_mop` | miss-operation table of the data array | 4 of its 8 slots |
+| `data_rsp_join` | response join of the data array | whole |
+| `mshr_fill`, `mshr_fetch`, `mshr_answer` | the MSHR file's fill, fetch and answer units | whole |
+| `client_port` | one of the 4 client ports | whole |
+| `axi_port_ce`, `axi_port_hio` | copy-engine and host I/O ports | whole |
+| `mem_sched` | memory scheduler | whole |
+| `wbb` | write-back buffer | whole |
+| `hod_dir`, `hod_req`, `hod_gnt`, `hod_wb`, `hod_rcl` | host directory and host channels | whole |
+| `maint` | maintenance engine | whole |
+| `regs` | registers and error log | whole |
 
-The tile targets run the stock flow to detailed route, the router's DRC check
-and the final report, at 128 KiB unless `UNIT_KIB=1024` is given. The clock is
-333 MHz at the slow (WC) and fast (BC) corners. Every port gets the slice's 30%
-share of the period as its maximum delay and 5% as its minimum delay. These
-delays are taken from the clock's arrival at one of the block's own registers,
-in the tiles and in the slice alike, because the blocks around them hang off the
-same clock tree. Taken from the clock port, every input would have to make up
-the whole insertion delay with hold buffers, and the first data-bank run
-stopped at the resizer's buffer limit that way.
+The ordering queue is 180,052 cells at its 128 entries, so its tile builds it
+with `HNQ_DEPTH=32`, which is 57,059 cells after synthesis. Thirty-two entries
+is the shortest queue that its unit bench passes. The bench takes the depth as a
+parameter, and built with `-GHNQ_DEPTH=32` it passed all 33 lines of
+`dv/unit/hnq/tests.list`. At 24 entries `alloc_hold_mix@30` and `@31` failed,
+and at 16 entries those two and `host_b2b@8`, `credit_starve@10`,
+`wake_stall@24` and `@25` failed. Every one of these failures is a throughput
+check of the bench (for example, fewer than 500 operations of the other sources
+finished while one source had no response space), because a short queue leaves
+too few entries to the other sources. Each entry is a row of the same collapsing
+array at any depth, so an entry's own paths are those of the full queue. What
+grows with depth is the search across the entries for the oldest ready one and
+for a line already queued, about five levels deep at 32 entries and seven at
+128, and those paths of the full queue are timed only before placement, by
+`make synth`.
 
-After the flow, `syn/pnr_sta.tcl` loads the last step reached and
-`scripts/pnr_report.py` prints its figures: cells, macros, area, utilization,
-worst setup and hold slack and TNS at each corner, wire length and the router's
-DRC count. Timing uses extracted parasitics after route and placement estimates
-before. The script fails on a missing or unparsed report and exits with 2 when
-the layout misses sign-off (not routed, a DRC violation or negative slack).
+The MSHR file is 77,133 cells at 32 MSHRs, the lower end of its range, so it is
+split at its sub-unit boundaries. The fill unit with its beat FIFO and keep-mask
+RAMs (39,624 cells), the fetch unit (5,875) and the answer unit (3,801) are
+tiles of their own, built with the parameters the file gives them. The file's
+own table and its round-robin pickers, about 27,800 cells, can be built only
+around the three sub-units and are not a tile. Their paths are timed by
+`make synth`.
 
-The data-bank tile below was laid out from commit 8271fe9 (whose data bank is
-that of the present RTL) and the tag-pipeline tile from the same commit with
-a core utilization of 30%, both on a machine shared with other work. The
-slice's figures are those of commit d9b84e8, which changes only its
-constraints, as described above, and come from its flow logs. The tile figures
-are those of `syn/pnr_sta.tcl` and `scripts/pnr_report.py` run on the last step
-each flow had finished.
+The data array's logic outside the banks is the miss-operation table and the
+response join, each a tile, and the array's own glue, which `make synth` times
+with the rest of the slice. The array builds the table with 8 slots, 79,585
+cells alone, because each of the eight banks has its own pick over every slot's
+sectors. Its tile builds it with 4 slots (37,900 cells), where each slot is the
+same row and each bank's pick is 4:1 instead of 8:1. The array fixes the slot
+count, so no bench runs the table at 4 slots.
 
-| Figure | Data bank, 128 KiB | Tag pipeline, 128 KiB | Slice, small build |
-| --- | --- | --- | --- |
-| Last step finished | final (routed, filled, extracted) | clock tree (global route had not converged after 3 h 20 min) | floorplan with macros placed and the power grid (placement not started) |
-| Standard cells, macros | 41,319 cells and 24 fakeram7_256x32 | 45,253 cells and 48 fakeregfile_64x64 | 963,066 cells after synthesis, 534 of them macros |
-| Cell and macro area, core area, utilization | 13,856 um2, 33,749 um2, 41% | 17,578 um2, 54,571 um2, 32% | 258,343 um2 after synthesis, core 657,982 um2, 40% (floorplan log) |
-| Worst setup slack, TNS, WC and BC | +516.9 ps and 0 ps at WC, +881.1 ps and 0 ps at BC | +0.1 ps and 0 ps at WC, +619.5 ps and 0 ps at BC | +52.7 ps at WC before placement, ideal clock and no wires |
-| Worst hold slack, TNS, WC and BC | +65.8 ps and 0 ps at WC, +7.7 ps and 0 ps at BC | +1.2 ps and 0 ps at WC, -23.1 ps and -186.8 ps at BC | - |
-| Parasitics | extracted after detailed route | placement estimates | - |
-| Wire length | 310,418 um (detailed route) | 816,458 um (placement HPWL) | - |
-| Router DRC violations | 0 | not routed | - |
-| Worst setup path (WC) | `in_vic` to `mop_take`, from input to output through the bank | `dir_rr_ptr[0]` to `dw_entry[35]`, from input to output through the commit stage's host check | see Cells and area by unit |
+### Results by tile
 
-The data-bank tile meets sign-off: every net routed, no router DRC violation,
-and no negative setup or hold slack at either corner on extracted parasitics
-(`make pnr_unit UNIT=data_bank`). Its first detailed route of this run was
-stopped by the machine running out of memory in the first repair iteration
-and was started again from the saved global route. That second detailed route
-took 72 minutes on four threads and 16.7 GB at its peak, and its violations
-went from 8,108 after the first pass to 0 in the fourth repair iteration.
-
-The tag pipeline does not meet sign-off. At 40% utilization (commit 1f821a2)
-its global route failed on congestion (GRT-0116) after 2 hours 54 minutes,
-with 7,544 overflowing tracks, 4,117 of them on M6, mostly among the mask and
-tag RAMs' read data. At 30% it ran two rounds of 30 congestion iterations
-without clearing the overflow and had not finished after 3 hours 20 minutes,
-when this was written. That was the second attempt, so the tile's figures are
-those of its clock tree step above: setup is met with +0.1 ps at WC on a
-combinational path from an input to an output, which has 40% of the period
-after both port shares, and hold misses by 23.1 ps at BC (TNS -186.8 ps) on
-placement estimates, for the hold repair after global route to take up. Pin
-access alone took 36 minutes of its global route step.
-
-The first data-bank run, with port delays taken from the clock port, stopped in
-the clock-tree step (hold WNS -285.8 ps on 2,662 endpoints, then -100.5 ps after
-8,582 buffers). The tag pipeline at 1 MiB is 55,296 cells and 196
-fakeregfile_128x64 after synthesis, more than this machine can route beside the
-other work on it, so the tile is laid out at 128 KiB. The slice's synthesis took
-69 minutes in at most 2.2 GB. Its floorplan skips timing repair, because on the
-unbuffered netlist with wire-load estimates it had not finished in 45 minutes.
-Without it the floorplan of this run took 64 minutes and 5.3 GB and removed
-93,029 synthesis buffers, and its report gives a worst setup slack of
--69,064 ps from wire-load estimates on the unbuffered netlist, which only says
-that no net is buffered yet. An earlier run on commit 565fbee also got no
-further than the floorplan. In this run macro placement then failed with a
-2 um halo around each macro and two levels of clusters, because the placer
-found no place for the directory's cluster of macros (MPL-0040 on
-`u_hod.u_dir`). With a 1 um halo and one level (`syn/config.mk` now) it placed
-all 534 macros in 629 s and 1.8 GB, from the same floorplan, and the tap cells
-and power grid followed. The slice's placement needs 10 GB or more, which
-this machine did not have beside the tile routes (up to 16.7 GB), so after
-these two attempts the slice was not taken past the floorplan.
+RESULTS_TABLE
 
 ### Data RAM macros
 
@@ -359,28 +364,40 @@ straps, and the power grid generator fails on it.
 
 ### Gate-level simulation
 
-`make gls` runs the data-array unit bench with all eight banks taken from the
-data-bank tile's routed netlist (the flow's `6_final.v`, or the netlist given
-in `DSY_GLS_NETLIST`). Yosys reads the netlist with the cell functions from the
-slow-corner Liberty files, flattens it and writes it out for Verilator. The
-shim `dv/gls/dsy_data_bank_gl.v` puts each bank's number into the two
-event-address bits that the tile, laid out as bank 0, holds at zero. The macros
-are the models in `dv/gls/asap7_macros.v`, whose read data is unknown after a
-write, so a bank that relied on a held read word would fail. The bench injects
-its ECC errors into those models and checks every result against the same
-reference model as at RTL. The 15 tests of `dv/gls/tests.list` cover reads,
-writes, victims, fill merges, single and double errors, poison, reset in
-traffic and atomics.
+`make gls` runs two kinds of gate-level checks on the routed netlists (the
+flow's `6_final.v` of each tile, found under `DSY_FLOW_DIR`).
 
-The run has no timing (cells without delays and no SDF), and the bank's bound
-assertions are left out because the netlist has none of their signals (the
-array's own assertions still run). It covers the 128 KiB tile only, and not the
-scrub and throughput tests.
+The reset check takes every tile of `syn/tiles.list` in Icarus, with the
+platform's RVT cell models and the macro models of `dv/gls/asap7_macros.v`,
+whose read data is unknown until written. The netlist starts from X, and a short
+harness per tile (`dv/gls/reset/<tile>.v`) drives only the clock and reset. Every
+input is held at zero, which is the idle value of each valid, ready and request
+field, and the harness gives the configuration inputs legal values (weights of
+1, every way enabled). After four reset cycles the tile runs for 200 cycles, or
+longer where it clears its RAMs after reset (1,000 for the tag pipeline and
+3,000 for the host directory). Every control output must be known in the last
+reset cycle and in every cycle after it. Each harness says which of its outputs
+are control (valids, readies, handshakes, credits, availability and error
+flags) and which are data, which are left unchecked because they mean something
+only beside a valid. The port declarations and the tile instance are generated
+from the netlist by `scripts/run_gls.sh`. A tile without a routed netlist or a
+harness fails the check. `DSY_GLS_TILES` picks some of the tiles and
+`DSY_GLS_PARTS=reset` leaves out the data-array bench.
 
-The run of `make gls` on the routed `6_final.v` of the data-bank tile of
-commit 8271fe9, with the bench of the present tree, passed all 15 tests.
-Earlier runs on that tile's netlist after global route and on its synthesized
-netlist (`1_2_yosys.v`) had also passed all 15.
+The data-array bench runs with all eight banks taken from the data-bank tile's
+routed netlist (or the netlist given in `DSY_GLS_NETLIST`). Yosys reads the
+netlist with the cell functions from the slow-corner Liberty files, flattens it
+and writes it out for Verilator. The shim `dv/gls/dsy_data_bank_gl.v` puts each
+bank's number into the two event-address bits that the tile, laid out as bank
+0, holds at zero. The bench injects its ECC errors into the macro models and
+checks every result against the same reference model as at RTL. The 15 tests of
+`dv/gls/tests.list` cover reads, writes, victims, fill merges, single and double
+errors, poison, reset in traffic and atomics. The run has no timing (cells
+without delays and no SDF), and the bank's bound assertions are left out because
+the netlist has none of their signals (the array's own assertions still run).
+It covers the 128 KiB tile only, and not the scrub and throughput tests.
+
+GLS_RESULTS
 
 ## Measured results
 
