@@ -56,14 +56,20 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The proof rows were not made cheaper. eqy proves each partition in a Yosys run of its own, and the partitions number 2,835 (M21), 1,914 (M24), 1,598 (M18), 797 (M04), 732 (M27) and 603 (M23), about 0.1 CPU seconds each. M27 spends most of its time in the one partition proved by PDR. For M11, boolector had not finished the induction step after seven minutes, where bitwuzla took three and a half, so bitwuzla stays. Other PDR or induction engines for M27 and smaller scopes for the eqy rows were not tried.
 
 ## Synthesis and timing
-- The whole slice has not been laid out. `make pnr` on the small build, started from commit d9b84e8 (1f821a2 with the slice constraints below), finished synthesis in 69 minutes and 2.2 GB, and its floorplan (without macro placement) in 64 minutes and 5.3 GB. Macro placement failed with a 2 um halo and two cluster levels (MPL-0040, no place for the directory's cluster) and passed with a 1 um halo and one level in 629 s and 1.8 GB, and the tap cells and power grid followed, so the slice's last step reached is the floorplan with macros placed. That step was rerun by hand from the same floorplan with the new settings, not by a fresh `make pnr`. Its placement needs 10 GB or more, which the machine did not have beside the data-bank tile's detailed route (13 GB), so the slice was not taken further. No step of the slice past synthesis has a timing figure on this RTL beyond the floorplan's wire-load estimate of the unbuffered netlist. Hold, the reset tree, wires and the fast corner after layout are known only for the two hardened tiles, and only up to the steps named below.
-- The slice constraints now take port delays from a register's clock pin, as the tiles do. The flow's written constraints name a client port's register as the reference, and that is all that has been checked. Whether it removes the hold violations at the clock tree step will not be known until the slice reaches that step.
-- Before placement the small build meets 333 MHz by +52.7 ps only (synthesis step of `make pnr`, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
+- `make pnr` lays the slice out unit by unit, and it does not pass yet, because most tiles have not been run through the whole flow on this RTL. The tiles run so far, their results and their run times are in the README (Place and route, Results by tile). A tile without a report fails the target.
+- The ordering queue is laid out at 32 of its 128 entries (57,059 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement by `make synth`, which has not been run on this RTL.
+- The ordering-queue unit bench fails at 24 entries (`alloc_hold_mix@30` and `@31`) and at 16 (those two, `host_b2b@8`, `credit_starve@10`, `wake_stall@24` and `@25`), all on its throughput checks behind a stalled source. It passes all 33 lines at 32 entries, which is why the tile has 32.
+- No bench runs the miss-operation table at 4 slots, because the data array fixes its slot count at 8.
+- The ordering-queue tile (57,059 cells) is larger than anything routed on these machines so far (41,319 cells in 16.7 GB), so its memory figure in `syn/tiles.list` is an estimate, and it must run alone.
+- Every tile takes its port delays from the clock pin of one of its own registers, as the slice constraints do. The tiles routed on this RTL (`regs` and `hod_rcl`) have no hold violation at either corner, and the clock-port reference that gave thousands of hold violations in the first data-bank run is no longer used anywhere.
+- Before placement the small build meets 333 MHz by +52.7 ps only (synthesis of the small build, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
 - The data-bank tile (128 KiB, commit 8271fe9) meets sign-off: routed with no router DRC violation, and no negative setup or hold slack at WC or BC on extracted parasitics (+516.9 ps setup at WC, +7.7 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its first detailed route in that run was stopped by the machine running out of memory, and the route was started again by hand from the flow's saved global route with the same configuration (the flow's `finish` target in the same work folder), and `syn/pnr_sta.tcl` and `scripts/pnr_report.py` were then run by hand as `make pnr_unit` runs them. Its detailed route needs 16.7 GB, so it cannot run beside a slice placement on this machine.
 - The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion is among the mask and tag RAMs' read data, so a floorplan that places those macros by hand, or narrower macros, would be the next thing to try.
 - The gate-level run of the data array (`make gls`) passes on the routed data-bank tile (`6_final.v` of commit 8271fe9, bench of commit aab4f8f, 15 of 15), and passed earlier on that tile's netlist after global route and on its synthesized netlist.
-- The gate-level run (`make gls`) covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
+- The data-array bench of `make gls` covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run, and no netlist of the slice exists on this RTL, so its reset check from X has not been tried either. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
+- The reset check of `make gls` has passed on the routed netlists of `regs` and `hod_rcl` only. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.
+- The tag pipeline's routed netlist has not been run under its unit bench at gate level. The tile is not routed, and the bench reads signals inside the commit stage (`dut.cs_valid` and others) that a netlist does not keep, so the bench needs those checks made optional first.
 - No breakdown by unit has been measured at 1 MiB on this RTL, and `make synth` at either size has not been run on it. The README gives the small build's breakdown from the synthesis step of `make pnr`.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
 - The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.

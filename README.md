@@ -307,6 +307,10 @@ are laid out smaller or in parts, as described below the table.
 | `maint` | maintenance engine | whole |
 | `regs` | registers and error log | whole |
 
+The cell counts below are of the small build's synthesis (commit d9b84e8) for
+whole units, and of synthesis-only runs on the RTL of commit 2197a53 for the
+tiles, the whole MSHR file and the 8-slot miss-operation table.
+
 The ordering queue is 180,052 cells at its 128 entries, so its tile builds it
 with `HNQ_DEPTH=32`, which is 57,059 cells after synthesis. Thirty-two entries
 is the shortest queue that its unit bench passes. The bench takes the depth as a
@@ -341,7 +345,58 @@ count, so no bench runs the table at 4 slots.
 
 ### Results by tile
 
-RESULTS_TABLE
+The table gives every tile run so far, as `scripts/pnr_report.py` printed it
+for the last step each flow reached. The runs of this RTL were made one tile at
+a time with `make pnr_unit UNIT=<tile>` (the same `scripts/run_flow.sh unit`
+that `make pnr` calls for each tile), two at once on a machine shared with
+other work, from commit 2197a53 unless the row names another. Slack is in
+picoseconds, with extracted parasitics after route and placement estimates
+before. Wall time and peak memory are those of the whole flow, as
+`/usr/bin/time -v` measured them (the largest single process for memory).
+
+| Tile | Last step reached | Cells, macros | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Wall time | Peak memory | Sign-off |
+| --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `regs` | final | 6,486 | 45% | +672.6 | +84.1 | +964.1 | +37.7 | 0 | 22 min | 4.0 GB | met |
+| `hod_rcl` | final | 7,408 | 42% | +544.1 | +96.8 | +911.6 | +48.5 | 0 | 47 min | 3.5 GB | met |
+| `client_port` | clock tree (global route overflow) | 16,301, 25 | 43% | +765.3 | +83.6 | +1074.0 | +0.6 | - | 23 min | 0.8 GB | missed |
+| `hod_req` | floorplan (pin placement) | 1,556 | 56% | +1081.2 | +88.9 | +1143.0 | +41.5 | - | 2 min | 0.3 GB | missed |
+| `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
+| `tag_pipe`, commit 8271fe9, 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
+
+The worst setup path of `regs` runs from `apb_paddr[6]` to `mnt_ways_wr` and
+that of `hod_rcl` from `done_line[5]` to `line_rcl_shared`, both from an input
+to an output, which leaves 40% of the period after the two port budgets.
+
+`client_port` failed in global route at 40% utilization (GRT-0116): 135 tracks
+were left overflowing, spread over M2 to M7, around its 25 response-queue RAMs
+(fakeregfile_32x46). Its configuration now asks for 30%. `hod_req` stopped at
+pin placement (PPL-0024), because 803 port bits need a 77 um die perimeter and
+1,556 cells at 40% gave 66 um. Its configuration now asks for 25%. Both second
+attempts were queued behind the tiles still running and had not started when
+this was written.
+
+The ingress tile is pin-bound, with 6,053 port bits against 853 um2 of cells.
+At 40% its first run stopped at pin placement, so its die is sized for its pins
+(10% utilization, pins one track apart). At 10%, routability-driven global
+placement went back to its snapshot at each of 18 rounds and was still at 57%
+overflow after 5,000 iterations, and it took 21 minutes. Its configuration now
+turns the routability rounds off for the next run. The run at 10% reached
+detailed route, with 6,985 violations after the first pass, most of them M2
+end-of-line keep-outs among the pins, and it was still in its repair
+iterations when this was written. `data_rsp_join` (40,964 cells) was in global
+route.
+
+The data-bank and tag-pipeline rows are from the earlier runs described in
+`KNOWN_ISSUES.md`. The data bank's detailed route took 72 minutes on four
+threads at 16.7 GB. The tag pipeline failed global route on congestion at 40%
+(7,544 overflowing tracks, 4,117 on M6, mostly among the mask and tag RAMs'
+read data), and at 30% it had not cleared the overflow after 3 hours 20
+minutes, so its figures are those of its clock tree step. The other tiles have
+not been run on this RTL.
+
+An earlier `make pnr`, which laid the slice out whole, reached the floorplan
+with all 534 macros placed and the power grid (commit d9b84e8). Its placement
+needs 10 GB or more beside the tile routes, and it was not taken further.
 
 ### Data RAM macros
 
@@ -397,7 +452,26 @@ without delays and no SDF), and the bank's bound assertions are left out because
 the netlist has none of their signals (the array's own assertions still run).
 It covers the 128 KiB tile only, and not the scrub and throughput tests.
 
-GLS_RESULTS
+The reset check (`scripts/run_gls.sh`, as `make gls` calls it, with
+`DSY_GLS_PARTS=reset` and `DSY_GLS_TILES="regs hod_rcl"`) passed on the routed netlists of `regs` and `hod_rcl` in the table above, with
+every output known after 200 cycles, in about 2 s each. The other tiles have no
+routed netlist yet, so `make gls` fails on them. The harnesses of
+`client_port`, `hnq` (32 entries), `data_mop` (4 slots) and `data_rsp_join` were
+also built and run once on synthesized netlists (`1_2_yosys.v`), where all passed with
+between 531 and 3,270 data output bits still unknown, which shows only that
+those harnesses match their tiles' ports.
+
+The run of the data-array bench on the routed `6_final.v` of the data-bank
+tile of commit 8271fe9, with the bench of commit aab4f8f, passed all 15 tests.
+Earlier runs on that tile's netlist after global route and on its synthesized
+netlist (`1_2_yosys.v`) had also passed all 15. It has not been run again on
+this RTL.
+
+The tag pipeline's routed netlist has not been run under its unit bench,
+because the tile is not routed, and the bench also reads signals inside the
+commit stage (`dut.cs_valid` and others) that a netlist does not keep by name.
+No netlist of the whole slice exists on this RTL, so the slice's reset check
+from X has not been tried.
 
 ## Measured results
 
@@ -431,8 +505,9 @@ of branches (1,310 of 1,314). Figures from other commits name theirs.
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
-| Slice, small build, through the layout flow, commit d9b84e8 | routed, no DRC violation, no negative slack | floorplan with macros placed and the power grid, placement not started, slack not meaningful before placement (see Place and route) | `make pnr` |
-| Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis step of `make pnr` |
+| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 | every tile routed, no DRC violation, at least 0 ps | `regs` and `hod_rcl` met (0 DRC violations, worst hold +37.7 ps and +48.5 ps at BC); `client_port` and `hod_req` missed on their first attempt (global route overflow, pin placement); the other tiles not finished or not run (see Place and route) | `make pnr_unit UNIT=<tile>`, one tile of `make pnr` |
+| Routed tiles from X through reset, every control output known | every tile passes | `regs` and `hod_rcl` pass; the other tiles have no routed netlist | `make gls` (reset check) |
+| Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 732 s at two job slots | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 9 of 9 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
