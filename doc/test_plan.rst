@@ -29,7 +29,8 @@ Build           Parameters                                          Tests
                                                                     mem_errors, part_locked_ways,
                                                                     mnt_clean_all, host_random,
                                                                     host_maint_held,
-                                                                    fcov_wait_sweep
+                                                                    fcov_wait_sweep, rsp_hold_fill,
+                                                                    rsp_hold_parity
 ``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
                                                                     axi_errors, fair_share,
                                                                     mnt_scopes, host_random,
@@ -216,6 +217,8 @@ Features
      - top/err_data_read, top/err_fill_merge, top/err_tag_parity,
        top/dr13_dir_parity, top/host_parity_recall_open, top/err_poison_flip,
        top/err_data_axi, top/err_tag_axi, top/err_host_request, top/cov_scrub_starve,
+       top/cov_scrub_aged (a corrected word whose scrub waits its full age
+       while atomics of every port keep its bank busy, then rewrites the word),
        top/host_parity_sources, top/host_parity_grant_overtaken,
        top/err_scrub_second_flip, tag_pipe/parity, data_array/ecc_single,
        data_array/ecc_double, data_array/ecc_random, data_array/scrub_burst
@@ -557,6 +560,30 @@ its bound.
        WBB_RES twice in a row and both are written within 2,000 cycles, and
        the clean is done within 8,000 cycles, with every line written back,
        while stream writes are still queued.
+   * - top/rsp_hold_fill
+     - The last port, in partition 2, holds its response channel for 20,000
+       cycles. Its reads of 12 other lines and its gpu-scope reads of every
+       sector of line X, which the host holds dirty and the slice has
+       dropped, miss, and hit reads then take its response space, so the
+       fills find no room for their answers. The
+       host writes X back (a DirtyEvict, and in a second round the
+       RecallAckData of partition 3's sys-scope read of X). Partition 1 then
+       reads line Y at sys scope and partition 3 writes line Z, both held
+       dirty by the host, and port 0 reads other lines at gpu scope, one at a
+       time, until the release. On the small build, which has one partition,
+       every access is partition 0's and comes from another port.
+     - A half of X is sent back MSHR. Both halves of X commit within
+       T_RSP + 512 cycles of the fill, with T_RSP counted as the cycles in
+       which the held port offered a beat that was not taken, and the
+       accesses to Y and Z are answered within 200 cycles more. Every
+       gpu-scope read is answered within 1,000 cycles, the held port's client
+       takes nothing before the release, and afterwards everything drains and
+       X, Y and Z read back as the reference model has them.
+   * - top/rsp_hold_parity
+     - As top/rsp_hold_fill, with tag bit 0 of X's way flipped after the
+       fill, so that X is absent while its MSHR is still open.
+     - As top/rsp_hold_fill. Both halves of X are written to memory after the
+       release, and a correctable TAG event of the flipped way is logged.
    * - top/fprog_host_wb_quota
      - Partition 0 keeps one way and one write-back entry, and six ports
        write full halves of random lines of eight sets in partition 0, so
@@ -936,8 +963,9 @@ as a note, so a bin that starts to be hit shows up.
 Tests
 ~~~~~
 
-The tests of ``dv/top/tests_fcov.svh`` aim at bins that the rest of the suite
-leaves empty.
+The tests of ``dv/top/tests_fcov.svh``, and the ``fcov_`` tests of
+``dv/top/tests_cover2.svh``, aim at bins that the rest of the suite leaves
+empty.
 
 =========================  ======================================================
 Test                       Bins it aims at
@@ -990,4 +1018,23 @@ top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading c
                            GrantShared is held back, and a ReadUnique and a
                            ReadShared of a line whose RecallToInvalid is answered
                            1,500 cycles late.
+top/fcov_wb_ctl_behind     ``cg_operation`` and ``cg_sendback``: GrantAcks and
+                           CleanEvicts of lines the host takes shared, among
+                           atomics of the same directory set that a busy bank
+                           sends back NONE, and then from 4 cycles before to 7
+                           cycles after eight writes of that set that meet fills
+                           in flight. Every message must commit once, any
+                           send-back of one must be NONE, and one issued in the
+                           cycle after a send-back of its set must be sent back
+                           too.
+top/fcov_hio_read_full     ``cg_operation`` and ``cg_sendback``: a host I/O read of
+                           one or both sectors of a half, sent as the fifth read
+                           of the half while its fetch takes 1,200 cycles. It
+                           must be sent back MSHR before the fill returns, and
+                           exactly four client reads must join the miss.
+top/fcov_ways_grow         ``cg_reconfig``: a partition's way mask of one way,
+                           held by an 800-cycle miss, grown to four ways and then
+                           to three ways while four reads (then four writes) of
+                           the set wait WAY. Three of them must commit within 200
+                           cycles of the mask write, in ways of the new mask.
 =========================  ======================================================

@@ -13,8 +13,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Coverage
 - The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. In the two-core `.ci/run` of commit aab4f8f, over all 320 passing tests of the three top-level builds and the unit benches, 480 of 494 bins were hit: cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 15/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 83/85, cg_reconfig 8/9, cg_sendback 117/123, cg_wait 38/38. Every one of the 14 bins missed is listed below with its reason. By build, measured earlier over 135 of the top-level lines: the small build alone hits no fp atomic, error-log or reconfiguration bin, because its tests of those kinds run on the default build only.
 - Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,846 blocks (commit aab4f8f, 320 passing tests). Four of 1,312 branches are missed, and none has an exclusion.
-- `rtl/data/dsy_data_bank_scrub.v:105`, the else branch of the scrub age count (a scrub that has waited its full age), is not reached. top/cov_scrub_starve (one corrected word, then 3,200 reads of other rows of its bank from every port) passes and checks the rewrite and the log, but does not reach it.
-- `rtl/miss/dsy_wbb.v:542`, the else branch of the load of the write offer, is not reached. top/cov_wb_backpressure (96 dirty evictions with the memory AW and W channels ready in 3% of cycles) passes without reaching it. Whether any stimulus at the ports can reach it has not been decided, so it has no exclusion.
+- Tests added after that run reach three of its missed bins, each measured with the counters of its own run only (default build, listed seed), not in a coverage run of the whole suite: top/fcov_hio_read_full reaches cg_sendback.x_chunk_reason.hio_read_x_mshr and cg_operation.x_read_result.hio_read_x_fill_in_flight (4 records each), and top/fcov_ways_grow reaches cg_reconfig.cp_change.ways_grow (2 mask writes). top/fcov_wait_sweep did not reach the host I/O bins, because its host I/O read queued behind 40 client reads of the half, same-line operations leave the ordering queue in arrival order, and so the read was issued only after the miss had ended. The four tests of dv/top/tests_cover2.svh run on the default build only, and were run on their listed seeds and on seeds 1, 2 and 3 (2.4 to 6.1 CPU seconds each).
+- The else branch of the scrub age count (`rtl/data/dsy_data_bank_scrub.v:105`, a scrub that has waited its full age) was missed in that run and is reached by top/cov_scrub_aged, where a corrected word's scrub waits behind 320 atomics of every port to other rows of its bank. The branch was taken in 14 cycles of that test alone (default build, seed 84). top/cov_scrub_starve does not reach it, because a plain read holds its bank for one cycle, so the bank queue runs empty often enough for the scrub to issue before it ages.
+- `rtl/miss/dsy_wbb.v:542`, the else branch of the load of the write offer (`if (wr_load)`), cannot be taken in a shipped build. The offer register loads whenever it is empty or the memory scheduler is ready, and that ready is the scheduler's port-open flag, which does not depend on the memory channels and is low only while the synchronized reset is asserted and at the first clock edge after it. The write-back buffer is reset by the same synchronized reset, so at that edge the offer register is still empty and loads anyway. This is why top/cov_wb_backpressure (memory AW and W ready in 3% of cycles) does not reach it, and the wbb unit bench, which uses the real scheduler, cannot either. The branch meets the rule for an exclusion but has none yet.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in one earlier coverage run and not since. No test aims at it, so it was reached by chance.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
 - The covergroups cost about 5 to 8% of the CPU time of a long test: top/fair_share@31 took 223.3 and 211.6 CPU seconds with `+fcov_off` (sampling off) and 234.2 and 228.6 with the covergroups sampling, in two pairs of runs of one default build on a machine loaded well past its cores. On top/random_mix@21 the difference (18.7 and 19.0 s off, 18.1 and 18.5 s on) is within the spread of the runs. No build without the covergroup module was timed.
@@ -22,9 +23,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
   - A write never fetches (interface specification, Memory read errors), so it takes no MSHR and is never sent back MSHR_RES (`cg_sendback.x_chunk_reason.write_full_x_mshr_res`, `cg_sendback.x_chunk_reason.write_partial_x_mshr_res`, `cg_sendback.x_chunk_reason.ce_write_x_mshr_res`, `cg_sendback.cp_hio_write_reason.mshr_res`). These four bins can be taken out of the crosses.
 - The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets an exclusive entry or a ReadShared that meets a pending grant, which the host ownership protocol does not forbid (`cg_dir_host.cp_state.exclusive`, `cg_dir_host.x_state_request.exclusive_x_*`, `cg_dir_host.x_state_request.grant_pending_x_read_shared`).
 - The host agent requests ReadShared only for lines it does not hold, so a ReadShared meets a bad directory entry only when the entry is another line's, and that line is then forgotten with the host still holding it (interface specification, Directory and recalls). The host reference model does not follow a forgotten line, so no test drives it (`cg_dir_host.x_state_request.parity_x_read_shared`). ReadUnique meets its own line's bad entry in top/host_parity_sources.
-- No measured test has a write-back channel control message (CleanEvict, RecallAck or GrantAck) sent back, although a send-back NONE behind a sent-back operation of its set is allowed (`cg_operation.cp_wb_ctl_result.sent_back`, `cg_sendback.cp_wb_ctl_reason.none`).
-- No measured test grows a way mask without removing a way while requests are outstanding. The tests that give ways back do it after their traffic has drained (`cg_reconfig.cp_change.ways_grow`).
-- No measured test has a host I/O read sent back MSHR. Client and copy-engine reads are, and top/fcov_wait_sweep sends 40 client reads into the miss before its host I/O read (`cg_sendback.x_chunk_reason.hio_read_x_mshr`, `cg_operation.x_read_result.hio_read_x_fill_in_flight`).
+- No test has a write-back channel control message (CleanEvict, RecallAck or GrantAck) sent back (`cg_operation.cp_wb_ctl_result.sent_back`, `cg_sendback.cp_wb_ctl_reason.none`). A control message carries no data, allocates nothing and neither drops nor logs a bad directory entry, so of the NONE causes of the interface specification (Send-back reasons) only an operation of its set just ahead of it that was sent back applies to it. Messages issue one at a time, so the operation ahead is never another message. top/fcov_wb_ctl_behind issues GrantAcks and CleanEvicts in the cycle after send-backs of their directory set (atomics sent back NONE by a busy bank, and writes sent back MSHR behind fills in flight). The slice commits every one of them instead of sending it back (21 messages at seed 96, and 20, 21 and 21 at seeds 1, 2 and 3), so the test fails (`top/fcov_wb_ctl_behind@96`). Writes issued right behind a sent-back write of their cache set were recorded MSHR, not NONE, in an earlier run of this stimulus. Either the commit stage or this rule of the specification is to change, and that has not been decided. The test's other checks (every message commits once, data read back and written back) pass.
 - The error log does not tell a client read from a fill merge, a write-back, an atomic or a scrub that found a DATA error (register specification, Error log), so a correctable DATA error is counted only as DATA in cg_error_log, and the requesters are counted by the poison or error they receive at their ports, in cg_error_path.
 
 ## Error paths
@@ -65,7 +64,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Before placement the small build meets 333 MHz by +52.7 ps only (synthesis of the small build, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
 - The data-bank tile (128 KiB, commit 8271fe9) meets sign-off: routed with no router DRC violation, and no negative setup or hold slack at WC or BC on extracted parasitics (+516.9 ps setup at WC, +7.7 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its first detailed route in that run was stopped by the machine running out of memory, and the route was started again by hand from the flow's saved global route with the same configuration (the flow's `finish` target in the same work folder), and `syn/pnr_sta.tcl` and `scripts/pnr_report.py` were then run by hand as `make pnr_unit` runs them. Its detailed route needs 16.7 GB, so it cannot run beside a slice placement on this machine.
-- The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion is among the mask and tag RAMs' read data, so a floorplan that places those macros by hand, or narrower macros, would be the next thing to try.
+- The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion was among the mask and tag RAMs' read data.
+- The 16-way tile (`make pnr_unit UNIT=tag_pipe16`) has not been through global route since the masks are picked per group of four ways (commit fd375c3). At placement its routing estimate improved (2,971 overflowing tiles against 5,125 on commit 2197a53, README, Place and route), but hot spots remain along the macros' pin edges, and no run has shown that global route converges. Every register-file macro also has its 64 write-mask pins tied high, which the flow serves with one tie cell a pin (3,331 TIEHI cells in the placed 16-way tile), right in those channels.
 - The gate-level run of the data array (`make gls`) passes on the routed data-bank tile (`6_final.v` of commit 8271fe9, bench of commit aab4f8f, 15 of 15), and passed earlier on that tile's netlist after global route and on its synthesized netlist.
 - The data-array bench of `make gls` covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run, and no netlist of the slice exists on this RTL, so its reset check from X has not been tried either. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - The reset check of `make gls` has passed on the routed netlists of `regs` and `hod_rcl` only. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.
@@ -75,7 +75,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- Alone, the tag pipeline meets 3.0 ns with +412.0 ps on commit aab4f8f, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.
+- Alone, the tag pipeline meets 3.0 ns with +408.1 ps on commit fd375c3, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
@@ -110,7 +110,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
 - top/r3_2_way_pass_stall@303 fails on the RTL before single wake-ups went only to waiters that can issue: the port 2 waiter of way 3 was not answered within 6,000 cycles while port 1 held its responses (R3-2). top/r3_3_way_pass_mask@304 fails on the RTL before the way pass went on past a mask change: Q was not answered within 8,000 cycles with the mask write 9 cycles after the fill (R3-3). Both pass on the merged fixes. r3_3 took 304 s at 24 offsets, so it was cut to 12 offsets, which took 295 CPU seconds in the `.ci/run` of commit 05496b2.
 - top/prog_maint_hot_set@202 reaches the hold on the merged RTL and passes there (also on seeds 1 and 2): in the first command the steps of two of its four hot sets are sent back NONE twice, and one client write of each set commits while it is held. It reaches the hold through timing measured on this RTL, because with one write of a line in flight at a time a step is sent back NONE twice only when its retries come at a multiple of that line's write period (16 cycles against 8 at MNT_INTERVAL 6). At MNT_INTERVAL 2, 8 and 16 it was sent back NONE at most once per set pass in eight commands. If either period changes, the test can stop reaching the hold, and it then fails its reach check. On the RTL from before the hold (commit 565fbee, built with this testbench less the tests and checkers of later RTL and with the two poison ports of the host channels left unconnected) the same seed fails the bound: the first clean-invalidate under the hot sets was still running 40,967 cycles after acceptance against a bound of 10,240, and it finished only at 42,120, once the hot writes had stopped.
-- A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so in these cases a client port that holds its response channel can stop the write-back channel buffer and, behind it, the recall answers of every partition (interface specification, Host ownership channels). Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer. No test drives the remaining two cases.
+- A host DirtyEvict or RecallAckData half still waits for an MSHR in two cases: its line is cached with a fill pending on that half (for example a gpu-scope read of a host-exclusive line that was not cached has fetched it), or its line is absent and an MSHR holds it after a tag parity error. An MSHR is freed only once its reads are answered, so the half, and the recall answers of every partition behind it on the write-back channel, wait as long as the client of such a read holds its response channel. This dependency between partitions is kept and bounded by the response rule (interface specification, Client ports, Response acceptance), so it becomes a hang only for a client that never takes its responses. Halves of absent lines no longer wait for a way of partition 0, because they go to memory through the write-back buffer.
+- top/rsp_hold_fill@410 and top/rsp_hold_parity@411 hold the last port's response channel for 20,000 cycles (19,924 to 19,932 of them with a beat offered and not taken) while an MSHR of a host-held line and 12 other MSHRs wait to answer it, with a DirtyEvict and with a RecallAckData of that line, and pass on the default and the small build. Both halves were recorded 50 and 58 cycles after the release, and the sys-scope accesses behind them were answered 85 to 104 cycles after it, against about 2,000 cycles for the halves by the bound (T_RSP + 512 from the fill, whose stalled cycles began about 1,500 cycles before the fill) and 200 cycles more of the test's own for the accesses. Reads at gpu scope by another partition took at most 228 cycles during the hold. Each test took about 12 CPU seconds on the default build and 9 on the small one, on a machine loaded past its cores. Seeds 1 and 2 of an earlier version of the two tests, without the 12 other misses, gave the same figures as the listed seeds on the default build, because the case is directed. One port is held with no other load, every fetch returns OKAY and no set is held, so the part of the 512 cycles meant for a port with 128 responses owed is not reached. A write behind a pending fill, a maintenance step sent back WAY and an allocation sent back WAY are not measured against the bound, and the mixed build has not been run.
+- The register specification (Error log) does not say whether a way with a tag parity error is logged once or at every lookup that finds it. In top/rsp_hold_parity the way stays in error because the host half that meets it does not allocate, and ERR_CORR counts 2 (the half's send-back and its commit) or 3 (with a sys-scope read of the line first), so the test accepts any nonzero count of correctable TAG events.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
 - Write-back entry reservations (interface specification, Write-back entry reservations) were run on the default build only: the unit benches wbb (14 tests), tag_pipe (22), hnq (27) and maint (17) pass, and so do the 59 top-level tests whose names start with hang_, host_, mnt_, prog_, r3_ and err_ and the new top/hang_host_wb_reserve, each on its listed seed, built without coverage counters. wbb/wb_reserve@13 and tag_pipe/host_reserve@22 fail on the RTL before the reservations with its new ports tied off, first on the reservation outputs and records, and in a copy of each bench with those checks left out on the behaviour (a host half sent back WBB_RES again after room was kept for it at cycle 88, and 27 partition 0 writes taking the entry of a waiting half). top/hang_host_wb_reserve@209 fails there too: a host half under the clean's steps was sent back WBB_RES 43 times in a row and written 746 cycles after the evict, against 2 records and 41 cycles with the reservations. Its first round, with the evict under partition 0's writes only, passes on both, because parked writes are woken one at a time and the half wins that race, so it does not tell the two apart. The small and mixed builds, the rest of the suite, coverage, the proofs and the mutants (M24's equivalence proof now compares the buffer's reservation outputs too) have not been run on this RTL, and the slice checker's 12-cycle bound has been reached only in hang_host_wb_reserve.
 - Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends, so such a step has no bound of its own beyond the end of the walk, although ready slots now take turns. No test measures it.
