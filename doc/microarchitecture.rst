@@ -180,6 +180,16 @@ write-back channel messages) go first, then maintenance at most once in
 The queue never issues an operation of a line while another operation of that
 line, of any class, is between issue and commit.
 
+The queue is split into five modules. ``dsy_hnq`` keeps the entry array, the
+partition grant, the way wake-ups and both set holds, and instantiates the
+others. ``dsy_hnq_issue`` picks the oldest ready entry of the granted
+partition, reads its payload RAM, and holds the issue register, the read set
+copies and the host-write pointer. ``dsy_hnq_count`` hands out entry
+identifiers and keeps the occupancy counts and the recall-wait pool.
+``dsy_hnq_xt`` is the in-flight table of completion and maintenance
+operations, and ``dsy_hnq_wake`` one single wake-up (``WAIT_MSHR_RES``,
+``WAIT_WBB_RES`` or ``WAIT_RCL_FULL``).
+
 Response space
 --------------
 
@@ -231,15 +241,23 @@ A wake-up is therefore never lost, and a retry storm cannot start.
 Every single wake-up (``WAIT_MSHR_RES``, ``WAIT_WBB_RES``, ``WAIT_RCL_FULL``
 and the way of a free or pass) goes only to a waiter that can issue. It must
 have response space at its source, no completion or maintenance slot may block
-it (its line in flight or its set held), and a host write must be at the
-issue pointer. A woken waiter that loses this is parked again with the same
+it (its line in flight or its set held), its set may not be held for another
+entry's allocation, and a host write must be at the issue pointer. A woken waiter that loses this is parked again with the same
 reason. We check it a cycle late, on a registered copy of the credit compare
 (``hnq_cred_ok_q``) and only when the entry is not ready now, to keep it off
 the issue select. The parking clears the outstanding waiter of its wake
 module (``drop_part``), so the level wake-up picks the next waiter that can
 issue, and the entry itself is woken again once it can issue. A parked way
 waiter gives its way back through the pass, one per cycle and never in a cycle
-in which a commit passes a way. The free and the pass prefer the oldest
+in which a commit passes a way. Among the waiters that cannot issue, every other
+give-back goes to the oldest and the rest in turn from the position after the
+last one to give back (``hnq_give_turn_q``, ``hnq_give_ptr_q``). Oldest first
+alone would let two old waiters that cannot issue, each alone in its set and
+so given its way straight back, keep the turn from a younger one without
+bound. Taking turns alone would leave the oldest waiting while younger ones
+give back, and the progress proof requires a give-back in every cycle in
+which a waiter has been stuck for three cycles, which a waiter passed over
+can miss in a cycle where it briefly looks able to issue. The free and the pass prefer the oldest
 candidate that can issue and fall back to the oldest candidate, which gives
 the way straight back, so the pass goes round the waiters of the set every
 two cycles until one of them can issue. A pass is never dropped for want of
@@ -312,20 +330,30 @@ no set is held, the oldest asking entry that can issue takes the hold
 (``hnq_ah_valid_q``, ``hnq_ah_set_q`` and the entry's ``hnq_ah_own_q``). From
 the next cycle no other entry of that set is ready or can take a wake-up, an
 admitted chunk of the set does not bypass, and the in-flight table keeps
-completions and maintenance steps of the set from issuing. The holder is ready
-once no queue entry of the set is issued and no completion or maintenance
-operation of the set is in flight (``hnq_ah_busy``), which is true by the
-time the operations issued before the hold have committed. Its retry
-therefore has nothing of its set ahead of it in the pipeline and meets no way
-held in flight. The hold ends with the holder's next feedback, whatever it
+maintenance steps of the set from issuing. Completions are not held, because
+a write-back channel half must keep the bound of its write-back entry
+reservation, and the recall answers behind it wait for it. The in-flight
+table marks each slot it captures for a maintenance step (``xt_mnt_q``), and
+only those slots are compared with the held set. The holder is ready once no
+queue entry of the set is issued and no maintenance step of the set is in
+flight (``hnq_ah_busy``), which is true by the time the operations issued
+before the hold have committed. Its retry therefore has no queue entry or
+step of its set ahead of it in the pipeline. A completion of the set may be,
+and if it holds an own way of the holder, the holder is sent back
+``WAIT_NONE`` with ``cmt_way_held`` once more and asks for the hold again. We
+do not make the holder wait for completions as well, because a stream of
+write-back channel messages to one set would then keep it waiting without
+bound. The hold ends with the holder's next feedback, whatever it
 says, or when the holder, ready and waiting for the set to drain, has lost its
 response space or is blocked (the ``pos_lose`` test of woken waiters), so a
 stalled port or a maintenance walk's hold on the set takes it away. An entry
 that still asks takes it again later. The allocation hold checker tracks the
 operations in flight from the issue and feedback ports alone and asserts one
-holder at most, that nothing else of the held set issues, that the holder
-issues with its set empty, and that ``cmt_way_held`` comes only for an
-operation that had another operation of its set in flight when it issued.
+holder at most, that no queue entry or maintenance step of the held set
+issues but the holder, that the holder issues with no queue entry or step of
+its set in flight, that ``cmt_way_held`` comes only for an operation that had
+another operation of its set in flight when it issued, and the bound on those
+send-backs of the interface specification (Send-back reasons) for each entry.
 tag_pipe way_retry models the hold in its queue and checks that the
 allocation under 40 hits goes back at most twice.
 A partition with an empty way mask has nowhere to allocate and is sent back
@@ -340,7 +368,14 @@ partitions (the lowest position of the array), and wakes again once the woken
 one has committed or been sent back. The queue checker asserts that waiters
 parked with room never spend two cycles in a row without a wake-up in progress
 or a woken waiter outstanding, and the ordering-queue progress proof states
-the same property. Room comes back when the host takes a queued recall or a
+the same property. The position in the array is the admission order, so the
+wake-up order is by admission, not by the order of the ``WAIT_RCL_FULL``
+feedback, and the bound of the interface specification (Send-back reasons)
+is stated that way. Waking by feedback order would need a sequence number per
+entry and a compare tree over it. The queue checker stamps every admission
+and asserts that each wake-up goes to the oldest waiter that can issue, and
+that the waiters issued for room ahead of a waiter never outnumber the count
+that the bound allows it. Room comes back when the host takes a queued recall or a
 recall answer commits, so the wake-up depends only on the host answering its
 recalls.
 
@@ -427,6 +462,16 @@ From the next cycle until commit the tag pipeline applies ``ev_ms_fill``,
 tag, mask and PLRU writes, its way choices and its write-back allocations to
 younger operations of the same set, so a read of a line that an older
 operation is evicting sees the line absent and in the write-back buffer.
+Replacements and PLRU updates reach the earlier stages only once they have
+committed. The mask-read stage cannot wait for that, because the commit
+decision comes late in the same cycle, so it takes the PLRU update and any
+replacement by the operation in commit as done. A wrong PLRU guess only moves
+the younger operation's victim, and the commit stage registers the PLRU it
+passes on from the real outcome. A wrong replacement guess matters when the
+younger operation's line was in the replaced way, so that operation goes back
+with ``WAIT_NONE`` (``depend_s3``, registered as ``tp_dep_fail_s4``). A
+maintenance set step is left out, since it has already put that way aside for
+a repeat. No other send-back of an operation ahead sends the younger one back.
 
 The MSHR file's answer leaves out one change of the lookup cycle: the
 allocation or merge requested by the commit stage in that same cycle. That
@@ -712,9 +757,12 @@ The buffer also keeps the two reservations of the interface specification
 write-back channel, and ``rsv_mnt_q`` with ``rsv_mnt_part_q`` for one
 maintenance step, with ``rsv_host_first_q`` telling which is older. The
 commit stage drives them in the commit cycle on ``rv_host_hold`` and
-``rv_host_end`` (a half sent back ``WAIT_WBB_RES``, or any other record of a
-half) and on ``rv_mnt_hold``, ``rv_mnt_part`` and ``rv_mnt_end`` (for the
-step). The buffer keeps registered counts of busy entries and table slots,
+``rv_host_end`` (a half sent back ``WAIT_WBB_RES``, or a half that commits or
+is sent back for a reason other than ``WAIT_NONE`` and ``WAIT_WBB_RES``) and
+on ``rv_mnt_hold``, ``rv_mnt_part`` and ``rv_mnt_end`` (the same for the
+step). A ``WAIT_NONE`` record leaves a reservation as it is, because the
+kept entry would otherwise go back to the partition's traffic at every
+retry. The buffer keeps registered counts of busy entries and table slots,
 and works out for every partition whether it has room for one, two or three
 more writes, in its quota and in the whole buffer, with and without the
 allocation of the cycle. The three outputs then pick from these by the number
@@ -734,7 +782,13 @@ Output                  Room beyond
 
 Like ``wa_valid``, the reservation strobes arrive late in the cycle and only
 select among results worked out ahead, so the outputs of the next cycle
-already count a reservation taken in this one. The commit stage tells the
+already count a reservation taken in this one. The buffer also tells the
+maintenance engine on ``wb_rsv_room`` that the entry of the step's
+reservation is free (``wb_free_valid`` and ``wb_mnt_avail`` of the reserved
+partition), or that this partition's quota is now zero, so the step must be
+issued again to be charged to partition 0. It is a level worked out every
+cycle from the registered counts, so room made by a W beat or a B of any
+partition raises it, also when the step's own partition holds no write. The commit stage tells the
 step that holds the reservation by its set, which it keeps in
 ``tp_rsv_set_q``. Steps of one walk in flight never share a set, because a
 line walk covers at most NUM_SETS consecutive lines and a set walk takes
@@ -1060,7 +1114,10 @@ partition's. The flag lags the register by one cycle, as ``wb_part_avail``
 does. A step whose set matches the maintenance reservation is checked against
 ``wb_mnt_avail`` instead, and a step sent back ``WAIT_WBB_RES`` takes the
 reservation when no step holds it, or moves it to the partition of this
-record when it already holds it.
+record when it already holds it. The holder's reservation ends at its commit
+or at a ``WAIT_WAY`` or ``WAIT_MSHR`` send-back, and ``WAIT_NONE`` leaves it
+in place. A step's ``WAIT_WBB_RES`` record carries the way it acted on in
+``cmt_mshr``, which no other maintenance record uses.
 
 Walk and completion
 ~~~~~~~~~~~~~~~~~~~
@@ -1085,8 +1142,23 @@ sent back ``WAIT_WAY``            waiting for ``ev_ms_free`` with
 sent back ``WAIT_NONE`` by a set  waiting for the set hold, if this is the
 step                              second such send-back and the slot does not
                                   hold its set (below)
+sent back ``WAIT_WBB_RES`` and    waiting for ``wb_rsv_room``, then for the set
+holding the reservation           hold unless it still holds its set (below)
 sent back for any other reason    ready
 ================================  ============================================
+
+The engine follows the reservation from the same feedback as the commit
+stage keeps it: the first slot sent back ``WAIT_WBB_RES`` while no slot holds
+it takes it, and it ends at that slot's commit or at its ``WAIT_WAY`` or
+``WAIT_MSHR`` send-back. The slot (``mn_rsv_slot_q``) is not issued while
+``mn_room_wait_q`` is set. The engine also keeps the way of the record that
+gave or moved the reservation (``mn_rsv_way_q``), and the holder of a set walk
+is issued with ``MNT_WAYS`` cut down to that way. Its commit adds the way to
+the handled ones but is never taken as the last of the set, so the slot is
+issued again with the rest of its ways. Without this, a way freed by an MSHR or
+dirtied by a write-back channel half under the hold would be the lowest with
+work and move the reservation again. Because the buffer clears ``wb_rsv_room`` only when
+the kept entry is taken, the end of the wait is never missed.
 
 Each slot also keeps the ways of its set that are handled. A commit with
 ``mnt_more`` adds ``mnt_ways`` to them, the slot's repeats send ``MNT_WAYS``
@@ -1097,7 +1169,10 @@ such as a host request or an atomic, can meet an invalidating step that drops
 each fill and then repeats on the set, and neither would finish.
 
 Ready slots issue before a new line or set, and they take turns, starting
-from the slot after the last one issued again. The walk is over when every line
+from the slot after the last one issued again. The slot that holds the
+reservation is the exception: once it is ready it goes first and leaves the
+turn where it was, because it is ready only with its entry kept and its set
+held. The walk is over when every line
 or set has been handed out and every slot is free. The engine then adds
 ``slot_busy`` of the write-back buffer (every in-flight table slot waiting for
 a B, whatever caused it) to the slots that its own steps filled, and it
@@ -1116,23 +1191,34 @@ Set hold
 
 Each slot counts the ``WAIT_NONE`` send-backs of its set step while it does
 not hold its set. At the second one the slot goes to a waiting state instead
-of ready. While no set is held, the lowest waiting slot takes the hold: the
-engine raises ``mnt_hold_valid`` with ``mnt_hold_set`` (its set, registered)
-and the slot becomes ready. The hold drops in the cycle after the owner's
-final commit, and the next owner can take it one cycle later, so the ordering
-queue sees it low for at least one cycle between two holds. The count clears
-when the slot takes a new set.
+of ready. While no set is held, the slot that holds the write-back entry
+reservation takes the hold if it waits for it, and otherwise the lowest
+waiting slot: the engine raises ``mnt_hold_valid`` with ``mnt_hold_set`` (its
+set, registered) and the slot becomes ready. The reservation holder asks for
+the hold when ``wb_rsv_room`` rises, whether it is a set step or a line step,
+so it is never issued with its entry kept and its set's traffic in flight.
+The hold drops in the cycle after the owner's final commit, and the next
+owner can take it one cycle later, so the ordering queue sees it low for at
+least one cycle between two holds. The count clears when the slot takes a
+new set.
 
-The owner also gives the hold up when it is sent back ``WAIT_WAY`` or
-``WAIT_WBB_RES``, in the same way as after its final commit. Neither wait ends
-sooner for the set being held, and a stalled client can keep an MSHR allocated
-indefinitely, so holding the set there would stop its traffic for as long as
-that client stalls. The count stops at two and is not cleared by a give-up. A
-slot that wakes from ``WAIT_WAY`` with the count at two goes back to waiting
-for the hold instead of ready, so it takes the hold before it issues again.
-After ``WAIT_WBB_RES`` the slot is ready and issues without the hold, and its
-next ``WAIT_NONE`` send-back sends it straight back to waiting for the hold.
-``WAIT_WAY`` send-backs never count.
+The owner also gives the hold up when it is sent back ``WAIT_WAY``,
+``WAIT_MSHR`` (only a line step can be) or ``WAIT_WBB_RES``, in the same way
+as after its final commit. None of these waits ends sooner for the set being
+held, and a stalled client can keep an MSHR allocated indefinitely, so
+holding the set there would stop its traffic for as long as that client
+stalls. The reservation holder is the exception at ``WAIT_WBB_RES``. It was
+issued under the hold with its entry kept, so that send-back means that the
+line it acted on belongs to another partition, which has no entry, and it
+keeps the hold while it waits, so that no line of the set changes owner
+meanwhile.
+
+The count stops at two and is not cleared by a give-up. A slot that wakes
+from ``WAIT_WAY`` with the count at two goes back to waiting for the hold
+instead of ready, so it takes the hold before it issues again. After a
+``WAIT_WBB_RES`` that did not give it the reservation, the slot is ready and
+issues without the hold, and its next ``WAIT_NONE`` send-back sends it
+straight back to waiting for the hold. ``WAIT_WAY`` send-backs never count.
 
 The ordering queue keeps the hold in its completion table, the small table
 that already blocks queue entries of a completion's or a step's line. A hold

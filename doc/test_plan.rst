@@ -128,7 +128,9 @@ Features
        hits it goes back once or twice), hnq/way_wake, hnq/way_one, hnq/alloc_hold and
        hnq/alloc_hold_mix (send-backs for held ways at most twice in a row
        without stalls, and the allocation hold under completions, maintenance
-       holds, host writes and a stalled port, with the allocation hold checker)
+       holds, host writes and a stalled port, with the allocation hold checker),
+       hnq/alloc_hold_cpl (completions of a held set taken within 6 cycles, and
+       a third send-back for held ways only with a completion of the set ahead)
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,
@@ -194,9 +196,16 @@ Features
    * - Write-back entry reservations of write-back channel halves and
        maintenance steps
      - wbb/wb_reserve (room of every user against the rule, and no second
-       send-back of a waiter once room was kept for it), tag_pipe/host_reserve
-       (reservation records, and no partition 0 write takes a kept entry),
-       top/hang_host_wb_reserve
+       send-back of a waiter once room was kept for it), wbb/wb_rsv_room
+       (the same with NONE records of both waiters and a quota going to
+       zero, and the room output to the engine), wbb/wb_rsv_full (quotas
+       that sum above the buffer, with the step's room made by another
+       partition's frees), maint/rsv_hold (the holder waits for its entry,
+       takes its set hold and issues under it ahead of the turn, through
+       NONE records and owner changes), tag_pipe/host_reserve (reservation
+       records, and no partition 0 write takes a kept entry),
+       top/hang_host_wb_reserve, and the step's bound in the slice checker of
+       every top-level test
      - none, the tests and the reservation checkers check every record
    * - Maintenance over lines the host holds
      - top/host_maint_held, top/host_maint_random
@@ -210,7 +219,10 @@ Features
      - top/cov_recall_backlog, top/r2_5_recall_pool, top/prog_recall_flood,
        top/r3_2_rcl_room_stall, top/r3_5_host_part0_empty, hnq/rcl_full,
        hnq/wake_stall, hnq/rcl_order (recall-room waiters of every partition
-       woken oldest first), top/prog_rcl_priority
+       woken oldest first), hnq/rcl_adm_order (woken by admission order when
+       their records come in another order), hnq/wake_hold (woken waiters of
+       held sets give their wake-up back, and waiters of other sets are woken
+       within 40 cycles), top/prog_rcl_priority
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
@@ -644,6 +656,60 @@ its bound.
        back NONE at most twice plus once for each of its send-backs with
        another reason, and is answered within its unloaded latency plus 64
        cycles for each of its send-backs and one more.
+   * - top/fprog_mnt_rsv_none
+     - Partition 1 keeps two ways and one write-back entry and has a dirty
+       line in each of eight sets, 57 sets apart from set 64, which ports 0
+       to 3 write back to back in partition 2, two lines each. A whole-cache
+       clean runs at MNT_INTERVAL 3, and once the walk has passed sets 0 to
+       7, ports 4 to 7 write partition 1 lines there, so nearly every write
+       evicts a dirty line.
+     - Two hot steps are sent back WBB_RES, every hot line is written in
+       the 32 cycles before its step's first record, and the hot steps do not
+       overlap. The step that holds
+       the reservation keeps it through NONE send-backs: after the next
+       entry free (taken as in top/fprog_host_wb_quota) it is not sent back
+       WBB_RES, each of its records comes within 2N + 24 cycles of the free
+       or of its NONE record before, and at most one other write ends on the
+       memory port between its WBB_RES record and its own line's first W
+       beat. The clean is done within twice the walk with nothing to do
+       plus, for each hot line, two maintenance slots, the pipeline and a
+       wake-up for each of two NONE issues, the longest time to a free and
+       2N + 24 cycles.
+   * - top/fprog_alloc_hold_compl
+     - Partition 3 has one way, and ports 4 to 7 each write a partition 3
+       line of set 333, so the set is held for one allocation after another.
+       Partition 0 keeps one write-back entry, the host writes back 12 lines
+       of that set that are absent from the slice (DirtyEvict), and partition
+       1 reads another absent line of the set that the host holds dirty, so
+       its RecallAckData follows them.
+     - At least 10 hold windows (an allocation's second NONE record in a row
+       to its next record), all 26 host halves are written, at least 12 of
+       them wait for the entry, and at least one entry free falls in a hold
+       window. After each half's WBB_RES record, its first record after the
+       next free of partition 0's entry comes within 12 cycles of that free
+       and no later record of it is WBB_RES. The read is answered within the
+       bound of top/fprog_host_wb_quota with 12 cycles per half in place of
+       the wake-up, and the host's data read back.
+   * - top/fprog_rcl_late_waiter
+     - The host holds 18 lines exclusive and answers recalls 1,000 cycles
+       late. A read misses with a 400-cycle fill, and host I/O writes W0 to
+       its half and A to a host-held line follow, so A waits HSEQ behind W0.
+       Port 2 then fills the recall record and port 1's write B meets it.
+     - A is admitted before B and sent back RCL_FULL after B, and no room is
+       freed before A's record. A's recall is taken before B's, A's is
+       decided within 32 cycles of the first room freed after B's record and
+       B's within 32 cycles of the second.
+   * - top/fprog_held_wakeup
+     - Partition 3 has one way and ports 4 to 7 write four partition 3 lines
+       of set 333 as in top/fprog_alloc_hold_compl. With 16 recalls
+       outstanding and answered 1,000 cycles late, six writes of host-held
+       lines of set 333 and then three of other sets wait RCL_FULL, admitted
+       in that order.
+     - Every waiter is sent back RCL_FULL in admission order, and at least
+       one room is freed in a hold window of set 333 while one of its writes
+       waits. While a write of another set waits, the j-th recall decided
+       comes within 32 cycles of the j-th room or of the recall before it,
+       so no room waits for a hold of set 333.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,
@@ -1021,12 +1087,16 @@ top/fcov_results           ``cg_operation`` and ``cg_dir_host``: every reading c
 top/fcov_wb_ctl_behind     ``cg_operation`` and ``cg_sendback``: GrantAcks and
                            CleanEvicts of lines the host takes shared, among
                            atomics of the same directory set that a busy bank
-                           sends back NONE, and then from 4 cycles before to 7
+                           sends back NONE, then from 4 cycles before to 7
                            cycles after eight writes of that set that meet fills
-                           in flight. Every message must commit once, any
-                           send-back of one must be NONE, and one issued in the
-                           cycle after a send-back of its set must be sent back
-                           too.
+                           in flight, and last in 24 rounds from 2 cycles before
+                           to 1 cycle after a partition 0 miss that is sent back
+                           MSHR_RES while partition 0's only way holds the
+                           host's line. Every message must commit once, and any
+                           send-back of one must be NONE. A message recorded
+                           right after the send-back of an atomic or write that
+                           keeps its line must commit, and one recorded right
+                           after the miss must be sent back.
 top/fcov_hio_read_full     ``cg_operation`` and ``cg_sendback``: a host I/O read of
                            one or both sectors of a half, sent as the fifth read
                            of the half while its fetch takes 1,200 cycles. It

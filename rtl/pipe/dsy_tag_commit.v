@@ -962,14 +962,16 @@ module dsy_tag_commit (
   assign tp_commit = tp_fire & ~tp_park;
 
   // Write-back entry reservations. A half or a step sent back for an entry keeps the next
-  // one until its next record of another kind.
+  // one until it commits or waits for something else. A NONE send-back must not end it,
+  // or the kept entry goes back to the partition's traffic at every retry.
   wire tp_sb_wbb = tp_send_back & (cmt_reason == WAIT_WBB_RES);
+  wire tp_sb_retry = tp_send_back & ((cmt_reason == WAIT_WBB_RES) | (cmt_reason == WAIT_NONE));
 
   assign rv_host_hold = tp_valid_s4 & tp_is_cpl & tp_sb_wbb;
-  assign rv_host_end  = tp_valid_s4 & tp_is_cpl & ~tp_sb_wbb;
+  assign rv_host_end  = tp_valid_s4 & tp_is_cpl & ~tp_sb_retry;
   assign rv_mnt_hold  = tp_valid_s4 & tp_is_mnt & tp_sb_wbb & (~wb_rsv_mnt | tp_mnt_rsv);
   assign rv_mnt_part  = tp_wb_part;
-  assign rv_mnt_end   = tp_valid_s4 & tp_mnt_rsv & ~tp_sb_wbb;
+  assign rv_mnt_end   = tp_valid_s4 & tp_mnt_rsv & ~tp_sb_retry;
 
   always @(posedge clk) begin
     if (rv_mnt_hold) begin
@@ -983,8 +985,11 @@ module dsy_tag_commit (
   assign cmt_src = tp_src;
   assign cmt_rid = tp_rid;
   assign cmt_done = tp_commit;
+  // A step sent back WBB_RES names the way it acted on in the MSHR field, which the engine
+  // keeps with the reservation
   assign cmt_mshr  = (tp_fire & tp_park) ? tp_park_mshr :
-      ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 : {MSHR_W{1'b0}});
+      ((tp_send_back & (cmt_reason == WAIT_MSHR)) ? tp_ms_idx_s4 :
+      ((tp_is_mnt & tp_sb_wbb) ? {{(MSHR_W - WAY_W) {1'b0}}, tp_way_s4} : {MSHR_W{1'b0}}));
 
   // Own ways held by operations in flight, which the queue counts toward a set hold
   assign cmt_way_held = tp_valid_s4 & tp_queue & ~tp_early_sb & ~dh_wait_host & tp_pre_held;

@@ -15,7 +15,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,846 blocks (commit aab4f8f, 320 passing tests). Four of 1,312 branches are missed, and none has an exclusion.
 - Tests added after that run reach three of its missed bins, each measured with the counters of its own run only (default build, listed seed), not in a coverage run of the whole suite: top/fcov_hio_read_full reaches cg_sendback.x_chunk_reason.hio_read_x_mshr and cg_operation.x_read_result.hio_read_x_fill_in_flight (4 records each), and top/fcov_ways_grow reaches cg_reconfig.cp_change.ways_grow (2 mask writes). top/fcov_wait_sweep did not reach the host I/O bins, because its host I/O read queued behind 40 client reads of the half, same-line operations leave the ordering queue in arrival order, and so the read was issued only after the miss had ended. The four tests of dv/top/tests_cover2.svh run on the default build only, and were run on their listed seeds and on seeds 1, 2 and 3 (2.4 to 6.1 CPU seconds each).
 - The else branch of the scrub age count (`rtl/data/dsy_data_bank_scrub.v:105`, a scrub that has waited its full age) was missed in that run and is reached by top/cov_scrub_aged, where a corrected word's scrub waits behind 320 atomics of every port to other rows of its bank. The branch was taken in 14 cycles of that test alone (default build, seed 84). top/cov_scrub_starve does not reach it, because a plain read holds its bank for one cycle, so the bank queue runs empty often enough for the scrub to issue before it ages.
-- `rtl/miss/dsy_wbb.v:542`, the else branch of the load of the write offer (`if (wr_load)`), cannot be taken in a shipped build. The offer register loads whenever it is empty or the memory scheduler is ready, and that ready is the scheduler's port-open flag, which does not depend on the memory channels and is low only while the synchronized reset is asserted and at the first clock edge after it. The write-back buffer is reset by the same synchronized reset, so at that edge the offer register is still empty and loads anyway. This is why top/cov_wb_backpressure (memory AW and W ready in 3% of cycles) does not reach it, and the wbb unit bench, which uses the real scheduler, cannot either. The branch meets the rule for an exclusion but has none yet.
+- `rtl/miss/dsy_wbb.v:544`, the else branch of the load of the write offer (`if (wr_load)`), cannot be taken in a shipped build. The offer register loads whenever it is empty or the memory scheduler is ready, and that ready is the scheduler's port-open flag, which does not depend on the memory channels and is low only while the synchronized reset is asserted and at the first clock edge after it. The write-back buffer is reset by the same synchronized reset, so at that edge the offer register is still empty and loads anyway. This is why top/cov_wb_backpressure (memory AW and W ready in 3% of cycles) does not reach it, and the wbb unit bench, which uses the real scheduler, cannot either. The line is excluded in `dv/coverage/exclusions.txt` with this reason, which also takes out its if branch, which is hit.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in one earlier coverage run and not since. No test aims at it, so it was reached by chance.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
 - The covergroups cost about 5 to 8% of the CPU time of a long test: top/fair_share@31 took 223.3 and 211.6 CPU seconds with `+fcov_off` (sampling off) and 234.2 and 228.6 with the covergroups sampling, in two pairs of runs of one default build on a machine loaded well past its cores. On top/random_mix@21 the difference (18.7 and 19.0 s off, 18.1 and 18.5 s on) is within the spread of the runs. No build without the covergroup module was timed.
@@ -23,7 +23,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
   - A write never fetches (interface specification, Memory read errors), so it takes no MSHR and is never sent back MSHR_RES (`cg_sendback.x_chunk_reason.write_full_x_mshr_res`, `cg_sendback.x_chunk_reason.write_partial_x_mshr_res`, `cg_sendback.x_chunk_reason.ce_write_x_mshr_res`, `cg_sendback.cp_hio_write_reason.mshr_res`). These four bins can be taken out of the crosses.
 - The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets an exclusive entry or a ReadShared that meets a pending grant, which the host ownership protocol does not forbid (`cg_dir_host.cp_state.exclusive`, `cg_dir_host.x_state_request.exclusive_x_*`, `cg_dir_host.x_state_request.grant_pending_x_read_shared`).
 - The host agent requests ReadShared only for lines it does not hold, so a ReadShared meets a bad directory entry only when the entry is another line's, and that line is then forgotten with the host still holding it (interface specification, Directory and recalls). The host reference model does not follow a forgotten line, so no test drives it (`cg_dir_host.x_state_request.parity_x_read_shared`). ReadUnique meets its own line's bad entry in top/host_parity_sources.
-- No test has a write-back channel control message (CleanEvict, RecallAck or GrantAck) sent back (`cg_operation.cp_wb_ctl_result.sent_back`, `cg_sendback.cp_wb_ctl_reason.none`). A control message carries no data, allocates nothing and neither drops nor logs a bad directory entry, so of the NONE causes of the interface specification (Send-back reasons) only an operation of its set just ahead of it that was sent back applies to it. Messages issue one at a time, so the operation ahead is never another message. top/fcov_wb_ctl_behind issues GrantAcks and CleanEvicts in the cycle after send-backs of their directory set (atomics sent back NONE by a busy bank, and writes sent back MSHR behind fills in flight). The slice commits every one of them instead of sending it back (21 messages at seed 96, and 20, 21 and 21 at seeds 1, 2 and 3), so the test fails (`top/fcov_wb_ctl_behind@96`). Writes issued right behind a sent-back write of their cache set were recorded MSHR, not NONE, in an earlier run of this stimulus. Either the commit stage or this rule of the specification is to change, and that has not been decided. The test's other checks (every message commits once, data read back and written back) pass.
+- The interface specification (Send-back reasons) had an operation sent back NONE whenever an operation of its set just ahead of it was sent back, which is broader than the slice. The commit stage sends it back only when the operation just ahead was to replace its line (an allocation whose victim is the way of the line, or a maintenance step that drops it), because everything else that operation did in flight is either a held way, covered by its own rule, or changes only the younger operation's victim. The specification now states that narrower rule. The control messages that top/fcov_wb_ctl_behind first sent right behind atomics and writes of their set commit as that rule says, since those operations keep the message's line. The test now also sends CleanEvicts right behind a partition 0 miss that is sent back MSHR_RES while partition 0's only way holds the host's line, and those are sent back NONE (6, 9, 5 and 7 of 24 rounds at seeds 96, 1, 2 and 3), so both control-message send-back bins are reached. The test passes on those four seeds on the default build and has not run on the small or mixed build.
 - The error log does not tell a client read from a fill merge, a write-back, an atomic or a scrub that found a DATA error (register specification, Error log), so a correctable DATA error is counted only as DATA in cg_error_log, and the requesters are counted by the poison or error they receive at their ports, in cg_error_path.
 
 ## Error paths
@@ -47,6 +47,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - M11 (MSHR file) is proved equivalent at 32 MSHRs, the lower end of the range, and a proof at the default 128 has not been tried. The proof assumes that every read the MSHR file stores comes from a source below NUM_SRCS. The MSHR checker asserts that in every simulation, but no proof covers the commit stage that drives those reads. That assertion holds in the whole `make test`.
 - A row is found by its text only where that text is unique in its file. The texts of M02 (ordering queue, twice) and M10 (commit stage, three times) are not, so their line numbers are kept exact by hand whenever lines above them move.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
+- The ordering queue's issue side and occupancy counts moved into dsy_hnq_issue and dsy_hnq_count. M02 moved from line 993 to 988 of dsy_hnq.v and M18 from 249 to 245, with their texts unchanged, and M18.eqy reads the two new files as library cells beside the others. Run alone (`MUTANTS="M02 M18" scripts/run_mutants.sh`), M02 is killed by hnq/smoke@1 (33 CPU seconds) and M18 is proved equivalent (102 CPU seconds). No other row is on a line that moved.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
 - `make mutants` at `JOBS=2` with an empty compiler cache, on eight cores shared with other jobs (load average about 23): before the shared builds (commit ee57218), the whole table took 2,788 CPU seconds and 3,730 s, and its seven proof rows 1,325 of them (M27 392, M21 248, M11 194, M18 188, M24 167, M23 71, M04 66). After them, a run of the 21 rows that build a bench took 1,015 CPU seconds and 1,145 s, against 1,462 for the same rows in the run before, with every row killed by its test. A whole-table run after the change was stopped after ten minutes for lack of time, so the whole-table figure after it is not measured. The proof rows run the same commands as before.
 - The data-array bench is rebuilt by nine rows. Those rows took 644 CPU seconds before (60 to 90 each) and 267 after (158 for the first, 12 to 15 for each other), and the three port rows 105 and 84. The compiler cache served 1,422 of 1,837 compiles in the run after the change, and 257 of 598 in the whole-table run before it.
@@ -90,12 +91,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
-- Completions of a set held for an allocation wait for the hold to end, so for a few cycles a write-back channel message of that set cannot issue, and the messages behind it in channel order wait too. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
-- The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. It is checked by the allocation hold checker's assertions and by hnq/alloc_hold and tag_pipe/way_retry in simulation.
-- The allocation hold's set compare over every queue entry, and its busy OR feeding the holder's readiness, sit on the issue-select path and have not been synthesized or timed.
+- Completions pass an allocation hold (interface specification, Send-back reasons), so the holder's retry can meet a way held in flight by a completion of its set issued just ahead of it, and each such retry allows one more NONE send-back. Under a stream of write-back channel messages to one set, the allocation's send-backs are bounded by that stream and not by a constant. hnq/alloc_hold_cpl drives completions into held sets with the bench's own commit model, and no top-level test drives a write-back channel half into a set held for an allocation. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
+- The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. The proof hnq_cpl_pass_bmc13 shows that a completion passes the hold, and the first hold is reached only at step 12, so no proof reaches the record of a retry under the hold. The bound is asserted per entry by the allocation hold checker in every unit and top-level test, and hnq/alloc_hold, hnq/alloc_hold_cpl and tag_pipe/way_retry check it against their own models.
+- The allocation hold's set compare over every queue entry, and its busy OR feeding the holder's readiness, sit on the issue-select path and have not been synthesized or timed. Neither has the way give-back's turn pointer (a 128-bit mask from the pointer, a first-one search and an encoder on the registered give-back path), nor the queue after its issue side and counts moved into modules of their own.
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - While an operation waits WAIT_RCL_FULL, every other operation that needs a recall is sent back and goes through the one-at-a-time wake-up, even with room (interface specification, Send-back reasons). So while a waiter of a port that holds its responses stays parked, new recalls are sent one wake-up round trip apart instead of one per cycle. That rate has not been measured.
-- The ordering-queue proofs check that recall-room waiters are woken, not that the oldest is woken first, and no proof covers the commit stage's rule that room goes to the waiters first. Both are checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
+- The ordering-queue proofs check that recall-room waiters are woken, and hnq_rcl_order_bmc10 that each wake-up goes to the waiter admitted first among those that can issue, whatever the order of their RCL_FULL records (8 entries, depth 10, a wake-up past a younger waiter recorded first is reached at step 9 in a cover run done by hand). No proof states the count of the recall-room bound, and none covers the commit stage's rule that room goes to the waiters first. The queue checker asserts the order and the count of the bound (interface specification, Send-back reasons) in every unit and top-level test (a_rcl_wake_oldest, a_rcl_room_bound). The rest is checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
 - The commit stage's count of recall-room waiters and the gate on `rcl_room` have been timed only in the tag pipeline alone (+412.0 ps worst, on an unrelated path, `make time_unit UNIT=tag_pipe`, commit aab4f8f), not in the slice.
 - The no-lost-wake-up argument for the way pass (microarchitecture document, Commit feedback) is not proved. hnq/way_one checks that woken way waiters parked again never outnumber the frees, and the watchdogs of the hnq and tag_pipe benches check that way waiters are woken, but the ordering-queue proofs leave the way pass out of their properties.
 - Every data bank has its own atomic ALU, about 7,900 cells each and 63,500 in all. At most one commit a cycle reaches the array, so fewer ALUs shared between banks would keep up with every atomic; that is not done.
@@ -104,7 +105,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The unit bench tag_pipe drives no maintenance step, so the wait of a miss for the write-back B of a step that cleaned its line is checked at the top level only (top/mnt_miss_behind_clean, each of a read, an atomic and a host request behind a clean-invalidate and behind a clean, and top/host_maint_random).
 - The rule that a set pass handles each way once is checked by the unit bench maint against its own model of the commit stage. top/mnt_atomic_under_walk has 201 of 1,400 atomics fetch their line during a whole-cache invalidate and passes, but it has not been shown to reach the livelock that the rule removes, which only top/host_maint_random is known to reach.
 - A maintenance set step sent back WAY waits for a free of any MSHR of its set, not of the MSHR that holds its way, because the pipeline does not give that MSHR's index. With several MSHRs in the set it is issued again after each free, one maintenance slot each time, until its own ways are free.
-- A step that holds its set gives the hold up at each WBB_RES send-back and takes it again at its next NONE send-back, so under traffic that keeps its partition's write-back entries busy the set is held for one step round trip in each turn. No test measures it. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
+- A step that holds its set gives the hold up at a WBB_RES send-back. If that record gives it the write-back entry reservation, it waits without issuing and takes the hold again once its entry is free. Otherwise it takes the hold again at its next NONE send-back, so under traffic that keeps its partition's write-back entries busy, while another step holds the reservation, the set is held for one step round trip in each turn. No test measures it. A step that holds the reservation keeps its hold while it waits for the entry of its line's new owner, which can stop the set's traffic for as long as that partition's write-backs take. A partition whose write-back quota is zero no longer stops a walk, because its maintenance write-backs are charged to partition 0 (interface specification, Partitions). The unit bench maint models the commit stage, so it cannot show that charge, and no listed top-level test drives it yet. The wbb bench checks the zero flags that the commit stage uses.
 - On the RTL that charges zero-quota maintenance write-backs to partition 0, together with the host halves written to memory, the maint (17 tests), wbb (13) and tag_pipe (21) unit benches pass, and of the eighteen maintenance tests of the default top-level build (top/mnt_*, top/host_maint_held, top/host_maint_random, top/err_mnt_write, top/cov_mnt_range_top, top/prog_* and top/r3_4_mnt_hold_stall, each on its listed seed) sixteen passed and two failed (top/prog_mask_walk_order@203 and top/prog_maint_hot_set@202, at the same cycles as before). The second case of top/prog_mask_walk_order has since been rewritten, because its window was shorter than the two walks the specification lets a waiting command wait for, and it now passes at seeds 203, 1 and 2 (default build, model code at -O1). The top level was compiled at -O1. The hnq unit bench, the small and mixed builds, the rest of the suite, the proofs and `make synth` have not been run on this RTL, so the timing of the commit stage's partition pick for a maintenance write-back is not measured.
 - The ordering-queue proofs drive no set hold (the hold inputs are tied low in the proof wrapper). The hold is checked by hnq/set_hold and the hold checker's assertions in simulation only.
 - A copy-engine stream of misses reaches 0.859 R beats per cycle with 128 reorder chunks per AXI port (top/part_ce_stream prints it and has no target).
@@ -115,10 +116,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The register specification (Error log) does not say whether a way with a tag parity error is logged once or at every lookup that finds it. In top/rsp_hold_parity the way stays in error because the host half that meets it does not allocate, and ERR_CORR counts 2 (the half's send-back and its commit) or 3 (with a sys-scope read of the line first), so the test accepts any nonzero count of correctable TAG events.
 - Host halves written to memory (interface specification, Host ownership channels) are tested in the unit benches wbb (wb_host, wb_host_tight) and tag_pipe (host_direct, and completions in random). top/hang_host_wb_stall holds a client's response channel while the host writes back absent lines, which is the case the change removes. The change was read again from the documents alone, with the findings in rows R4-1 to R4-4 of the design review record, and the two host slots and the W-data select of the write-back buffer have not been synthesized or timed. The commit stage's new outcome and the zero-quota pick are in the tag pipeline timed alone below.
 - Write-back entry reservations (interface specification, Write-back entry reservations) were run on the default build only: the unit benches wbb (14 tests), tag_pipe (22), hnq (27) and maint (17) pass, and so do the 59 top-level tests whose names start with hang_, host_, mnt_, prog_, r3_ and err_ and the new top/hang_host_wb_reserve, each on its listed seed, built without coverage counters. wbb/wb_reserve@13 and tag_pipe/host_reserve@22 fail on the RTL before the reservations with its new ports tied off, first on the reservation outputs and records, and in a copy of each bench with those checks left out on the behaviour (a host half sent back WBB_RES again after room was kept for it at cycle 88, and 27 partition 0 writes taking the entry of a waiting half). top/hang_host_wb_reserve@209 fails there too: a host half under the clean's steps was sent back WBB_RES 43 times in a row and written 746 cycles after the evict, against 2 records and 41 cycles with the reservations. Its first round, with the evict under partition 0's writes only, passes on both, because parked writes are woken one at a time and the half wins that race, so it does not tell the two apart. The small and mixed builds, the rest of the suite, coverage, the proofs and the mutants (M24's equivalence proof now compares the buffer's reservation outputs too) have not been run on this RTL, and the slice checker's 12-cycle bound has been reached only in hang_host_wb_reserve.
-- Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends, so such a step has no bound of its own beyond the end of the walk, although ready slots now take turns. No test measures it.
-- A reservation ends at any record of its holder that is not WBB_RES, a NONE send-back included (an operation of its set just ahead was sent back, or for a step a bank without credit or an older operation of its set in flight). The holder then waits without priority until its next WBB_RES record, so the bound of the specification holds only between two WBB_RES records in a row. No test measures how often a NONE record falls there.
-- The maintenance reservation is checked by the wbb bench (wb_reserve, whose step is the bench's own model of the commit stage) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``) and its use of ``wb_mnt_avail`` run only at the top level, in top/hang_host_wb_reserve (171 step WBB_RES records in its range clean of 48 lines) and wherever else a step waits for an entry. No test checks the step's bound of the specification at the top level.
-- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, and the selects by the reservations ahead) have not been synthesized or timed. The commit stage's set compare has been timed only in the tag pipeline alone (commit aab4f8f, above). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
+- Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends. The holder's own wait is now bounded, but the reservation then goes to whichever waiting slot is issued first, so a given step has no stated bound of its own beyond the end of the walk, although ready slots take turns. No test measures it.
+- The maintenance reservation is checked by the wbb bench (wb_reserve and wb_rsv_room, whose step is the bench's own model of the commit stage and the engine), by the maint bench (rsv_hold, with its own model of the commit stage and the buffer) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``), its use of ``wb_mnt_avail`` and its end of a step's reservation run only at the top level, where the slice checker of the step's bound (2 x MNT_INTERVAL + 24 cycles from the free, interface specification, Write-back entry reservations) runs in every test. The checker's exclusions (cycles with another set held for a step, or a completion issued) are wide, and no listed top-level test drives an owner change of the holder's line or a NONE send-back of the holder. Of the 21 default-build tests whose names start with hang_, prog_, fprog_ and mnt_, nine took step reservations (4 to 65 each, 340 in all), each holder's next record came after its room, and the longest wait from the room to that record was 35 cycles (top/mnt_back_to_back@43), where the checker's bound depends on the test's MNT_INTERVAL (26 cycles at 1, 56 at 16).
+- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, the selects by the reservations ahead, and ``wb_rsv_room``) and the maintenance engine's wait for that room and priority for the hold have not been synthesized or timed. The commit stage's set compare has been timed only in the tag pipeline alone (commit aab4f8f, above). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
 - The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built, and no test measures the throughput.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
@@ -131,12 +131,19 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
 
 ## Forward-progress bounds
-- A maintenance step's write-back reservation ends at any record of another kind, a NONE send-back included, so a step that issues without its set hold after a WBB_RES send-back and meets a write of its line in flight loses the kept entry, and under a stream of that partition's dirty evictions this can repeat without bound (design review record, row R5-1). Not fixed, and no test drives it.
-- The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
-- The allocation hold stops completions of its set too, so a write-back channel half of a held set can miss the 12-cycle bound of the reservation rule, and the recall answers behind it wait with it (row R5-3). The recall-room bound counts only the waiters older than a waiter at its own record, while wake-ups go oldest first by admission (row R5-4). Whether a woken waiter of a held set keeps its wake-up is not stated (row R5-5). None is fixed or tested.
+- A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
+- The holder's set step is issued on the way it was charged for only, and the set is issued once more afterwards for its other ways (design review record, row R6-1), which costs one maintenance slot for each reservation of a set step. The commit stage passes that way to the engine in the MSHR field of the step's WBB_RES record. maint/rsv_hold makes a lower way dirty under the hold, and no test frees an MSHR of the set during the hold.
+- wbb/wb_rsv_room and wbb/wb_rsv_full check the room output to the engine, the second with partition quotas that sum above the buffer (design review record, row R6-3). Both fail on the buffer before the reservation changes only because that output is missing there.
+- The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn, except that the holder of the reservation goes first once its entry is kept and its set held. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
+- Rows R5-3 to R5-5 of the design review record are fixed in the interface specification (Send-back reasons, Held sets), and R5-3 also in the queue, whose completions now pass an allocation hold. hnq/alloc_hold_cpl@32 and @33 fail on the queue before that change (commit 2197a53, run with the new bench and checkers), where a completion of a held set was not taken within 6 cycles with its line idle (cycles 52 and 50), and pass on the new queue. The proof hnq_cpl_pass_bmc13 fails on the old queue at step 12 and passes on the new one. hnq/rcl_adm_order@34 and @35 and hnq/wake_hold@36 and @37 pass on the old queue too, with the same cycle counts, because the queue already woke recall-room waiters by admission and already took a wake-up back from a waiter whose set was held. Only the specification changed there, and its Held sets rule had said the opposite of the queue for woken waiters. No top-level test drives a write-back channel half into a set held for an allocation, so the 12-cycle bound of the slice checker has not been reached in that case. The six new hnq lines took 5.0 and 5.5 (alloc_hold_cpl), 10.3 and 10.2 (rcl_adm_order) and 7.2 and 6.2 (wake_hold) CPU seconds, 44 in all, and the two new proofs 6 and 8, on a machine loaded to about three times its cores. The whole hnq bench (39 lines) took 370 CPU seconds there.
+- hnq/alloc_hold_mix@31 failed after completions passed the allocation hold (the queue checker's 64-cycle bound on a woken way waiter that cannot issue, at cycle 1168), while it passes on the queue before. Two older way waiters of a stalled port, each alone in its set, gave their ways back in alternate cycles and got them straight back, and the lowest-position-first give-back never reached a younger waiter whose set a maintenance walk held. Way waiters now give their ways back oldest first and in turn, alternately (microarchitecture document, Commit feedback), and the test passes. Taking turns alone failed the progress proof at step 12 (a waiter passed over for three cycles, then briefly seen able to issue, with no give-back in that cycle). The alternation has not been proved to bound the wait of a younger waiter. It rests on the queue checker's 64-cycle bound in simulation. The give-back order was the same on the queue before, so the starvation could happen there too, and that seed did not reach it.
 - top/fprog_way_hits@404 passes, at seeds 404, 1, 2, 3, 4 and 5. Partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles (bound 416), as the allocation hold of the interface specification (Send-back reasons) bounds it. The hits are recorded every 8 cycles, and an allocation meets the held way only when it is recorded 1 to 4 cycles after one, so attempt n sends its allocation 300 + n cycles after the hits start and the eight attempts meet every phase of the period. Write attempts 0 and 1 took the way on their first pass, as fast as with no hits (9 cycles), and attempt 2 was sent back NONE twice and answered after 33 cycles (34 at seeds 1, 2 and 4, bound 201). With a fixed wait of 300 cycles for every attempt, each write was recorded 5 or 6 cycles after a hit, because a full-half write takes one cycle more than a read from the port to issue (its second data beat), and none of the eight was sent back NONE, so the test's reach check for writes failed. On the RTL before the hold (commit ee57218) the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), at seeds 404, 1 and 2. That run had the fixed wait, which is also the wait of the read's first attempt now, and it was not repeated with the new wait. The six seeds differ only in that write's latency (33 or 34 cycles), so the seed changes little in this test.
 - top/fprog_maint_wb_quota@402 fails on the RTL before the write-back entry reservations (commit ee57218): a step sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2), though the clean finished within its bound (409 cycles against 1,656). It passes with the reservations, at seeds 402, 1 and 2.
 - top/fprog_recall_room@403 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218): one recall of a new write was taken ahead of the parked write's at the first freed room (also at seeds 1 and 2), though the parked write was answered within the latency bound (1,993 cycles against 2,632), because the answers come in one burst. It passes with the rule, at seeds 403, 1 and 2.
 - top/fprog_host_wb_quota@401 passes with and without the reservations (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. top/hang_host_wb_reserve@209 is the test that fails without the reservations.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
 - The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters, except those of top/fprog_way_hits, which ran on the default build with the counters, as make test builds it.
+- top/fprog_mnt_rsv_none@405 fails on the RTL before the write-back reservation was kept through NONE send-backs (commit 2197a53): the step of set 178 was sent back WBB_RES at cycle 14398, the entry it had kept freed 6 cycles later, and the step was sent back WBB_RES again three times after that free while three partition 1 writes went to memory ahead of its write-back. It fails there at seeds 1 and 2 too, each with one such WBB_RES record, and in every case the clean itself was done within its bound (about 2,650 cycles against 6,400). An earlier version of the test, whose hot steps met the writes at one phase only, failed there at seeds 405 and 2 with a step sent back WBB_RES 343 and 59 times, and its clean took 9,637 cycles against 5,420 at seed 405, but it passed at seed 1. The test's check of each record of the holder against the free (2N + 24 cycles) relies on no other set being held for a step and no completion issuing in that time, which the commit stream cannot show, so the hot sets are 57 sets apart and the test fails if two hot steps overlap. A step's NONE send-backs under its hold for a bank without credit have no bound in the specification, so the clean's bound allows two NONE issues per hot line only.
+- top/fprog_alloc_hold_compl@406 fails on the RTL before completions passed the allocation hold (commit 2197a53), at the slice checker of the reservation bound (a reserving host half with no record 12 cycles after its room), before the test's own checks run. Its hold windows are taken from the commit stream (an allocation's second NONE record in a row to its next record), so they can include cycles in which the set was not held, and a NONE record for an operation ahead that was sent back counts toward them too.
+- top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the RTL before the rules of rows R5-4 and R5-5 (commit 2197a53). The recall-room bound is now stated by admission order, which that RTL already followed: write A, admitted before write B but sent back RCL_FULL after it, had its recall taken first, as the bound now says and the earlier text, which gave B the first room, did not. The specification gives no figure for the time from a wake-up to the issue, so top/fprog_held_wakeup allows 32 cycles from each room, which is longer than an allocation hold. It therefore checks that no room waits for a hold of the waiters' set, but cannot tell a waiter that gives its wake-up back from one that keeps it for one short hold, and it cannot place a hold between a wake-up and its issue from the ports.
+- top/fprog_mnt_rsv_none@405, top/fprog_alloc_hold_compl@406, top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the merge of the two sets of fixes (reservations at commit d207ec9, ordering queue at commit 941ffc0), at their listed seeds and at seeds 1 and 2, on the default build with the coverage counters, and take about 9, 4.5, 3 and 3.5 CPU seconds there. On the reservation fixes alone (commit 143dbbf) an earlier version of top/fprog_mnt_rsv_none passed and top/fprog_alloc_hold_compl failed at the slice checker as before, and on the ordering-queue fixes alone (commit 74053b0) top/fprog_alloc_hold_compl passed (the 12 halves' next records came at most 8 cycles after their frees) and the earlier top/fprog_mnt_rsv_none failed. The small and mixed builds were not run.
