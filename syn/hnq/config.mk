@@ -1,5 +1,5 @@
-# Ordering queue at 32 entries instead of 128. Below 32 the unit bench's throughput
-# checks behind a stalled source fail, because too few entries are left to the others.
+# Ordering queue at 40 entries instead of 128. At 32 and 36 the unit bench fails, on its
+# throughput check behind a stalled source at 32 and on an assertion at 36.
 export DESIGN_NAME = dsy_hnq
-UNIT_PARAMS = NUM_WAYS 8 NUM_PORTS 4 NUM_MSHRS 32 NUM_PARTS 1 HNQ_DEPTH 32
+UNIT_PARAMS = NUM_WAYS 8 NUM_PORTS 4 NUM_MSHRS 32 NUM_PARTS 1 HNQ_DEPTH 40
 include $(DSY_ROOT)/syn/unit.mk

@@ -57,10 +57,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Synthesis and timing
 - `make pnr` lays the slice out unit by unit, and it does not pass yet, because most tiles have not been run through the whole flow on this RTL. The tiles run so far, their results and their run times are in the README (Place and route, Results by tile). A tile without a report fails the target.
-- The ordering queue is laid out at 32 of its 128 entries (57,059 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement by `make synth`, which has not been run on this RTL.
-- The ordering-queue unit bench fails at 24 entries (`alloc_hold_mix@30` and `@31`) and at 16 (those two, `host_b2b@8`, `credit_starve@10`, `wake_stall@24` and `@25`), all on its throughput checks behind a stalled source. It passes all 33 lines at 32 entries, which is why the tile has 32.
+- The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement by `make synth`, which has not been run on this RTL.
+- The ordering-queue tile is built at 40 of its 128 entries because the unit bench passes all 39 lines there (commit 13af6c9). At 32 entries `alloc_hold_mix@30` and `@31` fail its throughput check behind a stalled source (486 and 487 operations of the other sources finished against 500), and at 36 `wake_hold@37` fails the maintenance-hold assertion. On the RTL before the forward-progress changes (commit 2197a53) 32 entries passed all 33 lines of that list, and 24 and 16 failed throughput checks only.
 - No bench runs the miss-operation table at 4 slots, because the data array fixes its slot count at 8.
-- The ordering-queue tile (57,059 cells) is larger than anything routed on these machines so far (41,319 cells in 16.7 GB), so its memory figure in `syn/tiles.list` is an estimate, and it must run alone.
+- The ordering-queue tile at 40 entries is 71,661 cells, larger than anything routed on these machines so far (41,319 cells in 16.7 GB), so its memory figure in `syn/tiles.list` (22 GB) is an estimate, and it may not route here at all. It has not been run.
 - Every tile takes its port delays from the clock pin of one of its own registers, as the slice constraints do. The tiles routed on this RTL (`regs` and `hod_rcl`) have no hold violation at either corner, and the clock-port reference that gave thousands of hold violations in the first data-bank run is no longer used anywhere.
 - Before placement the small build meets 333 MHz by +52.7 ps only (synthesis of the small build, commit d9b84e8). The worst path runs from the tag pipeline's commit-stage host check through each data bank's issue logic to its RAM row register, and about 840 ps of it is one unbuffered gate driving 32 macro inputs. `scripts/timing_report.py` stops with an error on this netlist after its unit and path tables, because synthesis flattened the small build's ingress and ordering-queue schedulers and its scheduler report finds no pins.
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
@@ -129,6 +129,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - hnq/alloc_hold_mix first ran with every line in four sets and maintenance holds in 3% of cycles, and both seeds failed the bench's check that other sources finish at least 500 operations while source 0 stalls (364 and 308 done), because one held set stops a quarter of all traffic and allocation holds of the four sets queue behind each other. With the lines spread over 16 sets and holds in 2% of cycles, both seeds pass (767 and 582). The cost of queued allocation holds under such crowding has not been measured beyond this.
 - top/hang_wbb_quota_zero fails on the RTL before maintenance write-backs of a partition with a write-back quota of zero were charged to partition 0 (commit 1f821a2): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). With the rule it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started and wrote back all 24 lines each.
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
+- hnq/wake_hold, whose listed seeds 36 and 37 pass, fails on other seeds of the unit bench at the full 128 entries (commit 13af6c9): seeds 13 and 17 with "waiter woken ahead of older waiter" (152 ahead of 137 at cycle 314, and 2466 ahead of 2229), and seed 32 on the maintenance-hold assertion (a step issued with an operation of held set 4 in flight). Of seeds 1 to 40, 3 fail at 128 entries, 4 at 32 and 36, and 5 at 40. Whether the queue or the bench is wrong has not been looked into.
 
 ## Forward-progress bounds
 - A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.

@@ -312,20 +312,21 @@ whole units, and of synthesis-only runs on the RTL of commit 2197a53 for the
 tiles, the whole MSHR file and the 8-slot miss-operation table.
 
 The ordering queue is 180,052 cells at its 128 entries, so its tile builds it
-with `HNQ_DEPTH=32`, which is 57,059 cells after synthesis. Thirty-two entries
-is the shortest queue that its unit bench passes. The bench takes the depth as a
-parameter, and built with `-GHNQ_DEPTH=32` it passed all 33 lines of
-`dv/unit/hnq/tests.list`. At 24 entries `alloc_hold_mix@30` and `@31` failed,
-and at 16 entries those two and `host_b2b@8`, `credit_starve@10`,
-`wake_stall@24` and `@25` failed. Every one of these failures is a throughput
-check of the bench (for example, fewer than 500 operations of the other sources
-finished while one source had no response space), because a short queue leaves
-too few entries to the other sources. Each entry is a row of the same collapsing
-array at any depth, so an entry's own paths are those of the full queue. What
-grows with depth is the search across the entries for the oldest ready one and
-for a line already queued, about five levels deep at 32 entries and seven at
-128, and those paths of the full queue are timed only before placement, by
-`make synth`.
+with `HNQ_DEPTH=40`, which is 71,661 cells after synthesis (commit 13af6c9).
+Forty entries is the shortest queue of those tried that its unit bench passes.
+The bench takes the depth as a parameter, and built with `-GHNQ_DEPTH=40` it
+passed all 39 lines of `dv/unit/hnq/tests.list`. At 32 entries (about 57,000
+cells) `alloc_hold_mix@30` and `@31` failed their throughput check behind a
+stalled source, with 486 and 487 operations of the other sources finished
+against the 500 the test asks for, because a short queue leaves too few entries
+to the others. At 36 entries `wake_hold@37` failed the maintenance-hold
+assertion (known issues, Design weaknesses). Each entry is a row of the same
+collapsing array at any depth, so an entry's own paths are those of the full
+queue. What grows with depth is the search across the entries for the oldest
+ready one and for a line already queued, about six levels deep at 40 entries
+and seven at 128, and those paths of the full queue are timed only before
+placement, by `make synth`. At 71,661 cells the tile is larger than anything
+routed here so far, and it needs the machine to itself.
 
 The MSHR file is 77,133 cells at 32 MSHRs, the lower end of its range, so it is
 split at its sub-unit boundaries. The fill unit with its beat FIFO and keep-mask
