@@ -382,10 +382,11 @@ At 40% its first run stopped at pin placement, so its die is sized for its pins
 placement went back to its snapshot at each of 18 rounds and was still at 57%
 overflow after 5,000 iterations, and it took 21 minutes. Its configuration now
 turns the routability rounds off for the next run. The run at 10% reached
-detailed route, with 6,985 violations after the first pass, most of them M2
-end-of-line keep-outs among the pins, and it was still in its repair
-iterations when this was written. `data_rsp_join` (40,964 cells) was in global
-route.
+detailed route, with 6,985 violations after the first pass (most of them M2
+end-of-line keep-outs beside the pin ring), 2,198 after the first repair
+iteration and 2,024 after the second, and it was still repairing when these
+figures were taken. `data_rsp_join` (40,964 cells) was in its first detailed
+route pass.
 
 The data-bank and tag-pipeline rows are from the earlier runs described in the
 known issues (Synthesis and timing). The data bank's detailed route took 72 minutes on four
@@ -484,19 +485,20 @@ the netlist has none of their signals (the array's own assertions still run).
 It covers the 128 KiB tile only, and not the scrub and throughput tests.
 
 The reset check (`scripts/run_gls.sh`, as `make gls` calls it, with
-`DSY_GLS_PARTS=reset` and `DSY_GLS_TILES="regs hod_rcl"`) passed on the routed netlists of `regs` and `hod_rcl` in the table above, with
-every output known after 200 cycles, in about 2 s each. The other tiles have no
-routed netlist yet, so `make gls` fails on them. The harnesses of
-`client_port`, `hnq` (32 entries), `data_mop` (4 slots) and `data_rsp_join` were
-also built and run once on synthesized netlists (`1_2_yosys.v`), where all passed with
-between 531 and 3,270 data output bits still unknown, which shows only that
+`DSY_GLS_PARTS=reset` and `DSY_GLS_TILES="regs hod_rcl"`) passed on the routed
+netlists of `regs` and `hod_rcl` in the table above, with every output known
+after 200 cycles, in about 2 s each. The other tiles have no routed netlist yet,
+so `make gls` fails on them. The harnesses of `client_port`, `hnq` (32 entries,
+and 40 on commit 13af6c9), `data_mop` (4 slots) and `data_rsp_join` were also
+built and run once on synthesized netlists (`1_2_yosys.v`), where all passed
+with between 531 and 3,270 data output bits still unknown, which shows only that
 those harnesses match their tiles' ports.
 
 The run of the data-array bench on the routed `6_final.v` of the data-bank
 tile of commit 8271fe9, with the bench of commit aab4f8f, passed all 15 tests.
 Earlier runs on that tile's netlist after global route and on its synthesized
-netlist (`1_2_yosys.v`) had also passed all 15. It has not been run again on
-this RTL.
+netlist (`1_2_yosys.v`) had also passed all 15. It has not been run again
+since.
 
 The tag pipeline's routed netlist has not been run under its unit bench,
 because the tile is not routed, and the bench also reads signals inside the
