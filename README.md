@@ -361,6 +361,7 @@ before. Wall time and peak memory are those of the whole flow, as
 | `hod_rcl` | final | 7,408 | 42% | +544.1 | +96.8 | +911.6 | +48.5 | 0 | 47 min | 3.5 GB | met |
 | `client_port` | clock tree (global route overflow) | 16,301, 25 | 43% | +765.3 | +83.6 | +1074.0 | +0.6 | - | 23 min | 0.8 GB | missed |
 | `hod_req` | floorplan (pin placement) | 1,556 | 56% | +1081.2 | +88.9 | +1143.0 | +41.5 | - | 2 min | 0.3 GB | missed |
+| `data_rsp_join` | global route (detailed route killed) | 40,434 | 42% | +1071.4 | +100.3 | +1596.4 | +48.5 | - | 67 min | 9.0 GB | missed |
 | `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
 | `tag_pipe`, commit 8271fe9, 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
 
@@ -385,8 +386,12 @@ turns the routability rounds off for the next run. The run at 10% reached
 detailed route, with 6,985 violations after the first pass (most of them M2
 end-of-line keep-outs beside the pin ring), 2,198 after the first repair
 iteration and 2,024 after the second, and it was still repairing when these
-figures were taken. `data_rsp_join` (40,964 cells) was in its first detailed
-route pass.
+figures were taken.
+
+`data_rsp_join` passed global route, and its detailed route was killed by the
+kernel's out-of-memory handler after 27 minutes of its first pass, at 9.0 GB,
+while the ingress route (6.5 GB) and other work shared the machine. Its second
+attempt is queued, and it must run with no other route beside it.
 
 The data-bank and tag-pipeline rows are from the earlier runs described in the
 known issues (Synthesis and timing). The data bank's detailed route took 72 minutes on four
