@@ -347,10 +347,10 @@ count, so no bench runs the table at 4 slots.
 ### Results by tile
 
 The table gives every tile run so far, as `scripts/pnr_report.py` printed it
-for the last step each flow reached. The runs of this RTL were made one tile at
-a time with `make pnr_unit UNIT=<tile>` (the same `scripts/run_flow.sh unit`
-that `make pnr` calls for each tile), two at once on a machine shared with
-other work, from commit 2197a53 unless the row names another. Slack is in
+for the last step each flow reached. Each run is `scripts/run_flow.sh unit`, the
+command of `make pnr_unit UNIT=<tile>` and of each tile of `make pnr`, two tiles
+at once on a machine shared with other work, from commit 2197a53 unless the row
+names another. Slack is in
 picoseconds, with extracted parasitics after route and placement estimates
 before. Wall time and peak memory are those of the whole flow, as
 `/usr/bin/time -v` measured them (the largest single process for memory).
@@ -369,13 +369,13 @@ The worst setup path of `regs` runs from `apb_paddr[6]` to `mnt_ways_wr` and
 that of `hod_rcl` from `done_line[5]` to `line_rcl_shared`, both from an input
 to an output, which leaves 40% of the period after the two port budgets.
 
-`client_port` failed in global route at 40% utilization (GRT-0116): 135 tracks
-were left overflowing, spread over M2 to M7, around its 25 response-queue RAMs
+`client_port` failed in global route at 40% utilization (GRT-0116), with 135
+tracks left overflowing, spread over M2 to M7, around its 25 response-queue RAMs
 (fakeregfile_32x46). Its configuration now asks for 30%. `hod_req` stopped at
 pin placement (PPL-0024), because 803 port bits need a 77 um die perimeter and
 1,556 cells at 40% gave 66 um. Its configuration now asks for 25%. Both second
 attempts were queued behind the tiles still running and had not started when
-this was written.
+these figures were taken.
 
 The ingress tile is pin-bound, with 6,053 port bits against 853 um2 of cells.
 At 40% its first run stopped at pin placement, so its die is sized for its pins
