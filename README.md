@@ -358,6 +358,7 @@ before. Wall time and peak memory are those of the whole flow, as
 | Tile | Last step reached | Cells, macros | Utilization | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Wall time | Peak memory | Sign-off |
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `regs` | final | 6,486 | 45% | +672.6 | +84.1 | +964.1 | +37.7 | 0 | 22 min | 4.0 GB | met |
+| `ingress`, 10% | final | 11,038 | 15% | +742.3 | +91.0 | +1405.5 | +40.7 | 0 | 138 min | 7.0 GB | met |
 | `hod_rcl` | final | 7,408 | 42% | +544.1 | +96.8 | +911.6 | +48.5 | 0 | 47 min | 3.5 GB | met |
 | `client_port` | clock tree (global route overflow) | 16,301, 25 | 43% | +765.3 | +83.6 | +1074.0 | +0.6 | - | 23 min | 0.8 GB | missed |
 | `hod_req` | floorplan (pin placement) | 1,556 | 56% | +1081.2 | +88.9 | +1143.0 | +41.5 | - | 2 min | 0.3 GB | missed |
@@ -382,11 +383,10 @@ At 40% its first run stopped at pin placement, so its die is sized for its pins
 (10% utilization, pins one track apart). At 10%, routability-driven global
 placement went back to its snapshot at each of 18 rounds and was still at 57%
 overflow after 5,000 iterations, and it took 21 minutes. Its configuration now
-turns the routability rounds off for the next run. The run at 10% reached
-detailed route, with 6,985 violations after the first pass (most of them M2
-end-of-line keep-outs beside the pin ring), 2,198 after the first repair
-iteration and 2,024 after the second, and it was still repairing when these
-figures were taken.
+turns the routability rounds off for the next run. The run at 10% went on to
+meet sign-off. Its detailed route had 6,985 violations after the first pass,
+most of them M2 end-of-line keep-outs beside the pin ring, and none after 84
+minutes of repair at 7.0 GB.
 
 `data_rsp_join` passed global route, and its detailed route was killed by the
 kernel's out-of-memory handler after 27 minutes of its first pass, at 9.0 GB,
@@ -490,9 +490,10 @@ the netlist has none of their signals (the array's own assertions still run).
 It covers the 128 KiB tile only, and not the scrub and throughput tests.
 
 The reset check (`scripts/run_gls.sh`, as `make gls` calls it, with
-`DSY_GLS_PARTS=reset` and `DSY_GLS_TILES="regs hod_rcl"`) passed on the routed
-netlists of `regs` and `hod_rcl` in the table above, with every output known
-after 200 cycles, in about 2 s each. The other tiles have no routed netlist yet,
+`DSY_GLS_PARTS=reset` and `DSY_GLS_TILES="regs hod_rcl ingress"`) passed on the
+routed netlists of `regs`, `hod_rcl` and `ingress` in the table above, in a few
+seconds each. After 200 cycles every output of `regs` and `hod_rcl` was known,
+and 719 data output bits of `ingress` were not. The other tiles have no routed netlist yet,
 so `make gls` fails on them. The harnesses of `client_port`, `hnq` (32 entries,
 and 40 on commit 13af6c9), `data_mop` (4 slots) and `data_rsp_join` were also
 built and run once on synthesized netlists (`1_2_yosys.v`), where all passed
@@ -543,8 +544,8 @@ of branches (1,310 of 1,314). Figures from other commits name theirs.
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
-| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 | every tile routed, no DRC violation, at least 0 ps | `regs` and `hod_rcl` met (0 DRC violations, worst hold +37.7 ps and +48.5 ps at BC); `client_port` and `hod_req` missed on their first attempt (global route overflow, pin placement); the other tiles not finished or not run (see Place and route) | `make pnr_unit UNIT=<tile>`, one tile of `make pnr` |
-| Routed tiles from X through reset, every control output known | every tile passes | `regs` and `hod_rcl` pass; the other tiles have no routed netlist | `make gls` (reset check) |
+| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 | every tile routed, no DRC violation, at least 0 ps | `regs`, `hod_rcl` and `ingress` met (0 DRC violations, worst hold +37.7, +48.5 and +40.7 ps at BC); `client_port` and `hod_req` missed on their first attempt (global route overflow, pin placement); the other tiles not finished or not run (see Place and route) | `make pnr_unit UNIT=<tile>`, one tile of `make pnr` |
+| Routed tiles from X through reset, every control output known | every tile passes | `regs`, `hod_rcl` and `ingress` pass; the other tiles have no routed netlist | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 732 s at two job slots | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
