@@ -175,10 +175,16 @@ What works in this release, each covered by the tests named in the test lists:
   waiting command.
 - Forward progress under contention: a write-back channel half of an absent
   line or a maintenance step sent back for want of a write-back entry reserves
-  the next one its partition frees, freed recall room goes to the operations
-  waiting for it first, oldest first, and an allocation sent back twice because
-  operations in flight hold its ways takes a hold on its set, so its retry
-  meets no held way (interface specification, Send-back reasons).
+  the next one its partition frees and keeps it until it commits or waits for
+  an MSHR or a way, and the holding step issues only with its entry free and
+  its set held. Freed recall room goes to the operations waiting for it,
+  oldest first by admission, and an allocation sent back twice because
+  operations in flight hold its ways takes a hold on its set, which
+  completions pass, so its retry meets no held way (interface specification,
+  Send-back reasons and Write-back entry reservations). Every bound stated
+  there is checked by a bound checker in every top-level test. A client that
+  holds its response channel delays other partitions only for the time it
+  holds it (interface specification, Response acceptance).
 - Partitions: way masks, quotas and weights change under traffic, and the
   4:2:1:1 fair-share target is met at the top level for tag slots and memory
   bandwidth.
