@@ -181,8 +181,9 @@ What works in this release, each covered by the tests named in the test lists:
   oldest first by admission, and an allocation sent back twice because
   operations in flight hold its ways takes a hold on its set, which
   completions pass, so its retry meets no held way (interface specification,
-  Send-back reasons and Write-back entry reservations). Every bound stated
-  there is checked by a bound checker in every top-level test. A client that
+  Send-back reasons and Write-back entry reservations). The bounds of the
+  reservations, the allocation hold and the recall room are asserted by bound
+  checkers in every top-level test. A client that
   holds its response channel delays other partitions only for the time it
   holds it (interface specification, Response acceptance).
 - Partitions: way masks, quotas and weights change under traffic, and the
