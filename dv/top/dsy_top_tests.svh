@@ -1146,6 +1146,7 @@ endtask
 `include "tests_fprog2.svh"
 `include "tests_r6.svh"
 `include "tests_soak.svh"
+`include "tests_cover3.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
