@@ -1254,10 +1254,11 @@ top/fcov_ways_grow         ``cg_reconfig``: a partition's way mask of one way,
                            to three ways while four reads (then four writes) of
                            the set wait WAY. Three of them must commit within 200
                            cycles of the mask write, in ways of the new mask.
-top/fcov_hio_bank_none     ``cg_sendback``: host I/O reads and writes of half
-                           a line that hit lines of one bank, while 40 atomics
-                           of every port to other lines of that bank keep it
-                           busy, in four rounds. At least one host I/O read
-                           chunk and one host I/O write must be sent back NONE,
-                           and every line is read back and compared in memory.
+top/fcov_hio_bank_none     ``cg_sendback``: host I/O reads and writes that hit
+                           lines of one bank, in four rounds of 40 atomics from
+                           every port to 28 other lines of that bank, with the
+                           client ports taking responses in a fifth of the
+                           cycles. At least one host I/O read chunk and one host
+                           I/O write must be sent back NONE, and every line is
+                           read back and then compared in memory.
 =========================  ======================================================
