@@ -56,8 +56,9 @@ task automatic t_fcov_hio_bank_none();
       else hot.push_back(a);
     end
   if (hot.size() < 8 || hio.size() < 2)
-    sb_fail($sformatf("%0d lines for atomics and %0d for host I/O in bank %0d", hot.size(),
-                      hio.size(), bank));
+    sb_fail($sformatf(
+            "%0d lines for atomics and %0d for host I/O in bank %0d", hot.size(), hio.size(), bank
+            ));
 
   // Atomics of every port with host I/O bursts among them
   since = cycle;
@@ -71,11 +72,11 @@ task automatic t_fcov_hio_bank_none();
     for (int n = 0; n < 24; n++) begin
       bit [47:0] a = hio[$urandom%hio.size()];
       if (n % 2 == 0) begin
-        axi_wr_q[AXI_HIO].push_back(axi_burst(AXI_HIO, 1'b1, 8'(n % 4), a, 1 + 2 * (n % 8 == 0),
-                                              3'(1)));
+        axi_wr_q[AXI_HIO].push_back(axi_burst(
+                                    AXI_HIO, 1'b1, 8'(n % 4), a, 1 + 2 * (n % 8 == 0), 3'(1)));
       end else begin
-        axi_rd_q[AXI_HIO].push_back(axi_burst(AXI_HIO, 1'b0, 8'(n % 4), a, 1 + 2 * (n % 8 == 1),
-                                              3'(1)));
+        axi_rd_q[AXI_HIO].push_back(axi_burst(
+                                    AXI_HIO, 1'b0, 8'(n % 4), a, 1 + 2 * (n % 8 == 1), 3'(1)));
       end
       wait_cycles(4);
     end
@@ -95,9 +96,9 @@ task automatic t_fcov_hio_bank_none();
   for (int w = 0; w < 2; w++) begin
     string kind = w ? "writes" : "read chunks";
     foreach (reasons[w][reason])
-      $display("host I/O %s sent back with reason %0d: %0d", kind, reason, reasons[w][reason]);
+    $display("host I/O %s sent back with reason %0d: %0d", kind, reason, reasons[w][reason]);
   end
-  read_none = cov3_hio_none(1'b0, since);
+  read_none  = cov3_hio_none(1'b0, since);
   write_none = cov3_hio_none(1'b1, since);
 
   // Every line read back, then evicted and compared in memory
