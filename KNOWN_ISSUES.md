@@ -14,7 +14,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. In the two-core `.ci/run` of commit aab4f8f, over all 320 passing tests of the three top-level builds and the unit benches, 480 of 494 bins were hit: cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 15/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 83/85, cg_reconfig 8/9, cg_sendback 117/123, cg_wait 38/38. Every one of the 14 bins missed is listed below with its reason. By build, measured earlier over 135 of the top-level lines: the small build alone hits no fp atomic, error-log or reconfiguration bin, because its tests of those kinds run on the default build only.
 - Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,846 blocks (commit aab4f8f, 320 passing tests). Four of 1,312 branches are missed, and none has an exclusion.
 - Tests added after that run reach three of its missed bins, each measured with the counters of its own run only (default build, listed seed), not in a coverage run of the whole suite: top/fcov_hio_read_full reaches cg_sendback.x_chunk_reason.hio_read_x_mshr and cg_operation.x_read_result.hio_read_x_fill_in_flight (4 records each), and top/fcov_ways_grow reaches cg_reconfig.cp_change.ways_grow (2 mask writes). top/fcov_wait_sweep did not reach the host I/O bins, because its host I/O read queued behind 40 client reads of the half, same-line operations leave the ordering queue in arrival order, and so the read was issued only after the miss had ended. The four tests of dv/top/tests_cover2.svh run on the default build only, and were run on their listed seeds and on seeds 1, 2 and 3 (2.4 to 6.1 CPU seconds each).
-- top/fcov_hio_bank_none reaches cg_sendback.cp_hio_write_reason.none and cg_sendback.x_chunk_reason.hio_read_x_none, which earlier full runs hit only by chance. Its host I/O reads and writes hit lines of a bank that atomics of every port keep busy while the client ports take responses in a fifth of the cycles. Measured with the counters of its own run only (default build), it reached them with 44 and 31, 43 and 47, 35 and 51, and 38 and 56 records (read chunks and writes) at seeds 99, 1, 2 and 3, in 3.2 to 3.3 CPU seconds. It has not run on the small or mixed build.
+- top/fcov_hio_bank_none reaches cg_sendback.cp_hio_write_reason.none and cg_sendback.x_chunk_reason.hio_read_x_none, which earlier full runs hit only by chance. Its host I/O reads and writes hit lines of a bank that atomics of every port keep busy while the client ports take responses in a fifth of the cycles. Measured with the counters of its own run only (default build), it reached them with 44 and 31, 43 and 47, 35 and 51, and 38 and 56 records (read chunks and writes) at seeds 99, 1, 2 and 3, in 3.2 to 3.9 CPU seconds. It has not run on the small or mixed build.
 - The else branch of the scrub age count (`rtl/data/dsy_data_bank_scrub.v:105`, a scrub that has waited its full age) was missed in that run and is reached by top/cov_scrub_aged, where a corrected word's scrub waits behind 320 atomics of every port to other rows of its bank. The branch was taken in 14 cycles of that test alone (default build, seed 84). top/cov_scrub_starve does not reach it, because a plain read holds its bank for one cycle, so the bank queue runs empty often enough for the scrub to issue before it ages.
 - `rtl/miss/dsy_wbb.v:544`, the else branch of the load of the write offer (`if (wr_load)`), cannot be taken in a shipped build. The offer register loads whenever it is empty or the memory scheduler is ready, and that ready is the scheduler's port-open flag, which does not depend on the memory channels and is low only while the synchronized reset is asserted and at the first clock edge after it. The write-back buffer is reset by the same synchronized reset, so at that edge the offer register is still empty and loads anyway. This is why top/cov_wb_backpressure (memory AW and W ready in 3% of cycles) does not reach it, and the wbb unit bench, which uses the real scheduler, cannot either. The line is excluded in `dv/coverage/exclusions.txt` with this reason, which also takes out its if branch, which is hit.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in one earlier coverage run and not since. No test aims at it, so it was reached by chance.
