@@ -20,7 +20,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in one earlier coverage run and not since. No test aims at it, so it was reached by chance.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
 - The covergroups cost about 5 to 8% of the CPU time of a long test: top/fair_share@31 took 223.3 and 211.6 CPU seconds with `+fcov_off` (sampling off) and 234.2 and 228.6 with the covergroups sampling, in two pairs of runs of one default build on a machine loaded well past its cores. On top/random_mix@21 the difference (18.7 and 19.0 s off, 18.1 and 18.5 s on) is within the spread of the runs. No build without the covergroup module was timed.
-- A host I/O write and a host I/O read chunk sent back NONE (`cg_sendback.cp_hio_write_reason.none`, `cg_sendback.x_chunk_reason.hio_read_x_none`) are reachable (a data bank without credit, for one) and were hit by chance in earlier full runs, but no test aims at them, and in the run of the suite on the merged forward-progress changes neither was hit.
 - Functional coverage bins that no test can reach, each named in backquotes so that `make coverage` accepts them as missed:
   - A write never fetches (interface specification, Memory read errors), so it takes no MSHR and is never sent back MSHR_RES (`cg_sendback.x_chunk_reason.write_full_x_mshr_res`, `cg_sendback.x_chunk_reason.write_partial_x_mshr_res`, `cg_sendback.x_chunk_reason.ce_write_x_mshr_res`, `cg_sendback.cp_hio_write_reason.mshr_res`). These four bins can be taken out of the crosses.
 - The host agent requests ReadShared only for lines it does not hold, and ReadUnique only for lines it does not hold exclusive, so no test sends a request that meets an exclusive entry or a ReadShared that meets a pending grant, which the host ownership protocol does not forbid (`cg_dir_host.cp_state.exclusive`, `cg_dir_host.x_state_request.exclusive_x_*`, `cg_dir_host.x_state_request.grant_pending_x_read_shared`).
