@@ -40,9 +40,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The soak leaves out memory write errors, because a maintenance command whose write-back meets one finishes with ERROR, which its command check does not accept. It also leaves out malformed client requests, unsupported AXI bursts, disabled partitions and words the host marks poisoned, each of which has its directed test. A directory parity error in the soak is always met first by an operation of the bad entry's own line, because the host reference model does not follow a line that an operation of another line makes the slice forget.
 - In the soak, a partition command with a way mask is checked by its records and counters only, and one without a mask by its records and by memory for the soak's pool of lines that only that partition touches. Commands over the whole cache and over ranges are checked against memory for every line in scope.
 - Data and tag errors are injected only while no command and no way-mask walk runs, on lines that no other source touches, so a walk meets such an error only when it was left in place before the command. No soak action flips a bit while its line is moving.
-- `top_small/soak@1008` and `top_small/soak@1001` fail the soak's completion bound on the small build, where partition 0 is the only partition. With its write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES are not issued again while a maintenance walk runs, 6,274 cycles in the first case, although memory takes writes all the while. Whether the walk's reservations may hold the partition's other waiters that long is not clear from the specification (Write-back entry reservations says the traffic gets every entry after the reserved one).
+- top_small/soak@1008 and top_small/soak@1001 failed the soak's completion bound on the soak's first tree (commit bc16ccd, the RTL before the write-back reservation lasted to commit and completions passed the allocation hold): with partition 0's write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES were not issued again while a maintenance walk ran, 6,274 cycles in the first case, although memory took writes all the while. Both pass on the merged tree (`.ci/run` of commit a296abd, 14.0 and 18.9 CPU seconds). Whether the changes removed the cause or only moved the timing was not traced, and the specification still gives no bound for a partition's other write-back waiters while a walk's steps take the reservation one after another (Write-back entry reservations).
 - `top_small/soak@1030` fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced.
-- `top_small/soak@1048` fails the bound checker of the reservation rule (`dv/sva/wb_rsv_sva.sv`): a reserving host half has no record 12 cycles after its room. This may be row R5-3 of the design review record (an allocation hold stops the completions of its set), which had no test. It was not traced.
+- top_small/soak@1048 failed the bound checker of the reservation rule (`dv/sva/wb_rsv_sva.sv`) on that first tree: a reserving host half had no record 12 cycles after its room, as row R5-3 of the design review record predicts for a half of a set held for an allocation. It passes on the merged tree, where completions pass the allocation hold (commit a296abd).
 - The four failing soak seeds above run in `make test` at about 5 to 8 CPU seconds each. They were reproduced on builds without the coverage counters only.
 - The soak's completion bound of 10,000 cycles is an allowance, not a figure of the specification, which bounds no end-to-end latency. With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. In the passing seeds of `make soak SEEDS=50` the slowest answer took 3,414 cycles on the default build, 7,278 on the mixed build and 9,832 on the small build, so the bound leaves little room on the small build. How long a chunk may wait behind operations of its own line is not bounded by the specification, and no test measures it.
 
@@ -160,7 +160,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/fprog_alloc_hold_compl@406 fails on the RTL before completions passed the allocation hold (commit 2197a53), at the slice checker of the reservation bound (a reserving host half with no record 12 cycles after its room), before the test's own checks run. Its hold windows are taken from the commit stream (an allocation's second NONE record in a row to its next record), so they can include cycles in which the set was not held, and a NONE record for an operation ahead that was sent back counts toward them too.
 - top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the RTL before the rules of rows R5-4 and R5-5 (commit 2197a53). The recall-room bound is now stated by admission order, which that RTL already followed: write A, admitted before write B but sent back RCL_FULL after it, had its recall taken first, as the bound now says and the earlier text, which gave B the first room, did not. The specification gives no figure for the time from a wake-up to the issue, so top/fprog_held_wakeup allows 32 cycles from each room, which is longer than an allocation hold. It therefore checks that no room waits for a hold of the waiters' set, but cannot tell a waiter that gives its wake-up back from one that keeps it for one short hold, and it cannot place a hold between a wake-up and its issue from the ports.
 - top/fprog_mnt_rsv_none@405, top/fprog_alloc_hold_compl@406, top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the merge of the two sets of fixes (reservations at commit d207ec9, ordering queue at commit 941ffc0), at their listed seeds and at seeds 1 and 2, on the default build with the coverage counters, and take about 9, 4.5, 3 and 3.5 CPU seconds there. On the reservation fixes alone (commit 143dbbf) an earlier version of top/fprog_mnt_rsv_none passed and top/fprog_alloc_hold_compl failed at the slice checker as before, and on the ordering-queue fixes alone (commit 74053b0) top/fprog_alloc_hold_compl passed (the 12 halves' next records came at most 8 cycles after their frees) and the earlier top/fprog_mnt_rsv_none failed. The small and mixed builds were not run.
-- `top/r6_1_rsv_lower_way@601` fails: a set step that held the write-back entry reservation was sent back WBB_RES three times in one reservation (cycles 36,686, 36,794 and 36,974), because the MSHRs of two lower ways were freed under its hold and it acted on each in turn, moving the reservation from partition 1 to 2 to 3 (design review record, row R6-1). It passes once the holder acts first on the way it was charged for, with three reservations of one WBB_RES record each. The DirtyEvict into a lower clean way that the row also names is not driven.
+- top/r6_1_rsv_lower_way@601 fails on the RTL before the fix of row R6-1: a set step that held the write-back entry reservation was sent back WBB_RES three times in one reservation (cycles 36,686, 36,794 and 36,974), because the MSHRs of two lower ways were freed under its hold and it acted on each in turn, moving the reservation from partition 1 to 2 to 3 (design review record, row R6-1). It passes in the `.ci/run` of commit a296abd, where the holder acts first on the way it was charged for, with three reservations of one WBB_RES record each. The DirtyEvict into a lower clean way that the row also names is not driven.
 - `top/r6_4_answer_backlog@604` fails before its bound check. Every read now joins its miss and all 256 fetches are sent, but the slice held R back while it answered (next line), so only 84 reads were still waiting when the evicted line's data arrived, and the test needs 512 for its stress. The DirtyEvict halves were recorded 90 and 98 cycles after the data (bound 596 with that backlog). The specification does not bound that back-pressure, so the test cannot count on the backlog it builds.
 - The interface specification (Client ports, Response acceptance) bounds an MSHR's free from the R handshake, but nothing bounds how long the slice may hold R back while its answers are behind. In top/r6_4_answer_backlog, R was offered and not taken in 698 cycles while its 256 fetches returned, so under an answer backlog the delay of R, and of the fetches behind it, is not bounded.
 - The MSHR file reports a half's list of waiting reads full from its state in the lookup cycle, and answers given between the lookup and the commit are not seen. A read can therefore be sent back MSHR at commit with three reads of its half still waiting, once the line's data has arrived and the list is draining. The interface specification (Ordering and visibility) does not say in which cycle the four reads are counted. No test measures how often this happens. top/r6_4_answer_backlog counts the reads waiting at the commit and found no such send-back.
