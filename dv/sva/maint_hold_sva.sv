@@ -77,9 +77,11 @@ module dsy_maint_hold_sva #(
   else $error("maint hold: queue operation of held set %0h issued", held_set);
 
   // A step of the held set issues only once the queue operations of that set have committed.
-  // A step already chosen when the hold came in may still leave in the next cycle.
+  // A step already chosen when the hold came in may still leave in the next cycle. The hold
+  // must have been up for the whole two cycles, because a hold that ends can be followed by
+  // another one on a different set after a single idle cycle.
   assert property (@(posedge clk) disable iff (!rst_n)
-      held && $past(held, 2) && iss_valid && iss_cls == CLS_MAINT && iss_set == held_set |->
+      held && $past(held) && $past(held, 2) && iss_valid && iss_cls == CLS_MAINT && iss_set == held_set |->
       !live_in_held)
   else $error("maint hold: step issued with an operation of held set %0h in flight", held_set);
 

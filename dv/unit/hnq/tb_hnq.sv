@@ -212,6 +212,7 @@ module tb_hnq;
     bit wake_ok;
     longint pred_done_cyc;
     bit woken_res;
+    int wake_passed[$];
     bit woken_rcl;
     bit crowded;
     bit cpl_crowded;
@@ -848,7 +849,7 @@ module tb_hnq;
           fail($sformatf("two woken waiters in partition %0d", r.part));
         if (s != serial && o.part == r.part && o.state == M_PARKED && o.reason == r.reason &&
             o.adm_cyc < r.adm_cyc && o.park_cyc < r.park_cyc && credit_cap >= 32 &&
-            !held_lately(o.line) && !line_blocked(o.line))
+            !held_lately(o.line) && !line_blocked(o.line) && !(s inside {r.wake_passed}))
           fail($sformatf("waiter %0d woken ahead of older waiter %0d", serial, s));
       end
       r.woken_res = 1;
@@ -1031,6 +1032,7 @@ module tb_hnq;
     if (u_dut.hnq_ah_valid_q) set_held_cyc[longint'(u_dut.hnq_ah_set_q)] = cyc;
     if (check_hold_wake) model_hold_wake();
     if (check_cpl_pass) model_cpl_pass();
+    model_res_wake();
 
     // Admission
     if (adm_valid) model_admit();
@@ -1310,6 +1312,41 @@ module tb_hnq;
         (line_xop_until.exists(line) && line_xop_until[line] + 4 >= cyc);
   endfunction
 
+  // Older waiters that could not issue when a resource waiter was woken. The wake-up may
+  // wait many cycles for its partition's issue slot, so the older waiters are judged at the
+  // wake-up and not at the issue.
+  task automatic model_res_wake();
+    for (int k = 0; k < DEPTH; k++) begin
+      if (u_dut.hnq_vld_q[k] && (u_dut.hnq_ms_wake_oh[k] || u_dut.hnq_wb_wake_oh[k])) begin
+        foreach (ops[s]) begin
+          OpRec r = ops[s];
+          if (r.state == M_PARKED && r.idx == int'(u_dut.hnq_id_q[k])) begin
+            r.wake_passed.delete();
+            foreach (ops[t]) begin
+              if (t != s && ops[t].state == M_PARKED && ops[t].part == r.part &&
+                  ops[t].reason == r.reason &&
+                  (held_lately(ops[t].line) || line_blocked(ops[t].line)))
+                r.wake_passed.push_back(t);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // A wake-up held by a waiter outside the held sets is not stuck behind a hold, even when
+  // that waiter waits long for its partition's issue slot behind older ready entries
+  function automatic bit woken_outside_hold(int part, int reason);
+    for (int k = 0; k < DEPTH; k++) begin
+      bit woken = (reason == WAIT_MSHR_RES) ? u_dut.pos_woken_ms[k] :
+          (reason == WAIT_WBB_RES) ? u_dut.pos_woken_wb[k] : u_dut.pos_woken_rcl[k];
+      if (woken && (part < 0 || int'(u_dut.hnq_part_q[k]) == part) &&
+          !set_held(longint'(u_dut.hnq_line_q[k*LINE_W+:LINE_W])))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   task automatic model_hold_wake();
     bit free_rcl = 0;
     bit held_rcl = 0;
@@ -1327,7 +1364,7 @@ module tb_hnq;
           end
         end
         if (free_waiter && held_waiter && avail) hold_contended++;
-        if (free_waiter && avail) hold_stall[p][k]++;
+        if (free_waiter && avail && !woken_outside_hold(p, reason)) hold_stall[p][k]++;
         else hold_stall[p][k] = 0;
         if (hold_stall[p][k] > HOLD_WAKE_LIMIT)
           fail($sformatf("partition %0d resource %0d: a waiter outside held sets not woken for %0d cycles",
@@ -1342,7 +1379,7 @@ module tb_hnq;
       end
     end
     if (free_rcl && held_rcl && rcl_room) hold_contended++;
-    if (free_rcl && rcl_room) hold_stall_rcl++;
+    if (free_rcl && rcl_room && !woken_outside_hold(-1, WAIT_RCL_FULL)) hold_stall_rcl++;
     else hold_stall_rcl = 0;
     if (hold_stall_rcl > HOLD_WAKE_LIMIT)
       fail($sformatf("a recall-room waiter outside held sets not woken for %0d cycles",
