@@ -221,8 +221,8 @@ Features
        hnq/wake_stall, hnq/rcl_order (recall-room waiters of every partition
        woken oldest first), hnq/rcl_adm_order (woken by admission order when
        their records come in another order), hnq/wake_hold (woken waiters of
-       held sets give their wake-up back, and waiters of other sets are woken
-       within 40 cycles), top/prog_rcl_priority
+       held sets give their wake-up back, and within 40 cycles the wake-up
+       goes to a waiter outside the held sets), top/prog_rcl_priority
      - ``c_host_requests_full``, ``c_recall_queue_full``, ``c_pool_full``,
        ``c_pool_share_full``, ``c_hnq_full``, ``c_hnq_quota_full``
    * - SECDED, tag and directory parity, poison
