@@ -871,7 +871,8 @@ specification and the RTL later, and its tests are named in the row.
        rule that kept it woken through a maintenance hold was changed to
        match.
      - hnq/wake_hold (maintenance and allocation holds aimed at woken
-       waiters, and waiters of free sets woken within 40 cycles). It passes
+       waiters, and the wake-up given to a waiter of a free set within 40
+       cycles). It passes
        on the RTL before the change too, which already gave the wake-up
        back.
 

@@ -140,7 +140,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - hnq/alloc_hold_mix first ran with every line in four sets and maintenance holds in 3% of cycles, and both seeds failed the bench's check that other sources finish at least 500 operations while source 0 stalls (364 and 308 done), because one held set stops a quarter of all traffic and allocation holds of the four sets queue behind each other. With the lines spread over 16 sets and holds in 2% of cycles, both seeds pass (767 and 582). The cost of queued allocation holds under such crowding has not been measured beyond this.
 - top/hang_wbb_quota_zero fails on the RTL before maintenance write-backs of a partition with a write-back quota of zero were charged to partition 0 (commit 1f821a2): the first walk, a range clean of 24 dirty lines, was not done 6,121 cycles after acceptance against a limit of 6,112 (cycle 16,494 of seed 207). With the rule it passes: the four walks were done 233, 2,150, 2,150 and 2,452 cycles after they started and wrote back all 24 lines each.
 - top/hang_host_wb_stall fails on the RTL before host halves of absent lines went straight to memory (commit 1f821a2): with every partition 0 way of the set held by MSHRs of a port that holds its responses, partition 1's sys-scope read of another host-held line was not answered within 3,000 cycles (cycle 15,990 of seed 208). With the change it passes: the read was answered after 44 cycles (DirtyEvict) and 42 cycles (RecallAckData) with the port held, both halves of the absent line reached memory while the port was held, and its first fetch came after the first B of those writes.
-- hnq/wake_hold has not been run again at the reduced queue depths since its bench and the maintenance-hold checker were corrected. Before that, 4 of seeds 1 to 40 failed at 32 and at 36 entries and 5 at 40, and the failures seen at 128 entries were all in the bench or the checker.
+- hnq/wake_hold has not been run again at the reduced queue depths since its bench and the maintenance-hold checker were corrected. Before that, 4 of seeds 1 to 40 failed at 32 and at 36 entries and 5 at 40, and the failures seen at 128 entries were all in the bench or the checker. At 128 entries every one of seeds 1 to 40 passes now.
 
 ## Forward-progress bounds
 - A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
