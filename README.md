@@ -386,7 +386,11 @@ before. Wall time and peak memory are those of the whole flow, as
 | `ingress`, 10% | final | 11,038 | 15% | +742.3 | +91.0 | +1405.5 | +40.7 | 0 | 138 min | 7.0 GB | met |
 | `hod_rcl` | final | 7,408 | 42% | +544.1 | +96.8 | +911.6 | +48.5 | 0 | 47 min | 3.5 GB | met |
 | `client_port` | clock tree (global route overflow) | 16,301, 25 | 43% | +765.3 | +83.6 | +1074.0 | +0.6 | - | 23 min | 0.8 GB | missed |
+| `client_port`, 30%, second attempt, commit 80254b3 | clock tree (global route overflow) | 16,573, 25 | 33% | +868.5 | +83.6 | +1065.7 | -2.4 | - | 38 min | 0.9 GB | missed |
 | `hod_req` | floorplan (pin placement) | 1,556 | 56% | +1081.2 | +88.9 | +1143.0 | +41.5 | - | 2 min | 0.3 GB | missed |
+| `hod_req`, 25% with pins one track apart, commit 31af897 | final | 998 | 23% | +1006.8 | +92.9 | +1112.9 | +42.2 | 0 | 5 min | 1.4 GB | met |
+| `hod_dir` | placement (detailed placement) | 28,590, 128 | 41% | +816.9 | +66.9 | +1012.8 | +28.3 | - | 31 min | 1.2 GB | missed |
+| `tag_pipe16`, 30%, commit d12fba0 | placement (clock tree's detailed placement) | 41,669, 48 | 31% | -41.7 | +55.1 | +541.9 | +0.9 | - | 18 min | - | missed |
 | `data_rsp_join` | global route (detailed route killed) | 40,434 | 42% | +1071.4 | +100.3 | +1596.4 | +48.5 | - | 67 min | 9.0 GB | missed |
 | `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
 | `tag_pipe`, commit 8271fe9, 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
@@ -399,9 +403,17 @@ to an output, which leaves 40% of the period after the two port budgets.
 tracks left overflowing, spread over M2 to M7, around its 25 response-queue RAMs
 (fakeregfile_32x46). Its configuration now asks for 30%. `hod_req` stopped at
 pin placement (PPL-0024), because 803 port bits need a 77 um die perimeter and
-1,556 cells at 40% gave 66 um. Its configuration now asks for 25%. Both second
-attempts were queued behind the tiles still running and had not started when
-these figures were taken.
+1,556 cells at 40% gave 66 um. At 25% it stopped there again (784 sites for
+803 pins), and with its pins one track apart, as in the ingress tile, it met
+sign-off. The second attempt of `client_port`, at 30%, failed global route
+again, so after two attempts its best figures are those of the first run's
+clock tree above. `hod_dir` and the 16-way tag pipeline on its grouped mask
+read (commit d12fba0) both failed detailed placement with cells that found no
+legal site in the 4 um channels between their macros (DPL-0036, two buffers of
+a RAM's read data in `hod_dir`, two leaf clock buffers after the clock tree in
+`tag_pipe16`). The 16-way tile's slack figures are those of its placement,
+before timing repair. Both now ask for a 4 um halo (and `hod_dir` for 35%),
+and their second attempts were running when these figures were taken.
 
 The ingress tile is pin-bound, with 6,053 port bits against 853 um2 of cells.
 At 40% its first run stopped at pin placement, so its die is sized for its pins
