@@ -413,7 +413,7 @@ legal site in the 4 um channels between their macros (DPL-0036, two buffers of
 a RAM's read data in `hod_dir`, two leaf clock buffers after the clock tree in
 `tag_pipe16`). The 16-way tile's slack figures are those of its placement,
 before timing repair. Both now ask for a 4 um halo (and `hod_dir` for 35%),
-and their second attempts were running when these figures were taken.
+and their second attempts were running or queued when these figures were taken.
 
 The ingress tile is pin-bound, with 6,053 port bits against 853 um2 of cells.
 At 40% its first run stopped at pin placement, so its die is sized for its pins
