@@ -552,13 +552,12 @@ from X has not been tried.
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-below are from one `.ci/run` of commit aab4f8f on a clean clone with an empty
-HOME, on two cores of its own (`taskset -c 0,1`), in which all 320 listed tests
-passed. Commit 1c57fd1 then changed the order in which the maintenance engine
-takes its ready slots (design review record, row R5-2), and its `.ci/run` on
-eight free cores passed in 673 s with all 320 tests, the same target figures,
-covergroup bins and mutant verdicts, and 100.0% of 1,848 line blocks and 99.7%
-of branches (1,310 of 1,314). Figures from other commits name theirs.
+below are from one `.ci/run` of commit 0e5e1b1 on a clean clone with an empty
+HOME, on eight cores shared with two layout flows and two synthesis runs. It
+passed in 1,387 s: 353 of the 356 listed tests passed, and the three that
+failed are listed in `KNOWN_ISSUES.md`. The run on two cores of its own was last
+measured on commit aab4f8f (3,061 s, 320 tests) and has not been repeated on
+this tree. Figures from other commits name theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -584,12 +583,13 @@ of branches (1,310 of 1,314). Figures from other commits name theirs.
 | Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 | every tile routed, no DRC violation, at least 0 ps | `regs`, `hod_rcl` and `ingress` met (0 DRC violations, worst hold +37.7, +48.5 and +40.7 ps at BC); `client_port` and `hod_req` missed on their first attempt (global route overflow, pin placement); the other tiles not finished or not run (see Place and route) | `make pnr_unit UNIT=<tile>`, one tile of `make pnr` |
 | Routed tiles from X through reset, every control output known | every tile passes | `regs`, `hod_rcl` and `ingress` pass; the other tiles have no routed netlist | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 732 s at two job slots | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 410 s at eight job slots, 1,618 CPU seconds | `make mutants` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit aab4f8f | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on a clean clone, eight shared cores, empty HOME, commit 0e5e1b1 | none (the two-core figure above is the target's) | 1,387 s: lint 43 s, elaboration 11 s beside it, test 886 s, coverage 10 s, proofs 27 s beside coverage, mutants 410 s; about 6,300 CPU seconds (builds 2,505, tests 1,947, proofs 135, mutants 1,618) | `bash .ci/run` |
 | Proofs at small sizes | pass | 11 of 11 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
-| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,846 statement blocks), 99.7% of branches (1,308 of 1,312), no exclusion | `make coverage` |
+| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,872 statement blocks), 99.9% of branches (1,334 of 1,336), one line excluded with its reason (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
-| Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 480 of 494 hit, the other 14 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
+| Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 485 of 494 hit, the other 9 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
 | Soak, seeds 1000 to 1049 of each build (commit bc16ccd, failing seeds run again on the corrected reference model) | no failure | 137 of 150 passed (8,622,023 cycles, 2,562 CPU s, about 21, 9 and 21 CPU s a seed on the default, small and mixed builds). Nine of the 13 failures came from three rules of the reference model and pass since they were corrected. Four seeds of the small build still fail (`KNOWN_ISSUES.md`, section Soak) | `make soak SEEDS=50` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
