@@ -64,14 +64,17 @@ tile_ports() {
 # Reset check of one tile: its routed netlist from X through reset, in Icarus
 reset_check() {
   local tile=$1 dir=$out/reset/$1
-  local harness=$root/dv/gls/reset/$tile.v
+  local top netlist unit harness
   mkdir -p "$dir"
+
+  # Tiles of one module (the two AXI ports, the tag pipeline at 8 and 16 ways) share a harness
+  top=$(tile_var "$tile" DESIGN_NAME)
+  unit=${top#dsy_}
+  harness=$root/dv/gls/reset/$unit.v
   if [ ! -f "$harness" ]; then
-    echo "FAIL reset/$tile: no harness dv/gls/reset/$tile.v"
+    echo "FAIL reset/$tile: no harness dv/gls/reset/$unit.v"
     return 1
   fi
-  local top netlist
-  top=$(tile_var "$tile" DESIGN_NAME)
   netlist=$(tile_var "$tile" RESULTS_DIR)/6_final.v
   if [ -z "$top" ] || [ ! -f "$netlist" ]; then
     echo "FAIL reset/$tile: no routed netlist $netlist"
@@ -81,7 +84,7 @@ reset_check() {
     echo "FAIL reset/$tile: no port list in $netlist"
     return 1
   }
-  if ! iverilog -g2005 -o "$dir/sim" -I "$root/dv/gls" -I "$dir" -s "tb_reset_$tile" "$harness" \
+  if ! iverilog -g2005 -o "$dir/sim" -I "$root/dv/gls" -I "$dir" -s "tb_reset_$unit" "$harness" \
     "$netlist" "$root/dv/gls/asap7_macros.v" "$cells"/*RVT*.v "$cells/empty.v" \
     > "$dir/build.log" 2>&1; then
     echo "FAIL reset/$tile: build failed ($dir/build.log)"

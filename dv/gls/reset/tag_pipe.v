@@ -1,4 +1,4 @@
-// Tag pipeline from X through reset and its tag clearing, with no issue
+// Tag pipeline (8 or 16 ways) from X through reset and its tag clearing, with no issue
 `timescale 1ns / 1ps
 module tb_reset_tag_pipe;
 

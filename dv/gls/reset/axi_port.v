@@ -1,6 +1,6 @@
-// Host I/O port from X through reset with the AXI channels idle
+// AXI port (copy engine or host I/O) from X through reset with the AXI channels idle
 `timescale 1ns / 1ps
-module tb_reset_axi_port_hio;
+module tb_reset_axi_port;
 
   localparam RESET_CYCLES = 4;
   localparam RUN_CYCLES = 200;
