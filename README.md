@@ -574,7 +574,8 @@ this tree. Figures from other commits name theirs.
 | Synthesis at 1 MiB, cells and area, commit 565fbee | none | 1,187,503 cells, 706,904 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46) | `make synth` |
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +391.9 ps, no failing endpoint; the worst paths run from the tag pipeline's directory line register into the directory's RAM-stage register | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +785.9 ps, ordering queue +923.3 ps, memory port +1582.0 ps | `make synth` |
-| Synthesis at 128 KiB, cells and area, commit 2ce0a7d, on the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs | none | 1,145,846 cells, 406,234 um2 (macros: 64 fakeram7_256x256, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46), worst setup slack +234.0 ps | `make synth SYNTH_KIB=128` |
+| Synthesis at 128 KiB (other parameters at their defaults), cells and area, commit daa4dbc (the forward-progress changes, before the per-half list-full flag of the MSHR file) | none | 1,218,065 cells, 306,242 um2 (macros: 192 fakeram7_256x32, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46); largest units: data array 425,117 cells, ordering queue 219,297, MSHR file 168,858, ingress 38,456, tag pipeline 36,274; 1 h 54 min and 4.5 GB on a shared machine | `make synth SYNTH_KIB=128` |
+| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +225.9 ps, no failing endpoint; the worst paths run from the commit stage's host check (`u_tag_pipe/u_commit/tp_dir_match_s4`) to the data RAMs' row registers in every bank. Worst path into each fair scheduler: ingress +746.6 ps, ordering queue +356.1 ps (from the allocation-hold set register), memory port +1546.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit fd375c3 | at least 0 ps | +408.1 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
