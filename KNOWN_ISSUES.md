@@ -94,7 +94,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- `.ci/run` of commit aab4f8f on a clean clone, with an empty HOME, under `taskset -c 0,1` on two cores kept free of other work, passed in 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s with 320 of 320 passed, coverage 9 s, proofs 51 s beside coverage, mutants 732 s, with 6,080 CPU seconds in all (`time`, user and system). The commits after it change the maintenance engine's slot order and add one short unit test, and they have not been timed on two cores again (their `.ci/run` on eight free cores took 673 s). The margin to the 60-minute target is small, and the other six cores of the machine were busy with layout and other runs, which share its memory bandwidth. An earlier run of commit 70f5442, before the functional coverage, the forward-progress rules and their tests, passed in the same way in 2,982 s (lint 37 s, elaboration 11 s beside it, test 1,991 s with 301 of 301 passed, coverage 8 s, proofs 52 s beside coverage, mutants 883 s), with 5,830 CPU seconds in all.
+- `.ci/run` of commit aab4f8f on a clean clone, with an empty HOME, under `taskset -c 0,1` on two cores kept free of other work, passed in 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s with 320 of 320 passed, coverage 9 s, proofs 51 s beside coverage, mutants 732 s, with 6,080 CPU seconds in all (`time`, user and system). The commits after it change the maintenance engine's slot order and add one short unit test, and they have not been timed on two cores again (their `.ci/run` on eight free cores took 673 s). The margin to the 60-minute target is small, and the other six cores of the machine were busy with layout and other runs, which share its memory bandwidth. An earlier run of commit 70f5442, before the functional coverage, the forward-progress rules and their tests, passed in the same way in 2,982 s (lint 37 s, elaboration 11 s beside it, test 1,991 s with 301 of 301 passed, coverage 8 s, proofs 52 s beside coverage, mutants 883 s), with 5,830 CPU seconds in all. The tree of commit 0e5e1b1, with the forward-progress fixes and 36 more tests, has not been timed on two cores: its `.ci/run` on eight cores shared with two layout flows and two synthesis runs took 1,387 s and about 6,300 CPU seconds (builds 2,505, tests 1,947, proofs 135, mutants 1,618), against 6,080 for aab4f8f. Scaled from that run, a two-core run would take about 53 to 58 minutes, so the margin to the 60-minute target is now very small.
 - On two free cores a job takes about half the CPU seconds it took on the eight shared cores of the earlier runs (13,170 CPU seconds for the run of commit 70ce597), because those were loaded well past their count. Most of the saving came from the testbench: the MSHR checker compared every pair of the 128 entries in 256 assertions each cycle, and the APB tasks, which Verilator copies into every call site, left about 7,400 nonblocking-assignment flags that every cycle checked. Both are rewritten with the same checks and the same bus timing, and on one shared machine they took top/fair_share@31 from 227.7 to 125.1 CPU seconds, top/fair_idle_return@33 from 286.8 to 159.4 and mshr/fetch_only@11 from 277.2 to 46.9. top/r3_3_way_pass_mask sets MNT_INTERVAL to 1, so its way-mask walks run four times faster (214.9 to 26.7). The client port's identifier allocator, which Verilator settled as circular logic, is now built one vector per tree level (proved equivalent to the old tree with Yosys's equivalence commands, 146 of 146 points). The 100,000-cycle fair-share window and the 300,000-cycle idle return are as before.
 - The three top-level builds are the longest jobs (573, 542 and 505 CPU seconds in the run of commit 70f5442), so on two cores the first 20 minutes go mostly to building. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples of top/fair_share), and are unchanged.
 - The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has been measured on the mshr bench only, where the bench without them was slower (mshr/fetch_only@11 43.6 and 46.7 CPU seconds with them, 60.0 and 67.1 without), which was not looked into.
@@ -105,7 +105,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
 - Completions pass an allocation hold (interface specification, Send-back reasons), so the holder's retry can meet a way held in flight by a completion of its set issued just ahead of it, and each such retry allows one more NONE send-back. Under a stream of write-back channel messages to one set, the allocation's send-backs are bounded by that stream and not by a constant. hnq/alloc_hold_cpl drives completions into held sets with the bench's own commit model, and no top-level test drives a write-back channel half into a set held for an allocation. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
 - The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. The proof hnq_cpl_pass_bmc13 shows that a completion passes the hold, and the first hold is reached only at step 12, so no proof reaches the record of a retry under the hold. The bound is asserted per entry by the allocation hold checker in every unit and top-level test, and hnq/alloc_hold, hnq/alloc_hold_cpl and tag_pipe/way_retry check it against their own models.
-- The allocation hold's set compare over every queue entry, and its busy OR feeding the holder's readiness, sit on the issue-select path and have not been synthesized or timed. Neither has the way give-back's turn pointer (a 128-bit mask from the pointer, a first-one search and an encoder on the registered give-back path), nor the queue after its issue side and counts moved into modules of their own.
+- The allocation hold's set compare over every queue entry, its busy OR feeding the holder's readiness, the way give-back's turn pointer (a 128-bit mask from the pointer, a first-one search and an encoder on the registered give-back path) and the queue after its issue side and counts moved into modules of their own were synthesized and timed only in the whole slice at 128 KiB before placement (`make synth SYNTH_KIB=128`, commit daa4dbc): timing is met with +225.9 ps, none of the twenty worst paths runs through them, and the worst path into the queue's fair scheduler (+356.1 ps) starts at the allocation hold's set register. They have not been placed, and the 1 MiB synthesis of this RTL had not finished when this was written.
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - While an operation waits WAIT_RCL_FULL, every other operation that needs a recall is sent back and goes through the one-at-a-time wake-up, even with room (interface specification, Send-back reasons). So while a waiter of a port that holds its responses stays parked, new recalls are sent one wake-up round trip apart instead of one per cycle. That rate has not been measured.
 - The ordering-queue proofs check that recall-room waiters are woken, and hnq_rcl_order_bmc10 that each wake-up goes to the waiter admitted first among those that can issue, whatever the order of their RCL_FULL records (8 entries, depth 10, a wake-up past a younger waiter recorded first is reached at step 9 in a cover run done by hand). No proof states the count of the recall-room bound, and none covers the commit stage's rule that room goes to the waiters first. The queue checker asserts the order and the count of the bound (interface specification, Send-back reasons) in every unit and top-level test (a_rcl_wake_oldest, a_rcl_room_bound). The rest is checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
@@ -130,7 +130,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Write-back entry reservations (interface specification, Write-back entry reservations) were run on the default build only: the unit benches wbb (14 tests), tag_pipe (22), hnq (27) and maint (17) pass, and so do the 59 top-level tests whose names start with hang_, host_, mnt_, prog_, r3_ and err_ and the new top/hang_host_wb_reserve, each on its listed seed, built without coverage counters. wbb/wb_reserve@13 and tag_pipe/host_reserve@22 fail on the RTL before the reservations with its new ports tied off, first on the reservation outputs and records, and in a copy of each bench with those checks left out on the behaviour (a host half sent back WBB_RES again after room was kept for it at cycle 88, and 27 partition 0 writes taking the entry of a waiting half). top/hang_host_wb_reserve@209 fails there too: a host half under the clean's steps was sent back WBB_RES 43 times in a row and written 746 cycles after the evict, against 2 records and 41 cycles with the reservations. Its first round, with the evict under partition 0's writes only, passes on both, because parked writes are woken one at a time and the half wins that race, so it does not tell the two apart. The small and mixed builds, the rest of the suite, coverage, the proofs and the mutants (M24's equivalence proof now compares the buffer's reservation outputs too) have not been run on this RTL, and the slice checker's 12-cycle bound has been reached only in hang_host_wb_reserve.
 - Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends. The holder's own wait is now bounded, but the reservation then goes to whichever waiting slot is issued first, so a given step has no stated bound of its own beyond the end of the walk, although ready slots take turns. No test measures it.
 - The maintenance reservation is checked by the wbb bench (wb_reserve and wb_rsv_room, whose step is the bench's own model of the commit stage and the engine), by the maint bench (rsv_hold, with its own model of the commit stage and the buffer) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``), its use of ``wb_mnt_avail`` and its end of a step's reservation run only at the top level, where the slice checker of the step's bound (2 x MNT_INTERVAL + 24 cycles from the free, interface specification, Write-back entry reservations) runs in every test. The checker's exclusions (cycles with another set held for a step, or a completion issued) are wide, and no listed top-level test drives an owner change of the holder's line or a NONE send-back of the holder. Of the 21 default-build tests whose names start with hang_, prog_, fprog_ and mnt_, nine took step reservations (4 to 65 each, 340 in all), each holder's next record came after its room, and the longest wait from the room to that record was 35 cycles (top/mnt_back_to_back@43), where the checker's bound depends on the test's MNT_INTERVAL (26 cycles at 1, 56 at 16).
-- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, the selects by the reservations ahead, and ``wb_rsv_room``) and the maintenance engine's wait for that room and priority for the hold have not been synthesized or timed. The commit stage's set compare has been timed only in the tag pipeline alone (commit aab4f8f, above). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
+- The reservation logic of the write-back buffer (busy counts, room for one to four more writes, the selects by the reservations ahead, and ``wb_rsv_room``) and the maintenance engine's wait for that room and priority for the hold were timed only in the slice's 128 KiB synthesis before placement (commit daa4dbc, met with +225.9 ps, none of the twenty worst paths through them). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
 - The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built, and no test measures the throughput.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
