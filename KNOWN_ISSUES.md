@@ -78,7 +78,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The data RAMs at 128 KiB use 75% of their macro bits (three 32-bit columns for a 72-bit word). The 512x8 macro that would fit exactly fails the power grid, being narrower than the strap pitch.
 - The data-bank tile (128 KiB, commit 8271fe9) meets sign-off: routed with no router DRC violation, and no negative setup or hold slack at WC or BC on extracted parasitics (+516.9 ps setup at WC, +7.7 ps hold at BC, `make pnr_unit UNIT=data_bank`). Its first detailed route in that run was stopped by the machine running out of memory, and the route was started again by hand from the flow's saved global route with the same configuration (the flow's `finish` target in the same work folder), and `syn/pnr_sta.tcl` and `scripts/pnr_report.py` were then run by hand as `make pnr_unit` runs them. Its detailed route needs 16.7 GB, so it cannot run beside a slice placement on this machine.
 - The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion was among the mask and tag RAMs' read data.
-- The 16-way tile (`make pnr_unit UNIT=tag_pipe16`) has not been through global route since the masks are picked per group of four ways (commit fd375c3). Its first attempt on that RTL (commit d12fba0, 30%) stopped in the clock tree step, where two leaf clock buffers found no legal site between the macros (DPL-0036), and its second, with a 4 um halo, was running when this was written. At placement its routing estimate improved (2,971 overflowing tiles against 5,125 on commit 2197a53, README, Place and route), but hot spots remain along the macros' pin edges, and no run has shown that global route converges. Every register-file macro also has its 64 write-mask pins tied high, which the flow serves with one tie cell a pin (3,331 TIEHI cells in the placed 16-way tile), right in those channels.
+- The 16-way tile (`make pnr_unit UNIT=tag_pipe16`) has not been through global route since the masks are picked per group of four ways (commit fd375c3). Its first attempt on that RTL (commit d12fba0, 30%) stopped in the clock tree step, where two leaf clock buffers found no legal site between the macros (DPL-0036), and its second, with a 4 um halo, passed global route with no overflow (setup +33.8 ps at WC, hold -0.2 ps at BC on placement estimates) and was in detailed route when this was written, so whether it meets sign-off is not known. `hod_gnt` was stopped by hand in its first detailed route to leave memory for that route, and has no result. At placement its routing estimate improved (2,971 overflowing tiles against 5,125 on commit 2197a53, README, Place and route), but hot spots remain along the macros' pin edges, and no run has shown that global route converges. Every register-file macro also has its 64 write-mask pins tied high, which the flow serves with one tie cell a pin (3,331 TIEHI cells in the placed 16-way tile), right in those channels.
 - The gate-level run of the data array (`make gls`) passes on the routed data-bank tile (`6_final.v` of commit 8271fe9, bench of commit aab4f8f, 15 of 15), and passed earlier on that tile's netlist after global route and on its synthesized netlist.
 - The data-array bench of `make gls` covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run, and no netlist of the slice exists on this RTL, so its reset check from X has not been tried either. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - The reset check of `make gls` has passed on the routed netlists of `regs`, `hod_rcl` and `ingress` only. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.

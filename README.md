@@ -391,6 +391,8 @@ before. Wall time and peak memory are those of the whole flow, as
 | `hod_req`, 25% with pins one track apart, commit 31af897 | final | 998 | 23% | +1006.8 | +92.9 | +1112.9 | +42.2 | 0 | 5 min | 1.4 GB | met |
 | `hod_dir` | placement (detailed placement) | 28,590, 128 | 41% | +816.9 | +66.9 | +1012.8 | +28.3 | - | 31 min | 1.2 GB | missed |
 | `tag_pipe16`, 30%, commit d12fba0 | placement (clock tree's detailed placement) | 41,669, 48 | 31% | -41.7 | +55.1 | +541.9 | +0.9 | - | 18 min | - | missed |
+| `tag_pipe16`, 30% with a 4 um halo, second attempt, commit 31af897 | global route (no overflow), detailed route running at the time of writing | 43,951, 48 | 32% | +33.8 | +17.2 | +610.8 | -0.2 | - | - | 7.3 GB at the start of detailed route | not yet known |
+| `hod_gnt` | detailed route, stopped by hand in its first repair iteration to leave memory for the `tag_pipe16` route | - | - | - | - | - | - | - | - | 7.4 GB | not run to the end |
 | `data_rsp_join` | global route (detailed route killed) | 40,434 | 42% | +1071.4 | +100.3 | +1596.4 | +48.5 | - | 67 min | 9.0 GB | missed |
 | `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
 | `tag_pipe`, commit 8271fe9, 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
@@ -414,6 +416,12 @@ a RAM's read data in `hod_dir`, two leaf clock buffers after the clock tree in
 `tag_pipe16`). The 16-way tile's slack figures are those of its placement,
 before timing repair. Both now ask for a 4 um halo (and `hod_dir` for 35%),
 and their second attempts were running or queued when these figures were taken.
+The second attempt of the 16-way tile passed the clock tree and, for the first
+time, global route, with no overflowing track on any layer (17.6% of the
+routing resource used). Its slack after global route, on placement estimates,
+is +33.8 ps for setup at WC and -0.2 ps for hold at BC, which the repair after
+detailed route is there to take up. Its detailed route was still running when
+this was written.
 
 The ingress tile is pin-bound, with 6,053 port bits against 853 um2 of cells.
 At 40% its first run stopped at pin placement, so its die is sized for its pins
