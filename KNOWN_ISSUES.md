@@ -43,7 +43,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top_small/soak@1008 and top_small/soak@1001 failed the soak's completion bound on the soak's first tree (commit bc16ccd, the RTL before the write-back reservation lasted to commit and completions passed the allocation hold): with partition 0's write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES were not issued again while a maintenance walk ran, 6,274 cycles in the first case, although memory took writes all the while. Both pass on the merged tree (`.ci/run` of commit a296abd, 14.0 and 18.9 CPU seconds). Whether the changes removed the cause or only moved the timing was not traced, and the specification still gives no bound for a partition's other write-back waiters while a walk's steps take the reservation one after another (Write-back entry reservations).
 - `top_small/soak@1030` fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced.
 - top_small/soak@1048 failed the bound checker of the reservation rule (`dv/sva/wb_rsv_sva.sv`) on that first tree: a reserving host half had no record 12 cycles after its room, as row R5-3 of the design review record predicts for a half of a set held for an allocation. It passes on the merged tree, where completions pass the allocation hold (commit a296abd).
-- The four failing soak seeds above run in `make test` at about 5 to 8 CPU seconds each. They were reproduced on builds without the coverage counters only.
+- The soak seeds in the test list run in `make test` at about 5 to 19 CPU seconds each. Their outcome depends on the build: the random initial state of a build with the coverage counters differs from one without, so top_small/soak@1008 passes in the `.ci/run` of commit 0e5e1b1 and fails in the soak's build of the same RTL, and top_small/soak@1030 the other way round.
+- `make soak SEEDS=50` on the merged tree (commit 7df3f96, the forward-progress fixes before the per-half list-full flag of the MSHR file): 145 of 150 seeds passed, 8,902,914 cycles and 3,134 CPU seconds in all (default 50 of 50, mixed 50 of 50, small 45 of 50). The five small-build failures fail again on the soak's build of commit e198dd6, the tree of this note, where seeds 1001, 1030 and 1048 pass. They are of two kinds, below, and neither is fixed.
+- `top_small/soak@1031` (and seeds 1008 and 1026, not in the list): a copy-engine read of one of the soak's floating-point atomic lines waits past the soak's 10,000-cycle completion bound (10,050 cycles at cycle 13,632). The line takes a stream of atomics from every client port, and the specification gives no bound on how long a chunk may wait behind operations of its own line. Whether the read is passed over or only queued behind the atomics was not traced, so this may be a starvation of the read.
+- `top_small/soak@1044` (and seed 1036, not in the list): the bound checker of the reservation rule fails, a reserving write-back channel half has no record 12 cycles after its room (cycle 16,325). Completions now pass the allocation hold, so this is another case that the rule's bound does not cover, and it was not traced. It is a failed bound of the specification, not a lost or wrong datum.
 - The soak's completion bound of 10,000 cycles is an allowance, not a figure of the specification, which bounds no end-to-end latency. With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. In the passing seeds of `make soak SEEDS=50` the slowest answer took 3,414 cycles on the default build, 7,278 on the mixed build and 9,832 on the small build, so the bound leaves little room on the small build. How long a chunk may wait behind operations of its own line is not bounded by the specification, and no test measures it.
 
 ## Proofs and models
