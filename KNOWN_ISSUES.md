@@ -108,7 +108,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
 - Completions pass an allocation hold (interface specification, Send-back reasons), so the holder's retry can meet a way held in flight by a completion of its set issued just ahead of it, and each such retry allows one more NONE send-back. Under a stream of write-back channel messages to one set, the allocation's send-backs are bounded by that stream and not by a constant. hnq/alloc_hold_cpl drives completions into held sets with the bench's own commit model, and no top-level test drives a write-back channel half into a set held for an allocation. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
 - The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. The proof hnq_cpl_pass_bmc13 shows that a completion passes the hold, and the first hold is reached only at step 12, so no proof reaches the record of a retry under the hold. The bound is asserted per entry by the allocation hold checker in every unit and top-level test, and hnq/alloc_hold, hnq/alloc_hold_cpl and tag_pipe/way_retry check it against their own models.
-- The allocation hold's set compare over every queue entry, its busy OR feeding the holder's readiness, the way give-back's turn pointer (a 128-bit mask from the pointer, a first-one search and an encoder on the registered give-back path) and the queue after its issue side and counts moved into modules of their own were synthesized and timed only in the whole slice at 128 KiB before placement (`make synth SYNTH_KIB=128`, commit daa4dbc): timing is met with +225.9 ps, none of the twenty worst paths runs through them, and the worst path into the queue's fair scheduler (+356.1 ps) starts at the allocation hold's set register. They have not been placed, and the 1 MiB synthesis of this RTL had not finished when this was written.
+- The allocation hold's set compare over every queue entry, its busy OR feeding the holder's readiness, the way give-back's turn pointer (a 128-bit mask from the pointer, a first-one search and an encoder on the registered give-back path) and the queue after its issue side and counts moved into modules of their own were synthesized and timed only in the whole slice at 128 KiB before placement (`make synth SYNTH_KIB=128`, commit daa4dbc): timing is met with +225.9 ps, none of the twenty worst paths runs through them, and the worst path into the queue's fair scheduler (+356.1 ps) starts at the allocation hold's set register. At 1 MiB (`make synth`, same commit) timing is met with +234.0 ps, and the worst path inside a unit (+289.9 ps) runs from that set register into the queue's fair scheduler, which is the tightest margin of the slice before placement. They have not been placed.
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - While an operation waits WAIT_RCL_FULL, every other operation that needs a recall is sent back and goes through the one-at-a-time wake-up, even with room (interface specification, Send-back reasons). So while a waiter of a port that holds its responses stays parked, new recalls are sent one wake-up round trip apart instead of one per cycle. That rate has not been measured.
 - The ordering-queue proofs check that recall-room waiters are woken, and hnq_rcl_order_bmc10 that each wake-up goes to the waiter admitted first among those that can issue, whatever the order of their RCL_FULL records (8 entries, depth 10, a wake-up past a younger waiter recorded first is reached at step 9 in a cover run done by hand). No proof states the count of the recall-room bound, and none covers the commit stage's rule that room goes to the waiters first. The queue checker asserts the order and the count of the bound (interface specification, Send-back reasons) in every unit and top-level test (a_rcl_wake_oldest, a_rcl_room_bound). The rest is checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).
