@@ -415,7 +415,7 @@ legal site in the 4 um channels between their macros (DPL-0036, two buffers of
 a RAM's read data in `hod_dir`, two leaf clock buffers after the clock tree in
 `tag_pipe16`). The 16-way tile's slack figures are those of its placement,
 before timing repair. Both now ask for a 4 um halo (and `hod_dir` for 35%),
-and their second attempts were running or queued when these figures were taken.
+and their second attempts were then started (`tag_pipe16`, below) or configured and not run (`hod_dir`).
 The second attempt of the 16-way tile passed the clock tree and, for the first
 time, global route, with no overflowing track on any layer (17.6% of the
 routing resource used). Its slack after global route, on placement estimates,
