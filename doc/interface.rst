@@ -16,18 +16,18 @@ microarchitecture document.
 Parameters
 ----------
 
-All sizes are parameters of ``dsy_l2_slice``. The default build is the first
-value of each row.
+All sizes are parameters of ``dsy_l2_slice``, and the default build takes the
+Default column.
 
-================  ========  ===========  =============================================
+================  ========  ===========  ================================================
 Parameter         Default   Supported    Notes
-================  ========  ===========  =============================================
-CAPACITY_KIB      1024      128 to 1024  sets = capacity / (128 B x ways)
+================  ========  ===========  ================================================
+CAPACITY_KIB      1024      128 to 1024  a power of two, sets = capacity / (128 B x ways)
 NUM_WAYS          16        8, 16
 NUM_PORTS         8         4 to 8       client ports, plus the copy engine and host I/O
 NUM_MSHRS         128       32 to 128    two 64-byte memory reads each
 NUM_PARTS         8         1 to 8       partitions 0 to NUM_PARTS-1
-================  ========  ===========  =============================================
+================  ========  ===========  ================================================
 
 Fixed sizes: 48-bit byte addresses, 128-byte lines of four 32-byte sectors,
 a 128-entry ordering queue, 16 write-back entries and 32 write-back lines
@@ -81,41 +81,123 @@ pipeline. The commit order is the serialization order of the slice:
   one source commit in the order that source's port accepted them.
 
 Where requests meet on one address or resource the outcome is as follows.
+The first table covers traffic against traffic.
 
-=============================================  ================================================
-Case                                           Outcome
-=============================================  ================================================
-Same line from two ports                       Order free: the ingress arbiter decides. Each
-                                               chunk is atomic, so a read sees either all or
-                                               none of the bytes of a concurrent write chunk.
-Same line from one port                        Arrival order.
-Host I/O writes to different lines             Arrival order (AW order, then address order
-                                               within a burst), whether they hit or miss. A
-                                               host write that must wait holds back every
-                                               younger host write.
-Host I/O reads, and reads against writes on    Order free across lines (AXI does not order
-an AXI port                                    them); same-line chunks in arrival order.
-A read behind a pending fill of its sectors    The read joins the miss and returns the filled
-                                               data, merged with every byte written before the
-                                               fill was requested. A miss holds up to four
-                                               reads of each half, and a further read of that
-                                               half is sent back (MSHR) until the miss ends.
-A write behind a pending fill of its sectors   The write waits until the fill is complete and
-                                               every read waiting for it has its data, then
-                                               commits.
-A write or miss to a line whose write-back     Waits until memory has acknowledged the
-is outstanding                                 write-back (B), then allocates.
-Two write-backs of one line                    The second is sent only after the B of the
-                                               first.
-Copy-engine and host I/O reads of one burst    Returned in AXI order per ID.
-Client responses                               Any order, named by client ID and tag.
-A host request and a GPU chunk of one line     Order free: the ingress arbiter decides, as for
-                                               two ports.
-A write-back channel message and a chunk of    Order free. The message is never held behind
-one line                                       the chunk's wait for a recall.
-Host requests to one directory set             Each takes its own entry, or waits for a
-                                               directory eviction (see below).
-=============================================  ================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Same line from two sources (client ports, copy engine, host I/O)
+     - Order free: the ingress arbiter decides. Each chunk is atomic, so a read
+       sees either all or none of the bytes of a concurrent write chunk.
+   * - Same line from one port
+     - Arrival order.
+   * - Sources of one partition at the ingress
+     - They share the partition's ordering-queue quota and are admitted in
+       turn. A partition at its quota never holds back another partition
+       (Client ports).
+   * - Host I/O writes to different lines
+     - Arrival order (AW order, then address order within a burst), whether
+       they hit or miss. A host write that must wait holds back every younger
+       host write.
+   * - Host I/O reads, and reads against writes on an AXI port
+     - Order free across lines (AXI does not order them). Same-line chunks
+       keep arrival order.
+   * - Atomics to one word from any sources
+     - Applied one at a time in commit order, each returning the value that
+       the one before it left (Atomic operations).
+   * - A read behind a pending fill of its sectors
+     - The read joins the miss and returns the filled data, merged with every
+       byte written before the fill was requested. A miss holds up to four
+       reads of each half, and a further read of that half is sent back (MSHR)
+       until the miss ends.
+   * - A write behind a pending fill of its sectors
+     - The write waits until the fill is complete and every read waiting for
+       it has its data, then commits.
+   * - A write or miss to a line whose write-back is outstanding
+     - Waits until memory has acknowledged the write-back (B), then
+       allocates. A write-back channel half of an absent line is the
+       exception, because it allocates nothing and its memory write is
+       chained behind the earlier one (Host ownership channels).
+   * - Two write-backs of one line
+     - The second is sent only after the B of the first.
+   * - Copy-engine and host I/O reads of one burst
+     - Returned in AXI order per ID.
+   * - Client responses
+     - Any order, named by client ID and tag.
+   * - A host request and a GPU chunk of one line
+     - Order free: the ingress arbiter decides, as for two ports.
+   * - A write-back channel message and a chunk of one line
+     - Order free. The message is never held behind the chunk's wait for a
+       recall.
+   * - A recall and an evict of one line that cross
+     - The host answers the recall with RecallAck, and the evict's data are
+       written first (Directory and recalls).
+   * - Host requests to one directory set
+     - Each takes its own entry, or waits for a directory eviction (Directory
+       and recalls).
+
+Traffic also meets maintenance, configuration writes, reset and errors:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - A maintenance step and a chunk of one line
+     - Ordered like two chunks of one line, so the order is free. A write
+       after the step makes the line dirty again, and an access after a
+       dropping step allocates it again (Maintenance).
+   * - A maintenance step and a line the host holds
+     - The step acts on the slice's copy only and sends no recall (Lines held
+       by the host).
+   * - A command written while a command or a way-mask walk runs
+     - Refused with REJECT while a command is BUSY. Behind a way-mask walk it
+       is accepted, and the walks take turns (Way-mask changes).
+   * - A ``PART_WAYS`` write and traffic of the partition
+     - Allocations decided from the next cycle use the new mask. Lines in the
+       removed ways stay, fills in flight to them included, until the
+       way-mask walk cleans and drops them. A walk that is running keeps its
+       ways.
+   * - A ``PART_QUOTA`` write and traffic of the partition
+     - A quota lowered below the count held stops new allocations until the
+       count falls below it. Nothing held is taken away.
+   * - A ``PART_WEIGHT`` write and traffic
+     - The schedulers use the new weight within nine cycles (register
+       specification, Partition configuration).
+   * - A ``PART_CTRL`` write and requests of the partition
+     - The partition is checked when its port accepts a request or burst (the
+       first beat, AW or AR). Requests accepted before the write complete as
+       usual, and later ones get ERR or SLVERR.
+   * - A reset and traffic
+     - Everything in flight is discarded and gets no response. No port but the
+       APB slave takes a transfer until the reset walk is done (Reset and
+       initialization).
+   * - A stored data word that changes (an injected or real fault) and traffic
+       to it
+     - The next access that checks the word finds the error. A write of all
+       eight bytes before that replaces the word unseen. A correctable word
+       that a read finds is rewritten by that read's scrub, unless a write has
+       replaced it first (register specification, Error log).
+   * - A tag entry or directory entry that changes, and traffic to its set
+     - The next lookup of the set finds a bad tag entry, and its way is then
+       treated as invalid. A bad directory entry is dropped by the first chunk
+       or host request of its set, and never by a write-back channel message
+       (Directory and recalls).
+   * - A memory read error and the reads that share its fetch
+     - Every read in the miss gets ERR. A read that commits after the REPAIR
+       record misses again and fetches anew (Memory read errors).
+   * - Error events of one cycle, with or without an ``ERR_CTRL`` clear
+     - Every event is counted and one is logged by priority. A clear in the
+       same cycle wins, and those events are not counted (register
+       specification, Error log).
+   * - An interrupt event and a write of 1 to its ``IRQ_STATUS`` bit
+     - The bit stays set.
+   * - Counted events and a ``STAT_CTRL`` clear in one cycle
+     - The clear wins, and those events are not counted.
 
 Client ports
 ------------
@@ -895,7 +977,8 @@ ALL                Every line.
 =================  ==========================================================
 
 The engine walks the scope in steps, and every step is one operation through
-the tag pipeline. A range of at most NUM_SETS lines is walked line by line.
+the tag pipeline. A range with at most NUM_SETS lines below the top of the
+address space is walked line by line, whatever MNT_LINES says beyond the top.
 Anything larger, and every PARTITION or ALL scope, is walked set by set from
 set 0 to set NUM_SETS-1. A set step handles one line of the set, and is
 repeated while the set still holds lines in scope that need work in ways that
@@ -1524,21 +1607,29 @@ memory port after that eviction is the write-back of L.
 Figures
 -------
 
-==============================================  ==============  ================================
-Figure                                          Target          Measured by
-==============================================  ==============  ================================
-Unloaded hit latency, handshake to first        at most 14      ``make test``
-response beat                                   cycles          (top/target_hit_latency)
-Lookups per cycle, eight ports of random        at least 0.95   ``make test``
-sector reads that hit                                           (top/target_lookups)
-Streaming misses, R bandwidth against a         at least 90 %   ``make test``
-200-cycle memory                                                (top/target_stream)
-Shares of tag slots and of memory beats,        each within     ``make test``
-partitions weighted 4:2:1:1 with quotas in      2 % of its      (top/fair_share)
-proportion, over 100,000 cycles                 share
-Added mean hit latency of a quiet partition     at most 4       ``make test``
-beside one that hammers a line with atomics     cycles          (top/target_isolation)
-and thrashes its own ways
-==============================================  ==============  ================================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Target
+     - Measured by
+   * - Unloaded hit latency, handshake to first response beat
+     - at most 14 cycles
+     - ``make test`` (top/target_hit_latency)
+   * - Lookups per cycle, eight ports of random sector reads that hit
+     - at least 0.95
+     - ``make test`` (top/target_lookups)
+   * - Streaming misses, R bandwidth against a 200-cycle memory
+     - at least 90 %
+     - ``make test`` (top/target_stream)
+   * - Shares of tag slots and of memory beats, partitions weighted 4:2:1:1
+       with quotas in proportion, over 100,000 cycles
+     - each within 2 % of its share
+     - ``make test`` (top/fair_share)
+   * - Added mean hit latency of a quiet partition beside one that hammers a
+       line with atomics and thrashes its own ways
+     - at most 4 cycles
+     - ``make test`` (top/target_isolation)
 
 The measured values are in the README.

@@ -33,7 +33,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The reference model does not track which bytes of a sector are valid. In a grant after a failed fetch that put a sector back to partial, it accepts for each word of that sector either a mark or the image's data. top/host_fetch_persistent checks in the test itself that every word of a failing half is marked, which holds in its cases because each such word has an invalid byte.
 - A directory parity error met by an operation of another line of the set, which forgets the line of the lost entry, is driven at the top level only by top/host_parity_recall_open with client writes. The copy-engine, host I/O and host request cases of top/host_parity_sources name the line of the bad entry.
 - The order of two error events found in the same cycle is not visible at the ports. top/cov_err_same_cycle sweeps the delay between a malformed request and a correctable data error, and between a correctable data error and a memory read error, and checks the counters and that each event is logged at some step, but it cannot tell which step met in one cycle, so the priority rule of the error log is not checked at the top level.
-- The specification does not say whether a maintenance range that runs past the top of the address space counts its lines past the top toward the set-walk threshold (NUM_SETS lines). The slice walks only the lines below the top and walks them line by line (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top accepts either walk.
+- A maintenance range that runs past the top of the address space counts only its lines below the top toward the set-walk threshold (NUM_SETS lines), as the interface specification (Maintenance) now states from the slice's behaviour (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top still accepts either walk, so the rule is not checked by a test.
 
 ## Soak
 - top/soak (`make soak`) does not read the error log or the interrupt, because its random memory read errors and the data errors that several sources find overlap in the counters. The `err_` tests check the log event by event.
