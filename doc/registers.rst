@@ -165,8 +165,10 @@ and a zero quota there stops only the host's own requests.
 and ``MEM`` weights it at the memory port. Weights run from 1 to 255, and a
 weight of 0 acts as 1. Shares follow the weights only while no partition is
 held back by its own quotas first, so quotas should be set in the same
-proportion. For example, weights 4:2:1:1 on partitions 0 to 3 go with MSHR
-quotas 64:32:16:16:
+proportion. For example, weights 4:2:1:1 on partitions 0 to 3 of the default
+build go with ordering-queue quotas 56:28:14:14 (out of the 112 entries left
+beside the recall-wait pool), MSHR quotas 64:32:16:16 and write-back quotas
+8:4:2:2:
 
 .. code-block:: c
 
@@ -174,7 +176,14 @@ quotas 64:32:16:16:
    dsy_write(DSY_PART_WEIGHT(1), DSY_WEIGHT(2, 2));
    dsy_write(DSY_PART_WEIGHT(2), DSY_WEIGHT(1, 1));
    dsy_write(DSY_PART_WEIGHT(3), DSY_WEIGHT(1, 1));
-   dsy_write(DSY_PART_QUOTA(0), DSY_QUOTA(32, 64, 4));
+   dsy_write(DSY_PART_QUOTA(0), DSY_QUOTA(56, 64, 8));
+   dsy_write(DSY_PART_QUOTA(1), DSY_QUOTA(28, 32, 4));
+   dsy_write(DSY_PART_QUOTA(2), DSY_QUOTA(14, 16, 2));
+   dsy_write(DSY_PART_QUOTA(3), DSY_QUOTA(14, 16, 2));
+
+Partitions 4 to 7 keep their reset quotas here, so the quota sums exceed the
+resources. To isolate the first four, software also lowers the quotas of the
+others or disables them.
 
 A new weight is used by the schedulers within nine cycles of the
 register write. They drop the partition's fractional credit at that point,
@@ -279,8 +288,9 @@ Register     Bit   Name    Set by
 ===========  ====  ======  ============================================
 IRQ_STATUS   0     UNCORR  an uncorrectable event of sources 1 to 5
 IRQ_STATUS   1     CORR    a correctable event of sources 1 to 5
-IRQ_STATUS   2     MNT     a maintenance command finishes (DONE rises)
-IRQ_STATUS   3     MNTERR  a maintenance command finishes with ERROR
+IRQ_STATUS   2     MNT     a maintenance command finishes, one cycle after DONE
+                           rises
+IRQ_STATUS   3     MNTERR  a maintenance command finishes with ERROR, with MNT
 IRQ_ENABLE   0     UNCORR  enables bit 0, set at reset
 IRQ_ENABLE   1     CORR    enables bit 1
 IRQ_ENABLE   2     MNT     enables bit 2
@@ -320,7 +330,8 @@ MNT_STATUS    1        DONE      the last accepted command is done
 MNT_STATUS    2        ERROR     a write-back of that command got an error
 MNT_STATUS    3        REJECT    a command was refused since the last accepted one
 MNT_STATUS    4        SHRINK    a way-mask walk is running or waiting
-MNT_STATUS    5        SETWALK   the command walks set by set
+MNT_STATUS    5        SETWALK   the command walks set by set (valid once its walk
+                                 has started, 0 before)
 ============  =======  ========  ================================================
 
 W is NUM_WAYS. A write to ``MNT_CMD`` is accepted when BUSY is 0, KIND and
