@@ -20,7 +20,7 @@ ports and 8 partitions:
 ==============  ==================================================  ================================
 Build           Parameters                                          Tests
 ==============  ==================================================  ================================
-``top``         the defaults (1 MiB, 16 ways, 8 ports, 128 MSHRs,   every top-level test
+``top``         the defaults (1 MiB, 16 ways, 8 ports, 128 MSHRs,   every top-level test but soak
                 8 partitions)
 ``top_small``   128 KiB, 8 ways, 4 ports, 32 MSHRs, 1 partition     smoke, random_mix, partial_fill,
                                                                     full_sector_write, dirty_evict,
@@ -30,7 +30,8 @@ Build           Parameters                                          Tests
                                                                     mnt_clean_all, host_random,
                                                                     host_maint_held,
                                                                     fcov_wait_sweep, rsp_hold_fill,
-                                                                    rsp_hold_parity
+                                                                    rsp_hold_parity, soak (six
+                                                                    seeds, see Soak)
 ``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
                                                                     axi_errors, fair_share,
                                                                     mnt_scopes, host_random,
@@ -76,7 +77,9 @@ Features
      - top/smoke, top/hits_misses, top/random_client, top/random_mix,
        mshr/basic, mshr/merge, mshr/random, mshr/fetch_only (reads of single
        halves joining fetches under a 100 to 200 cycle memory), mshr/inflight
-       (every MSHR with both halves in flight at once), mshr/stream,
+       (every MSHR with both halves in flight at once), mshr/half_full (four
+       reads join each half of a miss and the fifth of each half is sent
+       back), mshr/stream,
        wbb/rd_inflight (at least 180 reads in flight over 4,000 cycles
        against a 200-cycle memory),
        tag_pipe/smoke, tag_pipe/random, tag_pipe/pending_half,
@@ -814,7 +817,9 @@ Soak
 ----
 
 ``make soak SEEDS=N`` runs top/soak on seeds 1000 to 1000+N-1 of each of the
-three builds, outside CI. Every source runs at once under the reference model
+three builds, outside CI. Six seeds of the small build (1001, 1008, 1030, 1031,
+1044 and 1048) are also lines of ``dv/top/tests.list`` and run in
+``make test``, and the known issues (Soak) give the state of each. Every source runs at once under the reference model
 for 20,000 to 90,000 cycles a seed (about 36,000 on average on the small build and 56,000 and 66,000 on the default and mixed builds), in two phases with a reset of the
 slice, the memory model and the host agent between them. Each client port
 keeps up to two requests queued: reads and writes of random size and mask at
@@ -890,6 +895,19 @@ its line that was recorded just before it, so the first memory write of the
 half within 2,000 cycles of the half's record may carry the data from before
 it. The half's own write follows that write's B and is checked against the
 order as usual.
+
+Gate-level runs
+---------------
+
+``make gls`` runs outside CI, after ``make pnr``. It runs the data-array bench
+with all eight banks taken from the routed data-bank tile, on the data_array
+tests and seeds of ``dv/gls/tests.list`` (smoke, forward, victim_order,
+fill_merge, fill_wait, ecc_single, ecc_double, dr11_uncorr_partial, random,
+reset, poison_flip, atomic_forward, atomic_random, atomic_ecc and
+atomic_vectors). The same checks as at RTL apply, without timing and without
+the bank's bound assertions, whose signals the netlist does not keep. It also
+starts every routed tile from X in Icarus and checks that every control output
+is known from the last reset cycle on.
 
 Review cases
 ------------
@@ -1122,29 +1140,37 @@ Covergroup          Bins                                                  Sample
 The combinations left out, and the rule of the interface specification behind
 each:
 
-=====================================  =========================================================
-Left out                               Because
-=====================================  =========================================================
-a read, write, host request, write-    only an atomic that fetched its own half commits as
-back message or maintenance step       ERROR (Memory read errors); a failed read is answered
-with the result ``error``              ERR after its MISS record
-a write, atomic, host request, write-  only reads commit as MISS; the others fetch through a
-back message or maintenance step       send-back (Commit stream)
-with ``miss`` or ``merge``
-a write-back message or maintenance    they read no bytes, so they never meet a partial sector
-step with ``partial``                  as a reader
-a write-back control message with      it carries no data and waits for no fill (Host
-``fill_in_flight``                     ownership channels)
-HSEQ for any class but host I/O        only host I/O writes carry a sequence number
-writes
-RECALL, RCL_FULL, WB, MSHR_RES and     a data half waits only for a fill of its own cached half,
-WAY for write-back channel messages    a write-back entry and host slot, or an MSHR after a tag
-                                       parity error (Host ownership channels)
-RECALL, RCL_FULL, WB, MSHR_RES and     maintenance neither reads the directory nor fetches nor
-HSEQ for maintenance steps             takes an MSHR (Maintenance)
-the error log's REQ uncorrectable,     the register specification (Error log) gives each of
-and DIR, MEMRD and MEMWR correctable   these sources one kind
-=====================================  =========================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Left out
+     - Because
+   * - a read, write, host request, write-back message or maintenance step
+       with the result ``error``
+     - only an atomic that fetched its own half commits as ERROR (Memory read
+       errors), and a failed read is answered ERR after its MISS record
+   * - a write, atomic, host request, write-back message or maintenance step
+       with ``miss`` or ``merge``
+     - only reads commit as MISS, and the others fetch through a send-back
+       (Commit stream)
+   * - a write-back message or maintenance step with ``partial``
+     - they read no bytes, so they never meet a partial sector as a reader
+   * - a write-back control message with ``fill_in_flight``
+     - it carries no data and waits for no fill (Host ownership channels)
+   * - HSEQ for any class but host I/O writes
+     - only host I/O writes carry a sequence number
+   * - RECALL, RCL_FULL, WB, MSHR_RES and WAY for write-back channel messages
+     - a data half waits only for a fill of its own cached half, a write-back
+       entry and host slot, or an MSHR after a tag parity error (Host
+       ownership channels)
+   * - RECALL, RCL_FULL, WB, MSHR_RES and HSEQ for maintenance steps
+     - maintenance neither reads the directory nor fetches nor takes an MSHR
+       (Maintenance)
+   * - the error log's REQ uncorrectable, and DIR, MEMRD and MEMWR
+       correctable
+     - the register specification (Error log) gives each of these sources one
+       kind
 
 The partition-count cross of ``cg_wait`` has one bin set per build (the small
 build has one partition, the default and mixed builds eight), and only the
