@@ -23,8 +23,8 @@ behind it. Its commit stage decides the order of every access to a line.
 
 | Parameter | Default | Range | Tested builds |
 | --- | --- | --- | --- |
-| CAPACITY_KIB | 1024 | 128 to 1024 | 1024, 128 |
-| NUM_WAYS | 16 | 8 to 16 | 16, 8 |
+| CAPACITY_KIB | 1024 | 128 to 1024, a power of two | 1024, 128 |
+| NUM_WAYS | 16 | 8 or 16 | 16, 8 |
 | NUM_PORTS (client) | 8 | 4 to 8 | 8, 4 |
 | NUM_MSHRS | 128 | 32 to 128 | 128, 32 |
 | NUM_PARTS | 8 | 1 to 8 | 8, 1 |
@@ -32,9 +32,11 @@ behind it. Its commit stage decides the order of every access to a line.
 The default build is every upper end; the `small` build is every lower end
 (128 KiB, 8 ways, 4 client ports, 32 MSHRs, 1 partition), and the `mixed`
 test build takes 8 ways and 32 MSHRs with 1 MiB, 8 ports and 8 partitions.
-The random mixed test and the directed feature tests run on the default and
-the small build, and a line of `dv/top/tests.list` names its build
-(`top`, `top_small` or `top_mixed`; the builds are in `dv/top/configs.list`).
+Every top-level test but the soak runs on the default build, and the random
+mixed test and some of the directed feature tests also run on the small and
+mixed builds. A
+line of `dv/top/tests.list` names its build (`top`, `top_small` or
+`top_mixed`), and the builds are in `dv/top/configs.list`.
 
 ## Layout
 
@@ -67,8 +69,8 @@ its reason in `KNOWN_ISSUES.md` (test plan, sections Coverage and Functional
 coverage). `make formal` runs the SymbiYosys
 proofs described in the formal proofs document, one per core, prints a line
 per proof and a tally, and fails on any failed or undecided proof. `make
-mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate test
-bugs). It applies each row to a copy of the tree, builds the row's bench in
+mutants` runs the mutant table (`dv/mutants/mutants.tsv`, one-line RTL
+faults). It applies each row to a copy of the tree, builds the row's bench in
 the copy, from relative paths and with the flags of `make test`, and runs the test, or the eqy or SymbiYosys
 equivalence proof, that the row names. It prints one line a row and a tally,
 and fails on a row that survives, does not build or is not decided, and on
@@ -317,10 +319,10 @@ are laid out smaller or in parts, as described below the table.
 | Tile | Unit of the small build | Laid out |
 | --- | --- | --- |
 | `ingress` | ingress arbiter | whole |
-| `hnq` | ordering queue | 32 of its 128 entries |
+| `hnq` | ordering queue | 40 of its 128 entries |
 | `tag_pipe` | tag pipeline, 8 ways | whole |
 | `tag_pipe16` | tag pipeline at the default 16 ways, 128 KiB | whole |
-| `data_bank` | one of the 8 data banks, with its atomic ALU and data RAMs | whole, at the default parameters |
+| `data_bank` | one of the 8 data banks, with its atomic ALU and data RAMs | whole, at 128 KiB with the other parameters at their defaults |
 | `data_mop` | miss-operation table of the data array | 4 of its 8 slots |
 | `data_rsp_join` | response join of the data array | whole |
 | `mshr_fill`, `mshr_fetch`, `mshr_answer` | the MSHR file's fill, fetch and answer units | whole |
@@ -340,8 +342,8 @@ The ordering queue is 180,052 cells at its 128 entries, so its tile builds it
 with `HNQ_DEPTH=40`, which is 71,661 cells after synthesis (commit 13af6c9).
 Forty entries is the shortest queue of those tried that its unit bench passes.
 The bench takes the depth as a parameter, and built with `-GHNQ_DEPTH=40` it
-passed all 39 lines of `dv/unit/hnq/tests.list`. At 32 entries (about 57,000
-cells) `alloc_hold_mix@30` and `@31` failed their throughput check behind a
+passed all 39 lines that `dv/unit/hnq/tests.list` had at that commit. At 32
+entries (about 57,000 cells) `alloc_hold_mix@30` and `@31` failed their throughput check behind a
 stalled source, with 486 and 487 operations of the other sources finished
 against the 500 the test asks for, because a short queue leaves too few entries
 to the others. At 36 entries `wake_hold@37` failed the maintenance-hold
@@ -472,9 +474,9 @@ spots were in the open core just beside the largest block of macros, where the
 macros, where each macro brings all its pins out on one side into the 4 um
 channel between neighbours. With a 4 um halo (8 um channels) the best iteration
 left 2,668 tiles (1.53%) overflowing, with a total of 263.7 and a higher
-weighted congestion (1.181), so the tile keeps the 2 um halo. Placement is only
-an estimate here, and the 16-way tile has not yet been taken through global
-route on the new RTL.
+weighted congestion (1.181), so the tile kept the 2 um halo at first. Placement
+is only an estimate here. The tile's later runs, with a 4 um halo after its
+first attempt failed detailed placement, are in the table above.
 
 An earlier `make pnr`, which laid the slice out whole, reached the floorplan
 with all 534 macros placed and the power grid (commit d9b84e8). Its placement
