@@ -397,7 +397,7 @@ before. Wall time and peak memory are those of the whole flow, as
 | `hod_gnt` | detailed route, stopped by hand in its first repair iteration to leave memory for the `tag_pipe16` route | - | - | - | - | - | - | - | - | 7.4 GB | not run to the end |
 | `data_rsp_join` | global route (detailed route killed) | 40,434 | 42% | +1071.4 | +100.3 | +1596.4 | +48.5 | - | 67 min | 9.0 GB | missed |
 | `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
-| `tag_pipe`, commit 8271fe9, 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
+| `tag_pipe`, commit 8271fe9 (16 ways then), 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
 
 The worst setup path of `regs` runs from `apb_paddr[6]` to `mnt_ways_wr` and
 that of `hod_rcl` from `done_line[5]` to `line_rcl_shared`, both from an input
@@ -589,7 +589,7 @@ this tree. Figures from other commits name theirs.
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit fd375c3 | at least 0 ps | +408.1 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
-| Tag-pipeline tile at 128 KiB after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
+| Tag-pipeline tile at 128 KiB and 16 ways after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
 | Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 unless named | every tile routed, no DRC violation, at least 0 ps | `regs`, `hod_rcl`, `ingress` and `hod_req` (commit 31af897) met (0 DRC violations, worst hold +37.7, +48.5, +40.7 and +42.2 ps at BC). `client_port` missed on both attempts (global route overflow at 40% and 30%), `data_rsp_join`, `hod_dir` and `tag_pipe16` stopped short on their first attempt, and the other tiles have not been run (Place and route, Results by tile) | `make pnr`, one tile at a time with `make pnr_unit` |
 | Routed tiles from X through reset, every control output known | every tile passes | `regs`, `hod_rcl`, `ingress` and `hod_req` (commit 31af897) pass; the other tiles have no routed netlist | `make gls` (reset check) |
