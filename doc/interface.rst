@@ -241,8 +241,9 @@ ready, and must hold it until it transfers.
 * A 32-byte write is one beat. A 64-byte write is two beats, the lower 32 bytes
   first, with ``cp_req_last`` on the second. Each beat's mask is
   ``cp_req_mask[31:0]`` over its 32 data bytes. Only data, mask and last are
-  taken from the second beat, and it is accepted on the ready bit of the
-  partition of the first beat.
+  taken from the second beat. It transfers on the ready bit of the first
+  beat's partition, so the client must keep ``cp_req_part`` unchanged for it,
+  or the beat is never taken.
 * An atomic is one beat. The address is aligned to the operand size (2 bytes
   for F16 and BF16, 4 for I32 and F32, 8 for I64). The operand is in
   ``cp_req_data[63:0]`` low-aligned, and a compare-swap's compare value in
