@@ -93,7 +93,10 @@ The first table covers traffic against traffic.
      - Order free: the ingress arbiter decides. Each chunk is atomic, so a read
        sees either all or none of the bytes of a concurrent write chunk.
    * - Same line from one port
-     - Arrival order.
+     - Arrival order. An AXI port keeps this among its reads and among its
+       writes, but its reads and writes take turns into the slice, so a read
+       and a write of one line are in either order (AXI does not order AR
+       against AW).
    * - Sources of one partition at the ingress
      - They share the partition's ordering-queue quota and are admitted in
        turn. A partition at its quota never holds back another partition
@@ -103,8 +106,7 @@ The first table covers traffic against traffic.
        they hit or miss. A host write that must wait holds back every younger
        host write.
    * - Host I/O reads, and reads against writes on an AXI port
-     - Order free across lines (AXI does not order them). Same-line chunks
-       keep arrival order.
+     - Order free across lines (AXI does not order them).
    * - Atomics to one word from any sources
      - Applied one at a time in commit order, each returning the value that
        the one before it left (Atomic operations).
