@@ -78,7 +78,9 @@ pipeline. The commit order is the serialization order of the slice:
   slice returning it. This is how clients build release semantics, and the
   memory-order field has no other effect at the slice.
 * Chunks of the same line leave in arrival order: two chunks of one line from
-  one source commit in the order that source's port accepted them.
+  one source commit in the order that source's port passed them on. A client
+  port passes requests on in the order it accepted them, and an AXI port its
+  reads in AR order and its writes in AW order (see the table below).
 
 Where requests meet on one address or resource the outcome is as follows.
 The first table covers traffic against traffic.
