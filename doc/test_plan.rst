@@ -13,7 +13,8 @@ every test.
 Tests are named here as bench/test. Every test in the tables runs in
 ``make test`` on the seeds of its bench's ``tests.list``. The top-level tests
 run on the default build, and some of them also on the two builds of
-``dv/top/configs.list``. The small build puts every parameter at the lower
+``dv/top/configs.list``. The soak is the exception, with seeds of the small
+build only in the test list (see Soak). The small build puts every parameter at the lower
 end of its range, and the mixed build combines 8 ways and 32 MSHRs with 8
 ports and 8 partitions:
 
