@@ -162,10 +162,10 @@ Traffic also meets maintenance, configuration writes, reset and errors:
      - Refused with REJECT while a command is BUSY. Behind a way-mask walk it
        is accepted, and the walks take turns (Way-mask changes).
    * - A ``PART_WAYS`` write and traffic of the partition
-     - Allocations decided from the next cycle use the new mask. Lines in the
-       removed ways stay, fills in flight to them included, until the
-       way-mask walk cleans and drops them. A walk that is running keeps its
-       ways.
+     - Allocations decided from the next cycle use the new mask. The
+       partition's lines in the removed ways stay, fills in flight to them
+       included, until the way-mask walk cleans and drops them. A walk that
+       is running keeps its ways (Way-mask changes).
    * - A ``PART_QUOTA`` write and traffic of the partition
      - A quota lowered below the count held stops new allocations until the
        count falls below it. Nothing held is taken away.
