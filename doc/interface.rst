@@ -188,9 +188,9 @@ Traffic also meets maintenance, configuration writes, reset and errors:
        replaced it first (register specification, Error log).
    * - A tag entry or directory entry that changes, and traffic to its set
      - The next lookup of the set finds a bad tag entry, and its way is then
-       treated as invalid. A bad directory entry is dropped by the first chunk
-       or host request of its set, and never by a write-back channel message
-       (Directory and recalls).
+       treated as invalid. A bad directory entry is dropped when a chunk or
+       host request of its set first meets it, and never by a write-back
+       channel message (Directory and recalls).
    * - A memory read error and the reads that share its fetch
      - Every read in the miss gets ERR. A read that commits after the REPAIR
        record misses again and fetches anew (Memory read errors).
