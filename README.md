@@ -69,8 +69,8 @@ its reason in `KNOWN_ISSUES.md` (test plan, sections Coverage and Functional
 coverage). `make formal` runs the SymbiYosys
 proofs described in the formal proofs document, one per core, prints a line
 per proof and a tally, and fails on any failed or undecided proof. `make
-mutants` runs the mutant table (`dv/mutants/mutants.tsv`, one-line RTL
-faults). It applies each row to a copy of the tree, builds the row's bench in
+mutants` runs the mutant table (`dv/mutants/mutants.tsv`, deliberate
+test bugs, each a one-line RTL fault). It applies each row to a copy of the tree, builds the row's bench in
 the copy, from relative paths and with the flags of `make test`, and runs the test, or the eqy or SymbiYosys
 equivalence proof, that the row names. It prints one line a row and a tally,
 and fails on a row that survives, does not build or is not decided, and on
