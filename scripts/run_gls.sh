@@ -101,7 +101,45 @@ reset_check() {
   return 1
 }
 
+# The synthesized slice from X through reset, by hand only (DSY_GLS_PARTS=slice): the
+# netlist of the small build is about 1.2 million cells, so the run is bounded in time and memory
+slice_check() {
+  local dir=$out/slice
+  local netlist=${DSY_GLS_SLICE_NETLIST:-$flow_dir/synth_128k/results/asap7/dsy_l2_slice_128k/base/1_2_yosys.v}
+  local memory_kb=${DSY_GLS_SLICE_KB:-8388608}
+  mkdir -p "$dir"
+  if [ ! -f "$netlist" ]; then
+    echo "FAIL slice: no netlist $netlist (run make synth SYNTH_KIB=128 first)"
+    return 1
+  fi
+  tile_ports "$netlist" dsy_l2_slice > "$dir/tile_ports.vh" || {
+    echo "FAIL slice: no port list in $netlist"
+    return 1
+  }
+  if ! /usr/bin/time -v -o "$dir/build.time" bash -c "ulimit -v $memory_kb; exec timeout 3600 \
+    iverilog -g2005 -o '$dir/sim' -I '$root/dv/gls' -I '$dir' -s tb_reset_l2_slice \
+    '$root/dv/gls/reset/l2_slice.v' '$netlist' '$root/dv/gls/asap7_macros.v' $cells/*RVT*.v \
+    '$cells/empty.v'" > "$dir/build.log" 2>&1; then
+    echo "FAIL slice: build failed or ran out of time or memory ($dir/build.log, $dir/build.time)"
+    grep -m 5 -i -E 'error|memory|killed' "$dir/build.log" | sed 's/^/    /'
+    return 1
+  fi
+  /usr/bin/time -v -o "$dir/run.time" bash -c "ulimit -v $memory_kb; exec timeout 3600 vvp -n '$dir/sim'" \
+    > "$dir/run.log" 2>&1
+  if grep -q '^PASS' "$dir/run.log"; then
+    echo "PASS slice ($(grep -m1 'output bits unknown' "$dir/run.log"))"
+    return 0
+  fi
+  echo "FAIL slice ($dir/run.log, $dir/run.time)"
+  grep -m 5 FAIL "$dir/run.log" | sed 's/^/    /'
+  return 1
+}
+
 parts=${DSY_GLS_PARTS:-reset bank}
+if [[ " $parts " == *" slice "* ]]; then
+  slice_check
+  exit
+fi
 reset_pass=0
 reset_fail=0
 if [[ " $parts " == *" reset "* ]]; then
