@@ -294,8 +294,7 @@ module dsy_l2_slice (
   input [POISON_W-1:0] m_ruser;
   input m_rlast;
 
-  // Host ownership channels, held idle until the directory is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Host ownership channels
   input ho_req_valid;
   output ho_req_ready;
   input ho_req_op;
@@ -321,7 +320,6 @@ module dsy_l2_slice (
   output [MEM_DATA_W-1:0] ho_gnt_data;
   output [POISON_W-1:0] ho_gnt_poison;
   output ho_gnt_last;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Configuration
   input apb_psel;
