@@ -556,8 +556,14 @@ since.
 The tag pipeline's routed netlist has not been run under its unit bench,
 because the tile is not routed, and the bench also reads signals inside the
 commit stage (`dut.cs_valid` and others) that a netlist does not keep by name.
-No netlist of the whole slice exists on this RTL, so the slice's reset check
-from X has not been tried.
+The same reset check of the whole slice runs by hand only, with
+`DSY_GLS_PARTS=slice` (harness `dv/gls/reset/l2_slice.v`), on the synthesized
+small-build netlist of `make synth SYNTH_KIB=128`, bounded at one hour and a
+memory allowance (`DSY_GLS_SLICE_KB`, 8 GB by default). Its one try, on the
+netlist of commit daa4dbc (about 1.2 million cells), did not get past Icarus's
+compile: `iverilog` ran out of its 8 GB allowance after 4 min 33 s and
+stopped, on a machine whose other 15 GB were taken by two place-and-route runs
+and test builds. The check has therefore not run on the slice.
 
 ## Measured results
 
