@@ -48,7 +48,12 @@ module dsy_tag_host_sva #(
   wire dir_op = tp_valid_s4 && (tp_is_chunk || tp_is_hreq || tp_is_cpl);
 
   function automatic logic in_use(input logic [DE_W-1:0] entry);
-    return (entry[STATE_LO+:2] != ST_NONE) || entry[RCL];
+    return (entry[STATE_LO+:2] != ST_NONE) || entry[RCL] || entry[GPEND];
+  endfunction
+
+  // Grant-pending with no host copy: the entry of a request that fetches its line
+  function automatic logic is_pending(input logic [DE_W-1:0] entry);
+    return entry[GPEND] && entry[STATE_LO+:2] == ST_NONE && !entry[RCL] && !(^entry);
   endfunction
 
   // Two good entries of one line in a set
@@ -106,6 +111,7 @@ module dsy_tag_host_sva #(
   logic excl_fail;
   logic regrant_fail;
   logic bits_fail;
+  logic pend_fail;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -121,6 +127,7 @@ module dsy_tag_host_sva #(
       excl_fail = 1'b0;
       regrant_fail = 1'b0;
       bits_fail = 1'b0;
+      pend_fail = 1'b0;
     end else begin
       // A set with a parity error is left out of the copy checks, because its entry may
       // be lost. A recall pushed there is the error recall, which may overtake a grant of
@@ -136,8 +143,13 @@ module dsy_tag_host_sva #(
           gack_due[gnt_line] != 0;
       bits_fail = dir_op && tp_dir_bad_s4 == '0 && !forgiven.exists(line) &&
           tp_dir_match_s4 != '0 &&
-          (own_entry[GPEND] != (gack_due.exists(line) && gack_due[line] != 0) ||
+          ((own_entry[GPEND] && !is_pending(own_entry)) !=
+           (gack_due.exists(line) && gack_due[line] != 0) ||
            own_entry[RCL] != (rcl_out.exists(line) && rcl_out[line]));
+
+      // A pending entry is rewritten only by an operation of its own line
+      pend_fail = dw_valid && is_pending(tp_dir_entries_s4[dw_way*DE_W+:DE_W]) &&
+          tp_dir_entries_s4[dw_way*DE_W+:TAG_W] != line[LINE_W-1:DIR_SET_W];
 
       // When an operation drops a bad entry, the other lines of its set that the host side
       // knows may have lost their entry, and its own line its grant bit if a grant is
@@ -184,6 +196,9 @@ module dsy_tag_host_sva #(
   else $error("tag_host: grant of %h while its previous grant is unacknowledged", gnt_line);
   assert property (@(posedge clk) disable iff (!rst_n) !bits_fail)
   else $error("tag_host: grant or recall bit of the entry of %h disagrees with the channels", line);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !pend_fail)
+  else $error("tag_host: an operation of %h took or recalled another line's pending entry", line);
 
   // Every host copy of the line in hand has its entry, exclusive where the host may hold
   // it exclusive

@@ -10,6 +10,7 @@ module dsy_hod_dir_fv (
     input logic [2:0] op_cpl,
     input logic op_half,
     input logic op_commit,
+    input logic op_fetch,
     input logic [2:0] rr_ptr,
     input logic rcl_room,
     input logic flip,
@@ -91,7 +92,8 @@ module dsy_hod_dir_fv (
       entry[w] = {dir_q[w][SE_W-1:4], 26'd0, dir_q[w][3:0]};
       dir_entries[w*DE_W+:DE_W] = entry[w];
       dir_bad[w] = ^entry[w];
-      dir_use[w] = (entry[w][DE_STATE_LO+:DST_W] != DST_NONE) | entry[w][DE_RCL];
+      dir_use[w] = (entry[w][DE_STATE_LO+:DST_W] != DST_NONE) | entry[w][DE_RCL] |
+          entry[w][DE_GPEND];
       dir_match[w] = dir_use[w] & !dir_bad[w] & (entry[w][DIR_TAG_W-1:0] == {26'd0, op_tag});
       dir_rcl[w] = entry[w][DE_RCL];
       dir_gpend[w] = entry[w][DE_GPEND];
@@ -110,6 +112,11 @@ module dsy_hod_dir_fv (
   logic [LINES-1:0] lost;
   logic [LINES-1:0] found;
   logic [LINES-1:0] overtaken;
+
+  // Requests that have started a fetch without a host copy of their line, and so hold a
+  // pending entry until their grant
+  logic [LINES-1:0] pend;
+  logic [LINES-1:0] pend_unique;
 
   // Decision
   logic wait_host;
@@ -143,6 +150,7 @@ module dsy_hod_dir_fv (
       .is_chunk(is_chunk),
       .is_hreq(is_hreq),
       .is_cpl(is_cpl),
+      .hreq_fetch(op_fetch),
       .opc(opc),
       .scope(op_sys),
       .line(line),
@@ -176,12 +184,16 @@ module dsy_hod_dir_fv (
   );
 
   // What the commit stage does with the decision. An operation that does not wait for the
-  // host may still be sent back for another reason, which op_commit leaves free.
+  // host may still be sent back for another reason, which op_commit leaves free. A host
+  // request that goes on either is granted or, with op_fetch, starts a fetch of its line.
   wire host_fx = (op_kind != KIND_IDLE) && wait_host;
-  wire commits = (op_kind != KIND_IDLE) && !wait_host && op_commit;
+  wire fires = (op_kind != KIND_IDLE) && !wait_host && op_commit;
+  wire fetch = fires && is_hreq && op_fetch;
+  wire commits = fires && !fetch;
   wire grant = commits && is_hreq;
   wire cpl_end = commits && is_cpl && cpl_last;
-  wire dw_valid = (host_fx && wait_write) || (commits && commit_write && (is_hreq || is_cpl));
+  wire dw_valid = (host_fx && wait_write) || (commit_write && ((commits && (is_hreq || is_cpl)) ||
+      fetch));
   wire rcl_push = host_fx && wait_recall;
   wire [3:0] rcl_tag = rcl_line[DIR_SET_W+:4];
 
@@ -202,6 +214,8 @@ module dsy_hod_dir_fv (
       if (cpl_evict_msg) assume (held[op_tag] && gack_due[op_tag] == 0);
     end
     if (rst_n && is_hreq) assume (gack_due[op_tag] != 2'd3);
+    // The host keeps one request per line, so a request of a line that fetched is that one
+    if (rst_n && is_hreq && pend[op_tag]) assume (op_unique == pend_unique[op_tag]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -222,6 +236,8 @@ module dsy_hod_dir_fv (
       lost <= '0;
       found <= '0;
       overtaken <= '0;
+      pend <= '0;
+      pend_unique <= '0;
     end else begin
       if (dw_valid) dir_q[wr_way] <= {wr_entry[DE_W-1:DIR_TAG_W], wr_entry[3:0]};
 `ifdef DIR_FV_PARITY
@@ -238,7 +254,12 @@ module dsy_hod_dir_fv (
       end
 `endif
 
+      if (fetch && !held[op_tag]) begin
+        pend[op_tag] <= 1'b1;
+        pend_unique[op_tag] <= op_unique;
+      end
       if (grant) begin
+        pend[op_tag] <= 1'b0;
         gack_due[op_tag] <= gack_due[op_tag] + 1'b1;
         held[op_tag] <= 1'b1;
         if (op_unique) excl[op_tag] <= 1'b1;
@@ -268,6 +289,8 @@ module dsy_hod_dir_fv (
   logic [LINES-1:0] tracked_rcl;
   logic [LINES-1:0] tracked_rcl_shared;
   logic [LINES-1:0] has_entry;
+  logic [LINES-1:0] tracked_pend;
+  logic pend_taken;
   always_comb begin
     dup_line = 1'b0;
     tracked = '0;
@@ -276,12 +299,21 @@ module dsy_hod_dir_fv (
     tracked_rcl = '0;
     tracked_rcl_shared = '0;
     has_entry = '0;
+    tracked_pend = '0;
+    pend_taken = 1'b0;
     for (int i = 0; i < DIR_WAYS; i++) begin
       if (dir_use[i] && !dir_bad[i]) begin
         has_entry[dir_q[i][3:0]] = 1'b1;
         if (entry[i][DE_STATE_LO+:DST_W] != DST_NONE) tracked[dir_q[i][3:0]] = 1'b1;
         if (entry[i][DE_STATE_LO+:DST_W] == DST_EXCL) tracked_excl[dir_q[i][3:0]] = 1'b1;
-        if (entry[i][DE_GPEND]) tracked_gpend[dir_q[i][3:0]] = 1'b1;
+        if (entry[i][DE_GPEND] && entry[i][DE_STATE_LO+:DST_W] != DST_NONE)
+          tracked_gpend[dir_q[i][3:0]] = 1'b1;
+        if (entry[i][DE_GPEND] && entry[i][DE_STATE_LO+:DST_W] == DST_NONE && !entry[i][DE_RCL])
+          tracked_pend[dir_q[i][3:0]] = 1'b1;
+        // Only the request's own line may rewrite its pending entry
+        if (entry[i][DE_GPEND] && entry[i][DE_STATE_LO+:DST_W] == DST_NONE && dw_valid &&
+            wr_way == i && dir_q[i][3:0] != op_tag)
+          pend_taken = 1'b1;
         if (entry[i][DE_RCL]) tracked_rcl[dir_q[i][3:0]] = 1'b1;
         if (entry[i][DE_RCL_SHARED]) tracked_rcl_shared[dir_q[i][3:0]] = 1'b1;
       end
@@ -331,6 +363,19 @@ module dsy_hod_dir_fv (
         if (tracked_rcl[l]) assert (rcl_out[l] && rcl_shared[l] == tracked_rcl_shared[l]);
         if (rcl_out[l] && has_entry[l]) assert (tracked_rcl[l]);
       end
+
+      // A request that started its fetch with no host copy of its line holds a pending
+      // entry of that line until its grant, which no other operation takes, recalls or
+      // clears. A pending entry belongs to such a request, and only a flip that hit the
+      // entry can take it away.
+      assert (!pend_taken);
+      for (int l = 0; l < LINES; l++) begin
+        if (!lost[l]) begin
+          if (tracked_pend[l]) assert (pend[l] && !held[l] && gack_due[l] == 0 && !rcl_out[l]);
+          if (pend[l]) assert (tracked_pend[l]);
+        end
+      end
+      if (rcl_push) assert (!pend[rcl_tag] || lost[rcl_tag]);
 
 `ifdef DIR_FV_PARITY
       // An operation that meets a bad entry and has no good entry of its own line does not

@@ -182,7 +182,8 @@ module dsy_hod_dir (
   wire dir_wr_hit_s3 = wr_valid & (wr_set == dir_set_s3);
 
   // Attributes of the forwarded entry are worked out beside those of the stored one
-  wire dir_wr_use = (wr_entry[DE_STATE_LO+:DST_W] != DST_NONE) | wr_entry[DE_RCL];
+  wire dir_wr_use = (wr_entry[DE_STATE_LO+:DST_W] != DST_NONE) | wr_entry[DE_RCL] |
+      wr_entry[DE_GPEND];
   wire dir_wr_match = dir_wr_use & (wr_entry[DIR_TAG_W-1:0] == dir_tag_s3);
 
   generate
@@ -190,7 +191,8 @@ module dsy_hod_dir (
       wire [DE_W-1:0] stored = dir_view_s3[gw*DE_W+:DE_W];
       wire fwd = dir_wr_hit_s3 & (wr_way == gw);
       wire stored_bad = ^stored;
-      wire stored_use = (stored[DE_STATE_LO+:DST_W] != DST_NONE) | stored[DE_RCL];
+      wire stored_use = (stored[DE_STATE_LO+:DST_W] != DST_NONE) | stored[DE_RCL] |
+          stored[DE_GPEND];
       wire stored_match = stored_use & ~stored_bad & (stored[DIR_TAG_W-1:0] == dir_tag_s3);
 
       assign view_entries[gw*DE_W+:DE_W] = fwd ? wr_entry : stored;

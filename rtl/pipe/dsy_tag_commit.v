@@ -859,6 +859,7 @@ module dsy_tag_commit (
       .is_chunk(tp_is_chunk),
       .is_hreq(tp_is_hreq),
       .is_cpl(tp_is_cpl),
+      .hreq_fetch(tp_act_hfetch),
       .opc(tp_opc),
       .scope(tp_op_s4[OP_SCOPE]),
       .line(tp_line),
@@ -1139,7 +1140,10 @@ module dsy_tag_commit (
   // Host agent
   wire tp_host_fx = tp_valid_s4 & tp_host_sb;
   wire tp_cpl_end = tp_commit & tp_is_cpl & dh_cpl_last;
-  wire tp_dir_commit = tp_commit & dh_commit_write & (tp_act_grant | tp_is_cpl);
+  // A host request takes its entry at the grant, or as pending at the record that starts
+  // its fetch
+  wire tp_dir_commit = dh_commit_write & ((tp_commit & (tp_act_grant | tp_is_cpl)) |
+      (tp_fire & tp_act_hfetch));
 
   assign dw_valid = (tp_host_fx & dh_wait_write) | tp_dir_commit;
   assign dw_set = tp_line[DIR_SET_W-1:0];

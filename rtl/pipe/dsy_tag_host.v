@@ -5,6 +5,7 @@ module dsy_tag_host (
     is_chunk,
     is_hreq,
     is_cpl,
+    hreq_fetch,
     opc,
     scope,
     line,
@@ -49,6 +50,7 @@ module dsy_tag_host (
   input is_chunk;
   input is_hreq;
   input is_cpl;
+  input hreq_fetch;
   input [OPC_W-1:0] opc;
   input scope;
   input [LINE_W-1:0] line;
@@ -128,6 +130,10 @@ module dsy_tag_host (
   wire dh_gpend = dh_hit_entry[DE_GPEND];
   wire dh_rcl = dh_hit_entry[DE_RCL];
   wire dh_rcl_shared = dh_hit_entry[DE_RCL_SHARED];
+
+  // A pending entry is held by the line's own request while it fetches. The host has no
+  // copy yet, so it is never recalled, and no other request may take it.
+  wire dh_pend = dh_gpend & (dh_state == DST_NONE);
 
   // Free entry, parity error and directory victim, round robin from the shared pointer
   wire [DIR_WAYS-1:0] dh_free_vec = ~dir_use & ~dir_bad;
@@ -224,7 +230,7 @@ module dsy_tag_host (
       end else begin
         wait_reason = WAIT_RCL_FULL;
       end
-    end else if (is_hreq & dh_hit & dh_gpend) begin
+    end else if (is_hreq & dh_hit & dh_gpend & ~dh_pend) begin
       // The request channel can overtake the GrantAck of the previous grant. Serving it now
       // would leave two grants unacknowledged behind one pending bit, so it waits for the ack.
       wait_host   = 1'b1;
@@ -246,11 +252,15 @@ module dsy_tag_host (
         wait_reason = WAIT_RCL_FULL;
       end
     end else if (is_hreq) begin
-      commit_write = 1'b1;
+      // The entry is taken as pending at the record that starts the fetch. A line that
+      // already has an entry keeps it as it is until the grant.
+      commit_write = ~(hreq_fetch & dh_hit);
       wr_way = dh_hit ? dh_hit_way : dh_free_way;
-      wr_entry = make_entry(dh_tag, dh_gnt_state, 1'b1, 1'b0, 1'b0);
+      wr_entry = make_entry(dh_tag, hreq_fetch ? DST_NONE : dh_gnt_state, 1'b1, 1'b0, 1'b0);
     end else if (is_cpl & cpl_last & dh_hit) begin
-      commit_write = dh_cpl_gack | cpl_evict | (dh_cpl_recall & dh_rcl);
+      // A message of a line whose request holds a pending entry can only follow a parity
+      // error, and it must not free the entry under the request
+      commit_write = ~dh_pend & (dh_cpl_gack | cpl_evict | (dh_cpl_recall & dh_rcl));
       if (dh_cpl_gack) begin
         wr_entry = make_entry(dh_tag, dh_state, 1'b0, dh_rcl, dh_rcl_shared);
       end else if (cpl_evict) begin

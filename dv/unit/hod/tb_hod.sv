@@ -256,7 +256,7 @@ module tb_hod;
     for (int w = 0; w < DIR_WAYS; w++) begin
       e = model_dir[set][w];
       bad = ^e;
-      use_bit = (e[DE_STATE_LO+:2] != 2'd0) || e[DE_RCL];
+      use_bit = (e[DE_STATE_LO+:2] != 2'd0) || e[DE_RCL] || e[DE_GPEND];
       if (dir_entries[w*DE_W+:DE_W] !== e)
         fail($sformatf("set %0d way %0d entry %h, model %h", set, w, dir_entries[w*DE_W+:DE_W], e));
       if (dir_bad[w] !== bad) fail($sformatf("way %0d parity flag %b", w, dir_bad[w]));

@@ -13,6 +13,7 @@ module tb_tag_host;
   logic is_chunk;
   logic is_hreq;
   logic is_cpl;
+  logic hreq_fetch;
   logic [OPC_W-1:0] opc;
   logic scope;
   logic [LINE_W-1:0] line;
@@ -53,6 +54,7 @@ module tb_tag_host;
       .is_chunk(is_chunk),
       .is_hreq(is_hreq),
       .is_cpl(is_cpl),
+      .hreq_fetch(hreq_fetch),
       .opc(opc),
       .scope(scope),
       .line(line),
@@ -95,6 +97,9 @@ module tb_tag_host;
   int seen_rebuild;
   int seen_record_wait;
   int seen_room_full;
+  int seen_pend_take;
+  int seen_pend_keep;
+  int seen_pend_grant;
 
   // Decoded entry of the reference
   typedef struct {
@@ -115,7 +120,12 @@ module tb_tag_host;
   endfunction
 
   function automatic bit in_use(ent_t e);
-    return e.state != 0 || e.rcl;
+    return e.state != 0 || e.rcl || e.gpend;
+  endfunction
+
+  // Taken by a request that fetches its line, before the grant
+  function automatic bit pending(ent_t e);
+    return e.state == 0 && e.gpend && !e.rcl;
   endfunction
 
   task automatic fail(string msg);
@@ -136,6 +146,7 @@ module tb_tag_host;
       e.rcl = ($urandom_range(0, 4) == 0);
       e.rshared = e.rcl && $urandom_range(0, 1);
       e.gpend = (e.state != 0) && ($urandom_range(0, 3) == 0);
+      if (e.state == 0 && !e.rcl && $urandom_range(0, 3) == 0) e.gpend = 1;
       e.tag = DIR_TAG_W'($urandom_range(1, 6));
       // At most one good entry per line
       if (in_use(e) && e.tag == mytag) begin
@@ -184,6 +195,7 @@ module tb_tag_host;
     endcase
     scope = 1'($urandom);
     half = 1'($urandom);
+    hreq_fetch = 1'($urandom);
     cpl_op = HWB_OP_W'($urandom_range(0, 4));
     #1;
     check(own);
@@ -276,7 +288,7 @@ module tb_tag_host;
         exp_reason = WAIT_RCL_FULL;
         seen_room_full++;
       end
-    end else if (is_hreq && own >= 0 && e.gpend) begin
+    end else if (is_hreq && own >= 0 && e.gpend && !pending(e)) begin
       // A request that overtook the GrantAck of the line's last grant
       exp_wait = 1;
       exp_reason = WAIT_RECALL;
@@ -308,12 +320,22 @@ module tb_tag_host;
         exp_reason = WAIT_RCL_FULL;
         seen_room_full++;
       end
+    end else if (is_hreq && hreq_fetch) begin
+      // The fetch takes a free entry as pending, and a line with an entry keeps it as it is
+      exp_write = (own < 0);
+      exp_way = (own >= 0) ? own : first_free();
+      n = '{tag: line[LINE_W-1:DIR_SET_W], state: 0, gpend: 1, rcl: 0, rshared: 0, bad: 0};
+      exp_entry = pack(n);
+      if (own < 0) seen_pend_take++;
+      else if (pending(e)) seen_pend_keep++;
     end else if (is_hreq) begin
+      exp_write = 1;
       exp_way = (own >= 0) ? own : first_free();
       n = '{tag: line[LINE_W-1:DIR_SET_W], state: 1, gpend: 1, rcl: 0, rshared: 0, bad: 0};
       if (opc == OPC_HOST_RU || (own >= 0 && e.state == 2)) n.state = 2;
       exp_entry = pack(n);
       seen_grant++;
+      if (own >= 0 && pending(e)) seen_pend_grant++;
     end
 
     if (wait_host !== exp_wait) fail($sformatf("wait %b, expected %b", wait_host, exp_wait));
@@ -325,11 +347,12 @@ module tb_tag_host;
     if (exp_recall && (rcl_line !== exp_rline || rcl_to_shared !== exp_rshared ||
                        rcl_dir_evict !== exp_evict))
       fail($sformatf("recall line %h shared %b evict %b", rcl_line, rcl_to_shared, rcl_dir_evict));
-    if ((exp_wait && exp_write) || (is_hreq && !exp_wait)) begin
+    if (exp_write) begin
       if (int'(wr_way) != exp_way) fail($sformatf("write way %0d, expected %0d", wr_way, exp_way));
       if (wr_entry !== exp_entry) fail($sformatf("write entry %h, expected %h", wr_entry, exp_entry));
     end
-    if (is_hreq && !exp_wait && !commit_write) fail("grant without its directory write");
+    if (is_hreq && !exp_wait && commit_write !== exp_write)
+      fail($sformatf("request directory write %b, expected %b", commit_write, exp_write));
     if (is_hreq && gnt_exclusive !== (opc == OPC_HOST_RU)) fail("grant kind");
     if (is_chunk && commit_write) fail("a chunk writes the directory at commit");
     if (is_cpl) check_cpl(own);
@@ -361,7 +384,8 @@ module tb_tag_host;
     if (wait_host) fail("a completion waits for the host");
     exp_write = 0;
     exp_entry = 'x;
-    if (last && own >= 0) begin
+    // A pending entry stays until its request's grant
+    if (last && own >= 0 && !pending(set_model[own])) begin
       e = set_model[own];
       n = e;
       case (cpl_op)
@@ -406,11 +430,13 @@ module tb_tag_host;
     repeat (n) one_case(test_name == "parity" ? 10 : 0);
     if (seen_recall == 0 || seen_grant == 0 || seen_gack_wait == 0 ||
         (test_name == "random" && seen_evict == 0) || seen_record_wait == 0 ||
-        (test_name == "parity" && (seen_parity == 0 || seen_rebuild == 0)) || seen_room_full == 0)
+        (test_name == "parity" && (seen_parity == 0 || seen_rebuild == 0)) || seen_room_full == 0 ||
+        seen_pend_take == 0 || seen_pend_keep == 0 || seen_pend_grant == 0)
       fail("a case was never reached");
-    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity, %0d rebuilt, %0d record waits, %0d without recall room",
+    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity, %0d rebuilt, %0d record waits, %0d without recall room, %0d pending entries taken, %0d kept, %0d granted",
              test_name, checks, seen_recall, seen_evict, seen_gack_wait, seen_grant, seen_parity,
-             seen_rebuild, seen_record_wait, seen_room_full);
+             seen_rebuild, seen_record_wait, seen_room_full, seen_pend_take, seen_pend_keep,
+             seen_pend_grant);
     $finish;
   end
 
