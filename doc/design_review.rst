@@ -927,8 +927,8 @@ engine, the set hold that the holder takes before it issues again,
 completions passing an allocation hold, the recall-room bound by admission
 order, the woken waiters of a held set, and the response acceptance rule. The
 cases were worked through by hand, and a top-level test of each was written
-afterwards from the specification. R6-1 to R6-3 are fixed, and R6-4 and R6-5
-are not. A lesser point was found on the way: Response
+afterwards from the specification. R6-1 to R6-3 and R6-5 are fixed, and R6-4
+is not. A lesser point was found on the way: Response
 acceptance still excepted a write-back channel half of a set held for an
 allocation from its bound, which the fix of R5-3 made wrong, and the
 exception has been removed.
@@ -1146,15 +1146,52 @@ exception has been removed.
        of A never gets an entry. The interface specification says only that
        a request waits for a directory entry, and gives no bound.
      - Medium
-     - Not fixed. Proposed: a host request takes its directory entry at the
-       record that starts its fetch, as a pending entry of its line with GPEND set. No other
-       request can take it or pick it as a victim, and it becomes shared or
-       exclusive at the grant. A request that must fetch again after a
-       replacement keeps its entry.
+     - Fixed. A host request takes its directory entry at the send-back
+       record with reason MSHR that starts its fetch, as a pending entry of
+       its line (GPEND set, no host copy), or at its grant when the line is
+       present, as before. No other request takes a pending entry or picks
+       it as a victim, the grant makes it shared or exclusive, and a request
+       that must fetch again after a replacement keeps it. The interface
+       specification (Directory and recalls) also states what a failed
+       fetch, a parity error on the entry, a write-back channel message,
+       maintenance and reset do to it.
+
+       Taking the entry early is safe because GPEND already keeps an entry
+       out of the victim choice and holds back every recall of its line
+       until the GrantAck, which the host sends for every grant. A pending
+       entry is held only until the fill is in and the request is granted,
+       and neither waits for the host. The host has no copy meanwhile, so a
+       GPU chunk of the line needs no recall. A request that finds its set
+       full of pending and unacknowledged entries waits for the next
+       write-back channel message of the set, which the GrantAck of one of
+       those grants provides, and at most 8 host requests are in the queue.
+
+       Row R3-1 described the old rule in its step 1, and its fix (the
+       failed-fetch mark) stands. With this rule its step 2 no longer
+       happens, because B finds D full and recalls a victim of its own, and
+       a replacement of A still clears the mark and makes the request fetch
+       again, into the entry it keeps. Two narrower windows stay open. A
+       request whose line the host already holds keeps that line's entry,
+       which can still be picked as a victim during the fetch, after which
+       the request takes a pending entry at its next fetch. And the entry
+       that a victim's recall answer frees can still be taken by another
+       request of the set between that answer and the waiter's retry
+       (known issues).
      - top/r6_5_dir_entry_steal has the host answer each recall after
        1,000 cycles and ask for a new cached line of D at each of the first
        four fetches of A, while partition 0 misses in A's cache set one read
        at a time. It requires A to be granted with at most two RECALL
-       records. It fails: A was fetched five times and granted only after
-       the four other lines had each taken the entry, with five RECALL
-       records and 6,803 cycles after its request.
+       records. Before the fix A was fetched five times and granted only
+       after the four other lines had each taken the entry, with five RECALL
+       records and 6,803 cycles after its request. With the fix A is fetched
+       once, sent back RECALL once and granted 1,309 cycles after its
+       request (seed 605, default build).
+       top/r6_5_pending_entry checks the pending entry against another
+       request of a full set, a clean-invalidate of the line before the
+       grant and a parity error met by the request or by a GPU write, and
+       passes (seed 606, default build, 5.3 to 5.7 CPU seconds). The
+       directory proofs check that a request that fetched holds its pending
+       entry until the grant and that no other operation takes or recalls
+       it (``dir_own`` and ``dir_parity``, proved at depths 5 and 4). The
+       pipeline model checks the rule, and finds the steal with it switched
+       off (``host_pipe_entry_at_grant``).

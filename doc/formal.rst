@@ -65,7 +65,9 @@ Proof                      Unit and size                     Kind         Proper
                            or from a full set                             most one unacknowledged grant per line, and the entry's
                                                                           grant and recall bits match the channels; no recall while
                                                                           a grant of the line is unacknowledged or while its recall
-                                                                          is outstanding
+                                                                          is outstanding; a request that starts its fetch with no
+                                                                          host copy holds a pending entry of its line until its
+                                                                          grant, which no other operation takes or recalls
 ``dir_parity``             as above, one bit of one entry    depth 4      never a second recall of any line; the exact checks above
                            flips at any time                              for every line but a lost one until an operation of that
                                                                           line meets the bad entry; an operation that meets it
@@ -97,7 +99,11 @@ and it models the host side by the protocol rules: the host acknowledges only
 grants it got, answers only recalls it got, and evicts only what it holds,
 after acknowledging its grants of that line. Any operation that does not wait
 for the host may still be sent back for another reason, which the harness
-leaves free.
+leaves free. A host request that goes on is either granted or, when the free
+input ``op_fetch`` says so, starts the fetch of its line. The harness then
+expects a pending entry of the line until the grant whenever the host held no
+copy at the fetch, and it assumes that a request of a line with a fetch under
+way keeps its kind, because the host keeps one request per line.
 
 The decision reads the recall record of the operation's line, and the harness
 answers it from its own list of recalls outstanding, which is what a correct
@@ -202,6 +208,13 @@ was in the lost entry. The decision now rebuilds the entry from the recall
 record instead (host ownership protocol, rule 10), and the proof checks one
 recall per line for every line. A copy of the decision with the rebuild taken
 out fails the proof at once, on its rebuild checks.
+
+After the pending entry of a fetching host request was added, the two
+directory proofs were run again alone, two at a time at a load average near
+16, and were proved at the same depths in 31 s (``dir_own``) and 49 s
+(``dir_parity``) of wall time. A copy of the decision that writes no entry at
+the fetch, as the decision did before, fails ``dir_own`` at step 2, where the
+request has fetched and its line has no entry.
 
 ``make model`` on the RTL with the recall record passed in 110 s at a load
 average of about 16, with every model free of errors and every model with a

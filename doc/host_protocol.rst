@@ -102,6 +102,21 @@ Rules
     rules 2 and 6, so the rebuilt entry is exact apart from its state, which is
     exclusive to be safe.
 
+11. A host request that must bring its line in takes its directory entry at
+    the commit that starts the fetch, as a pending entry: GPEND set and no
+    host copy recorded. It keeps that entry through any later send-back or
+    second fetch, and its grant turns it into an ordinary granted entry. The
+    victim choice of rule 7 already passes over an entry with GPEND set, so no
+    other request can recall or take it. Without this rule the entry that a
+    directory eviction freed for the request can be taken by another request
+    of the set during the fetch, the request must recall again after the fill,
+    and for as long as the host keeps asking for new lines of the set it may
+    never be granted. The pipeline model finds that steal at once with the
+    rule switched off. A GPU operation of the line sees no host copy in a
+    pending entry and sends no recall, and a write-back channel message leaves
+    the entry alone, because the host holds nothing of the line until the
+    grant.
+
 A GPU operation waits for the host as the architecture states: a sys-scope
 read of an exclusive line recalls it to shared, a write or atomic of any scope
 to a held line recalls it to invalid, and a gpu-scope read is served from the
@@ -126,11 +141,19 @@ unacknowledged grant.
 the RAM read to commit, an ordering queue of three entries with per-line order
 and parking, a completion buffer issued first, the directory read in the RAM
 stage and written at commit, and the forwarding of directory writes and of
-recall events. Recall waiters are woken as the queue wakes them, by directory
-set: the last record of every completion (an evict or a recall answer) wakes
-every waiter of the set, and a waiter whose recall is still outstanding parks
-again. It checks the directory against the host's copies, one operation per
-line between issue and commit, and that every run can finish.
+recall events. A host request brings its line in before its grant: at its
+first commit with an entry to take it takes the entry as pending and waits
+for the fill, and the line may be replaced before the grant, after which the
+request fetches again. The host acknowledges every grant with a GrantAck on
+the completion path. Recall waiters are woken as the queue wakes them, by
+directory set: the last record of every completion (an evict, a recall answer
+or a GrantAck) wakes every waiter of the set, and a waiter whose recall is
+still outstanding parks again. A request that finds the set full of a pending
+entry waits for that wake-up too. The model checks the directory against the
+host's copies, one operation per line between issue and commit, that a
+pending entry belongs to a fetching request of its line that the host does
+not hold, that a request that has fetched never waits for a directory entry,
+and that every run can finish.
 
 The messages model also covers a directory parity error when its constant
 ``PARITY_ERRORS`` is 1 (``make model`` runs it as ``host_msgs_parity``). The
@@ -161,22 +184,30 @@ They also leave out the recall-wait pool of the ordering queue. The pool only
 moves a waiting entry from its partition's queue quota to a separate count,
 and neither model has partitions or quotas. It changes no issue order and no
 wake-up, and nothing waits on the pool's room, because an entry that finds the
-pool full simply waits in its quota. The pipeline model has no parity errors
+pool full simply waits in its quota. The messages model has no fetches and so
+no pending entries, which the pipeline model covers. The pipeline model has no
+parity errors
 and no separate recall record, because dropping or rebuilding an entry is an
 ordinary directory write that the forwarding already covers, and without an
 error the record agrees with the recall bits of the directory. The messages
-model finishes in about 10 seconds and the pipeline model in about 10 seconds
-(about 80,000 and 115,000 states), and the parity run in about a minute on a
+model finishes in about 5 seconds and the pipeline model in about 30 seconds
+(about 77,000 and 400,000 states), and the parity run in under a minute on a
 loaded machine (about 870,000 states). ``make model`` also runs each model
 with one of its rules switched off and expects the counterexample, so the
-rules above stay justified.
+rules above stay justified. Rule 11 is switched off in
+``host_pipe_entry_at_grant``, where a second request takes the free entry
+during the first one's fetch and the first then meets a full set after its
+fill. Without forwarding, the pipeline model now stops at the same assertion,
+because a younger request that read the set before the older one took its
+pending entry takes the same way.
 
 Counterexamples as tests
 ------------------------
 
 Each counterexample is kept as a directed test case in ``dv/tests/cases``:
 ``host_recall_before_grant_ack.txt``, ``host_directory_set_race.txt``,
-``host_request_under_recall.txt`` and, from the parity runs,
+``host_request_under_recall.txt``, ``host_entry_steal_at_fetch.txt`` and,
+from the parity runs,
 ``host_parity_recall_over_grant.txt`` and ``host_parity_second_recall.txt``.
 The proof of the directory decision (``formal/hod``) adds
 ``host_request_before_grant_ack.txt``. The forwarding case is also run at unit

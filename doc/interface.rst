@@ -684,8 +684,9 @@ Directory and recalls
 The directory has 16,384 entries in 2,048 sets of 8 ways, indexed by line
 address bits 10:0 (byte address bits 17:7). An entry records the line, shared
 or exclusive, whether its latest grant is still unacknowledged, and whether a
-recall is outstanding. It is not inclusive of the cache, and the cache is
-not inclusive of it.
+recall is outstanding. An entry can also be pending, held for a host request
+that is bringing its line in (below). The directory is not inclusive of the
+cache, and the cache is not inclusive of it.
 
 A GPU chunk of any source (client, copy-engine or host I/O port) looks at the
 directory as follows:
@@ -725,6 +726,60 @@ picked, the request waits for the next write-back channel message of the set
 line has a recall outstanding, or while the latest grant of its own line is
 unacknowledged (a ReadUnique sent as soon as a GrantShared arrives can overtake
 that grant's GrantAck). A cache eviction leaves the directory alone.
+
+The request takes its entry at the first of its records that does not wait
+for the host. When the line is present and fully valid, that is the HOST
+record of its grant, which writes the entry shared or exclusive with its grant
+unacknowledged. When the line must be brought in first, it is the send-back
+record with reason MSHR that starts the fetch, and the entry is then written
+as pending: it names the line, its grant is marked unacknowledged (GPEND), and
+it records no host copy, because the host has none yet. A pending entry
+belongs to its request until the grant:
+
+* No other request takes it, and it is never chosen as a victim.
+* A GPU chunk of the line is served as for a line not held, and no recall of
+  the line is sent.
+* The request keeps it when it is sent back again for any reason, and when it
+  must fetch again because another operation replaced its line before the
+  grant (see Memory read errors).
+* The grant's HOST record turns it into a shared or exclusive entry with its
+  grant unacknowledged, exactly as a grant that took a free entry.
+
+For example, directory set D is full of lines that the host holds shared, and
+the host asks for line A of D, which is not cached. The ReadShared of A
+recalls a victim V and waits. Once the host has answered, the request finds
+V's entry free and A absent, takes the entry as pending and fetches A. A
+ReadShared of another line B of D that arrives during the fetch finds D full
+and recalls a victim of its own, never A's entry, and A is granted after its
+fill with a single recall.
+
+A request whose line the host already holds (a ReadUnique of a line held
+shared, for example) does not take a new entry. It keeps the line's entry as
+it is until the grant, and that entry can still be chosen as a victim while
+the line is fetched. The request then waits for that recall, and after the
+answer it needs an entry as a request of a line not held.
+
+A pending entry meets the other rules of this section as follows:
+
+* A failed fetch does not change the entry. The request is granted from the
+  line as it stands (see Memory read errors), and the grant turns the entry
+  into a granted one.
+* A parity error on the pending entry makes it a bad entry like any other. The
+  first chunk or host request of the set that meets it drops it (table
+  below). When that is the request itself, its line has neither a good entry
+  nor a recall outstanding, so the last row of the table applies: the line is
+  recalled to invalid, the host answers RecallAck because it holds nothing,
+  and the request then needs an entry again. When another operation meets the
+  bad entry first, the request finds no entry at its next issue and needs one
+  again in the same way.
+* A write-back channel message of the line can meet a pending entry only after
+  a parity error has lost the line's entry, because the host holds nothing of
+  the line. It leaves the pending entry as it is.
+* Maintenance reads no directory (see Maintenance, Lines held by the host). A
+  dropping step that removes the request's line before the grant is a
+  replacement, so the request fetches again and keeps its entry.
+* Reset clears every entry with the rest of the directory and discards the
+  request with everything else in flight.
 
 A directory entry with a parity error is dropped the first time a chunk or
 host request of its set meets it, and the error is logged as uncorrectable
@@ -1136,7 +1191,8 @@ in                                  stays as the repair left it. Only words of t
                                     halves whose fetch failed that have a byte not
                                     valid at its HOST record are poisoned (see
                                     Poisoned words). The directory records the
-                                    grant as usual.
+                                    grant as usual, in the pending entry that
+                                    the request took at its fetch.
 Atomic or host request that waited  Issued again after the repair. If it still
 for a fetch of another operation    misses, it fetches itself and ends as in the
                                     rows above when that fetch fails too.
@@ -1166,8 +1222,9 @@ The mark of a host request's failed fetch holds only while its line stays in
 the way in which the repair left it. If another operation's victim choice
 takes that way, or a dropping maintenance step (INVALIDATE or
 CLEAN_INVALIDATE) removes the line, before the request is granted, the mark is
-cleared and the request is handled as a new one. It then fetches again, and a
-failure of that fetch marks it again. A new fetch follows only such a
+cleared and the request is handled as a new one, except that it keeps the
+pending directory entry that it took at its first fetch (see Directory and
+recalls). It then fetches again, and a failure of that fetch marks it again. A new fetch follows only such a
 replacement by another operation, so the retries are bounded by those
 commits. When both halves failed and the repair left no valid byte, the line
 is not in the cache and cannot be replaced, so the request is granted with all
@@ -1175,10 +1232,10 @@ is not in the cache and cannot be replaced, so the request is granted with all
 
 For example, a ReadUnique of an absent line A fetches both halves. Half 1
 returns OKAY and half 0 fails, so the repair leaves A with sectors 2 and 3
-valid. The request then waits for a recall of a directory victim. If a read of
-another line takes A's way meanwhile, the ReadUnique finds A absent when it is
-issued again, fetches both halves again and, if both return OKAY, is granted
-with no poison. Without that read it is granted with ``ho_gnt_poison``
+valid. If a read of another line takes A's way before the request is issued
+again, the ReadUnique finds A absent, fetches both halves again under the
+pending entry it already holds and, if both return OKAY, is granted with no
+poison. Without that read it is granted with ``ho_gnt_poison``
 ``8'hff`` on the first beat and ``8'h00`` on the second.
 
 The host learns of its failed fetch only from the poisoned words of its

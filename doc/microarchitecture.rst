@@ -823,8 +823,9 @@ In the RAM stage the tag pipeline drives ``dir_lk_valid`` and
 ``dir_lk_line``, and ``dsy_hod`` reads the line's set (address bits 10:0 of
 the line). In the mask-read stage it shows the set on ``dir_entries`` with one
 flag per way: ``dir_match`` (the line's own entry), ``dir_use`` (entry in
-use), ``dir_rcl`` (recall outstanding), ``dir_gpend`` (grant not yet
-acknowledged) and ``dir_bad`` (parity error). Every directory write up to and
+use, which is any of STATE, GPEND or RCL set), ``dir_rcl`` (recall
+outstanding), ``dir_gpend`` (grant not yet acknowledged, or pending) and
+``dir_bad`` (parity error). Every directory write up to and
 including the one of that cycle is already applied, so the commit stage
 decides on the set as its older operations left it, and a directory victim
 chosen at commit is never a way that an older operation has just taken. Beside
@@ -854,7 +855,8 @@ In the commit cycle the commit stage drives at most one directory write
 (``eack_push``), the recall-done event (``ev_rcl_done_*``) and a directory
 parity event (``derr_*``, source DIR of the error log). A recall or a parity
 drop happens on a send-back, a grant and a completion's directory change on a
-commit. ``dir_rr_ptr`` is the round-robin pointer for directory victims, and
+commit, and a host request's pending entry on the send-back that starts its
+fetch (``tp_fire`` with ``tp_act_hfetch``). ``dir_rr_ptr`` is the round-robin pointer for directory victims, and
 it moves on every directory eviction.
 
 Directory entries are ``DE_W`` (36) bits:
@@ -864,7 +866,7 @@ Bits      Field  Meaning
 ========  =====  ===============================================
 29:0      TAG    line address bits 40:11
 31:30     STATE  0 none, 1 shared, 2 exclusive
-32        GPEND  latest grant not yet acknowledged
+32        GPEND  latest grant not yet acknowledged, or pending
 33        RCL    recall outstanding
 34        RCL_S  the outstanding recall is RecallToShared
 35        PAR    even parity over bits 34:0
@@ -872,7 +874,16 @@ Bits      Field  Meaning
 
 An all-zero entry is free. GPEND holds back both a recall of the line and a
 new host request for it, so it always belongs to the only unacknowledged
-grant. For error injection, the simulation model of way
+grant. GPEND with STATE 0 and RCL clear is a pending entry, which a host
+request takes when it starts the fetch of a line that has no entry. We use
+GPEND for it because it already keeps an entry out of the victim choice and
+out of the free vector, so the pending entry needs no new bit and no new
+search. The request's own retries tell it apart from a real unacknowledged
+grant by its STATE 0 (``dh_pend`` in ``dsy_tag_host``), and nothing else can
+meet it there: a GPU chunk sees a line not held, and a write-back channel
+message leaves it alone. At the fetch ``dsy_tag_host`` writes the entry with
+STATE 0 where a grant would write shared or exclusive, so the write path is
+the grant's with one 2-bit select (``hreq_fetch``) more. For error injection, the simulation model of way
 ``w`` is ``u_hod.u_dir.g_way[w].u_ram.mem[set]`` under the slice instance,
 with the layout above. Flipping any one bit makes the entry a parity error.
 
@@ -883,7 +894,8 @@ number of free grant buffers (``GNT_SLOTS``, 4) less the reservations of
 issued requests. A request whose line is not fully valid commits the fetch
 (``ma_valid`` with ``ma_rd_valid`` low, both halves that need bytes) and is
 sent back with ``WAIT_MSHR`` naming the new MSHR, so it issues again once the
-fill is in the array. If the fetch failed, it is granted on that issue without
+fill is in the array. That send-back also writes the request's pending
+directory entry when its line has none. If the fetch failed, it is granted on that issue without
 another fetch. The grant reads the line through the same path, but only the
 bytes the line holds are checked for ECC, because the rest of the way may
 never have been written, and the array poisons every word with a byte

@@ -185,7 +185,9 @@ Features
        GrantAck of the previous grant waits for it),
        top/host_request_under_recall (a request for the victim of a directory
        eviction waits for its recall), top/host_grant_stall (a host that stops
-       taking grants stops only its own requests), ``hod/*``, ``tag_host/*``
+       taking grants stops only its own requests), top/r6_5_dir_entry_steal
+       and top/r6_5_pending_entry (the pending entry of a fetching request),
+       ``hod/*``, ``tag_host/*``
      - ``c_wait_recall``, ``c_recall_to_shared``
    * - Write-back channel data of absent lines written to memory through the
        write-back buffer, ahead of later fetches of the line
@@ -776,6 +778,26 @@ its bound.
        most twice. The test prints when each request was taken at the port
        and recorded, and how many other lines were granted between A's first
        fetch and its grant.
+   * - top/r6_5_pending_entry
+     - Three rounds, each in its own directory set D of seven lines that the
+       host holds shared, with memory answering in 1,500 cycles. The host asks
+       for line A of D, which is not cached, and the test waits for A's
+       pending entry in the directory RAM. In round 0 the host then asks for
+       a cached line B of D, holds the grant channel while four cached lines
+       of other sets are granted into the grant buffers, and a range
+       clean-invalidate drops A after its fill and before its grant. In
+       round 1 a bit of A's pending entry flips, and A's request meets it
+       first. In round 2 a bit flips and a GPU write of an uncached line E
+       of D meets the bad entry first.
+     - Round 0: B recalls exactly one of the seven lines and never A, A's
+       entry stays pending in its way through B's grant and the
+       clean-invalidate, A is fetched twice, its request is never sent back
+       RECALL, and it is granted in the way it took at its first fetch, with
+       no error logged. Rounds 1 and 2: the error is logged once as
+       uncorrectable from source DIR with the address of the line whose
+       operation met it, A is recalled to invalid once in round 1 and never
+       in round 2, E is recalled to invalid once in round 2, and A ends
+       shared in a good entry.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

@@ -2,28 +2,33 @@
 -- RAM stage and written at commit, with per-line order from the ordering queue,
 -- the completion class, send-back and wake-up, and the two forwarding paths of the
 -- plan (directory writes and way choices to younger operations of the same set,
--- and recall events into operations between the RAM stage and commit).
+-- and recall events into operations between the RAM stage and commit). A host
+-- request brings its line in before its grant, and takes its directory entry as
+-- pending at the commit that starts that fetch.
 
 const
   NUM_LINES: 2;
   QUEUE_SLOTS: 3;
-  CPL_SLOTS: 4;
+  CPL_SLOTS: 6;
   OPS_BUDGET: 3;
   FORWARD: true;
   WAIT_LINE_RECALL: true;
+  TAKE_AT_FETCH: true;
 
 type
   line_t: 0..NUM_LINES-1;
   qidx_t: 0..QUEUE_SLOTS-1;
   cidx_t: 0..CPL_SLOTS-1;
   stage_t: 1..4;
-  kind_t: enum { K_READ_SHARED, K_GPU_WRITE, K_CLEAN_EVICT, K_RECALL_ACK };
-  wait_t: enum { W_NONE, W_RECALL };
+  kind_t: enum { K_READ_SHARED, K_GPU_WRITE, K_CLEAN_EVICT, K_RECALL_ACK, K_GRANT_ACK };
+  wait_t: enum { W_NONE, W_RECALL, W_FETCH };
 
-  -- What an operation has read of the one-way directory set
+  -- What an operation has read of the one-way directory set. A pending entry belongs
+  -- to the request of its line that is fetching it, and the host has no copy yet.
   snap_t: record
     valid: boolean;
     line: line_t;
+    pending: boolean;
   end;
 
   op_t: record
@@ -48,6 +53,7 @@ type
     in_flight: boolean;
     wait: wait_t;
     wait_line: line_t;
+    fetched: boolean;
   end;
 
   centry_t: record
@@ -102,13 +108,15 @@ begin
 end;
 
 -- A directory write at commit, seen by younger operations of the set
-procedure dir_write(v: boolean; l: line_t);
+procedure dir_write(v: boolean; l: line_t; p: boolean);
 begin
   dir.valid := v;
   if v then
     dir.line := l;
+    dir.pending := p;
   else
     undefine dir.line;
+    undefine dir.pending;
   endif;
   if FORWARD then
     for s: 1..3 do
@@ -182,20 +190,32 @@ begin
   endif;
   switch op.kind
   case K_READ_SHARED:
-    if op.snap.valid & op.snap.line = op.line then
-      host_holds[op.line] := true;
-      retire(op);
-    elsif !op.snap.valid then
-      dir_write(true, op.line);
-      host_holds[op.line] := true;
-      retire(op);
+    if op.snap.valid & op.snap.line != op.line then
+      -- Set full. A request that has fetched holds a pending entry and never gets here.
+      assert !queue[op.qslot].fetched "a request that has fetched waits for a directory entry";
+      if op.snap.pending then
+        -- No victim: wait for the set to change
+        send_back(op, W_RECALL, op.snap.line);
+      else
+        start_recall(op.snap.line);
+        send_back(op, W_RECALL, op.snap.line);
+      endif;
+    elsif !queue[op.qslot].fetched then
+      -- The line is brought in first. The entry is taken now unless the line has one.
+      if TAKE_AT_FETCH & !op.snap.valid then
+        dir_write(true, op.line, true);
+      endif;
+      queue[op.qslot].fetched := true;
+      queue[op.qslot].in_flight := false;
+      queue[op.qslot].wait := W_FETCH;
     else
-      -- Set full: recall the victim and wait for it
-      start_recall(op.snap.line);
-      send_back(op, W_RECALL, op.snap.line);
+      dir_write(true, op.line, false);
+      host_holds[op.line] := true;
+      add_cpl(K_GRANT_ACK, op.line);
+      retire(op);
     endif;
   case K_GPU_WRITE:
-    if op.snap.valid & op.snap.line = op.line then
+    if op.snap.valid & op.snap.line = op.line & !op.snap.pending then
       start_recall(op.line);
       send_back(op, W_RECALL, op.line);
     else
@@ -203,14 +223,16 @@ begin
       retire(op);
     endif;
   case K_CLEAN_EVICT, K_RECALL_ACK:
-    if dir.valid & dir.line = op.line then
-      dir_write(false, op.line);
+    if dir.valid & dir.line = op.line & !dir.pending then
+      dir_write(false, op.line, false);
     endif;
     if op.kind = K_RECALL_ACK then
       recall_done(op.line);
     else
       set_event();
     endif;
+  case K_GRANT_ACK:
+    set_event();
   endswitch;
 end;
 
@@ -265,6 +287,7 @@ begin
   endfor;
   dir.valid := false;
   undefine dir.line;
+  undefine dir.pending;
   for l: line_t do
     host_holds[l] := false;
     recalling[l] := false;
@@ -290,6 +313,25 @@ ruleset q: qidx_t; l: line_t; k: kind_t do
     queue[q].in_flight := false;
     queue[q].wait := W_NONE;
     undefine queue[q].wait_line;
+    queue[q].fetched := false;
+  end;
+endruleset;
+
+-- The fill of a fetch arrives, or the fetched line is replaced before the grant and the
+-- request must fetch it again
+ruleset q: qidx_t do
+  rule "fill arrives"
+    queue[q].valid & queue[q].wait = W_FETCH
+  ==>
+  begin
+    queue[q].wait := W_NONE;
+  end;
+
+  rule "fetched line replaced"
+    queue[q].valid & queue[q].fetched & queue[q].wait = W_NONE & !queue[q].in_flight
+  ==>
+  begin
+    queue[q].fetched := false;
   end;
 endruleset;
 
@@ -369,6 +411,11 @@ invariant "the directory records every host copy"
   forall l: line_t do
     host_holds[l] -> (dir.valid & dir.line = l)
   endforall;
+
+invariant "a pending entry belongs to a fetching request of its line"
+  (dir.valid & dir.pending) ->
+    (!host_holds[dir.line] &
+     exists q: qidx_t do queue[q].valid & queue[q].kind = K_READ_SHARED & queue[q].line = dir.line endexists);
 
 invariant "one operation per line between issue and commit"
   forall s: stage_t do forall t: stage_t do

@@ -40,4 +40,6 @@ sed 's/FORWARD: true;/FORWARD: false;/' "$root/model/host_pipe.m" > "$out/host_p
 check host_pipe_no_forward "$out/host_pipe_no_forward.m" fail || status=1
 sed 's/WAIT_LINE_RECALL: true;/WAIT_LINE_RECALL: false;/' "$root/model/host_pipe.m" > "$out/host_pipe_no_line_recall_wait.m"
 check host_pipe_no_line_recall_wait "$out/host_pipe_no_line_recall_wait.m" fail || status=1
+sed 's/TAKE_AT_FETCH: true;/TAKE_AT_FETCH: false;/' "$root/model/host_pipe.m" > "$out/host_pipe_entry_at_grant.m"
+check host_pipe_entry_at_grant "$out/host_pipe_entry_at_grant.m" fail || status=1
 exit $status

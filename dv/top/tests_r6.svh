@@ -574,6 +574,7 @@ task automatic t_r6_5_dir_entry_steal();
   longint t0, t_grant, t_fetch;
   int set, ar_seen, fetches, steals_sent, recalls, stolen;
   if (NUM_PARTS < 2 || NUM_PORTS < 2) sb_fail("the case needs two partitions and two ports");
+  host_case_file("host_entry_steal_at_fetch", 8);
   mnt_setup(1);
   max_cycles = cycle + 4 * LIMIT;
   a = hline(DSET, 8);
@@ -674,6 +675,187 @@ task automatic t_r6_5_dir_entry_steal();
     sb_fail($sformatf("A's request was sent back RECALL %0d times, at most %0d allowed", recalls, RECALLS_MAX));
   restore_partitions();
   mnt_wait_shrink();
+endtask
+
+// Way of the good pending entry of a line, or -1. A pending entry has GPEND set,
+// state none and no recall.
+function automatic int r6_pending_way(bit [40:0] line);
+  for (int w = 0; w < DIR_WAYS; w++) begin
+    bit [35:0] e = dir_entry(w, dir_set_of(line));
+    if (!(^e) && e[32] && e[31:30] == 2'd0 && !e[33] && e[29:0] == line[40:11]) return w;
+  end
+  return -1;
+endfunction
+
+task automatic r6_wait_pending(bit [40:0] line, output int way);
+  longint t0 = cycle;
+  do begin
+    @(posedge clk);
+    way = r6_pending_way(line);
+    if (cycle - t0 > 2000) host_fail(line, "no pending directory entry taken at the fetch");
+  end while (way < 0);
+endtask
+
+// RECALL records of the host request of a line since a cycle
+function automatic int r6_req_recalls(bit [40:0] line, longint since);
+  int n = 0;
+  foreach (cs_log[i])
+    if (int'(cs_log[i].src) == NUM_PORTS + 2 && cs_log[i].line == line && cs_log[i].cyc >= since &&
+        cs_log[i].sb_valid && cs_log[i].sb_reason == WAIT_RECALL)
+      n++;
+  return n;
+endfunction
+
+function automatic int r6_fetches(bit [40:0] line, longint since);
+  int n = 0;
+  foreach (mem_ar_log_half[i]) if (mem_ar_log_cycle[i] >= since && mem_ar_log_half[i] == {line, 1'b0}) n++;
+  return n;
+endfunction
+
+// The pending entry of a host request that fetches its line, met by another
+// request of its full directory set, by a clean-invalidate of the line before
+// the grant, and by a parity error that the request itself or a GPU write of
+// another line meets first. Set D of each round holds seven lines that the host
+// holds shared and A's pending entry, and memory answers in 1,500 cycles so that
+// each step happens while A's fetch is in flight.
+task automatic t_r6_5_pending_entry();
+  localparam int LATENCY = 1500;
+  localparam bit [11:0] REG_ERR_ADDR_LO = 12'h040;
+  localparam bit [11:0] REG_ERR_ADDR_HI = 12'h044;
+  int flip_bits[2] = '{3, 32};
+  mnt_setup(1);
+  max_cycles = cycle + 200000;
+  host_dir_evicts_exp = -1;
+  reg_write(REG_ERR_CTRL, 32'h1);
+  fp_log_start();
+
+  for (int round = 0; round < 3; round++) begin
+    int dset = 1530 + round;
+    bit [40:0] a = hline(dset, 8);
+    bit [40:0] b = hline(dset, 9);
+    bit [40:0] e = hline(dset, 10);
+    bit [40:0] held[$];
+    bit [40:0] buffered[$];
+    bit [31:0] uncorr0, uncorr, info, addr_lo, addr_hi;
+    longint t0, t_grant;
+    int way, way_after, recalls_a, fetches;
+    bit shared;
+
+    // Seven lines of D held shared, B and four lines of other sets cached
+    for (int k = 0; k < DIR_WAYS - 1; k++) begin
+      held.push_back(hline(dset, k));
+      host_cmd(HCMD_RS, held[k]);
+    end
+    mnt_write_line(0, {b, 7'b0}, 0);
+    for (int k = 0; k < 4; k++) begin
+      buffered.push_back(hline(1540 + 4 * round + k, 0));
+      mnt_write_line(1 % NUM_PORTS, {buffered[k], 7'b0}, 0);
+    end
+    drain();
+    host_quiesce();
+    reg_read(REG_ERR_UNCORR, uncorr0);
+
+    // A's request takes the last entry of D as pending at its fetch
+    mem_latency = LATENCY;
+    t0 = cycle;
+    if (round > 0) host_parity_lines[a] = 1'b1;
+    host_cmd(HCMD_RS, a);
+    r6_wait_pending(a, way);
+    $display("pending entry round %0d: A's entry taken as pending in way %0d at %0d", round, way, cycle);
+
+    case (round)
+      0: begin
+        // B finds D full and recalls one of the seven, never A's entry
+        host_cmd(HCMD_RS, b);
+        host_wait(b, HS_S, LATENCY);
+        if (host_recalls_since(a, t0, shared) != 0) host_fail(a, "the pending entry was recalled");
+        if (r6_pending_way(a) != way) host_fail(a, "B took or moved A's pending entry");
+        begin
+          int victims = 0;
+          foreach (held[k]) victims += host_recalls_since(held[k], t0, shared);
+          if (victims != 1) sb_fail($sformatf("B recalled %0d of the seven held lines, expected 1", victims));
+        end
+
+        // With the grant buffers full, A cannot issue after its fill, and a
+        // clean-invalidate drops A before the grant
+        host_hold_grants = 1'b1;
+        foreach (buffered[k]) host_cmd(HCMD_RS, buffered[k]);
+        while (cycle - t0 < LATENCY + 300) @(posedge clk);
+        if (host_first_grant(a, t0) >= 0) sb_fail("A was granted before the clean-invalidate");
+        mnt_command(MNT_CLEAN_INVAL, MNT_RANGE, 0, '0, {a, 7'b0}, 1);
+        mnt_wait();
+        if (r6_pending_way(a) != way) host_fail(a, "the clean-invalidate changed A's pending entry");
+        host_hold_grants = 1'b0;
+      end
+      1: begin
+        // A bit of the pending entry flips, and A's retry meets it: A is recalled
+        // to invalid once and answers RecallAck, holding nothing
+        dir_flip(way, dset, flip_bits[0]);
+      end
+      default: begin
+        // A bit flips, and a GPU write of E meets the bad entry first. E is recalled
+        // and A's request takes an entry again at its retry.
+        host_parity_lines[e] = 1'b1;
+        dir_flip(way, dset, flip_bits[1]);
+        wait_closed(gpu_write(0, e, 1'b0, '1, 3'(0)), LATENCY);
+        if (host_recalls_since(e, t0, shared) != 1 || shared)
+          host_fail(e, "the line of the write that met the bad entry was not recalled to invalid");
+      end
+    endcase
+
+    host_wait(a, HS_S, 4 * LATENCY);
+    t_grant = host_first_grant(a, t0);
+    drain();
+    host_quiesce();
+    mem_latency = 200;
+
+    // Outcome of the round
+    recalls_a = host_recalls_since(a, t0, shared);
+    fetches = r6_fetches(a, t0);
+    way_after = -1;
+    for (int w = 0; w < DIR_WAYS; w++) begin
+      bit [35:0] d = dir_entry(w, dset);
+      if (!(^d) && d[31:30] == 2'd1 && d[29:0] == a[40:11]) way_after = w;
+    end
+    reg_read(REG_ERR_UNCORR, uncorr);
+    reg_read(REG_ERR_INFO, info);
+    reg_read(REG_ERR_ADDR_LO, addr_lo);
+    reg_read(REG_ERR_ADDR_HI, addr_hi);
+    $display("pending entry round %0d: A granted %0d cycles after its request, %0d fetches of half 0, %0d RECALL records of A's request, %0d recalls of A, entry in way %0d after the grant, %0d uncorrectable errors logged",
+             round, t_grant - t0, fetches, r6_req_recalls(a, t0), recalls_a, way_after, uncorr - uncorr0);
+    if (way_after < 0) host_fail(a, "no shared entry of A after its grant");
+    case (round)
+      0: begin
+        if (fetches != 2) sb_fail($sformatf("A fetched %0d times, expected 2 around the clean-invalidate", fetches));
+        if (r6_req_recalls(a, t0) != 0) sb_fail("A's request waited for a recall while it held its entry");
+        if (way_after != way) sb_fail("A was not granted in the entry it took at its first fetch");
+        if (uncorr != uncorr0) sb_fail("an error was logged");
+      end
+      default: begin
+        bit [40:0] logged = (round == 1) ? a : e;
+        if (recalls_a != (round == 1 ? 1 : 0))
+          sb_fail($sformatf("%0d recalls of A, expected %0d", recalls_a, round == 1 ? 1 : 0));
+        if (recalls_a == 1 && shared) sb_fail("the error recall of A was not to invalid");
+        if (uncorr != uncorr0 + 1) sb_fail("the parity error was not logged once as uncorrectable");
+        if (!info[31] || !info[16] || info[10:8] != 3'd3)
+          sb_fail("last error is not an uncorrectable directory error");
+        if ({addr_hi[15:0], addr_lo} >> 7 != 48'(logged))
+          sb_fail("the logged address is not the line of the operation that met the bad entry");
+        reg_write(REG_IRQ_STATUS, 32'h1);
+        reg_write(REG_ERR_CTRL, 32'h1);
+      end
+    endcase
+
+    // The host gives the set back before the next round
+    foreach (held[k]) if (host_line(held[k]).state != HS_I) host_cmd(HCMD_EVICT, held[k]);
+    host_cmd(HCMD_EVICT, a);
+    if (host_line(b).state != HS_I) host_cmd(HCMD_EVICT, b);
+    foreach (buffered[k]) if (host_line(buffered[k]).state != HS_I) host_cmd(HCMD_EVICT, buffered[k]);
+    host_quiesce();
+  end
+  cs_log_on = 1'b0;
+  host_final_check();
+  host_stats();
 endtask
 
 // Set steps of a whole-cache clean that wait for a write-back entry, by set.
@@ -851,3 +1033,4 @@ endtask
 `DSY_TEST("r6_3_rsv_full_buffer", t_r6_3_rsv_full_buffer())
 `DSY_TEST("r6_4_answer_backlog", t_r6_4_answer_backlog())
 `DSY_TEST("r6_5_dir_entry_steal", t_r6_5_dir_entry_steal())
+`DSY_TEST("r6_5_pending_entry", t_r6_5_pending_entry())
