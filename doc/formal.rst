@@ -159,7 +159,9 @@ differ. The directory checker sees one set per cycle, so it checks the host
 copies of the line at commit against the set it reads. It leaves out a set
 with a parity error, and, once an operation has dropped a bad entry, the other
 lines of that set and a line whose grant the error recall may overtake. Its
-check of one recall per line has no exception.
+check of one recall per line has no exception. It also checks that a good pending entry
+is rewritten only by an operation of its own line, which is the proof's rule
+that no other operation takes or recalls it.
 
 Results
 -------
