@@ -1189,9 +1189,9 @@ exception has been removed.
        top/r6_5_pending_entry checks the pending entry against another
        request of a full set, a clean-invalidate of the line before the
        grant and a parity error met by the request or by a GPU write, and
-       passes (seed 606, default build, 5.3 to 5.7 CPU seconds). The
-       directory proofs check that a request that fetched holds its pending
-       entry until the grant and that no other operation takes or recalls
-       it (``dir_own`` and ``dir_parity``, proved at depths 5 and 4). The
-       pipeline model checks the rule, and finds the steal with it switched
-       off (``host_pipe_entry_at_grant``).
+       passes (seed 606, and 1 and 2 outside the test list, default build,
+       4.3 to 5.7 CPU seconds). The directory proofs check that a request
+       that fetched holds its pending entry until the grant and that no
+       other operation takes or recalls it (``dir_own`` and ``dir_parity``,
+       proved at depths 5 and 4). The pipeline model checks the rule, and
+       finds the steal with it switched off (``host_pipe_entry_at_grant``).
