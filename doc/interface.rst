@@ -297,11 +297,12 @@ freed at least 768 cycles after its data arrived. When those data arrive,
 about 256 reads have been answered and about 768 still wait, and A covers
 them.
 
-The bound runs from the R handshake, and the slice takes R at one beat per
-cycle only while it has fill buffer space (see Memory port). Nothing here
-bounds how long that space can stay full while answers are behind, so the
-delay of R under an answer backlog, and of the fetches behind it, is not
-bounded by this specification.
+The bound runs from the R handshake. The slice takes a read beat at most 128
+cycles after memory offers it, whatever the answers behind it and whatever the
+clients do (see Memory port). Counted from the cycle in which memory raises
+RVALID for the last fetch, the MSHR is therefore freed within T_RSP + 640 + A
+cycles, unless a read joins it later, in which case the bound runs from that
+read's commit as above.
 
 A write-back channel half that waits for the MSHR is offered again as soon as
 it is freed and issues ahead of queue operations, so it commits within the
@@ -450,8 +451,14 @@ m_rlast    1      in   not used, because every read is one beat
 =========  =====  ===  =============================================================
 
 * Reads are single 64-byte beats (ARLEN 0, ARSIZE 6, INCR) of a half line, with
-  ARID = {MSHR index, half}. Up to 2 x NUM_MSHRS reads are in flight. The
-  slice accepts R at one beat per cycle while it has fill buffer space.
+  ARID = {MSHR index, half}. Up to 2 x NUM_MSHRS reads are in flight.
+* The slice takes R at one beat per cycle and does not wait for the answers
+  to the reads behind a fill. It holds R back only while the data array is
+  slow to take fills, because client accesses to the same data banks go
+  first for a while, or while it reads back from the array an answer that
+  had to wait, which it does at most once between two beats. Neither depends
+  on the number of waiting reads or on the clients. While RVALID is high,
+  RREADY is low in at most 128 consecutive cycles.
 * Writes are one beat for a half line or two beats for a whole line, with
   WSTRB covering only the bytes to write and AWID naming the slot of the
   write-back in the table of writes awaiting their B. The slice never has two

@@ -734,6 +734,28 @@ file issues a repair operation (``SRC_REPAIR``, the entry index in
 ``OP_RID``, the sectors to restore in ``OP_MASK[3:0]`` and those that go back
 to partial in ``OP_MASK[7:4]``), and frees the entry once the repair commits.
 
+Read data go into a four-beat buffer and from there into the fill job
+register, which takes one beat or one data-array read for a deferred answer
+per cycle, the two taking turns when both wait. A fill reserves one of the 16
+answer slots, where its merged half comes back on ``mrs_*`` and its readers
+are walked. When every slot is taken, the beat is loaded anyway as a quiet
+fill (``ld_quiet``, kept per half in ``half_quiet_q``). It is written to the
+array like any fill, but its return ends the half's busy state and goes to no
+slot, and its readers are answered later by a data-array read, as for a reader
+without credit. A beat therefore never waits for the answer path, only for
+room in the data array's MSHR table (``mop_ready``) and for at most one
+deferred answer's read.
+
+The R bound of the interface specification (Memory port) comes from this. The
+slice lowers RREADY only while the beat buffer is full. The head of the data
+array's MSHR table is issued within ``FILL_WAIT`` + 32 cycles, which the
+table's checker asserts, and both its sectors are done two cycles after their
+issue, so the table has a free slot again within 52 cycles. In the worst case
+the job register waits that long with one job, takes one deferred answer,
+waits again and then takes the beat, so a beat is taken within 106 cycles of
+being offered. The specification gives 128. An error job does not use the
+array and waits at most for the eight returns ahead of it.
+
 The write-back buffer receives victim data, offers complete entries on
 ``wr_*`` (never a line whose earlier write still waits for its B), gives W
 data on request (``wd_rd_*``, data the next cycle), frees an entry's data when

@@ -77,10 +77,14 @@ Features
        mshr/basic, mshr/merge, mshr/random, mshr/fetch_only (reads of single
        halves joining fetches under a 100 to 200 cycle memory), mshr/inflight
        (every MSHR with both halves in flight at once), mshr/stream,
-       wbb/rd_inflight (at least 180 reads in flight over 4,000 cycles
+       mshr/backlog (64 misses of four reads a half returned back to back,
+       where fills find every answer slot taken and R keeps at least one
+       beat in two cycles), wbb/rd_inflight (at least 180 reads in flight over 4,000 cycles
        against a 200-cycle memory),
        tag_pipe/smoke, tag_pipe/random, tag_pipe/pending_half,
-       data_array/fill_wait (a fill whose banks never go quiet still gets in)
+       data_array/fill_wait (a fill whose banks never go quiet still gets in),
+       and the R back-pressure bound in the slice checker of every top-level
+       test
      - ``c_wait_mshr``
    * - Writes allocate without a fill and keep byte-valid masks
      - top/partial_fill, top/full_sector_write, tag_pipe/partial,
@@ -760,11 +764,12 @@ its bound.
      - No read is sent back MSHR while fewer than four reads of its half wait
        in the miss, all 256 fetches are sent before the release, and at least
        512 reads wait when Z's data arrive (its later R handshake before the
-       first half's record). Both halves of the DirtyEvict commit within
-       512 + A cycles of that, with A the reads not yet answered then and
-       T_RSP zero. The test prints each line's longest time from data to
-       answer and the cycles in which R was offered and not taken. The host's
-       data read back.
+       first half's record). No R beat waits more than 128 cycles after
+       RVALID. Both halves of the DirtyEvict commit within 512 + A cycles of
+       that handshake, and within 512 + A cycles of Z's RVALID plus 128, with
+       A the reads not yet answered at the handshake and T_RSP zero. The test
+       prints each line's longest time from data to answer and the cycles in
+       which R was offered and not taken. The host's data read back.
    * - top/r6_5_dir_entry_steal
      - Directory set 1500 holds eight lines that the host holds shared.
        Partition 0 has way 0 alone and keeps missing in the cache set of line

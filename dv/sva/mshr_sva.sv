@@ -87,7 +87,11 @@ module dsy_mshr_sva #(
     input logic fetch_push,
     input logic fetch_full,
     input logic beat_push,
-    input logic beat_full
+    input logic beat_full,
+    input logic beat_waiting,
+    input logic beat_pop,
+    input logic rework_load,
+    input logic job_free
 );
 
   localparam int NUM_SRCS = NUM_PORTS + 3;
@@ -156,6 +160,20 @@ module dsy_mshr_sva #(
   else $error("mshr: fetch queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> !beat_full)
   else $error("mshr: read data buffer overflow");
+
+  // A waiting beat gives way to at most one deferred answer, never to the answer slots
+  logic rework_ahead_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rework_ahead_q <= 1'b0;
+    else if (beat_pop) rework_ahead_q <= 1'b0;
+    else if (rework_load && beat_waiting) rework_ahead_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(rework_ahead_q && rework_load))
+  else $error("mshr: a second deferred answer went ahead of a waiting read beat");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_waiting && job_free && !rework_load |-> beat_pop)
+  else $error("mshr: read beat held with the fill job free");
 
   // Allocation and merge requests from the commit stage
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -363,5 +381,9 @@ bind dsy_mshr dsy_mshr_sva #(
     .fetch_push(u_fetch.req_valid),
     .fetch_full(u_fetch.queue_full),
     .beat_push(mr_valid & mr_ready),
-    .beat_full(u_fill.beat_full)
+    .beat_full(u_fill.beat_full),
+    .beat_waiting(~u_fill.beat_empty),
+    .beat_pop(u_fill.beat_pop),
+    .rework_load(rw_ready),
+    .job_free(u_fill.job_free)
 );

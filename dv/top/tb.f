@@ -18,6 +18,7 @@ ${DSY_ROOT}/dv/sva/tag_host_sva.sv
 ${DSY_ROOT}/dv/sva/tag_pipe_sva.sv
 ${DSY_ROOT}/dv/sva/wbb_sva.sv
 ${DSY_ROOT}/dv/sva/wb_rsv_sva.sv
+${DSY_ROOT}/dv/sva/mem_r_sva.sv
 ${DSY_ROOT}/dv/sva/wfq_sva.sv
 ${DSY_ROOT}/dv/sva/cover_sva.sv
 ${DSY_ROOT}/dv/top/dsy_tb_pkg.sv

@@ -1,20 +1,30 @@
 // Review cases of the changed forward-progress rules, included in dsy_top_tests.svh
 
-// Memory R handshakes, by the half that each ARID names
+// Memory R beats by the half that each ARID names: the first cycle each was offered
+// (RVALID) and its handshake
 bit r6_r_on;
+bit r6_r_offered;
 bit [41:0] r6_ar_half[256];
 longint r6_r_cycle[bit [41:0]];
+longint r6_r_offer[bit [41:0]];
+longint r6_r_offer_cycle;
 longint r6_r_stalls;
+longint r6_r_wait_max;
 int r6_r_count;
 
 always @(posedge clk)
   if (!in_reset) begin
     if (m_arvalid && m_arready) r6_ar_half[m_arid] = m_araddr[47:6];
-    if (r6_r_on && m_rvalid && m_rready) begin
-      r6_r_cycle[r6_ar_half[m_rid]] = cycle;
-      r6_r_count++;
-    end
-    if (r6_r_on && m_rvalid && !m_rready) r6_r_stalls++;
+    if (r6_r_on && m_rvalid) begin
+      if (!r6_r_offered) r6_r_offer_cycle = cycle;
+      r6_r_offered = !m_rready;
+      if (m_rready) begin
+        r6_r_cycle[r6_ar_half[m_rid]] = cycle;
+        r6_r_offer[r6_ar_half[m_rid]] = r6_r_offer_cycle;
+        if (cycle - r6_r_offer_cycle > r6_r_wait_max) r6_r_wait_max = cycle - r6_r_offer_cycle;
+        r6_r_count++;
+      end else r6_r_stalls++;
+    end else r6_r_offered = 1'b0;
   end
 
 // Commit records of one line and source since a cycle
@@ -32,17 +42,22 @@ endfunction
 // the same 128 absent lines, four reads to each half, and memory holds every
 // fetch until the reads have joined their misses. The host holds the first line
 // (Z) dirty and evicts it, so the DirtyEvict waits for Z's MSHR. Memory then
-// returns the other fetches back to back and Z's last.
+// returns the other fetches back to back and Z's last. R must not wait for the
+// answers, so most reads still wait when Z's data arrive, and Z's halves are
+// checked against the free bound counted from the cycle memory offered the data.
 task automatic t_r6_4_answer_backlog();
   localparam int LINES = 128;
   localparam int READS = 8;
   localparam int PER_HALF = 4;
   localparam longint LIMIT = 60000;
   localparam longint QUIET = 300;
+  // Response acceptance and Memory port figures of the interface specification
+  localparam longint FREE_SLACK = 512;
+  localparam longint R_WAIT = 128;
   bit [40:0] lines[$];
   bit [40:0] z;
   dsy_req reads[$];
-  longint t0, t_quiet, t_release, t_z, arrival, joined, bound, worst_lag, first_r;
+  longint t0, t_quiet, t_release, t_z, arrival, offered, joined, bound, bound_offer, worst_lag, first_r;
   longint half_rec[2];
   int backlog, worst_line, ar_base, ar_held, z_fetches, r_base, sent_back, with_room, prev_ar, prev_log;
   if (NUM_PORTS < 8 || NUM_PARTS < 2 || NUM_MSHRS < LINES) sb_fail("the case needs eight ports, two partitions and 128 MSHRs");
@@ -75,7 +90,10 @@ task automatic t_r6_4_answer_backlog();
   end
   fp_log_start();
   r6_r_cycle.delete();
+  r6_r_offer.delete();
+  r6_r_offered = 1'b0;
   r6_r_stalls = 0;
+  r6_r_wait_max = 0;
   r6_r_count = 0;
   r6_r_on = 1'b1;
   cp_max_outstanding = 128;
@@ -131,10 +149,13 @@ task automatic t_r6_4_answer_backlog();
         half_rec[cs_log[i].half] < 0)
       half_rec[cs_log[i].half] = cs_log[i].cyc;
   arrival = -1;
+  offered = -1;
   for (int h = 0; h < 2; h++)
     if (r6_r_cycle.exists({z, 1'(h)}) && r6_r_cycle[{z, 1'(h)}] > arrival &&
-        (half_rec[0] < 0 || r6_r_cycle[{z, 1'(h)}] < half_rec[0]))
+        (half_rec[0] < 0 || r6_r_cycle[{z, 1'(h)}] < half_rec[0])) begin
       arrival = r6_r_cycle[{z, 1'(h)}];
+      offered = r6_r_offer[{z, 1'(h)}];
+    end
   joined = 0;
   foreach (reads[i])
     if (reads[i].chunks[0].line == z && reads[i].chunks[0].outcome == CS_MISS &&
@@ -191,14 +212,18 @@ task automatic t_r6_4_answer_backlog();
     end
   end
 
-  // T_RSP is zero, because every client takes its responses at once
-  bound = (arrival > joined ? arrival : joined) + 512 + backlog;
+  // T_RSP is zero, because every client takes its responses at once. The first bound
+  // runs from the R handshake, the second from RVALID with the longest R wait added.
+  bound = (arrival > joined ? arrival : joined) + FREE_SLACK + backlog;
+  bound_offer = (offered + R_WAIT > joined ? offered + R_WAIT : joined) + FREE_SLACK + backlog;
   $display("answer backlog: %0d fetches sent before the release, %0d read send-backs for an MSHR (%0d with room in their half)",
            ar_held, sent_back, with_room);
   $display("answer backlog: R released at %0d, first R at %0d, Z's released at %0d, Z's data at %0d, last read of Z joined at %0d, %0d reads waiting then",
            t_release, first_r, t_z, arrival, joined, backlog);
-  $display("answer backlog: Z's halves recorded at %0d and %0d, bound %0d (%0d cycles after the data), %0d R cycles not taken",
-           half_rec[0], half_rec[1], bound, bound - arrival, r6_r_stalls);
+  $display("answer backlog: Z's halves recorded at %0d and %0d, bound %0d (%0d cycles after the data), %0d from RVALID at %0d",
+           half_rec[0], half_rec[1], bound, bound - arrival, bound_offer, offered);
+  $display("answer backlog: %0d R cycles not taken, longest R wait %0d cycles (bound %0d)", r6_r_stalls,
+           r6_r_wait_max, R_WAIT);
   $display("answer backlog: longest from a line's data to its last answer %0d cycles (line %0d of %0d)", worst_lag,
            worst_line, LINES);
 
@@ -210,11 +235,15 @@ task automatic t_r6_4_answer_backlog();
   if (arrival < 0) sb_fail("Z's fetches were not seen on R");
   if (backlog < 512) sb_fail($sformatf("only %0d reads waited when Z's data arrived", backlog));
 
-  // The bound
+  // The bounds, from the R handshake and end to end from RVALID
+  if (r6_r_wait_max > R_WAIT) sb_fail($sformatf("a read beat waited %0d cycles for RREADY", r6_r_wait_max));
   if (half_rec[0] < 0 || half_rec[1] < 0) sb_fail("a half of Z's DirtyEvict did not commit");
   else if (half_rec[0] > bound || half_rec[1] > bound)
     sb_fail($sformatf("Z's halves recorded %0d and %0d cycles after its data, bound %0d", half_rec[0] - arrival,
                       half_rec[1] - arrival, bound - arrival));
+  else if (half_rec[0] > bound_offer || half_rec[1] > bound_offer)
+    sb_fail($sformatf("Z's halves recorded %0d and %0d cycles after RVALID, bound %0d", half_rec[0] - offered,
+                      half_rec[1] - offered, bound_offer - offered));
 
   // The host's data read back
   reads[0] = gpu_read(0, z, 1'b0, 1'b0, 3'(2));

@@ -1,11 +1,11 @@
 // MSHR file. Each entry tracks one missing line (way, owner partition, pending sectors
 // and up to four waiting reads per half) and fetches each half with one 64-byte memory
 // read. Read data goes to the data array as a fill, and the merged half answers the
-// waiting reads, except that a read whose port has no response space is answered later
-// by a data-array read while its sectors stay pending. A half closes (ev_ms_fill) once
-// its fill is in the array and all its reads are answered, and the entry frees
-// (ev_ms_free) once every fetched half has closed or, after a read error, once its
-// repair has committed.
+// waiting reads. A read whose port has no response space, or whose fill found every
+// answer slot taken, is answered later by a data-array read while its sectors stay
+// pending. A half closes (ev_ms_fill) once its fill is in the array and all its reads
+// are answered, and the entry frees (ev_ms_free) once every fetched half has closed
+// or, after a read error, once its repair has committed.
 module dsy_mshr (
     clk,
     rst_n,
@@ -230,6 +230,7 @@ module dsy_mshr (
   reg [NUM_HALVES-1:0] half_busy_q;
   reg [NUM_HALVES-1:0] half_closed_q;
   reg [NUM_HALVES-1:0] half_wait_q;
+  reg [NUM_HALVES-1:0] half_quiet_q;
   reg [NUM_HALVES*LIST_SLOTS-1:0] half_occ_q;
   reg [NUM_HALVES*SRC_W-1:0] half_dsrc_q;
 
@@ -258,6 +259,7 @@ module dsy_mshr (
   wire [NUM_HALVES-1:0] half_busy_d;
   wire [NUM_HALVES-1:0] half_closed_d;
   wire [NUM_HALVES-1:0] half_wait_d;
+  wire [NUM_HALVES-1:0] half_quiet_d;
   wire [NUM_HALVES*LIST_SLOTS-1:0] half_occ_d;
   wire [NUM_HALVES*SRC_W-1:0] half_dsrc_d;
   wire [NUM_HALVES-1:0] half_ok;
@@ -304,6 +306,7 @@ module dsy_mshr (
   wire [MSHR_W-1:0] ld_entry;
   wire ld_half;
   wire ld_err;
+  wire ld_quiet;
   wire loc_valid;
   wire [MSHR_W-1:0] loc_entry;
   wire loc_half;
@@ -359,7 +362,8 @@ module dsy_mshr (
         localparam [HALF_IDX_W-1:0] HIDX = HI;
 
         wire ld_hit = ld_valid & ({ld_entry, ld_half} == HIDX);
-        wire end_hit = ans_end & (ans_half == HIDX);
+        wire mrs_hit = mrs_valid & ({mrs_tag, mrs_half} == HIDX);
+        wire end_hit = (ans_end & (ans_half == HIDX)) | (mrs_hit & half_quiet_q[HI]);
         wire fire_hit = ans_fire & (ans_half == HIDX);
         wire defer_hit = ans_defer & (ans_half == HIDX);
         wire rd_here = ma_rd_valid & (ma_rd_half == gh);
@@ -374,7 +378,8 @@ module dsy_mshr (
         assign half_fetch_d[HI] = alloc ? ma_fetch[gh] : (half_fetch_q[HI] | (merge & ma_fetch[gh]));
         assign half_landed_d[HI] = ~alloc & (half_landed_q[HI] | ld_hit);
         assign half_err_d[HI] = ~alloc & (half_err_q[HI] | (ld_hit & ld_err));
-        assign half_busy_d[HI] = ~alloc & (half_busy_q[HI] | ld_hit) & ~end_hit;
+        assign half_busy_d[HI] = ~alloc & (half_busy_q[HI] | (ld_hit & ~(ld_quiet & ld_err))) & ~end_hit;
+        assign half_quiet_d[HI] = ~alloc & ((half_quiet_q[HI] & ~mrs_hit) | (ld_hit & ld_quiet & ~ld_err));
         assign half_closed_d[HI] = ~alloc & ~reopen[gh] & (half_closed_q[HI] | close_gnt[HI]);
         assign half_wait_d[HI] = ~alloc & (defer_hit | (half_wait_q[HI] & ~ld_hit));
         assign half_dsrc_d[HI*SRC_W+:SRC_W] = defer_hit ? ans_src : dsrc_q;
@@ -444,6 +449,7 @@ module dsy_mshr (
       half_busy_q <= {NUM_HALVES{1'b0}};
       half_closed_q <= {NUM_HALVES{1'b0}};
       half_wait_q <= {NUM_HALVES{1'b0}};
+      half_quiet_q <= {NUM_HALVES{1'b0}};
       half_occ_q <= {NUM_HALVES * LIST_SLOTS{1'b0}};
     end else begin
       ent_valid_q <= ent_valid_d;
@@ -457,6 +463,7 @@ module dsy_mshr (
       half_busy_q <= half_busy_d;
       half_closed_q <= half_closed_d;
       half_wait_q <= half_wait_d;
+      half_quiet_q <= half_quiet_d;
       half_occ_q <= half_occ_d;
     end
   end
@@ -754,6 +761,7 @@ module dsy_mshr (
       .ld_entry(ld_entry),
       .ld_half(ld_half),
       .ld_err(ld_err),
+      .ld_quiet(ld_quiet),
       .mrs_valid(mrs_valid),
       .loc_valid(loc_valid),
       .loc_entry(loc_entry),
@@ -789,9 +797,10 @@ module dsy_mshr (
   ) u_answer (
       .clk(clk),
       .rst_n(rst_n),
-      .rsv_take(ld_valid),
+      .rsv_take(ld_valid & ~ld_quiet),
       .rsv_space(rsv_space),
       .mrs_valid(mrs_valid),
+      .mrs_quiet(half_quiet_q[{mrs_tag, mrs_half}]),
       .mrs_tag(mrs_tag),
       .mrs_half(mrs_half),
       .mrs_data(mrs_data),

@@ -1,12 +1,14 @@
-// Answer slots of the MSHR file. Every data-array return (or error job) holds a slot
-// while we walk the waiting reads of its half, one per cycle. A read whose port has
-// no response space stays on its list and is answered by a later data-array read.
+// Answer slots of the MSHR file. Every data-array return or error job that reserved a
+// slot holds it while we walk the waiting reads of its half, one per cycle. A read
+// whose port has no response space, or whose fill found no slot, stays on its list and
+// is answered by a later data-array read.
 module dsy_mshr_answer (
     clk,
     rst_n,
     rsv_take,
     rsv_space,
     mrs_valid,
+    mrs_quiet,
     mrs_tag,
     mrs_half,
     mrs_data,
@@ -64,6 +66,7 @@ module dsy_mshr_answer (
 
   // Data-array returns and error jobs
   input mrs_valid;
+  input mrs_quiet;
   input [MSHR_W-1:0] mrs_tag;
   input mrs_half;
   input [HALF_W-1:0] mrs_data;
@@ -117,9 +120,10 @@ module dsy_mshr_answer (
   reg [HALF_IDX_W-1:0] out_half_q;
   reg [LIST_W-1:0] out_slot_q;
 
-  // Slot insert
-  wire ins_valid = mrs_valid | loc_valid;
-  wire [HALF_IDX_W-1:0] ins_half = mrs_valid ? {mrs_tag, mrs_half} : {loc_entry, loc_half};
+  // Slot insert; a quiet fill's return reserved no slot
+  wire mrs_take = mrs_valid & ~mrs_quiet;
+  wire ins_valid = mrs_take | loc_valid;
+  wire [HALF_IDX_W-1:0] ins_half = mrs_take ? {mrs_tag, mrs_half} : {loc_entry, loc_half};
   wire [ANSWER_SLOTS-1:0] slot_free = ~slot_valid_q;
   wire [ANSWER_SLOTS-1:0] ins_onehot = slot_free & (~slot_free + {{(ANSWER_SLOTS - 1) {1'b0}}, 1'b1});
   reg [SLOT_W-1:0] ins_slot;
@@ -197,7 +201,7 @@ module dsy_mshr_answer (
   always @(posedge clk) begin
     if (ins_valid) begin
       slot_half_q[ins_slot*HALF_IDX_W+:HALF_IDX_W] <= ins_half;
-      slot_err_q[ins_slot] <= ~mrs_valid;
+      slot_err_q[ins_slot] <= ~mrs_take;
     end
     if (sel_valid) begin
       walk_slot_q <= sel_slot;
@@ -217,7 +221,7 @@ module dsy_mshr_answer (
       .WIDTH(DATA_REC_W)
   ) u_data (
       .clk(clk),
-      .we(mrs_valid),
+      .we(mrs_take),
       .waddr(ins_slot),
       .wdata({mrs_poison, mrs_data}),
       .re(sel_valid),

@@ -18,6 +18,7 @@ module dsy_mshr_fill (
     ld_entry,
     ld_half,
     ld_err,
+    ld_quiet,
     mrs_valid,
     loc_valid,
     loc_entry,
@@ -78,6 +79,7 @@ module dsy_mshr_fill (
   output [MSHR_W-1:0] ld_entry;
   output ld_half;
   output ld_err;
+  output ld_quiet;
   input mrs_valid;
   output loc_valid;
   output [MSHR_W-1:0] loc_entry;
@@ -141,6 +143,7 @@ module dsy_mshr_fill (
   // Job register
   reg job_valid_q;
   reg job_local_q;
+  reg job_quiet_q;
   reg job_kind_q;
   reg [MSHR_W-1:0] job_entry_q;
   reg job_half_q;
@@ -153,12 +156,16 @@ module dsy_mshr_fill (
 
   // An error job answers its readers without a data-array access. It is handed to
   // the answer slots in a cycle without a data-array return, which always wins.
-  wire job_free = ~job_valid_q | (job_local_q ? ~mrs_valid : mop_ready);
+  wire job_free = ~job_valid_q | (job_local_q ? (job_quiet_q | ~mrs_valid) : mop_ready);
 
-  // Fresh beats and deferred answers take turns
+  // A beat never waits for an answer slot, so that R is not held back by answers.
+  // Without a free slot it loads quiet: the fill is written but answers nobody, and
+  // its readers are answered later by a deferred-answer read. A quiet error job
+  // only raises its event.
   wire head_valid = ~beat_empty;
-  wire pick_head = head_valid & (~rw_valid | ~turn_q);
-  wire load = job_free & ans_space & (head_valid | rw_valid);
+  wire rw_can = rw_valid & ans_space;
+  wire pick_head = head_valid & (~rw_can | ~turn_q);
+  wire load = job_free & (head_valid | rw_can);
 
   assign beat_pop = load & pick_head;
   assign rw_ready = load & ~pick_head;
@@ -167,21 +174,24 @@ module dsy_mshr_fill (
   assign ld_entry = pick_head ? head_entry : rw_entry;
   assign ld_half  = pick_head ? head_half : rw_half;
   assign ld_err   = pick_head ? head_err : rw_err;
+  assign ld_quiet = pick_head & ~ans_space;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_valid_q <= 1'b0;
       job_local_q <= 1'b0;
+      job_quiet_q <= 1'b0;
       turn_q <= 1'b0;
       err_valid_q <= 1'b0;
     end else begin
       if (load) begin
         job_valid_q <= 1'b1;
         job_local_q <= ld_err;
+        job_quiet_q <= ld_quiet;
       end else if (job_free) begin
         job_valid_q <= 1'b0;
       end
-      if (load && head_valid && rw_valid) begin
+      if (load && head_valid && rw_can) begin
         turn_q <= ~turn_q;
       end
       err_valid_q <= load & pick_head & head_err;
@@ -233,7 +243,7 @@ module dsy_mshr_fill (
   assign mop_poison = job_poison_q;
   assign mop_keep = job_half_q ? keep_rdata[127:64] : keep_rdata[63:0];
 
-  assign loc_valid = job_valid_q & job_local_q & ~mrs_valid;
+  assign loc_valid = job_valid_q & job_local_q & ~job_quiet_q & ~mrs_valid;
   assign loc_entry = job_entry_q;
   assign loc_half = job_half_q;
 

@@ -222,6 +222,7 @@ module tb_mshr #(
   int pct_partial;
   int mem_lat_min;
   int mem_lat_max;
+  longint mem_release;
   int pct_rd_ready;
   int pct_mr_valid;
   int pct_mop_ready;
@@ -366,6 +367,7 @@ module tb_mshr #(
   int n_late_merge;
   longint beats_first;
   longint beats_last;
+  longint beats_burst_last;
   int n_beats;
   int n_beat_stall;
   int n_err_event;
@@ -439,6 +441,7 @@ module tb_mshr #(
     pct_partial = 30;
     mem_lat_min = 5;
     mem_lat_max = 60;
+    mem_release = 0;
     pct_rd_ready = 80;
     pct_mr_valid = 80;
     pct_mop_ready = 75;
@@ -565,6 +568,25 @@ module tb_mshr #(
         mem_lat_min = 300;
         mem_lat_max = 400;
         half_groups = 1;
+      end
+      // Every fetch of 64 full-list groups held, then returned back to back
+      "backlog", "backlog_err": begin
+        n_ops = 640;
+        n_lines = 64;
+        n_sets = 64;
+        window = 640;
+        pct_partial = 0;
+        mem_lat_min = 5;
+        mem_lat_max = 10;
+        mem_release = 1500;
+        half_groups = 1;
+        pct_rd_ready = 100;
+        pct_mr_valid = 100;
+        pct_mop_ready = 100;
+        pct_drain = 100;
+        pct_iss = 0;
+        if (test_name == "backlog_err") pct_err = 25;
+        for (int s = 0; s < NUM_SRCS; s++) credit_cap[s] = 64;
       end
       "reset": begin
         n_ops = 2500;
@@ -1094,7 +1116,7 @@ module tb_mshr #(
     rd_ready = pct(pct_rd_ready);
     if (!mr_hold) begin
       mr_valid = 0;
-      if (pct(pct_mr_valid)) begin
+      if (cyc >= mem_release && pct(pct_mr_valid)) begin
         int best = -1;
         for (int i = 0; i < mem_q.size(); i++) begin
           if (mem_q[i].due <= cyc && (best < 0 || $urandom_range(3) == 0)) best = i;
@@ -1245,6 +1267,7 @@ module tb_mshr #(
       int h = mr_id[0];
       if (n_beats == 0) beats_first = cyc;
       beats_last = cyc;
+      if (n_beats == 2 * n_lines - 1) beats_burst_last = cyc;
       n_beats++;
       mem_busy[mr_id] = 0;
       mem_inflight--;
@@ -1503,6 +1526,21 @@ module tb_mshr #(
           fail($sformatf("memory read rate %0.3f below 0.9 beats per cycle", rate));
         if (NUM_MSHRS < 128 && mem_inflight_max != 2 * NUM_MSHRS)
           fail($sformatf("at most %0d reads in flight", mem_inflight_max));
+      end
+      "backlog", "backlog_err": begin
+        // The answer path takes one read a cycle and every half has four, so the
+        // beats outrun it. R may give way to one deferred answer between two beats,
+        // which with the array always ready leaves at least one beat in two cycles,
+        // less the read data buffer filling up. Fetches repeated after an error
+        // come after the burst and are not counted.
+        longint span;
+        span = beats_burst_last - beats_first + 1;
+        $display("%s: %0d beats of the burst in %0d cycles, %0d cycles held back, %0d deferred answers, %0d error responses",
+                 test_name, 2 * n_lines, span, n_beat_stall, n_mop_read, n_err_rsp);
+        if (mem_inflight_max != 2 * n_lines) fail($sformatf("at most %0d reads in flight", mem_inflight_max));
+        if (n_mop_read == 0) fail("no fill found the answer slots taken");
+        if (2 * (2 * n_lines + 4) < span) fail("read data held back behind the answers");
+        if (test_name == "backlog_err" && (n_err_rsp == 0 || n_repair == 0)) fail("no memory read error was seen");
       end
       "inflight":
       if (mem_inflight_max != 2 * NUM_MSHRS)
