@@ -927,8 +927,8 @@ engine, the set hold that the holder takes before it issues again,
 completions passing an allocation hold, the recall-room bound by admission
 order, the woken waiters of a held set, and the response acceptance rule. The
 cases were worked through by hand, and a top-level test of each was written
-afterwards from the specification. R6-1 to R6-3 are fixed, and R6-4 and R6-5
-are not. A lesser point was found on the way: Response
+afterwards from the specification. R6-1 to R6-4 are fixed, and R6-5 is not.
+A lesser point was found on the way: Response
 acceptance still excepted a write-back channel half of a set held for an
 allocation from its bound, which the fix of R5-3 made wrong, and the
 exception has been removed.
@@ -1109,18 +1109,27 @@ exception has been removed.
        T_RSP + 512 + A cycles after the later of the two cycles, where A is
        the number of reads waiting in the file when its data arrive (at most
        8 x NUM_MSHRS, which is 1,024 at the default build), and the data
-       arrive at the R handshake. The specification also states that R is
-       taken at one beat a cycle whatever the answer backlog, or bounds that
-       back-pressure. The bound, the R handshake and the missing bound on R
-       are now stated (interface specification, Client ports, Response
-       acceptance).
+       arrive at the R handshake (interface specification, Response
+       acceptance). R no longer waits for the answers: a fill that finds
+       every answer slot taken is still written to the array, and its
+       readers are answered later by data-array reads, as readers without
+       response space are. R then waits only for the data array and for at
+       most one such read between two beats, and the specification bounds it
+       at 128 cycles from RVALID (Memory port), so the MSHR bound counted
+       from RVALID is T_RSP + 640 + A. We chose this over stating a bound
+       that grows with A, because it costs one bit per half and no new
+       storage of data.
      - top/r6_4_answer_backlog issues the 1,024 reads with every fetch held,
        then returns them back to back with the DirtyEvict's line last. Every
-       read joins its miss and all 256 fetches are sent. The test fails
-       before the bound, because R was offered and not taken in 698 cycles
-       while the file answered, so only 84 reads waited when the line's data
-       arrived, where the test needs 512. The halves were recorded 90 and 98
-       cycles after the data (bound 596).
+       read joins its miss and all 256 fetches are sent. R was offered and
+       not taken in 30 cycles, never two in a row, so 749 reads waited when
+       the line's data arrived (the test needs 512). The halves were
+       recorded 759 and 767 cycles after the data, against 1,261 from the
+       handshake and 1,389 from RVALID. Before the change R was not taken in
+       698 cycles and only 84 reads waited. mshr/backlog and
+       mshr/backlog_err return 128 fetches of full lists back to back and
+       check that R keeps at least one beat in two cycles. The slice checker
+       of the R bound runs in every top-level test.
    * - R6-5
      - Directory set D is full of lines that the host holds shared, with no
        recall outstanding and every grant acknowledged. Line A of D is not
