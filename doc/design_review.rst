@@ -1117,8 +1117,9 @@ exception has been removed.
        most one such read between two beats, and the specification bounds it
        at 128 cycles from RVALID (Memory port), so the MSHR bound counted
        from RVALID is T_RSP + 640 + A. We chose this over stating a bound
-       that grows with A, because it costs one bit per half and no new
-       storage of data.
+       that grows with A, because it needs no new data storage, only a flag
+       per half and its decode (a generic Yosys synthesis of the MSHR file
+       at the default sizes grew from 242,592 to 253,750 cells).
      - top/r6_4_answer_backlog issues the 1,024 reads with every fetch held,
        then returns them back to back with the DirtyEvict's line last. Every
        read joins its miss and all 256 fetches are sent. R was offered and
