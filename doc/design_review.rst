@@ -1129,8 +1129,12 @@ exception has been removed.
        handshake and 1,389 from RVALID. Before the change R was not taken in
        698 cycles and only 84 reads waited. mshr/backlog and
        mshr/backlog_err return 128 fetches of full lists back to back and
-       check that R keeps at least one beat in two cycles. The slice checker
-       of the R bound runs in every top-level test.
+       check that R keeps at least one beat in two cycles. The MSHR file's
+       checker asserts that a waiting beat is loaded whenever the fill job
+       register is free, with at most one deferred answer between two
+       beats, and the slice checker of the 128-cycle R bound runs in every
+       top-level test. The RTL before the change also meets the 128 cycles,
+       because it held R in short stretches at the pace of the answers.
    * - R6-5
      - Directory set D is full of lines that the host holds shared, with no
        recall outstanding and every grant acknowledged. Line A of D is not

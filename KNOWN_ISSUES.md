@@ -164,8 +164,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the RTL before the rules of rows R5-4 and R5-5 (commit 2197a53). The recall-room bound is now stated by admission order, which that RTL already followed: write A, admitted before write B but sent back RCL_FULL after it, had its recall taken first, as the bound now says and the earlier text, which gave B the first room, did not. The specification gives no figure for the time from a wake-up to the issue, so top/fprog_held_wakeup allows 32 cycles from each room, which is longer than an allocation hold. It therefore checks that no room waits for a hold of the waiters' set, but cannot tell a waiter that gives its wake-up back from one that keeps it for one short hold, and it cannot place a hold between a wake-up and its issue from the ports.
 - top/fprog_mnt_rsv_none@405, top/fprog_alloc_hold_compl@406, top/fprog_rcl_late_waiter@407 and top/fprog_held_wakeup@408 pass on the merge of the two sets of fixes (reservations at commit d207ec9, ordering queue at commit 941ffc0), at their listed seeds and at seeds 1 and 2, on the default build with the coverage counters, and take about 9, 4.5, 3 and 3.5 CPU seconds there. On the reservation fixes alone (commit 143dbbf) an earlier version of top/fprog_mnt_rsv_none passed and top/fprog_alloc_hold_compl failed at the slice checker as before, and on the ordering-queue fixes alone (commit 74053b0) top/fprog_alloc_hold_compl passed (the 12 halves' next records came at most 8 cycles after their frees) and the earlier top/fprog_mnt_rsv_none failed. The small and mixed builds were not run.
 - top/r6_1_rsv_lower_way@601 fails on the RTL before the fix of row R6-1: a set step that held the write-back entry reservation was sent back WBB_RES three times in one reservation (cycles 36,686, 36,794 and 36,974), because the MSHRs of two lower ways were freed under its hold and it acted on each in turn, moving the reservation from partition 1 to 2 to 3 (design review record, row R6-1). It passes in the `.ci/run` of commit a296abd, where the holder acts first on the way it was charged for, with three reservations of one WBB_RES record each. The DirtyEvict into a lower clean way that the row also names is not driven.
-- top/r6_4_answer_backlog@604 passes. A read beat no longer waits for an answer slot (design review record, row R6-4), so R was offered and not taken in 30 cycles, never two in a row, and 749 reads still waited when the evicted line's data arrived (the test needs 512). The DirtyEvict halves were recorded 759 and 767 cycles after the data, against 1,261 from the R handshake and 1,389 from RVALID. On the RTL before the change the test failed its stress check, with R not taken in 698 cycles and 84 reads waiting. It took 3.3 CPU seconds, gave the same figures within a cycle at seeds 1, 2 and 3 (run outside the test list), and runs on the default build only, because it needs 128 MSHRs.
-- The R bound of the interface specification (Memory port, RREADY low in at most 128 consecutive cycles while RVALID is high) is derived by hand in the microarchitecture document (MSHR file) from the data array's fill table, whose head is issued within FILL_WAIT + 32 cycles. That figure is asserted by the fill table's checker in simulation and is not proved. The slice checker `dv/sva/mem_r_sva.sv` asserts the 128 cycles in every top-level test, but in the tests run on this change R was held back only in top/r6_4_answer_backlog, one cycle at a time, so no test holds R back through the data array and the bound has not been approached.
+- top/r6_4_answer_backlog@604 passes. A read beat no longer waits for an answer slot (design review record, row R6-4), so R was offered and not taken in 30 cycles, never two in a row, and 749 reads still waited when the evicted line's data arrived (the test needs 512). The DirtyEvict halves were recorded 759 and 767 cycles after the data, against 1,261 from the R handshake and 1,389 from RVALID. On the RTL before the change, rebuilt with this bench, the test fails its stress check with R not taken in 698 cycles and 84 reads waiting. It took 3.3 CPU seconds, gave the same figures within a cycle at seeds 1, 2 and 3 (run outside the test list), and runs on the default build only, because it needs 128 MSHRs.
+- The R bound of the interface specification (Memory port, RREADY low in at most 128 consecutive cycles while RVALID is high) is derived by hand in the microarchitecture document (MSHR file) from the data array's fill table, whose head is issued within FILL_WAIT + 32 cycles. That figure is asserted by the fill table's checker in simulation and is not proved. The slice checker `dv/sva/mem_r_sva.sv` asserts the 128 cycles in every top-level test, but in the tests run on this change R was held back only in top/r6_4_answer_backlog, one cycle at a time, so no test holds R back through the data array and the bound has not been approached. The RTL before the change meets the 128 cycles as well (longest wait 3 cycles in top/r6_4_answer_backlog, rebuilt with this bench), because it held R in short stretches at the pace of the answers, one beat for every four reads in that test. What changed is that pace. It is checked by the MSHR file's checker (a waiting beat is loaded whenever the fill job register is free, with at most one deferred answer between two beats), which fails on the RTL before the change in mshr/backlog, by mshr/backlog itself (128 beats taken in 440 cycles before the change, 140 after) and by the stress check of top/r6_4_answer_backlog.
 - A fill that finds every answer slot taken is written to the array without answering, and each such half costs one more data-array read later for its answers. The MSHR free bound of the interface specification (T_RSP + 512 + A from the R handshake) is checked for this case only by top/r6_4_answer_backlog, on one line of one seed.
 - The MSHR file reports a half's list of waiting reads full from its state in the lookup cycle, and answers given between the lookup and the commit are not seen. A read can therefore be sent back MSHR at commit with three reads of its half still waiting, once the line's data has arrived and the list is draining. The interface specification (Ordering and visibility) does not say in which cycle the four reads are counted. No test measures how often this happens. top/r6_4_answer_backlog counts the reads waiting at the commit and found no such send-back.
 - `top/r6_5_dir_entry_steal@605` fails: a host ReadShared of A was fetched five times and sent back RECALL five times, because at each fetch a ReadShared of another cached line of the same directory set took the entry that A's recall had freed (row R6-5, not fixed). A was granted 6,803 cycles after its request, only once the test stopped asking for other lines after four.
