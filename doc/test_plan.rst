@@ -866,9 +866,10 @@ the first request after each reset must be taken in the first ready cycle.
 The checks are those of the reference model on every response, grant and
 write-back, plus the following.
 
-* Every request, AXI burst and host request is answered within 10,000 cycles
-  of acceptance. The specification gives no such figure, so this is an
-  allowance of 50 memory round trips.
+* Every request, AXI burst and host request is answered within the soak's
+  completion bound of acceptance. The specification gives no such figure, so
+  the bound starts each phase as an allowance of 10,000 cycles (50 memory
+  round trips) and grows with the quotas the soak writes, as below.
 * No valid that the bench drives waits for its ready longer than the same
   bound.
 * At the end, after every source has drained, the host's clean copies equal
@@ -876,6 +877,24 @@ write-back, plus the following.
   write, a clean-invalidate of the whole cache leaves memory equal to the order
   in every written half, no half that the order never wrote has changed, and
   every memory write has its B except those lost at the reset.
+
+The completion bound follows the queueing rule of the interface
+specification (Ordering and visibility, Waiting behind other operations). A
+request can wait behind every operation its partition holds, and when the
+soak lowers a partition's MSHR quota to m those drain m per memory round trip.
+We count the operations as the largest queue quota the partition has had in
+the phase (128 / NUM_PARTS from reset), one held chunk per source, and 50
+chunks of the request's own AXI port: four queued bursts and its own of up to
+five chunks each, with a write chunk after each read chunk. The round trip is
+taken as twice the memory latency (400 cycles), which covers the memory
+port's backpressure, the fill and the answers. A miss held its MSHR for about
+230 cycles in the small-build runs that we traced. Each quota write raises the
+bound to 10,000 cycles plus operations × 400 / m if that is larger, and the
+bound goes back to 10,000 at the reset between the phases. For example, on
+the small build a write of queue quota 28 and MSHR quota 2 gives (128 + 7 +
+50) × 400 / 2 = 37,000 extra cycles, so the bound becomes 47,000. The write
+of an MSHR quota of zero and its restore count as a queue quota of 32 with
+the restored MSHR quota.
 
 Three rules of the reference model come from mixing sources. A read that
 commits as a miss after its fetch has returned an error but before the REPAIR

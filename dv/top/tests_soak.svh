@@ -11,12 +11,15 @@ localparam longint SOAK_FP_TAG = 2900;
 localparam longint SOAK_ERR_TAG = 3500;
 localparam int SOAK_DPAR_SET0 = 2032;
 
-// Requests and host requests must be answered within this many cycles of
-// acceptance. The specification gives no end-to-end figure, so this is an
-// allowance: 50 memory round trips of 200 cycles, about ten times the slowest
-// answer seen in the soak, which comes from slow recall answers behind held
-// response channels.
-longint soak_req_bound = 10000;
+// Requests and host requests must be answered within soak_req_bound cycles of
+// acceptance. The specification gives no end-to-end figure, so the base is an
+// allowance of 50 memory round trips of 200 cycles. A quota write can add a
+// drain allowance to it for the rest of the phase (soak_drain_allowance).
+localparam longint SOAK_BASE_BOUND = 10000;
+localparam int SOAK_PORT_CHUNKS = 50;
+localparam int SOAK_HNQ_ENTRIES = 128;
+longint soak_req_bound = SOAK_BASE_BOUND;
+int soak_hnq_max[8];
 
 int soak_ns;
 int soak_no;
@@ -130,6 +133,32 @@ end
 always @(posedge clk)
   if (soak_watch && trace_on && m_awvalid && m_awready && m_awaddr[47:7] == trace_line)
     $display("[%0d] trace: memory AW id %h addr %h len %0d", cycle, m_awid, m_awaddr, m_awlen);
+
+// Drain allowance of a quota write. A partition can hold as many queued
+// operations as its largest queue quota of the phase, and the ports hold one
+// chunk per source on top. An AXI read also waits for the chunks its port cuts
+// before its last one: five bursts (four in the AR queue and its own) of up to
+// five chunks, each chunk followed by a write chunk (SOAK_PORT_CHUNKS). Each of
+// these may need an MSHR for a memory round trip, taken as twice the memory
+// latency for the port backpressure, the fill and the answers, and they drain
+// as many at a time as the MSHR quota allows.
+function automatic void soak_drain_allowance(int part, int hnq_quota, int mshr_quota);
+  longint entries;
+  longint drain;
+  if (hnq_quota > soak_hnq_max[part]) soak_hnq_max[part] = hnq_quota;
+  entries = longint'(soak_hnq_max[part] + NUM_PORTS + 3 + SOAK_PORT_CHUNKS);
+  drain = entries * 2 * mem_latency / ((mshr_quota > 0) ? mshr_quota : 1);
+  if (SOAK_BASE_BOUND + drain > soak_req_bound) begin
+    soak_req_bound = SOAK_BASE_BOUND + drain;
+    $display("[%0d] soak: completion bound %0d for partition %0d (%0d operations, MSHR quota %0d)",
+             cycle, soak_req_bound, part, entries, mshr_quota);
+  end
+endfunction
+
+function automatic void soak_bound_reset();
+  soak_req_bound = SOAK_BASE_BOUND;
+  foreach (soak_hnq_max[p]) soak_hnq_max[p] = SOAK_HNQ_ENTRIES / NUM_PARTS;
+endfunction
 
 // Pools
 function automatic bit [47:0] soak_own_addr(int li);
@@ -326,6 +355,7 @@ task automatic soak_config();
                           8'(1 + $urandom % 32)};
       reg_write(reg_part(p, 2), quota);
       $display("[%0d] soak: partition %0d quotas %h", cycle, p, quota);
+      soak_drain_allowance(p, quota[7:0], quota[15:8]);
       soak_n_quota++;
     end
     2: begin
@@ -336,6 +366,7 @@ task automatic soak_config();
       reg_write(reg_part(p, 2), {8'b0, 8'd1, 8'd0, 8'd32});
       wait_cycles(200 + $urandom % 300);
       reg_write(reg_part(p, 2), {8'b0, 8'd2, 8'(NUM_MSHRS / NUM_PARTS), 8'd16});
+      soak_drain_allowance(p, 32, NUM_MSHRS / NUM_PARTS);
       soak_n_mshr_zero++;
     end
   endcase
@@ -575,6 +606,7 @@ task automatic soak_reset();
   in_reset = 1'b1;
   wait_cycles(3);
   sb_reset();
+  soak_bound_reset();
   soak_fp_reqs.delete();
   fp_log.delete();
   mem_rerr_pct = 0;
@@ -649,6 +681,7 @@ task automatic t_soak();
   soak_no = 2 * soak_ns;
   soak_fp_set = 7;
   soak_fp_setup();
+  soak_bound_reset();
 
   // Host pool: even lines of the shared pool, and lines crowding three directory sets
   host_pool.delete();

@@ -111,9 +111,11 @@ engine, host I/O and the host agent, while maintenance commands of every kind
 and scope, way-mask, quota and weight changes, injected data, tag, directory
 and memory read errors and new backpressure settings follow each other, with a
 reset of the slice, the memory and the host agent between its two phases (test
-plan, section Soak). Every request must be answered within 10,000 cycles, and
-at the end every source is drained and memory and the host's copies are
-compared with the order after a whole-cache clean-invalidate. The script
+plan, section Soak). Every request must be answered within 10,000 cycles,
+plus the time that the soak's quota writes let a partition's queued operations
+take to drain (test plan, section Soak), and at the end every source is
+drained and memory and the host's copies are compared with the order after a
+whole-cache clean-invalidate. The script
 prints one line a seed (build, seed, PASS or FAIL, cycles, wall and CPU
 seconds) and a tally per build and in all, and fails on any failure. The soak
 does not check the error log, and it leaves out memory write errors, malformed
