@@ -137,25 +137,26 @@ its line not yet done (formal proofs document). Write-back channel messages
 and maintenance steps are not admitted and can go ahead of it, as the table
 above and Maintenance allow. For example, a copy-engine read of a line that
 every client port keeps sending atomics to waits for the atomics admitted
-before it, whatever their number, and commits before every atomic admitted
-after it.
+before it and commits before every atomic admitted after it.
 
 Behind its partition, a chunk can wait much longer. A chunk is admitted only
 while its partition holds fewer ordering-queue entries than its queue quota,
 and an operation sent back MSHR_RES or WBB_RES is woken only after the waiters
-of its partition admitted before it (Send-back reasons). When software lowers
-a partition's quotas below what the partition already holds, the partition's
-new chunks queue behind every operation it holds, and these drain at the rate
-of the lowered quota. For example, in the small build partition 0 holds 123
-entries, most of them misses, when its queue quota is lowered to 28 and its
-MSHR quota to 2. A copy-engine read that arrives next is admitted only once
-about 95 of those entries have left, and then waits behind the MSHR_RES
-waiters admitted before it. Each miss holds its MSHR for a memory round trip
-of about 230 cycles, so the read reaches its MSHR about 9,000 cycles after its
-AR. On the way, the other sources of the partition take turns with its port at
-admission. Nothing else of the partition passes it, except a write chunk that
-its port may cut between two of its read chunks and a miss that reaches commit
-ahead of a woken MSHR_RES or WBB_RES waiter (Send-back reasons).
+of its partition admitted before it (Send-back reasons) and, for a write-back
+entry, after the reservations of host halves and maintenance steps (Write-back
+entry reservations). When software lowers a partition's quotas below what the
+partition already holds, the partition's new chunks queue behind every
+operation it holds, and these drain at the rate of the lowered quota. For
+example, in the small build partition 0 holds 123 entries, most of them
+misses, when its queue quota is lowered to 28 and its MSHR quota to 2. A
+copy-engine read that arrives next is admitted only once about 95 of those
+entries have left, and then waits behind the MSHR_RES waiters admitted before
+it. Each miss holds its MSHR for a memory round trip of about 230 cycles, so
+the read reaches its MSHR about 9,000 cycles after its AR. On the way, the
+other sources of the partition take turns with its port at admission. Nothing
+else of the partition passes it, except a write chunk that its port may cut
+between two of its read chunks and a miss that reaches commit ahead of a woken
+MSHR_RES or WBB_RES waiter (Send-back reasons).
 
 Client ports
 ------------
@@ -1323,14 +1324,15 @@ RCL_FULL (8)   it needs a new recall while 16 recalls are       once there is ro
                while another operation waits RCL_FULL
 =============  ===============================================  =============================================
 
-The wake-ups of MSHR_RES and WBB_RES waiters choose only among the waiters.
-An operation of the partition that has not been sent back for the resource,
-and reaches commit between the free and the woken waiter's commit, takes the
-freed MSHR or write-back entry. The waiter is then sent back with the same
-reason again and keeps its place among the waiters, so their order is kept. Each free can be taken in this way, so the wait of such a waiter is not
-bounded by the number of waiters ahead of it. Recall room (RCL_FULL, below)
-and the write-back entry reservations of a host half and of a maintenance
-step are kept for their waiters and have no such gap.
+The wake-ups of MSHR_RES and WBB_RES waiters choose only among the waiters. An
+operation of the partition that has not been sent back for the resource, and
+reaches commit between the free and the woken waiter's commit, takes the freed
+MSHR or write-back entry. The waiter is then sent back with the same reason
+again and keeps its place among the waiters, so their order is kept. Each free
+can be taken in this way, so the wait of such a waiter is not bounded by the
+number of waiters ahead of it. Recall room (RCL_FULL, below) and the
+write-back entry reservations of a host half and of a maintenance step are
+kept for their waiters and have no such gap.
 
 When several reasons hold at once, the record names the first that applies
 in this order: HSEQ, NONE for a replacement of its line just ahead that was
