@@ -48,6 +48,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top_small/soak@1031 and seed 1026 of the small build failed the soak's earlier fixed completion bound of 10,000 cycles, and both were traced in the commit stream and at the ordering queue and the copy-engine and host I/O ports. The read was not held behind operations of its own line, and it was not passed over, apart from the one miss noted in the last line of this section. In seed 1031, partition 0 (the only partition) held 123 queue entries, most of them misses, when the soak lowered its queue quota to 28 and its MSHR quota to 2 at cycle 3,567. A copy-engine read of a shared-pool line with no atomics on it (AR address 0xA1080, cycle 3,582) waited in its port until the occupancy fell below 28. Its first chunk was admitted at cycle 9,782, sent back MSHR_RES at 9,787 behind about 24 older waiters, which took the MSHRs in admission order, and committed at 12,732. The burst's second line queued the same way, so the burst was still open at 13,632. Seed 1026 is the same case on the host I/O port, with queue quota 11 and MSHR quota 3 (quota write at cycle 21,529, AR at 21,612, MSHR_RES at 28,555, commit at 29,143). The earlier note here took the read for one of the floating-point lines, which it is not. Under the bound as now derived from the quotas (test plan, Soak) both pass on the soak's build, with oldest answers of 13,416 and 14,569 cycles against bounds of 47,000 and 84,000, top_small/soak@1031 stays in the test list as a passing test, and top_small/soak@1026 is added to it. On the build with the coverage counters, as `make test` runs them, both pass (14.4 and 15.6 CPU seconds, oldest answers 13,209 and 4,999 cycles).
 - top_small/soak@1008 fails the derived bound on the soak's build: a copy-engine read is open 15,297 cycles at cycle 26,816 (bound 15,285). Partition 0's write-back quota is 1 from cycle 9,135 while two maintenance commands run one after the other (a clean-invalidate of a range longer than NUM_SETS, 9,482 cycles with 206 write-backs, then another from cycle 19,148). The read's chunk of line 0x1418 waited in its port from its AR at cycle 11,519 until 19,910 behind the partition's 11 queued operations, was sent back WBB_RES at 19,915, and was then the oldest entry in the queue while the walk's steps were sent back WBB_RES every few cycles. This is the open case of the write-back reservation above, where no bound is given for a partition's other write-back waiters while a walk's steps take the reservation one after another, and the derived bound allows only for MSHRs. Its test-list line passes on the build with the coverage counters (15.5 CPU seconds, oldest answer 3,548 cycles), so the outcome again depends on the build.
 - `top_small/soak@1044` (and seed 1036, not in the list): the bound checker of the reservation rule fails, a reserving write-back channel half has no record 12 cycles after its room (cycle 16,325). Completions now pass the allocation hold, so this is another case that the rule's bound does not cover, and it was not traced. It is a failed bound of the specification, not a lost or wrong datum.
+- Soak runs with the derived bound (commit 676e35b, the soak's own builds): `make soak SEEDS=20` passed 59 of 60 seeds (default 20 of 20, mixed 20 of 20, small 19 of 20, 3,638,622 cycles and 1,435 CPU seconds), and seeds 1020 to 1049 of the small build, run the same way, passed 28 of 30 (412 CPU seconds). The small build fails seeds 1008 (above) and 1036 and 1044 (the reservation rule's bound checker, as above). Only seeds 1026 and 1031 had an answer slower than 10,000 cycles (14,569 and 13,416). The slowest answers were 5,492 cycles on the default build and 2,437 on the mixed build.
 - The soak's completion bound is an allowance, not a figure of the specification, which bounds no end-to-end latency. It is 10,000 cycles plus a drain term that each quota write can raise for the rest of the phase (test plan, Soak). The drain term assumes that every queued operation may need an MSHR for 400 cycles, twice the memory latency, where the traced misses held theirs for about 230. It does not allow for write-back entries kept from a partition by maintenance steps (seed 1008 above). With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. The interface specification now states that behind its own line an admitted chunk waits only for the chunks and host requests of that line admitted before it (Ordering and visibility, Waiting behind other operations), which the ordering queue's order proof and checker assert. The soak does not measure that wait on its own.
 - The MSHR_RES and WBB_RES wake-ups choose among the waiters only. An operation that was never sent back for the resource and reaches commit between a free and the woken waiter's commit takes the freed MSHR or write-back entry, and the waiter is sent back again (interface specification, Send-back reasons). The wait of such a waiter is therefore not bounded by the number of waiters ahead of it, and a stream of new misses timed to the frees could hold it back without end. This was found by reading the commit stage, whose MSHR and write-back checks (`tp_ms_ok`, `tp_wb_ok`) take only the partition's free count, and no test drives it. In seed 1031 of the small build, of the 25 MSHR-taking records between the copy-engine read's MSHR_RES record and its commit, 24 were the retries of older waiters in admission order and one was a read miss of another line that had never been sent back (cycle 9,996). Whether that miss took a new MSHR or joined one was not checked. Gating the resource as recall room is gated, so that only the woken waiter can take a freed MSHR or entry while any waits, would close the gap.
 
