@@ -41,7 +41,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - In the soak, a partition command with a way mask is checked by its records and counters only, and one without a mask by its records and by memory for the soak's pool of lines that only that partition touches. Commands over the whole cache and over ranges are checked against memory for every line in scope.
 - Data and tag errors are injected only while no command and no way-mask walk runs, on lines that no other source touches, so a walk meets such an error only when it was left in place before the command. No soak action flips a bit while its line is moving.
 - top_small/soak@1008 and top_small/soak@1001 failed the soak's completion bound on the soak's first tree (commit bc16ccd, the RTL before the write-back reservation lasted to commit and completions passed the allocation hold): with partition 0's write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES were not issued again while a maintenance walk ran, 6,274 cycles in the first case, although memory took writes all the while. Both pass on the merged tree (`.ci/run` of commit a296abd, 14.0 and 18.9 CPU seconds). Whether the changes removed the cause or only moved the timing was not traced, and the specification still gives no bound for a partition's other write-back waiters while a walk's steps take the reservation one after another (Write-back entry reservations).
-- `top_small/soak@1030` fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced.
+- `top_small/soak@1030` fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced. With the derived bound (commit 676e35b) it passes on the soak's build, and on the build with the coverage counters it fails instead at the reservation rule's bound checker (a reserving write-back channel half with no record 12 cycles after its room, cycle 25,199).
 - top_small/soak@1048 failed the bound checker of the reservation rule (`dv/sva/wb_rsv_sva.sv`) on that first tree: a reserving host half had no record 12 cycles after its room, as row R5-3 of the design review record predicts for a half of a set held for an allocation. It passes on the merged tree, where completions pass the allocation hold (commit a296abd).
 - The soak seeds in the test list run in `make test` at about 5 to 19 CPU seconds each. Their outcome depends on the build: the random initial state of a build with the coverage counters differs from one without, so top_small/soak@1008 passes in the `.ci/run` of commit 0e5e1b1 and fails in the soak's build of the same RTL, and top_small/soak@1030 the other way round.
 - `make soak SEEDS=50` on the merged tree (commit 7df3f96, the forward-progress fixes before the per-half list-full flag of the MSHR file): 145 of 150 seeds passed, 8,902,914 cycles and 3,134 CPU seconds in all (default 50 of 50, mixed 50 of 50, small 45 of 50). The five small-build failures fail again on the soak's build of commit e198dd6, the tree of this note, where seeds 1001, 1030 and 1048 pass. They are of two kinds, below, and neither is fixed.
