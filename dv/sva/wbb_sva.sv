@@ -16,6 +16,7 @@ module dsy_wbb_sva #(
     input logic [ENTRY_W-1:0] wb_free_idx,
     input logic [PARTS-1:0] wb_part_avail,
     input logic wb_host_avail,
+    input logic wb_host_next,
     input logic [PARTS-1:0] wb_mnt_avail,
     input logic [PARTS*QUOTA_W-1:0] cfg_wb_quota,
     input logic rv_host_hold,
@@ -62,6 +63,12 @@ module dsy_wbb_sva #(
   logic [127:0] wa_dirty_bytes;
   assign wa_dirty_bytes = wa_strb & {{32{wa_sectors[3]}}, {32{wa_sectors[2]}},
                                      {32{wa_sectors[1]}}, {32{wa_sectors[0]}}};
+
+  // The early room of the reserving half comes true in the next cycle, unless a quota was
+  // written or the half's reservation ends now
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_host_next && $stable(cfg_wb_quota) && !rv_host_end |=> wb_host_avail)
+  else $error("wbb: early room of the reserving half did not come");
 
   // Allocation takes the offered entry of a partition with room for its user
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -201,6 +208,7 @@ bind dsy_wbb dsy_wbb_sva #(
     .wb_free_idx(wb_free_idx),
     .wb_part_avail(wb_part_avail),
     .wb_host_avail(wb_host_avail),
+    .wb_host_next(wb_host_next_q),
     .wb_mnt_avail(wb_mnt_avail),
     .cfg_wb_quota(cfg_wb_quota),
     .rv_host_hold(rv_host_hold),

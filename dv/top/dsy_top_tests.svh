@@ -1145,6 +1145,7 @@ endtask
 `include "tests_cover2.svh"
 `include "tests_fprog2.svh"
 `include "tests_r6.svh"
+`include "tests_r7.svh"
 `include "tests_soak.svh"
 `include "tests_cover3.svh"
 

@@ -58,6 +58,7 @@ module dsy_hod (
     ev_wb_done_line,
     ms_part_avail,
     wb_host_avail,
+    wb_host_next,
     dir_lk_valid,
     dir_lk_line,
     dir_entries,
@@ -167,6 +168,7 @@ module dsy_hod (
   input [LINE_W-1:0] ev_wb_done_line;
   input [MAX_PARTS-1:0] ms_part_avail;
   input wb_host_avail;
+  input wb_host_next;
 
   // Directory lookup of the tag pipeline
   input dir_lk_valid;
@@ -381,6 +383,7 @@ module dsy_hod (
       .ev_wb_done_line(ev_wb_done_line),
       .ms_part_avail(ms_part_avail),
       .wb_host_avail(wb_host_avail),
+      .wb_host_next(wb_host_next),
       .rcl_done_valid(rcl_done_valid),
       .rcl_done_line(rcl_done_line)
   );

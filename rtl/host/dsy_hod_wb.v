@@ -30,6 +30,7 @@ module dsy_hod_wb (
     ev_wb_done_line,
     ms_part_avail,
     wb_host_avail,
+    wb_host_next,
     rcl_done_valid,
     rcl_done_line
 );
@@ -86,6 +87,8 @@ module dsy_hod_wb (
   input [MAX_PARTS-1:0] ms_part_avail;
   /* verilator lint_on UNUSEDSIGNAL */
   input wb_host_avail;
+  // The same room one cycle ahead, for the half that holds the reservation
+  input wb_host_next;
 
   // Recall answer committed
   output rcl_done_valid;
@@ -139,7 +142,7 @@ module dsy_hod_wb (
       WAIT_MSHR: hwb_event = ev_ms_free_valid & (ev_ms_free_idx == hwb_mshr_now);
       WAIT_WB: hwb_event = ev_wb_done_valid & (ev_wb_done_line == hwb_head_line);
       WAIT_MSHR_RES: hwb_event = ms_part_avail[0];
-      WAIT_WBB_RES: hwb_event = wb_host_avail;
+      WAIT_WBB_RES: hwb_event = wb_host_avail | wb_host_next;
       default: hwb_event = 1'b1;
     endcase
   end
@@ -223,7 +226,13 @@ module dsy_hod_wb (
         hwb_poison_q[hwb_rd_q][hwb_half_q*POISON_W+:POISON_W] : {POISON_W{1'b0}};
   end
 
-  assign cpl_valid = (hwb_count_q != {CNT_W{1'b0}}) & ~hwb_busy_q & ~hwb_wait_q &
+  // A half parked for a write-back entry is offered in the cycle before its room shows. The
+  // in-flight table then blocks the queue entries of its line from the cycle of the room, so at
+  // most one queue operation of the line, picked before the room, goes ahead of the half, and
+  // the half still records within its reservation bound.
+  wire hwb_room_now = hwb_wait_q & (hwb_reason_q == WAIT_WBB_RES) & hwb_event;
+
+  assign cpl_valid = (hwb_count_q != {CNT_W{1'b0}}) & ~hwb_busy_q & (~hwb_wait_q | hwb_room_now) &
       ~(hwb_head_evict & hwb_head_last & ~eack_room);
   assign cpl_op = hwb_op_d;
 

@@ -19,6 +19,7 @@ module dsy_wbb (
     wb_part_avail,
     wb_part_zero,
     wb_host_avail,
+    wb_host_next,
     wb_mnt_avail,
     wb_rsv_mnt,
     wb_rsv_room,
@@ -59,6 +60,8 @@ module dsy_wbb (
     b_valid,
     b_id,
     b_err,
+    b_next_valid,
+    b_next_id,
     ev_wb_done_valid,
     ev_wb_done_line,
     slot_busy,
@@ -94,6 +97,7 @@ module dsy_wbb (
   output [MAX_PARTS-1:0] wb_part_avail;
   output [MAX_PARTS-1:0] wb_part_zero;
   output wb_host_avail;
+  output wb_host_next;
   output [MAX_PARTS-1:0] wb_mnt_avail;
   output wb_rsv_mnt;
   output wb_rsv_room;
@@ -147,6 +151,12 @@ module dsy_wbb (
   input [MEM_ID_W-1:0] b_id;
   /* verilator lint_on UNUSEDSIGNAL */
   input b_err;
+  // B handshake at the memory port, which the scheduler passes on in the next cycle
+  input b_next_valid;
+  // Only the table slot bits of the ID are looked at
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [MEM_ID_W-1:0] b_next_id;
+  /* verilator lint_on UNUSEDSIGNAL */
   output ev_wb_done_valid;
   output [LINE_W-1:0] ev_wb_done_line;
 
@@ -200,6 +210,7 @@ module dsy_wbb (
   reg [WBB_HOST_SLOTS-1:0] host_busy_q;
   reg [WBB_HOST_W-1:0] host_free_idx_q;
   reg wb_host_avail_q;
+  reg wb_host_next_q;
 
   // In-flight table
   reg [WBB_IFT_ENTRIES-1:0] slot_valid_q;
@@ -444,6 +455,51 @@ module dsy_wbb (
       part0_left[{1'b0, mnt_ahead && (rsv_mnt_part_d == {PART_W{1'b0}})}] &
       glob_left[{1'b0, mnt_ahead}];
 
+  // Room for the reserving half one cycle ahead of wb_host_avail. The scheduler frees an
+  // entry in the cycle after it reads the entry's last W beat, and a table slot in the cycle
+  // after the B handshake, so next cycle's frees are known now. An allocation in the next
+  // cycle cannot take the half's room, because other users count its reservation, so the
+  // flag is raised only while no step holds a reservation that could be ahead of the half.
+  wire next_done = wd_rd_valid & (wd_rd_half | (ent_halves_q[wd_rd_idx] != 2'b11));
+  wire next_done0 = next_done & (ent_part_q[wd_rd_idx] == {PART_W{1'b0}});
+  wire [WBB_IFT_W-1:0] next_b_slot = b_next_id[WBB_IFT_W-1:0];
+  wire next_b0 = b_next_valid & (slot_part_q[next_b_slot] == {PART_W{1'b0}});
+  wire [WBB_HOST_SLOTS-1:0] next_host_done = {{(WBB_HOST_SLOTS - 1) {1'b0}},
+      next_done & ent_host_q[wd_rd_idx]} << ent_host_slot_q[wd_rd_idx];
+
+  wire [WBB_CNT_W-1:0] next_data0 = data_occ_q[0]
+      - {{(WBB_CNT_W - 1) {1'b0}}, wd_done_valid && (done_part == {PART_W{1'b0}})}
+      - {{(WBB_CNT_W - 1) {1'b0}}, next_done0};
+  wire [WBB_IFT_W:0] next_slot0 = slot_occ_q[0]
+      - {{WBB_IFT_W{1'b0}}, b_valid && (b_part == {PART_W{1'b0}})}
+      - {{WBB_IFT_W{1'b0}}, next_b0};
+  wire [WBB_CNT_W-1:0] next_ent = ent_cnt_base - {{(WBB_CNT_W - 1) {1'b0}}, next_done};
+  wire [WBB_IFT_W:0] next_slot = slot_cnt_base - {{WBB_IFT_W{1'b0}}, b_next_valid};
+  wire [QUOTA_W:0] quota0 = {1'b0, cfg_wb_quota[QUOTA_W-1:0]};
+
+  // Levels 0 and 1, the second for an allocation in this cycle
+  reg [1:0] next_part0_room;
+  reg [1:0] next_glob_room;
+
+  always @(*) begin : b_next_room
+    integer j;
+
+    for (j = 0; j < 2; j = j + 1) begin
+      next_part0_room[j] =
+          ({{(QUOTA_W + 1 - WBB_CNT_W) {1'b0}}, next_data0 + j[WBB_CNT_W-1:0]} < quota0) &
+          ({{(QUOTA_W - WBB_IFT_W) {1'b0}}, next_slot0 + j[WBB_IFT_W:0]} <
+           {quota0[QUOTA_W-1:0], 1'b0});
+      next_glob_room[j] = (next_ent + j[WBB_CNT_W-1:0] < ENT_TOP) &
+          (next_slot + j[WBB_IFT_W:0] < SLOT_TOP);
+    end
+  end
+
+  wire next_part0 = (wa_valid && (wa_part == {PART_W{1'b0}})) ?
+      next_part0_room[1] : next_part0_room[0];
+  wire next_glob = wa_valid ? next_glob_room[1] : next_glob_room[0];
+  wire next_host = ~(&((wa_host ? host_busy_take : host_busy_keep) & ~next_host_done));
+  wire host_next_d = rsv_host_d & ~rsv_mnt_d & next_host & next_part0 & next_glob;
+
   // Partitions without a quota, whose maintenance write-backs partition 0 takes
   reg [MAX_PARTS-1:0] part_zero;
 
@@ -497,6 +553,7 @@ module dsy_wbb (
       host_busy_q <= {WBB_HOST_SLOTS{1'b0}};
       host_free_idx_q <= {WBB_HOST_W{1'b0}};
       wb_host_avail_q <= 1'b0;
+      wb_host_next_q <= 1'b0;
       lk_wb_hit_q <= 1'b0;
       ev_valid_q <= 1'b0;
       err_valid_q <= 1'b0;
@@ -564,6 +621,7 @@ module dsy_wbb (
       host_busy_q <= wa_host ? host_busy_take : host_busy_keep;
       host_free_idx_q <= wa_host ? host_first_take : host_first_keep;
       wb_host_avail_q <= host_avail_d;
+      wb_host_next_q <= host_next_d;
       lk_wb_hit_q <= lk_valid & ((|lk_match) | wa_lk_same);
       ev_valid_q <= b_last_of_line;
       err_valid_q <= b_valid & b_err;
@@ -671,6 +729,7 @@ module dsy_wbb (
   assign wb_part_avail = wb_part_avail_q;
   assign wb_part_zero = wb_part_zero_q;
   assign wb_host_avail = wb_host_avail_q;
+  assign wb_host_next = wb_host_next_q;
   assign wb_mnt_avail = wb_mnt_avail_q;
   assign wb_rsv_mnt = rsv_mnt_q;
   // A step whose reserved partition lost its quota is let go too, to be charged to partition 0

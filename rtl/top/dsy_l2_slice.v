@@ -543,6 +543,7 @@ module dsy_l2_slice (
   wire [HALF_W-1:0] wa_data;
   wire [POISON_W-1:0] wa_poison;
   wire wb_host_avail;
+  wire wb_host_next;
   wire [MAX_PARTS-1:0] wb_mnt_avail;
   wire wb_rsv_mnt;
   wire wb_rsv_room;
@@ -631,6 +632,7 @@ module dsy_l2_slice (
   wire b_valid;
   wire [MEM_ID_W-1:0] b_id;
   wire b_err;
+  wire mem_b_fire = m_bvalid & m_bready;
 
   // Statistics
   wire st_slot_valid;
@@ -1301,6 +1303,7 @@ module dsy_l2_slice (
       .wb_part_avail(wb_part_avail),
       .wb_part_zero(wb_part_zero),
       .wb_host_avail(wb_host_avail),
+      .wb_host_next(wb_host_next),
       .wb_mnt_avail(wb_mnt_avail),
       .wb_rsv_mnt(wb_rsv_mnt),
       .wb_rsv_room(wb_rsv_room),
@@ -1341,6 +1344,8 @@ module dsy_l2_slice (
       .b_valid(b_valid),
       .b_id(b_id),
       .b_err(b_err),
+      .b_next_valid(mem_b_fire),
+      .b_next_id(m_bid),
       .ev_wb_done_valid(ev_wb_done_valid),
       .ev_wb_done_line(ev_wb_done_line),
       .slot_busy(wb_slot_busy),
@@ -1625,6 +1630,7 @@ module dsy_l2_slice (
       .ev_wb_done_line(ev_wb_done_line),
       .ms_part_avail(ms_part_avail),
       .wb_host_avail(wb_host_avail),
+      .wb_host_next(wb_host_next),
       .dir_lk_valid(dir_lk_valid),
       .dir_lk_line(dir_lk_line),
       .dir_entries(dir_entries),
