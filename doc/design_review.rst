@@ -1158,3 +1158,65 @@ exception has been removed.
        records. It fails: A was fetched five times and granted only after
        the four other lines had each taken the entry, with five RECALL
        records and 6,803 cycles after its request.
+
+Soak failures of the reservation bound
+--------------------------------------
+
+The soak of the small build failed the slice checker of a write-back channel
+half's reservation bound at seeds 1044 and 1036. Both runs were traced in the
+RTL, and the case below is the mechanism. The bound of the interface
+specification is unchanged, and the RTL now meets it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R7-1
+     - Partition 0's write-back entry is busy, and the host writes back line
+       X, which the slice does not hold (a RecallAckData at seed 1044, a
+       DirtyEvict at 1036). Half 0 is sent back WBB_RES and holds the
+       reservation. A client operation of X waits in the ordering queue (an
+       atomic woken as a recall waiter of X's directory set at 1044, a
+       gpu-scope read of X's other half at 1036).
+
+       1. The entry frees, and ``wb_host_avail`` rises in cycle f.
+       2. ``dsy_hod_wb`` clears its wait at f+1 and offers the half, which the
+          in-flight table captures in that cycle.
+       3. The queue picked the client operation of X in the same cycle,
+          because the capture blocks the line's queue entries only from the
+          next one. The operation issues at f+2.
+       4. Per-line order keeps the half back until that operation's record
+          at f+6, and the in-flight table counts the line busy until f+7. The
+          half is eligible at f+8, issues at f+10 and is recorded at f+14.
+
+       The specification bounds the record at f+12 (Write-back entry
+       reservations). Only an operation picked before the capture can get
+       ahead of the half, so one operation of the line is the worst case.
+     - Medium
+     - The write-back buffer raises ``wb_host_next`` one cycle before
+       ``wb_host_avail`` for the half that holds the reservation, from the
+       W beat the scheduler reads and the B handshake of that cycle, and
+       ``dsy_hod_wb`` offers the half on it. The capture then comes at f-1.
+       An operation of the line picked in f-1 issues at f, and the half is
+       recorded at f+12 at the latest, and at f+6 with no operation ahead.
+       Ending the line's busy count in the in-flight table at the
+       operation's feedback would also save the cycle, but it moves the
+       queue's slot claims, and the ordering-queue progress proof then fails
+       at step 12 (a woken way waiter gives its way back in its fourth
+       cycle), so it was not done.
+     - top/r7_1_half_line_busy writes back 21 absent host lines through
+       partition 0's one write-back entry, which partition 0's evictions
+       keep busy, while a gpu-scope read of each line from a partition with
+       an empty way mask is sent back NONE and issued again at once. It
+       fails on the RTL before the fix at the slice checker of the bound
+       (seeds 701, 1 and 2, near cycle 32,700) and passes with it, where 7, 8
+       and 6 of the 42 halves met a read of their line between room and
+       record and the longest time from a free to a half's record was 12, 12
+       and 11 cycles. Soak seeds 1044 and 1036 of the small build pass. The
+       buffer checker asserts in every test that ``wb_host_next`` is followed
+       by ``wb_host_avail``.

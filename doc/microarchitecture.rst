@@ -905,6 +905,36 @@ it takes the operation. One operation is in flight at a time. Its fields are
 waits for the named event itself (``ev_wb_done`` of the line, ``ev_ms_free``
 of the MSHR, or ``wb_host_avail``) before offering it again.
 
+A half parked for its write-back entry is offered one cycle before its room
+shows on ``wb_host_avail``, because its reservation bound leaves no cycle to
+spare. The buffer raises ``wb_host_next`` for the half that holds the
+reservation when next cycle's frees give it room: an entry frees in the cycle
+after the scheduler reads the entry's last W beat (``wd_rd_*``), and a table
+slot in the cycle after the B handshake at the memory port. Next cycle's
+allocation is left out, because every other user counts the half's
+reservation, and the flag stays low while a maintenance step holds a
+reservation, which could be ahead of the half. Should the flag still be wrong,
+for example after a quota write, the half is only sent back WBB_RES once more.
+
+With room in cycle f, the in-flight table captures the half in f-1, and the
+half issues at f+2 and is recorded at f+6. The capture blocks the line's queue
+entries only from the next cycle, so an operation of the line that the queue
+picked in f-1 or earlier still goes first, and per-line order keeps the half
+out of the pipeline until that operation's record. The in-flight table counts
+the line busy until the cycle after the queue has taken the operation's
+feedback. In the worst case that operation issues at f and is recorded at
+f+4, and the half is eligible at f+6, issues at f+8 and is recorded at f+12,
+the bound of the interface specification (Write-back entry reservations).
+
+================  =====  ========  ==============================================
+Signal            Width  Dir       Meaning
+================  =====  ========  ==============================================
+wb_host_next      1      to hod    ``wb_host_avail`` will rise in the next cycle
+                                   for the half that holds the reservation
+b_next_valid      1      to wbb    B handshake at the memory port
+b_next_id         8      to wbb    its ID, of which the table slot bits are used
+================  =====  ========  ==============================================
+
 A data half whose line is present is written into the array like a write. A
 half whose line is absent never allocates: the commit stage drops the victim
 planned for it (no tag, PLRU or replacement forwarding) and hands the half to

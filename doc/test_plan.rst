@@ -776,6 +776,20 @@ its bound.
        most twice. The test prints when each request was taken at the port
        and recorded, and how many other lines were granted between A's first
        fetch and its grant.
+   * - top/r7_1_half_line_busy
+     - Partition 0 keeps one way and one write-back entry, which four ports
+       keep busy with dirty evictions. The host holds 21 lines exclusive and
+       dirty that the slice has dropped, and writes them back in three
+       batches of seven. Before each batch the way masks of partitions 1 to
+       7 are emptied, and each of them reads one line of the batch at gpu
+       scope, so the read is sent back NONE and issued again at once until
+       its mask is restored after the batch.
+     - All 42 halves reach memory, and at least four of them have a read of
+       their line recorded between their room and their next record. Every
+       half's next record after a WBB_RES record comes within 12 cycles of
+       the first entry free after it (read off the memory port as in
+       top/fprog_host_wb_quota), and the slice checker of the bound runs as
+       in every test. The host's data read back.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

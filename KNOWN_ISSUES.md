@@ -12,11 +12,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Coverage
 - The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. In the `.ci/run` of commit 0e5e1b1, over all 353 passing tests of the three top-level builds and the unit benches, 485 of 494 bins were hit: cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 15/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 85/85, cg_reconfig 9/9, cg_sendback 119/123, cg_wait 38/38. Every one of the 9 bins missed is listed below with its reason. By build, measured earlier over 135 of the top-level lines: the small build alone hits no fp atomic, error-log or reconfiguration bin, because its tests of those kinds run on the default build only.
-- Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,872 blocks (commit 0e5e1b1, 353 passing tests). Two of 1,336 branches are missed (`rtl/data/dsy_data_bank_scrub.v:120` and `rtl/regs/dsy_regs.v:210`, below), and one line is excluded (`rtl/miss/dsy_wbb.v:544`, below).
+- Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,872 blocks (commit 0e5e1b1, 353 passing tests). Two of 1,336 branches are missed (`rtl/data/dsy_data_bank_scrub.v:120` and `rtl/regs/dsy_regs.v:210`, below), and one line is excluded (`rtl/miss/dsy_wbb.v:601`, below).
 - Tests added after that run reach three of its missed bins, each measured with the counters of its own run only (default build, listed seed), not in a coverage run of the whole suite: top/fcov_hio_read_full reaches cg_sendback.x_chunk_reason.hio_read_x_mshr and cg_operation.x_read_result.hio_read_x_fill_in_flight (4 records each), and top/fcov_ways_grow reaches cg_reconfig.cp_change.ways_grow (2 mask writes). top/fcov_wait_sweep did not reach the host I/O bins, because its host I/O read queued behind 40 client reads of the half, same-line operations leave the ordering queue in arrival order, and so the read was issued only after the miss had ended. The four tests of dv/top/tests_cover2.svh run on the default build only, and were run on their listed seeds and on seeds 1, 2 and 3 (2.4 to 6.1 CPU seconds each).
 - top/fcov_hio_bank_none reaches cg_sendback.cp_hio_write_reason.none and cg_sendback.x_chunk_reason.hio_read_x_none, which earlier full runs hit only by chance. Its host I/O reads and writes hit lines of a bank that atomics of every port keep busy while the client ports take responses in a fifth of the cycles. Measured with the counters of its own run only (default build), it reached them with 44 and 31, 43 and 47, 35 and 51, and 38 and 56 records (read chunks and writes) at seeds 99, 1, 2 and 3, in 3.2 to 3.9 CPU seconds. It has not run on the small or mixed build.
 - The else branch of the scrub age count (`rtl/data/dsy_data_bank_scrub.v:105`, a scrub that has waited its full age) was missed in that run and is reached by top/cov_scrub_aged, where a corrected word's scrub waits behind 320 atomics of every port to other rows of its bank. The branch was taken in 14 cycles of that test alone (default build, seed 84). top/cov_scrub_starve does not reach it, because a plain read holds its bank for one cycle, so the bank queue runs empty often enough for the scrub to issue before it ages.
-- `rtl/miss/dsy_wbb.v:544`, the else branch of the load of the write offer (`if (wr_load)`), cannot be taken in a shipped build. The offer register loads whenever it is empty or the memory scheduler is ready, and that ready is the scheduler's port-open flag, which does not depend on the memory channels and is low only while the synchronized reset is asserted and at the first clock edge after it. The write-back buffer is reset by the same synchronized reset, so at that edge the offer register is still empty and loads anyway. This is why top/cov_wb_backpressure (memory AW and W ready in 3% of cycles) does not reach it, and the wbb unit bench, which uses the real scheduler, cannot either. The line is excluded in `dv/coverage/exclusions.txt` with this reason, which also takes out its if branch, which is hit.
+- `rtl/miss/dsy_wbb.v:601`, the else branch of the load of the write offer (`if (wr_load)`), cannot be taken in a shipped build. The offer register loads whenever it is empty or the memory scheduler is ready, and that ready is the scheduler's port-open flag, which does not depend on the memory channels and is low only while the synchronized reset is asserted and at the first clock edge after it. The write-back buffer is reset by the same synchronized reset, so at that edge the offer register is still empty and loads anyway. This is why top/cov_wb_backpressure (memory AW and W ready in 3% of cycles) does not reach it, and the wbb unit bench, which uses the real scheduler, cannot either. The line is excluded in `dv/coverage/exclusions.txt` with this reason, which also takes out its if branch, which is hit.
 - `rtl/data/dsy_data_bank_scrub.v:120`, a correctable read of a row whose scrub is already queued (the queued scrub takes the new read's line), was reached in one earlier coverage run and not since. No test aims at it, so it was reached by chance.
 - `rtl/regs/dsy_regs.v:210`, a counter stopping at 0xFFFFFFFF, needs 2^32 events, and no test sets a counter near its top.
 - The covergroups cost about 5 to 8% of the CPU time of a long test: top/fair_share@31 took 223.3 and 211.6 CPU seconds with `+fcov_off` (sampling off) and 234.2 and 228.6 with the covergroups sampling, in two pairs of runs of one default build on a machine loaded well past its cores. On top/random_mix@21 the difference (18.7 and 19.0 s off, 18.1 and 18.5 s on) is within the spread of the runs. No build without the covergroup module was timed.
@@ -44,9 +44,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top_small/soak@1030` fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced.
 - top_small/soak@1048 failed the bound checker of the reservation rule (`dv/sva/wb_rsv_sva.sv`) on that first tree: a reserving host half had no record 12 cycles after its room, as row R5-3 of the design review record predicts for a half of a set held for an allocation. It passes on the merged tree, where completions pass the allocation hold (commit a296abd).
 - The soak seeds in the test list run in `make test` at about 5 to 19 CPU seconds each. Their outcome depends on the build: the random initial state of a build with the coverage counters differs from one without, so top_small/soak@1008 passes in the `.ci/run` of commit 0e5e1b1 and fails in the soak's build of the same RTL, and top_small/soak@1030 the other way round.
-- `make soak SEEDS=50` on the merged tree (commit 7df3f96, the forward-progress fixes before the per-half list-full flag of the MSHR file): 145 of 150 seeds passed, 8,902,914 cycles and 3,134 CPU seconds in all (default 50 of 50, mixed 50 of 50, small 45 of 50). The five small-build failures fail again on the soak's build of commit e198dd6, the tree of this note, where seeds 1001, 1030 and 1048 pass. They are of two kinds, below, and neither is fixed.
+- `make soak SEEDS=50` on the merged tree (commit 7df3f96, the forward-progress fixes before the per-half list-full flag of the MSHR file): 145 of 150 seeds passed, 8,902,914 cycles and 3,134 CPU seconds in all (default 50 of 50, mixed 50 of 50, small 45 of 50). The five small-build failures fail again on the soak's build of commit e198dd6, the tree of this note, where seeds 1001, 1030 and 1048 pass. They are of two kinds, below, and the second is fixed.
 - `top_small/soak@1031` (and seeds 1008 and 1026, not in the list): a copy-engine read of one of the soak's floating-point atomic lines waits past the soak's 10,000-cycle completion bound (10,050 cycles at cycle 13,632). The line takes a stream of atomics from every client port, and the specification gives no bound on how long a chunk may wait behind operations of its own line. Whether the read is passed over or only queued behind the atomics was not traced, so this may be a starvation of the read.
-- `top_small/soak@1044` (and seed 1036, not in the list): the bound checker of the reservation rule fails, a reserving write-back channel half has no record 12 cycles after its room (cycle 16,325). Completions now pass the allocation hold, so this is another case that the rule's bound does not cover, and it was not traced. It is a failed bound of the specification, not a lost or wrong datum.
+- top_small/soak@1044 and seed 1036 failed the bound checker of the reservation rule: a reserving write-back channel half had no record 12 cycles after its room, at cycles 8,162 and 29,060. Both were traced to one case, row R7-1 of the design review record. A client operation of the half's own line, which the queue had picked in the cycle the half was offered again, went first, and the half was recorded 14 cycles after its room. The write-back buffer now gives the half its room one cycle ahead (`wb_host_next`), and both seeds pass on the soak's build of commit b9dd963 (10.3 and 11.3 CPU seconds). top_small/soak@1044 stays in the test list as a passing test. Its run in `make test`, on the build with the coverage counters, has not been repeated.
+- Seeds 1000 to 1049 of the small build on the soak's build of commit b9dd963 (`scripts/run_soak.sh` flags, run by hand): 48 of 50 passed, with 1,970,357 cycles in the passing seeds and 648 CPU seconds in all. No seed failed a bound checker. top_small/soak@1031 fails as before (a copy-engine read open 10,050 cycles at cycle 13,632), and seed 1008 fails the completion allowance with a client read open 10,025 cycles at cycle 19,072. An earlier version of the fix, which also ended the in-flight table's count of a busy line at the queue's feedback (see the progress proof under Design weaknesses), failed seeds 1012, 1029, 1038 and 1043 on the same allowance instead (10,026 to 10,047 cycles: a copy-engine read that had not issued, a client read and an atomic sent back WBB_RES and MSHR_RES, and a host request sent back MSHR_RES), while 1008, 1026 and 1031 passed there. The four pass on the RTL before the fix. The allowance failures of the small build therefore move between seeds with small changes of timing, and they have not been traced further.
 - The soak's completion bound of 10,000 cycles is an allowance, not a figure of the specification, which bounds no end-to-end latency. With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. In the passing seeds of `make soak SEEDS=50` the slowest answer took 3,414 cycles on the default build, 7,278 on the mixed build and 9,832 on the small build, so the bound leaves little room on the small build. How long a chunk may wait behind operations of its own line is not bounded by the specification, and no test measures it.
 
 ## Proofs and models
@@ -103,6 +104,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has been measured on the mshr bench only, where the bench without them was slower (mshr/fetch_only@11 43.6 and 46.7 CPU seconds with them, 60.0 and 67.1 without), which was not looked into.
 
 ## Design weaknesses found and not yet fixed
+- A write-back channel half can still miss its 12-cycle reservation bound in two cases that the interface specification (Write-back entry reservations) does not set apart. Both were found by reading the RTL, and no test drives them. An MSHR repair offered on the completion class in the same cycle goes ahead of the half, because `dsy_hod` prefers the repairs. A maintenance line step of the half's own line that the in-flight table captured earlier holds the half behind it, and that step waits while its set is held for an allocation.
+- The ordering-queue progress proof (hnq_progress_bmc13) passes at its depth of 13, but on the queue of commit 6d82ed2 it fails at step 13 once its depth is raised to 16, in a probe run outside CI. A woken way waiter that has not been able to issue for three cycles gives no way back in the third (the assertion at line 495 of `formal/hnq/dsy_hnq_fv.sv`). Ending the in-flight table's count of a busy line at the queue's feedback, which was tried for row R7-1 of the design review record, brings the same failure to step 12, so that change was left out.
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
@@ -170,3 +173,5 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top/r6_5_dir_entry_steal@605` fails: a host ReadShared of A was fetched five times and sent back RECALL five times, because at each fetch a ReadShared of another cached line of the same directory set took the entry that A's recall had freed (row R6-5, not fixed). A was granted 6,803 cycles after its request, only once the test stopped asking for other lines after four.
 - top/r6_2_rsv_turn@602 and top/r6_3_rsv_full_buffer@603 pass. r6_2 leaves out of the bound the cycles in which an earlier holder's set is held, from its entry free to its set's last commit, which it takes from the commit stream because the hold is not seen at the ports. With the fix of R6-1 the previous holder keeps its set held through its repeat step, and one record came 189 cycles after its free, 57 of them with that set held (bound 152 without them). In r6_3 the step and the half waited with the buffer full and then with the table of writes awaiting B full, and took room that another partition's write freed, as the fix of row R6-3 gives it.
 - The five r6 tests run on the default build only, each on its listed seed, and took 10.1, 11.7, 5.4, 3.0 and 5.6 CPU seconds (r6_1 to r6_5) on a machine loaded past its cores.
+- top/r7_1_half_line_busy@701 fails on the RTL before the early room flag of the write-back buffer (commit 6d82ed2) at the slice checker of the reservation bound, near cycle 32,700, and so do seeds 1 and 2. It passes with the flag at seeds 701, 1 and 2, where 7, 8 and 6 of the 42 halves met a read of their own line between their room and their record, and the longest time from an entry free on the memory port to a half's record was 12, 12 and 11 cycles against the bound of 12. It took 20.4, 21.2 and 19.3 CPU seconds on a machine loaded to about three times its cores, on the default build without the coverage counters, and 9.0 to 9.4 on the RTL before the fix, where it stops at the checker. It runs on the default build only, and the phase of the looping reads against the room is left to the traffic, so how often a half meets a read picked in the cycle before its room is not controlled.
+- The forward-progress tests top/fprog_* (eight), top/r6_1_rsv_lower_way, top/r6_2_rsv_turn, top/r6_3_rsv_full_buffer and top/rsp_hold_fill and top/rsp_hold_parity pass on commit b9dd963 at their listed seeds, on the default build without the coverage counters, and the two rsp_hold tests also on the small build. The wbb unit bench passes its 16 lines there.
