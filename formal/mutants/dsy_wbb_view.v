@@ -34,12 +34,15 @@ module dsy_wbb_view (
     b_valid,
     b_id,
     b_err,
+    b_next_valid,
+    b_next_id,
     lk_wb_hit,
     wb_free_valid,
     wb_free_idx,
     wb_part_avail,
     wb_part_zero,
     wb_host_avail,
+    wb_host_next,
     wb_mnt_avail,
     wb_rsv_mnt,
     wb_rsv_room,
@@ -102,12 +105,15 @@ module dsy_wbb_view (
   input b_valid;
   input [MEM_ID_W-1:0] b_id;
   input b_err;
+  input b_next_valid;
+  input [MEM_ID_W-1:0] b_next_id;
   output lk_wb_hit;
   output wb_free_valid;
   output [WBB_W-1:0] wb_free_idx;
   output [MAX_PARTS-1:0] wb_part_avail;
   output [MAX_PARTS-1:0] wb_part_zero;
   output wb_host_avail;
+  output wb_host_next;
   output [MAX_PARTS-1:0] wb_mnt_avail;
   output wb_rsv_mnt;
   output wb_rsv_room;
