@@ -48,6 +48,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top_small/soak@1031` (and seeds 1008 and 1026, not in the list): a copy-engine read of one of the soak's floating-point atomic lines waits past the soak's 10,000-cycle completion bound (10,050 cycles at cycle 13,632). The line takes a stream of atomics from every client port, and the specification gives no bound on how long a chunk may wait behind operations of its own line. Whether the read is passed over or only queued behind the atomics was not traced, so this may be a starvation of the read.
 - top_small/soak@1044 and seed 1036 failed the bound checker of the reservation rule: a reserving write-back channel half had no record 12 cycles after its room, at cycles 8,162 and 29,060. Both were traced to one case, row R7-1 of the design review record. A client operation of the half's own line, which the queue had picked in the cycle the half was offered again, went first, and the half was recorded 14 cycles after its room. The write-back buffer now gives the half its room one cycle ahead (`wb_host_next`), and both seeds pass on the soak's build of commit b9dd963 (10.3 and 11.3 CPU seconds). top_small/soak@1044 stays in the test list as a passing test. Its run in `make test`, on the build with the coverage counters, has not been repeated.
 - Seeds 1000 to 1049 of the small build on the soak's build of commit b9dd963 (`scripts/run_soak.sh` flags, run by hand): 48 of 50 passed, with 1,970,357 cycles in the passing seeds and 648 CPU seconds in all. No seed failed a bound checker. top_small/soak@1031 fails as before (a copy-engine read open 10,050 cycles at cycle 13,632), and seed 1008 fails the completion allowance with a client read open 10,025 cycles at cycle 19,072. An earlier version of the fix, which also ended the in-flight table's count of a busy line at the queue's feedback (see the progress proof under Design weaknesses), failed seeds 1012, 1029, 1038 and 1043 on the same allowance instead (10,026 to 10,047 cycles: a copy-engine read that had not issued, a client read and an atomic sent back WBB_RES and MSHR_RES, and a host request sent back MSHR_RES), while 1008, 1026 and 1031 passed there. The four pass on the RTL before the fix. The allowance failures of the small build therefore move between seeds with small changes of timing, and they have not been traced further.
+- Seeds 1000 to 1019 of the default and mixed builds pass on the soak's builds of commit b9dd963 (20 of 20 each, 1,277,073 and 1,538,898 cycles, 582 and 501 CPU seconds). Seeds 1020 to 1049 of those builds were not run on it.
 - The soak's completion bound of 10,000 cycles is an allowance, not a figure of the specification, which bounds no end-to-end latency. With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. In the passing seeds of `make soak SEEDS=50` the slowest answer took 3,414 cycles on the default build, 7,278 on the mixed build and 9,832 on the small build, so the bound leaves little room on the small build. How long a chunk may wait behind operations of its own line is not bounded by the specification, and no test measures it.
 
 ## Proofs and models

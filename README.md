@@ -601,6 +601,7 @@ this tree. Figures from other commits name theirs.
 | Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 485 of 494 hit, the other 9 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
 | Soak, seeds 1000 to 1049 of each build (commit bc16ccd, failing seeds run again on the corrected reference model) | no failure | 137 of 150 passed (8,622,023 cycles, 2,562 CPU s, about 21, 9 and 21 CPU s a seed on the default, small and mixed builds). Nine of the 13 failures came from three rules of the reference model and pass since they were corrected. Four seeds of the small build still fail (`KNOWN_ISSUES.md`, section Soak) | `make soak SEEDS=50` |
 | Soak on the merged tree, seeds 1000 to 1049 of each build, commit 7df3f96 | no failure | 145 of 150 passed (8,902,914 cycles, 3,134 CPU s): default and mixed 50 of 50, small 45 of 50. The five small-build failures (a copy-engine read behind a line's atomics past the 10,000-cycle bound, seeds 1008, 1026 and 1031, and the 12-cycle bound of a reserving write-back channel half, seeds 1036 and 1044) are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=50` |
+| Soak after the early room flag of the write-back buffer, commit b9dd963, each build as `make soak` builds it | no failure | 88 of 90 passed: small seeds 1000 to 1049 48 of 50 (1,970,357 cycles in the passing seeds, 648 CPU s), default and mixed seeds 1000 to 1019 20 of 20 each (1,277,073 and 1,538,898 cycles, 582 and 501 CPU s). Small seeds 1008 and 1031 fail the 10,000-cycle completion allowance, and no seed fails a bound checker (`KNOWN_ISSUES.md`, section Soak) | seeds run by hand with the flags of `make soak` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
