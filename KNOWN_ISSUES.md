@@ -175,4 +175,4 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/r6_2_rsv_turn@602 and top/r6_3_rsv_full_buffer@603 pass. r6_2 leaves out of the bound the cycles in which an earlier holder's set is held, from its entry free to its set's last commit, which it takes from the commit stream because the hold is not seen at the ports. With the fix of R6-1 the previous holder keeps its set held through its repeat step, and one record came 189 cycles after its free, 57 of them with that set held (bound 152 without them). In r6_3 the step and the half waited with the buffer full and then with the table of writes awaiting B full, and took room that another partition's write freed, as the fix of row R6-3 gives it.
 - The five r6 tests run on the default build only, each on its listed seed, and took 10.1, 11.7, 5.4, 3.0 and 5.6 CPU seconds (r6_1 to r6_5) on a machine loaded past its cores.
 - top/r7_1_half_line_busy@701 fails on the RTL before the early room flag of the write-back buffer (commit 6d82ed2) at the slice checker of the reservation bound, near cycle 32,700, and so do seeds 1 and 2. It passes with the flag at seeds 701, 1 and 2, where 7, 8 and 6 of the 42 halves met a read of their own line between their room and their record, and the longest time from an entry free on the memory port to a half's record was 12, 12 and 11 cycles against the bound of 12. It took 20.4, 21.2 and 19.3 CPU seconds on a machine loaded to about three times its cores, on the default build without the coverage counters, and 9.0 to 9.4 on the RTL before the fix, where it stops at the checker. It runs on the default build only, and the phase of the looping reads against the room is left to the traffic, so how often a half meets a read picked in the cycle before its room is not controlled.
-- The forward-progress tests top/fprog_* (eight), top/r6_1_rsv_lower_way, top/r6_2_rsv_turn, top/r6_3_rsv_full_buffer and top/rsp_hold_fill and top/rsp_hold_parity pass on commit b9dd963 at their listed seeds, on the default build without the coverage counters, and the two rsp_hold tests also on the small build. The wbb unit bench passes its 16 lines there.
+- The forward-progress tests top/fprog_* (eight), top/r6_1_rsv_lower_way, top/r6_2_rsv_turn, top/r6_3_rsv_full_buffer and top/rsp_hold_fill and top/rsp_hold_parity pass on commit b9dd963 at their listed seeds, on the default build without the coverage counters, and the two rsp_hold tests also on the small build. The wbb unit bench passes its 16 lines there. The hnq unit bench was not run again, because none of its sources changed.
