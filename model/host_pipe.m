@@ -4,7 +4,8 @@
 -- plan (directory writes and way choices to younger operations of the same set,
 -- and recall events into operations between the RAM stage and commit). A host
 -- request brings its line in before its grant, and takes its directory entry as
--- pending at the commit that starts that fetch.
+-- pending at the commit that starts that fetch. A request that recalls a victim
+-- gets the victim's entry as pending at the commit of the recall answer.
 
 const
   NUM_LINES: 2;
@@ -14,6 +15,7 @@ const
   FORWARD: true;
   WAIT_LINE_RECALL: true;
   TAKE_AT_FETCH: true;
+  TAKE_AT_ANSWER: true;
 
 type
   line_t: 0..NUM_LINES-1;
@@ -54,6 +56,7 @@ type
     wait: wait_t;
     wait_line: line_t;
     fetched: boolean;
+    evictions: 0..2;
   end;
 
   centry_t: record
@@ -70,6 +73,8 @@ var
   host_holds: array [line_t] of boolean;
   recalling: array [line_t] of boolean;
   host_evicting: array [line_t] of boolean;
+  -- The request that a directory eviction of the line was sent for
+  victim_for: array [line_t] of record valid: boolean; line: line_t; end;
   budget: 0..OPS_BUDGET;
   next_age: 0..OPS_BUDGET;
 
@@ -190,7 +195,15 @@ begin
   endif;
   switch op.kind
   case K_READ_SHARED:
-    if op.snap.valid & op.snap.line != op.line then
+    if TAKE_AT_ANSWER & !(op.snap.valid & op.snap.line = op.line) &
+       exists v: line_t do victim_for[v].valid & victim_for[v].line = op.line endexists then
+      -- The answer of the request's victim will hand it that entry
+      for v: line_t do
+        if victim_for[v].valid & victim_for[v].line = op.line then
+          send_back(op, W_RECALL, v);
+        endif;
+      endfor;
+    elsif op.snap.valid & op.snap.line != op.line then
       -- Set full. A request that has fetched holds a pending entry and never gets here.
       assert !queue[op.qslot].fetched "a request that has fetched waits for a directory entry";
       if op.snap.pending then
@@ -198,6 +211,13 @@ begin
         send_back(op, W_RECALL, op.snap.line);
       else
         start_recall(op.snap.line);
+        if queue[op.qslot].evictions < 2 then
+          queue[op.qslot].evictions := queue[op.qslot].evictions + 1;
+        endif;
+        if TAKE_AT_ANSWER then
+          victim_for[op.snap.line].valid := true;
+          victim_for[op.snap.line].line := op.line;
+        endif;
         send_back(op, W_RECALL, op.snap.line);
       endif;
     elsif !queue[op.qslot].fetched then
@@ -223,8 +243,18 @@ begin
       retire(op);
     endif;
   case K_CLEAN_EVICT, K_RECALL_ACK:
-    if dir.valid & dir.line = op.line & !dir.pending then
-      dir_write(false, op.line, false);
+    -- An evict that crossed a recall leaves the entry to the recall answer
+    if dir.valid & dir.line = op.line & !dir.pending &
+       !(op.kind = K_CLEAN_EVICT & recalling[op.line]) then
+      if op.kind = K_RECALL_ACK & victim_for[op.line].valid then
+        dir_write(true, victim_for[op.line].line, true);
+      else
+        dir_write(false, op.line, false);
+      endif;
+    endif;
+    if op.kind = K_RECALL_ACK then
+      victim_for[op.line].valid := false;
+      undefine victim_for[op.line].line;
     endif;
     if op.kind = K_RECALL_ACK then
       recall_done(op.line);
@@ -292,6 +322,8 @@ begin
     host_holds[l] := false;
     recalling[l] := false;
     host_evicting[l] := false;
+    victim_for[l].valid := false;
+    undefine victim_for[l].line;
   endfor;
   budget := OPS_BUDGET;
   next_age := 0;
@@ -314,6 +346,7 @@ ruleset q: qidx_t; l: line_t; k: kind_t do
     queue[q].wait := W_NONE;
     undefine queue[q].wait_line;
     queue[q].fetched := false;
+    queue[q].evictions := 0;
   end;
 endruleset;
 
@@ -416,6 +449,11 @@ invariant "a pending entry belongs to a fetching request of its line"
   (dir.valid & dir.pending) ->
     (!host_holds[dir.line] &
      exists q: qidx_t do queue[q].valid & queue[q].kind = K_READ_SHARED & queue[q].line = dir.line endexists);
+
+invariant "a host request sends at most one directory eviction"
+  forall q: qidx_t do
+    queue[q].valid -> queue[q].evictions <= 1
+  endforall;
 
 invariant "one operation per line between issue and commit"
   forall s: stage_t do forall t: stage_t do

@@ -42,4 +42,6 @@ sed 's/WAIT_LINE_RECALL: true;/WAIT_LINE_RECALL: false;/' "$root/model/host_pipe
 check host_pipe_no_line_recall_wait "$out/host_pipe_no_line_recall_wait.m" fail || status=1
 sed 's/TAKE_AT_FETCH: true;/TAKE_AT_FETCH: false;/' "$root/model/host_pipe.m" > "$out/host_pipe_entry_at_grant.m"
 check host_pipe_entry_at_grant "$out/host_pipe_entry_at_grant.m" fail || status=1
+sed 's/TAKE_AT_ANSWER: true;/TAKE_AT_ANSWER: false;/' "$root/model/host_pipe.m" > "$out/host_pipe_entry_at_retry.m"
+check host_pipe_entry_at_retry "$out/host_pipe_entry_at_retry.m" fail || status=1
 exit $status

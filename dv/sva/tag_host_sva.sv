@@ -26,6 +26,7 @@ module dsy_tag_host_sva #(
     input logic rcl_push,
     input logic rcl_to_shared,
     input logic [LINE_W-1:0] rcl_line,
+    input logic rcl_dir_evict,
     input logic gnt_push,
     input logic gnt_exclusive,
     input logic [LINE_W-1:0] gnt_line
@@ -90,6 +91,19 @@ module dsy_tag_host_sva #(
   bit excl[logic [LINE_W-1:0]];
   bit forgiven[logic [LINE_W-1:0]];
 
+  // Directory evictions outstanding by victim, with the request each was sent for, and
+  // the evictions each request has sent since its last grant
+  logic [LINE_W-1:0] evict_for[logic [LINE_W-1:0]];
+  int unsigned evicts_sent[logic [LINE_W-1:0]];
+
+  function automatic logic has_pending(input logic [DIR_WAYS*DE_W-1:0] set, input logic [LINE_W-1:0] l);
+    logic found = 1'b0;
+    for (int i = 0; i < DIR_WAYS; i++) begin
+      if (is_pending(set[i*DE_W+:DE_W]) && set[i*DE_W+:TAG_W] == l[LINE_W-1:DIR_SET_W]) found = 1'b1;
+    end
+    return found;
+  endfunction
+
   wire cpl_gack = tp_cpl_end && cpl_op == CPL_GRANT_ACK;
   wire cpl_evict = tp_cpl_end && (cpl_op == CPL_CLEAN_EVICT || cpl_op == CPL_DIRTY_EVICT);
   wire cpl_recall = tp_cpl_end && (cpl_op == CPL_RECALL_ACK || cpl_op == CPL_RECALL_ACK_DATA);
@@ -112,6 +126,8 @@ module dsy_tag_host_sva #(
   logic regrant_fail;
   logic bits_fail;
   logic pend_fail;
+  logic evict_fail;
+  logic handoff_fail;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -121,6 +137,10 @@ module dsy_tag_host_sva #(
       held.delete();
       excl.delete();
       forgiven.delete();
+      evict_for.delete();
+      evicts_sent.delete();
+      evict_fail = 1'b0;
+      handoff_fail = 1'b0;
       gack_fail = 1'b0;
       twice_fail = 1'b0;
       held_fail = 1'b0;
@@ -151,6 +171,15 @@ module dsy_tag_host_sva #(
       pend_fail = dw_valid && is_pending(tp_dir_entries_s4[dw_way*DE_W+:DE_W]) &&
           tp_dir_entries_s4[dw_way*DE_W+:TAG_W] != line[LINE_W-1:DIR_SET_W];
 
+      // A request sends at most one directory eviction before its grant, and the answer of
+      // its victim makes the victim's entry the request's pending entry. A set whose bad
+      // entry was dropped is left out, because a lost entry can take that entry away.
+      evict_fail = rcl_push && rcl_dir_evict && !forgiven.exists(line) && evicts_sent.exists(line) &&
+          evicts_sent[line] != 0;
+      handoff_fail = cpl_recall && evict_for.exists(line) && tp_dir_match_s4 != '0 &&
+          tp_dir_bad_s4 == '0 && !forgiven.exists(evict_for[line]) &&
+          !has_pending(set_after, evict_for[line]);
+
       // When an operation drops a bad entry, the other lines of its set that the host side
       // knows may have lost their entry, and its own line its grant bit if a grant is
       // unacknowledged. Those lines stay out of the copy and bit checks from then on.
@@ -159,10 +188,17 @@ module dsy_tag_host_sva #(
         foreach (gack_due[l]) if (l[DIR_SET_W-1:0] == line[DIR_SET_W-1:0] && l != line) forgiven[l] = 1'b1;
         foreach (rcl_out[l]) if (l[DIR_SET_W-1:0] == line[DIR_SET_W-1:0] && l != line) forgiven[l] = 1'b1;
         if (gack_due.exists(line) && gack_due[line] != 0) forgiven[line] = 1'b1;
+        foreach (evicts_sent[l]) if (l[DIR_SET_W-1:0] == line[DIR_SET_W-1:0]) forgiven[l] = 1'b1;
       end
 
       // One operation commits per cycle, so at most one of these applies
+      if (rcl_push && rcl_dir_evict) begin
+        evict_for[rcl_line] = line;
+        evicts_sent[line] = (evicts_sent.exists(line) ? evicts_sent[line] : 0) + 1;
+      end
+      if (cpl_recall && evict_for.exists(line)) evict_for.delete(line);
       if (gnt_push) begin
+        evicts_sent.delete(gnt_line);
         gack_due[gnt_line] = (gack_due.exists(gnt_line) ? gack_due[gnt_line] : 0) + 1;
         held[gnt_line] = 1'b1;
         excl[gnt_line] = gnt_exclusive;
@@ -200,6 +236,11 @@ module dsy_tag_host_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !pend_fail)
   else $error("tag_host: an operation of %h took or recalled another line's pending entry", line);
 
+  assert property (@(posedge clk) disable iff (!rst_n) !evict_fail)
+  else $error("tag_host: the request of %h sent a second directory eviction before its grant", line);
+  assert property (@(posedge clk) disable iff (!rst_n) !handoff_fail)
+  else $error("tag_host: the answer of victim %h did not leave its entry pending for the request", line);
+
   // Every host copy of the line in hand has its entry, exclusive where the host may hold
   // it exclusive
   assert property (@(posedge clk) disable iff (!rst_n) !held_fail)
@@ -236,6 +277,7 @@ bind dsy_tag_commit dsy_tag_host_sva #(
     .rcl_push(rcl_push),
     .rcl_to_shared(rcl_to_shared),
     .rcl_line(rcl_line),
+    .rcl_dir_evict(rcl_dir_evict),
     .gnt_push(gnt_push),
     .gnt_exclusive(gnt_exclusive),
     .gnt_line(gnt_line)

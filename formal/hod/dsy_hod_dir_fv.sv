@@ -118,6 +118,20 @@ module dsy_hod_dir_fv (
   logic [LINES-1:0] pend;
   logic [LINES-1:0] pend_unique;
 
+  // Directory evictions outstanding, by victim line, with the request each was sent for.
+  // That request holds the victim's entry as pending from the commit of the answer.
+  logic [LINES-1:0] evict_out;
+  logic [3:0] evict_for[LINES];
+  logic [LINES-1:0] evict_unique;
+  logic [LINES-1:0] victim_wait;
+  logic [LINES-1:0] has_entry;
+  always_comb begin
+    for (int l = 0; l < LINES; l++) begin
+      victim_wait[l] = 1'b0;
+      for (int v = 0; v < LINES; v++) if (evict_out[v] && evict_for[v] == 4'(l)) victim_wait[l] = 1'b1;
+    end
+  end
+
   // Decision
   logic wait_host;
   logic [WAIT_W-1:0] wait_reason;
@@ -165,6 +179,9 @@ module dsy_hod_dir_fv (
       .dir_rr_ptr(rr_ptr),
       .line_rcl(rcl_out[op_tag]),
       .line_rcl_shared(rcl_shared[op_tag]),
+      .line_rcl_for(evict_out[op_tag]),
+      .line_rcl_for_tag({26'd0, evict_for[op_tag]}),
+      .line_victim_wait(victim_wait[op_tag]),
       .rcl_room(rcl_room),
       .wait_host(wait_host),
       .wait_reason(wait_reason),
@@ -216,6 +233,13 @@ module dsy_hod_dir_fv (
     if (rst_n && is_hreq) assume (gack_due[op_tag] != 2'd3);
     // The host keeps one request per line, so a request of a line that fetched is that one
     if (rst_n && is_hreq && pend[op_tag]) assume (op_unique == pend_unique[op_tag]);
+    // The same holds for a request that waits for its victim. The ordering queue keeps every
+    // other operation of its line behind it, so no chunk of that line issues meanwhile.
+    for (int v = 0; v < LINES; v++) begin
+      if (rst_n && is_hreq && evict_out[v] && evict_for[v] == op_tag)
+        assume (op_unique == evict_unique[v]);
+    end
+    if (rst_n && is_chunk) assume (!victim_wait[op_tag]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,6 +262,9 @@ module dsy_hod_dir_fv (
       overtaken <= '0;
       pend <= '0;
       pend_unique <= '0;
+      evict_out <= '0;
+      evict_unique <= '0;
+      for (int l = 0; l < LINES; l++) evict_for[l] <= '0;
     end else begin
       if (dw_valid) dir_q[wr_way] <= {wr_entry[DE_W-1:DIR_TAG_W], wr_entry[3:0]};
 `ifdef DIR_FV_PARITY
@@ -278,6 +305,21 @@ module dsy_hod_dir_fv (
         rcl_out[rcl_tag] <= 1'b1;
         rcl_shared[rcl_tag] <= rcl_to_shared;
       end
+
+      // The answer of a directory eviction hands the victim's entry, where it still stands,
+      // to the request it was sent for
+      if (rcl_push && rcl_dir_evict) begin
+        evict_out[rcl_tag] <= 1'b1;
+        evict_for[rcl_tag] <= op_tag;
+        evict_unique[rcl_tag] <= op_unique;
+      end
+      if (cpl_end && cpl_recall) begin
+        evict_out[op_tag] <= 1'b0;
+        if (evict_out[op_tag] && has_entry[op_tag]) begin
+          pend[evict_for[op_tag]] <= 1'b1;
+          pend_unique[evict_for[op_tag]] <= evict_unique[op_tag];
+        end
+      end
     end
   end
 
@@ -288,7 +330,6 @@ module dsy_hod_dir_fv (
   logic [LINES-1:0] tracked_gpend;
   logic [LINES-1:0] tracked_rcl;
   logic [LINES-1:0] tracked_rcl_shared;
-  logic [LINES-1:0] has_entry;
   logic [LINES-1:0] tracked_pend;
   logic pend_taken;
   always_comb begin
@@ -377,6 +418,19 @@ module dsy_hod_dir_fv (
       end
       if (rcl_push) assert (!pend[rcl_tag] || lost[rcl_tag]);
 
+      // A request sends one directory eviction and takes no other entry until its answer,
+      // which makes the victim's entry the request's pending entry
+      if (rcl_push && rcl_dir_evict) assert (is_hreq && !victim_wait[op_tag] && !has_entry[op_tag]);
+      if (is_hreq && victim_wait[op_tag] && dir_match == 0) begin
+        assert (wait_host && !rcl_push);
+        if (dw_valid) assert (wr_entry == '0);
+      end
+      if (cpl_end && cpl_recall && evict_out[op_tag] && has_entry[op_tag]) begin
+        assert (dw_valid && wr_entry[DIR_TAG_W-1:0] == {26'd0, evict_for[op_tag]} &&
+                wr_entry[DE_STATE_LO+:DST_W] == DST_NONE && wr_entry[DE_GPEND] &&
+                !wr_entry[DE_RCL] && !(^wr_entry));
+      end
+
 `ifdef DIR_FV_PARITY
       // An operation that meets a bad entry and has no good entry of its own line does not
       // go on. When its line has a recall outstanding, the entry is rebuilt with that
@@ -389,6 +443,9 @@ module dsy_hod_dir_fv (
           assert (wr_entry[DIR_TAG_W-1:0] == {26'd0, op_tag} && wr_entry[DE_RCL] &&
                   wr_entry[DE_RCL_SHARED] == rcl_shared[op_tag] &&
                   wr_entry[DE_STATE_LO+:DST_W] == DST_EXCL && !(^wr_entry));
+        end else if (is_hreq && victim_wait[op_tag]) begin
+          // A request that waits for its victim only drops the bad entry
+          assert (!rcl_push && dw_valid && wait_error && wr_entry == '0);
         end else if (rcl_room) begin
           assert (rcl_push && rcl_tag == op_tag && !rcl_to_shared);
         end

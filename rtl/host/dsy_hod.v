@@ -69,6 +69,9 @@ module dsy_hod (
     dir_rr_ptr,
     dir_line_rcl,
     dir_line_rcl_shared,
+    dir_line_rcl_for,
+    dir_line_rcl_for_tag,
+    dir_line_victim_wait,
     rcl_room,
     gnt_free_slot,
     dw_valid,
@@ -79,6 +82,7 @@ module dsy_hod (
     rcl_to_shared,
     rcl_line,
     rcl_dir_evict,
+    rcl_for_tag,
     gnt_push,
     gnt_exclusive,
     gnt_line,
@@ -180,6 +184,9 @@ module dsy_hod (
   output [DIR_WAY_W-1:0] dir_rr_ptr;
   output dir_line_rcl;
   output dir_line_rcl_shared;
+  output dir_line_rcl_for;
+  output [DIR_TAG_W-1:0] dir_line_rcl_for_tag;
+  output dir_line_victim_wait;
   output rcl_room;
   output [GNT_SLOT_W-1:0] gnt_free_slot;
 
@@ -192,6 +199,7 @@ module dsy_hod (
   input rcl_to_shared;
   input [LINE_W-1:0] rcl_line;
   input rcl_dir_evict;
+  input [DIR_TAG_W-1:0] rcl_for_tag;
   input gnt_push;
   input gnt_exclusive;
   input [LINE_W-1:0] gnt_line;
@@ -291,11 +299,16 @@ module dsy_hod (
       .push(rcl_push),
       .push_to_shared(rcl_to_shared),
       .push_line(rcl_line),
+      .push_for(rcl_dir_evict),
+      .push_for_tag(rcl_for_tag),
       .done_valid(rcl_done_valid),
       .done_line(rcl_done_line),
       .lk_line(dir_lk_line),
       .line_rcl(dir_line_rcl),
       .line_rcl_shared(dir_line_rcl_shared),
+      .line_rcl_for(dir_line_rcl_for),
+      .line_rcl_for_tag(dir_line_rcl_for_tag),
+      .line_victim_wait(dir_line_victim_wait),
       .room(rcl_room),
       .rcl_valid(ho_rcl_valid),
       .rcl_ready(ho_rcl_ready),

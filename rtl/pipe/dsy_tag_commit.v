@@ -54,6 +54,9 @@ module dsy_tag_commit (
     dir_rr_ptr,
     dir_line_rcl_s3,
     dir_line_rcl_shared_s3,
+    dir_line_rcl_for_s3,
+    dir_line_rcl_for_tag_s3,
+    dir_line_victim_wait_s3,
     rcl_room,
     gnt_free_slot,
     dw_valid,
@@ -64,6 +67,7 @@ module dsy_tag_commit (
     rcl_to_shared,
     rcl_line,
     rcl_dir_evict,
+    rcl_for_tag,
     gnt_push,
     gnt_exclusive,
     gnt_line,
@@ -270,6 +274,9 @@ module dsy_tag_commit (
   input [DIR_WAY_W-1:0] dir_rr_ptr;
   input dir_line_rcl_s3;
   input dir_line_rcl_shared_s3;
+  input dir_line_rcl_for_s3;
+  input [DIR_TAG_W-1:0] dir_line_rcl_for_tag_s3;
+  input dir_line_victim_wait_s3;
   input rcl_room;
   input [GNT_SLOT_W-1:0] gnt_free_slot;
 
@@ -282,6 +289,7 @@ module dsy_tag_commit (
   output rcl_to_shared;
   output [LINE_W-1:0] rcl_line;
   output rcl_dir_evict;
+  output [DIR_TAG_W-1:0] rcl_for_tag;
   output gnt_push;
   output gnt_exclusive;
   output [LINE_W-1:0] gnt_line;
@@ -482,6 +490,9 @@ module dsy_tag_commit (
   reg [DIR_WAYS-1:0] tp_dir_bad_s4;
   reg tp_dir_line_rcl_s4;
   reg tp_dir_line_rcl_shared_s4;
+  reg tp_dir_line_rcl_for_s4;
+  reg [DIR_TAG_W-1:0] tp_dir_line_rcl_for_tag_s4;
+  reg tp_dir_line_victim_wait_s4;
 
   wire [SET_W-1:0] tp_set_s3 = op_s3[OP_LINE_LO+:SET_W];
   wire tp_fire;
@@ -563,6 +574,9 @@ module dsy_tag_commit (
     tp_dir_bad_s4 <= dir_bad_s3;
     tp_dir_line_rcl_s4 <= dir_line_rcl_s3;
     tp_dir_line_rcl_shared_s4 <= dir_line_rcl_shared_s3;
+    tp_dir_line_rcl_for_s4 <= dir_line_rcl_for_s3;
+    tp_dir_line_rcl_for_tag_s4 <= dir_line_rcl_for_tag_s3;
+    tp_dir_line_victim_wait_s4 <= dir_line_victim_wait_s3;
   end
 
   // Operation fields
@@ -874,6 +888,9 @@ module dsy_tag_commit (
       .dir_rr_ptr(dir_rr_ptr),
       .line_rcl(tp_dir_line_rcl_s4),
       .line_rcl_shared(tp_dir_line_rcl_shared_s4),
+      .line_rcl_for(tp_dir_line_rcl_for_s4),
+      .line_rcl_for_tag(tp_dir_line_rcl_for_tag_s4),
+      .line_victim_wait(tp_dir_line_victim_wait_s4),
       .rcl_room(tp_rcl_room),
       .wait_host(dh_wait_host),
       .wait_reason(dh_wait_reason),
@@ -1153,6 +1170,7 @@ module dsy_tag_commit (
   assign rcl_to_shared = dh_rcl_to_shared;
   assign rcl_line = dh_rcl_line;
   assign rcl_dir_evict = dh_rcl_dir_evict;
+  assign rcl_for_tag = tp_line[LINE_W-1:DIR_SET_W];
   assign gnt_push = tp_gnt_read;
   assign gnt_exclusive = dh_gnt_exclusive;
   assign gnt_line = tp_line;

@@ -20,6 +20,9 @@ module dsy_tag_host (
     dir_rr_ptr,
     line_rcl,
     line_rcl_shared,
+    line_rcl_for,
+    line_rcl_for_tag,
+    line_victim_wait,
     rcl_room,
     wait_host,
     wait_reason,
@@ -70,6 +73,12 @@ module dsy_tag_host (
   input line_rcl;
   input line_rcl_shared;
   input rcl_room;
+
+  // A directory eviction names the request it was sent for. The recall of this line may
+  // have been sent for such a request, and this line's own request may wait for one.
+  input line_rcl_for;
+  input [DIR_TAG_W-1:0] line_rcl_for_tag;
+  input line_victim_wait;
 
   // Wait for the host, and what the waiting operation changes
   output reg wait_host;
@@ -197,6 +206,14 @@ module dsy_tag_host (
         wait_write = 1'b1;
         wait_error = 1'b1;
         wr_entry   = {DE_W{1'b0}};
+      end else if (is_hreq & line_victim_wait) begin
+        // A request that waits for its victim has had no grant since it found no entry of
+        // its line, so the lost entry was another line's. It is dropped, and the request
+        // keeps waiting for its victim, whose answer gives it the entry.
+        wait_reason = WAIT_RECALL;
+        wait_write = 1'b1;
+        wait_error = 1'b1;
+        wr_entry = {DE_W{1'b0}};
       end else if (line_rcl) begin
         // The lost entry held this line's recall. Rebuild the entry from the recall record
         // and wait for that recall, so a second one never goes out for the line.
@@ -235,6 +252,11 @@ module dsy_tag_host (
       // would leave two grants unacknowledged behind one pending bit, so it waits for the ack.
       wait_host   = 1'b1;
       wait_reason = WAIT_RECALL;
+    end else if (is_hreq & ~dh_hit & line_victim_wait) begin
+      // The entry that the victim's answer frees is written as this request's pending
+      // entry at that answer, so the request takes no other entry meanwhile
+      wait_host   = 1'b1;
+      wait_reason = WAIT_RECALL;
     end else if (is_hreq & ~dh_hit & ~dh_free) begin
       // Directory eviction, or wait for the set to change
       wait_host = 1'b1;
@@ -266,9 +288,14 @@ module dsy_tag_host (
       end else if (cpl_evict) begin
         // An evict that crossed a recall keeps the entry until the recall answer
         wr_entry = dh_rcl ? make_entry(dh_tag, DST_NONE, 1'b0, 1'b1, dh_rcl_shared) : {DE_W{1'b0}};
+      end else if (dh_rcl_shared & (dh_state != DST_NONE)) begin
+        wr_entry = make_entry(dh_tag, DST_SHARED, dh_gpend, 1'b0, 1'b0);
+      end else if (line_rcl_for) begin
+        // The answer to a directory eviction hands the entry to the request that sent it,
+        // so no request that issues before that one's retry can take it
+        wr_entry = make_entry(line_rcl_for_tag, DST_NONE, 1'b1, 1'b0, 1'b0);
       end else begin
-        wr_entry = (dh_rcl_shared & (dh_state != DST_NONE)) ?
-            make_entry(dh_tag, DST_SHARED, dh_gpend, 1'b0, 1'b0) : {DE_W{1'b0}};
+        wr_entry = {DE_W{1'b0}};
       end
     end
   end

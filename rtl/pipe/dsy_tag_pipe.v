@@ -59,6 +59,9 @@ module dsy_tag_pipe (
     dir_rr_ptr,
     dir_line_rcl,
     dir_line_rcl_shared,
+    dir_line_rcl_for,
+    dir_line_rcl_for_tag,
+    dir_line_victim_wait,
     rcl_room,
     gnt_free_slot,
     dw_valid,
@@ -69,6 +72,7 @@ module dsy_tag_pipe (
     rcl_to_shared,
     rcl_line,
     rcl_dir_evict,
+    rcl_for_tag,
     gnt_push,
     gnt_exclusive,
     gnt_line,
@@ -256,6 +260,9 @@ module dsy_tag_pipe (
   input [DIR_WAY_W-1:0] dir_rr_ptr;
   input dir_line_rcl;
   input dir_line_rcl_shared;
+  input dir_line_rcl_for;
+  input [DIR_TAG_W-1:0] dir_line_rcl_for_tag;
+  input dir_line_victim_wait;
   input rcl_room;
   input [GNT_SLOT_W-1:0] gnt_free_slot;
   output dw_valid;
@@ -266,6 +273,7 @@ module dsy_tag_pipe (
   output rcl_to_shared;
   output [LINE_W-1:0] rcl_line;
   output rcl_dir_evict;
+  output [DIR_TAG_W-1:0] rcl_for_tag;
   output gnt_push;
   output gnt_exclusive;
   output [LINE_W-1:0] gnt_line;
@@ -1057,6 +1065,9 @@ module dsy_tag_pipe (
       .dir_rr_ptr(dir_rr_ptr),
       .dir_line_rcl_s3(dir_line_rcl),
       .dir_line_rcl_shared_s3(dir_line_rcl_shared),
+      .dir_line_rcl_for_s3(dir_line_rcl_for),
+      .dir_line_rcl_for_tag_s3(dir_line_rcl_for_tag),
+      .dir_line_victim_wait_s3(dir_line_victim_wait),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),
@@ -1067,6 +1078,7 @@ module dsy_tag_pipe (
       .rcl_to_shared(rcl_to_shared),
       .rcl_line(rcl_line),
       .rcl_dir_evict(rcl_dir_evict),
+      .rcl_for_tag(rcl_for_tag),
       .gnt_push(gnt_push),
       .gnt_exclusive(gnt_exclusive),
       .gnt_line(gnt_line),

@@ -459,6 +459,9 @@ module dsy_l2_slice (
   wire [DIR_WAY_W-1:0] dir_rr_ptr;
   wire dir_line_rcl;
   wire dir_line_rcl_shared;
+  wire dir_line_rcl_for;
+  wire [DIR_TAG_W-1:0] dir_line_rcl_for_tag;
+  wire dir_line_victim_wait;
   wire rcl_room;
   wire [GNT_SLOT_W-1:0] gnt_free_slot;
   wire dw_valid;
@@ -469,6 +472,7 @@ module dsy_l2_slice (
   wire rcl_to_shared;
   wire [LINE_W-1:0] rcl_line;
   wire rcl_dir_evict;
+  wire [DIR_TAG_W-1:0] rcl_for_tag;
   wire gnt_push;
   wire gnt_exclusive;
   wire [LINE_W-1:0] gnt_line;
@@ -1025,6 +1029,9 @@ module dsy_l2_slice (
       .dir_rr_ptr(dir_rr_ptr),
       .dir_line_rcl(dir_line_rcl),
       .dir_line_rcl_shared(dir_line_rcl_shared),
+      .dir_line_rcl_for(dir_line_rcl_for),
+      .dir_line_rcl_for_tag(dir_line_rcl_for_tag),
+      .dir_line_victim_wait(dir_line_victim_wait),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),
@@ -1035,6 +1042,7 @@ module dsy_l2_slice (
       .rcl_to_shared(rcl_to_shared),
       .rcl_line(rcl_line),
       .rcl_dir_evict(rcl_dir_evict),
+      .rcl_for_tag(rcl_for_tag),
       .gnt_push(gnt_push),
       .gnt_exclusive(gnt_exclusive),
       .gnt_line(gnt_line),
@@ -1634,6 +1642,9 @@ module dsy_l2_slice (
       .dir_rr_ptr(dir_rr_ptr),
       .dir_line_rcl(dir_line_rcl),
       .dir_line_rcl_shared(dir_line_rcl_shared),
+      .dir_line_rcl_for(dir_line_rcl_for),
+      .dir_line_rcl_for_tag(dir_line_rcl_for_tag),
+      .dir_line_victim_wait(dir_line_victim_wait),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),
@@ -1644,6 +1655,7 @@ module dsy_l2_slice (
       .rcl_to_shared(rcl_to_shared),
       .rcl_line(rcl_line),
       .rcl_dir_evict(rcl_dir_evict),
+      .rcl_for_tag(rcl_for_tag),
       .gnt_push(gnt_push),
       .gnt_exclusive(gnt_exclusive),
       .gnt_line(gnt_line),

@@ -83,6 +83,9 @@ module tb_hod;
   wire [DIR_WAY_W-1:0] dir_rr_ptr;
   wire dir_line_rcl;
   wire dir_line_rcl_shared;
+  wire dir_line_rcl_for;
+  wire [DIR_TAG_W-1:0] dir_line_rcl_for_tag;
+  wire dir_line_victim_wait;
   wire rcl_room;
   wire [GNT_SLOT_W-1:0] gnt_free_slot;
   logic dw_valid;
@@ -93,6 +96,7 @@ module tb_hod;
   logic rcl_to_shared;
   logic [LINE_W-1:0] rcl_line;
   logic rcl_dir_evict;
+  logic [DIR_TAG_W-1:0] rcl_for_tag;
   logic gnt_push;
   logic gnt_exclusive;
   logic [LINE_W-1:0] gnt_line;
@@ -181,6 +185,9 @@ module tb_hod;
       .dir_rr_ptr(dir_rr_ptr),
       .dir_line_rcl(dir_line_rcl),
       .dir_line_rcl_shared(dir_line_rcl_shared),
+      .dir_line_rcl_for(dir_line_rcl_for),
+      .dir_line_rcl_for_tag(dir_line_rcl_for_tag),
+      .dir_line_victim_wait(dir_line_victim_wait),
       .rcl_room(rcl_room),
       .gnt_free_slot(gnt_free_slot),
       .dw_valid(dw_valid),
@@ -191,6 +198,7 @@ module tb_hod;
       .rcl_to_shared(rcl_to_shared),
       .rcl_line(rcl_line),
       .rcl_dir_evict(rcl_dir_evict),
+      .rcl_for_tag(rcl_for_tag),
       .gnt_push(gnt_push),
       .gnt_exclusive(gnt_exclusive),
       .gnt_line(gnt_line),
@@ -657,11 +665,15 @@ module tb_hod;
   // record of its answer. The host takes recalls and answers them after a delay, at times
   // long enough to fill the record. The pipeline side takes each answer as a completion
   // and commits it, sometimes only after a send-back. Lookups of a small pool of lines are
-  // checked in the mask-read stage, and the room against both limits.
+  // checked in the mask-read stage, and the room against both limits. A directory eviction
+  // names the request it was sent for, a line of the victim's set from the same pool, and
+  // the lookup of that line must show that it waits for a victim.
 
   typedef struct {
     bit shared;
     int push_cycle;
+    bit evict;
+    logic [DIR_TAG_W-1:0] for_tag;
   } out_rcl_t;
 
   out_rcl_t rec_model[logic [LINE_W-1:0]];
@@ -690,6 +702,10 @@ module tb_hod;
     int full_seen;
     int dont_care;
     int k;
+    int evicts_pushed;
+    int victim_waits;
+    evicts_pushed = 0;
+    victim_waits = 0;
     answered = 0;
     pushed = 0;
     send_busy = 0;
@@ -754,10 +770,13 @@ module tb_hod;
         l = pick_line(2, 24);
         if (!rec_model.exists(l)) begin
           rcl_push = 1'b1;
-          rcl_to_shared = 1'($urandom);
           rcl_line = l;
           rcl_dir_evict = 1'($urandom);
-          rec_model[l] = '{shared: rcl_to_shared, push_cycle: k};
+          rcl_to_shared = !rcl_dir_evict && 1'($urandom);
+          rcl_for_tag = DIR_TAG_W'($urandom_range(1, 24));
+          rec_model[l] = '{shared: rcl_to_shared, push_cycle: k, evict: rcl_dir_evict,
+                           for_tag: rcl_for_tag};
+          if (rcl_dir_evict) evicts_pushed++;
           queued.push_back({rcl_to_shared, l});
           pushed++;
         end
@@ -808,7 +827,29 @@ module tb_hod;
           if (dir_line_rcl !== exp_hit || dir_line_rcl_shared !== (exp_hit && rec_model[l].shared))
             fail($sformatf("record lookup of %h gave %b %b, expected %b", l, dir_line_rcl,
                            dir_line_rcl_shared, exp_hit));
+          if (dir_line_rcl_for !== (exp_hit && rec_model[l].evict) ||
+              (exp_hit && rec_model[l].evict && dir_line_rcl_for_tag !== rec_model[l].for_tag))
+            fail($sformatf("record lookup of %h gave request %b %h", l, dir_line_rcl_for,
+                           dir_line_rcl_for_tag));
           checks++;
+        end
+
+        // The line as a request that waits for a victim. A victim pushed after the compare
+        // stage is left out, as above.
+        begin
+          bit exp_wait = 1'b0;
+          bit young = 1'b0;
+          foreach (rec_model[v])
+            if (rec_model[v].evict && {rec_model[v].for_tag, v[DIR_SET_W-1:0]} == l) begin
+              if (rec_model[v].push_cycle > k - 2) young = 1'b1;
+              else exp_wait = 1'b1;
+            end
+          if (!young) begin
+            if (dir_line_victim_wait !== exp_wait)
+              fail($sformatf("victim wait of %h is %b, expected %b", l, dir_line_victim_wait, exp_wait));
+            if (exp_wait) victim_waits++;
+            checks++;
+          end
         end
       end
 
@@ -835,8 +876,9 @@ module tb_hod;
     repeat (3) @(negedge clk);
     if (rec_model.size() != 0 || !rcl_room) fail("record not empty after every answer");
     if (full_seen == 0) fail("the record never filled");
-    $display("record: %0d recalls answered, %0d cycles with the record full, %0d lookups left unchecked",
-             answered, full_seen, dont_care);
+    if (victim_waits == 0) fail("no lookup found a request waiting for its victim");
+    $display("record: %0d recalls answered, %0d of them directory evictions, %0d cycles with the record full, %0d lookups left unchecked, %0d victim waits seen",
+             answered, evicts_pushed, full_seen, dont_care, victim_waits);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -955,6 +997,7 @@ module tb_hod;
     rcl_to_shared = 1'b0;
     rcl_line = '0;
     rcl_dir_evict = 1'b0;
+    rcl_for_tag = '0;
     gnt_push = 1'b0;
     gnt_exclusive = 1'b0;
     gnt_line = '0;

@@ -28,6 +28,9 @@ module tb_tag_host;
   logic [DIR_WAY_W-1:0] dir_rr_ptr;
   logic line_rcl;
   logic line_rcl_shared;
+  logic line_rcl_for;
+  logic [DIR_TAG_W-1:0] line_rcl_for_tag;
+  logic line_victim_wait;
   logic rcl_room;
   wire wait_host;
   wire [WAIT_W-1:0] wait_reason;
@@ -69,6 +72,9 @@ module tb_tag_host;
       .dir_rr_ptr(dir_rr_ptr),
       .line_rcl(line_rcl),
       .line_rcl_shared(line_rcl_shared),
+      .line_rcl_for(line_rcl_for),
+      .line_rcl_for_tag(line_rcl_for_tag),
+      .line_victim_wait(line_victim_wait),
       .rcl_room(rcl_room),
       .wait_host(wait_host),
       .wait_reason(wait_reason),
@@ -100,6 +106,9 @@ module tb_tag_host;
   int seen_pend_take;
   int seen_pend_keep;
   int seen_pend_grant;
+  int seen_victim_wait;
+  int seen_victim_parity;
+  int seen_handoff;
 
   // Decoded entry of the reference
   typedef struct {
@@ -179,6 +188,11 @@ module tb_tag_host;
       line_rcl_shared = line_rcl && $urandom_range(0, 1);
     end
     rcl_room = ($urandom_range(0, 4) != 0);
+    // A directory eviction of this line may name the request it was sent for, and this
+    // line's own request may be the one waiting for a victim
+    line_rcl_for = line_rcl && !line_rcl_shared && $urandom_range(0, 1);
+    line_rcl_for_tag = DIR_TAG_W'($urandom_range(1, 6)) + DIR_TAG_W'(8);
+    line_victim_wait = ($urandom_range(0, 3) == 0);
     case ($urandom_range(0, 2))
       0: begin
         is_chunk = 1; is_hreq = 0; is_cpl = 0;
@@ -240,6 +254,14 @@ module tb_tag_host;
         exp_write = 1;
         exp_err = 1;
         exp_entry = '0;
+      end else if (is_hreq && line_victim_wait) begin
+        // A request that waits for its victim holds nothing, so the bad entry is only
+        // dropped and the request goes on waiting
+        exp_reason = WAIT_RECALL;
+        exp_write = 1;
+        exp_err = 1;
+        exp_entry = '0;
+        seen_victim_parity++;
       end else if (line_rcl) begin
         // The line's recall is still outstanding: its entry comes back from the record and
         // no second recall goes out
@@ -293,6 +315,11 @@ module tb_tag_host;
       exp_wait = 1;
       exp_reason = WAIT_RECALL;
       seen_gack_wait++;
+    end else if (is_hreq && own < 0 && line_victim_wait) begin
+      // The answer of its victim gives the request its entry, so it takes no other
+      exp_wait = 1;
+      exp_reason = WAIT_RECALL;
+      seen_victim_wait++;
     end else if (is_hreq && own < 0 && !(exists_free())) begin
       int vic;
       exp_wait = 1;
@@ -411,6 +438,11 @@ module tb_tag_host;
             n.rcl = 0;
             n.rshared = 0;
             exp_entry = pack(n);
+          end else if (line_rcl_for) begin
+            // The answer of a directory eviction leaves the entry pending for its request
+            n = '{tag: line_rcl_for_tag, state: 0, gpend: 1, rcl: 0, rshared: 0, bad: 0};
+            exp_entry = pack(n);
+            if (e.rcl) seen_handoff++;
           end else begin
             exp_entry = '0;
           end
@@ -431,12 +463,14 @@ module tb_tag_host;
     if (seen_recall == 0 || seen_grant == 0 || seen_gack_wait == 0 ||
         (test_name == "random" && seen_evict == 0) || seen_record_wait == 0 ||
         (test_name == "parity" && (seen_parity == 0 || seen_rebuild == 0)) || seen_room_full == 0 ||
-        seen_pend_take == 0 || seen_pend_keep == 0 || seen_pend_grant == 0)
+        seen_pend_take == 0 || seen_pend_keep == 0 || seen_pend_grant == 0 ||
+        seen_victim_wait == 0 || seen_handoff == 0 ||
+        (test_name == "parity" && seen_victim_parity == 0))
       fail("a case was never reached");
-    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity, %0d rebuilt, %0d record waits, %0d without recall room, %0d pending entries taken, %0d kept, %0d granted",
+    $display("PASS %s: %0d checks, %0d recalls, %0d directory evictions, %0d grant-ack waits, %0d grants, %0d parity, %0d rebuilt, %0d record waits, %0d without recall room, %0d pending entries taken, %0d kept, %0d granted, %0d victim waits, %0d dropped by a victim waiter, %0d entries handed over",
              test_name, checks, seen_recall, seen_evict, seen_gack_wait, seen_grant, seen_parity,
              seen_rebuild, seen_record_wait, seen_room_full, seen_pend_take, seen_pend_keep,
-             seen_pend_grant);
+             seen_pend_grant, seen_victim_wait, seen_victim_parity, seen_handoff);
     $finish;
   end
 
