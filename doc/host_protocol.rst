@@ -116,6 +116,15 @@ Rules
     pending entry and sends no recall, and a write-back channel message leaves
     the entry alone, because the host holds nothing of the line until the
     grant.
+12. The entry that a directory eviction frees goes to the request that sent
+    it. The recall record keeps that request's line with the victim's recall,
+    the request waits for that answer and takes no other entry meanwhile, and
+    the commit of the answer writes the victim's entry as the request's
+    pending entry of rule 11. Without this rule a request of another line of
+    the set that issues between the answer and the waiter's retry takes the
+    freed entry, the waiter recalls again, and this can repeat for as long as
+    the host sends new requests of the set. The pipeline model finds it with
+    the rule switched off, where a request sends a second directory eviction.
 
 A GPU operation waits for the host as the architecture states: a sys-scope
 read of an exclusive line recalls it to shared, a write or atomic of any scope
@@ -153,7 +162,8 @@ entry waits for that wake-up too. The model checks the directory against the
 host's copies, one operation per line between issue and commit, that a
 pending entry belongs to a fetching request of its line that the host does
 not hold, that a request that has fetched never waits for a directory entry,
-and that every run can finish.
+that a host request sends at most one directory eviction, and that every run
+can finish.
 
 The messages model also covers a directory parity error when its constant
 ``PARITY_ERRORS`` is 1 (``make model`` runs it as ``host_msgs_parity``). The
@@ -191,10 +201,16 @@ and no separate recall record, because dropping or rebuilding an entry is an
 ordinary directory write that the forwarding already covers, and without an
 error the record agrees with the recall bits of the directory. The messages
 model finishes in about 5 seconds and the pipeline model in about 30 seconds
-(about 77,000 and 400,000 states), and the parity run in under a minute on a
+(about 77,000 and 290,000 states), and the parity run in under a minute on a
 loaded machine (about 870,000 states). ``make model`` also runs each model
 with one of its rules switched off and expects the counterexample, so the
-rules above stay justified. Rule 11 is switched off in
+rules above stay justified. Rule 12 is switched off in
+``host_pipe_entry_at_retry``, where the request of the victim's line issues
+again right after the answer, takes the freed entry, and the first request
+sends a second directory eviction. For this rule the pipeline model now keeps
+an evict that crossed a recall as rule 9 says, and picks no victim whose recall
+is outstanding, as rule 7 says. Before, the evict freed the victim's entry
+ahead of the answer, and a request could pick the same victim twice. Rule 11 is switched off in
 ``host_pipe_entry_at_grant``, where a second request takes the free entry
 during the first one's fetch and the first then meets a full set after its
 fill. Without forwarding, the pipeline model now stops at the same assertion,

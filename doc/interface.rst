@@ -807,7 +807,8 @@ A host request for a line the directory does not hold needs an entry in the
 line's set. A free entry is taken first. When the set is full, the slice picks
 a victim entry that has no recall outstanding and no unacknowledged grant,
 round robin from a pointer shared by all sets, recalls it to invalid (a
-directory eviction), and the request waits for that recall. If no entry can be
+directory eviction), and the request waits for that recall. The victim's entry
+is then kept for the request (below). If no entry can be
 picked, the request waits for the next write-back channel message of the set
 (a recall answer, a GrantAck or an evict). A request also waits while its own
 line has a recall outstanding, or while the latest grant of its own line is
@@ -815,7 +816,7 @@ unacknowledged (a ReadUnique sent as soon as a GrantShared arrives can overtake
 that grant's GrantAck). A cache eviction leaves the directory alone.
 
 The request takes its entry at the first of its records that does not wait
-for the host. When the line is present and fully valid, that is the HOST
+for the host, unless it sent a directory eviction. When the line is present and fully valid, that is the HOST
 record of its grant, which writes the entry shared or exclusive with its grant
 unacknowledged. When the line must be brought in first, it is the send-back
 record with reason MSHR that starts the fetch, and the entry is then written
@@ -832,13 +833,31 @@ belongs to its request until the grant:
 * The grant's HOST record turns it into a shared or exclusive entry with its
   grant unacknowledged, exactly as a grant that took a free entry.
 
+A request that sent a directory eviction gets the victim's entry at the
+answer. The slice keeps the request's line with the recall in its record, and
+the last record of the answer (the COMPL record of the RecallAck, or the second
+record of the RecallAckData) writes the victim's entry as the request's pending
+entry instead of freeing it. Until then the request waits for that answer
+alone: it is sent back with reason RECALL at every issue, it takes no free
+entry that another message of the set makes, and it picks no second victim. At
+its next issue after the answer it finds its own pending entry, and it is
+granted or fetches as above. So a request sends at most one directory eviction
+before its grant, and a request of another line of the set that issues between
+the answer and that retry finds the set full and recalls a victim of its own.
+An evict of the victim that crossed the recall leaves the entry to the answer
+as usual (see the rule on crossing evicts above), so the entry still goes to
+the request.
+
 For example, directory set D is full of lines that the host holds shared, and
-the host asks for line A of D, which is not cached. The ReadShared of A
-recalls a victim V and waits. Once the host has answered, the request finds
-V's entry free and A absent, takes the entry as pending and fetches A. A
-ReadShared of another line B of D that arrives during the fetch finds D full
-and recalls a victim of its own, never A's entry, and A is granted after its
-fill with a single recall.
+the host asks for line A of D, which is cached. The ReadShared of A recalls a
+victim V and is sent back RECALL. The host answers with RecallAck, whose COMPL
+record writes V's entry as a pending entry of A. The host asks for line C of D
+right after its answer, and C issues before A's retry. C finds D full,
+recalls a victim of its own, and waits. A is granted at its retry into the
+entry that V left, and its HOST record makes the entry shared. Had A's line
+been absent, A would have fetched it instead, keeping the entry, and a request
+of D that arrived during that fetch would also have recalled a victim of its
+own. In both cases A is granted after a single recall.
 
 A request whose line the host already holds (a ReadUnique of a line held
 shared, for example) does not take a new entry. It keeps the line's entry as
@@ -867,6 +886,14 @@ A pending entry meets the other rules of this section as follows:
   replacement, so the request fetches again and keeps its entry.
 * Reset clears every entry with the rest of the directory and discards the
   request with everything else in flight.
+
+A request that waits for its victim holds no entry yet. When it meets a bad
+entry of its set, the entry is dropped and the error logged as below, but the
+request sends no recall of its own line and goes on waiting for its victim. The
+host can hold nothing of that line, because the request found no entry of it
+and no grant of it has been sent since. When the victim's own entry is lost
+before the answer, the answer has nothing to hand over, and the request needs
+an entry again at its next issue.
 
 A directory entry with a parity error is dropped the first time a chunk or
 host request of its set meets it, and the error is logged as uncorrectable

@@ -849,6 +849,23 @@ a parity error, because the commit stage can see that the line of a lost entry
 still has its recall outstanding and rebuild the entry instead of recalling
 again.
 
+A directory eviction also stores the tag of the request that sent it
+(``rcl_for_tag``, from the request's line, whose set is the victim's) with a
+valid bit in the slot. The same lookup then gives two more results. For the
+line of a recall answer, ``dir_line_rcl_for`` and ``dir_line_rcl_for_tag`` name
+the request, and the commit of the answer's last record writes the victim's
+entry as that request's pending entry (GPEND, STATE 0) where it would
+otherwise clear it. For the line of a host request, ``dir_line_victim_wait``
+says that the request's victim is still out, and the request is sent back with
+WAIT_RECALL without taking an entry. The second compare is against the stored
+tag and the slot's set bits, in the compare stage beside the first, so both
+results are registered like ``dir_line_rcl``. The request was sent back at
+its eviction and goes through the queue before it issues again, so its push
+is always in the record by its next compare. We kept the request's identity
+in the record rather than in the directory because the victim's entry must
+keep the victim's tag until the answer, and the record is also safe from a
+parity error. The cost is 16 x 31 flops and 16 41-bit compares.
+
 In the commit cycle the commit stage drives at most one directory write
 (``dw_*``, written in that cycle), one recall (``rcl_push``, taken only with
 ``rcl_room``), one grant (``gnt_push``) or evict acknowledgement

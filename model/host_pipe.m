@@ -206,7 +206,7 @@ begin
     elsif op.snap.valid & op.snap.line != op.line then
       -- Set full. A request that has fetched holds a pending entry and never gets here.
       assert !queue[op.qslot].fetched "a request that has fetched waits for a directory entry";
-      if op.snap.pending then
+      if op.snap.pending | recalling[op.snap.line] then
         -- No victim: wait for the set to change
         send_back(op, W_RECALL, op.snap.line);
       else
