@@ -1174,9 +1174,9 @@ exception has been removed.
        request whose line the host already holds keeps that line's entry,
        which can still be picked as a victim during the fetch, after which
        the request takes a pending entry at its next fetch. And the entry
-       that a victim's recall answer frees can still be taken by another
-       request of the set between that answer and the waiter's retry
-       (known issues).
+       that a victim's recall answer frees could still be taken by another
+       request of the set between that answer and the waiter's retry, which
+       row R7-1 closes.
      - top/r6_5_dir_entry_steal has the host answer each recall after
        1,000 cycles and ask for a new cached line of D at each of the first
        four fetches of A, while partition 0 misses in A's cache set one read
@@ -1195,3 +1195,70 @@ exception has been removed.
        other operation takes or recalls it (``dir_own`` and ``dir_parity``,
        proved at depths 5 and 4). The pipeline model checks the rule, and
        finds the steal with it switched off (``host_pipe_entry_at_grant``).
+
+Review of the recall-answer window
+----------------------------------
+
+The pending entry of row R6-5 left one window open, which was worked through
+by hand against the interface specification (Directory and recalls) and then
+written as a top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R7-1
+     - Directory set D is full of lines that the host holds shared, with no
+       recall outstanding and every grant acknowledged. Line A of D is cached
+       and fully valid, and so are lines C1, C2 and C3 of D.
+
+       1. The host sends ReadShared of A. D is full, so the request recalls
+          victim V1 and is sent back RECALL.
+       2. The host answers V1. The COMPL record of the RecallAck frees V1's
+          entry and wakes A's request in the ordering queue.
+       3. The host sends ReadShared of C1 just before that record, and C1
+          issues between the record and A's retry, which is about seven
+          cycles. C1 finds V1's entry free and is granted into it.
+       4. A's retry finds D full again, recalls V2 and is sent back RECALL.
+          The answer to V2 opens the same window, and C2 takes it.
+
+       Each round costs the host one of its lines and A one more recall. For
+       as long as the host sends a new request of D in each window, A is
+       never granted. The pending entry of row R6-5 is taken only at the
+       record that starts a fetch or at the grant, so it does not cover the
+       time between the answer and the retry.
+     - Medium
+     - The entry that a directory eviction frees goes to the request that
+       sent it. The recall record stores that request's tag with the
+       victim's recall. The request waits for that answer alone, taking no
+       free entry and picking no second victim, and the commit of the
+       answer's last record writes the victim's entry as the request's
+       pending entry (GPEND, no host copy) instead of clearing it. The
+       request finds that entry at its retry and is granted or fetches as
+       under row R6-5. A request of another line that issues in the window
+       finds D full and recalls a victim of its own. A request therefore
+       sends at most one directory eviction before its grant, except after a
+       parity error in its set. The interface specification (Directory and
+       recalls) states the rule with this case as its example, and what a
+       parity error met by the waiting request does.
+     - top/r7_1_answer_window runs six rounds with C timed 1 to 6 cycles
+       after each answer's COMPL record and requires one RECALL record of A
+       and no other line of D granted before A. Before the fix it fails in
+       round 0 (seed 701, default build): C's first record came one cycle
+       after the answer's and seven before A's retry, A was sent back RECALL
+       four times, and C1 to C3 were granted before A, which was granted
+       1,293 cycles after its request (seeds 1 and 2 the same). With the
+       fix the test passes at seeds 701, 1 and 2. In every round C's first
+       record came 1 to 6 cycles after the answer's and before A's retry, A
+       was sent back RECALL once and granted 336 or 337 cycles after its
+       request, and no other line of D was granted before A.
+       The pipeline model finds the second eviction with the rule switched
+       off (``host_pipe_entry_at_retry``). The directory proofs check the
+       wait, the single eviction and the hand-over (``dir_own`` and
+       ``dir_parity``), and the directory checker asserts the single
+       eviction and the hand-over in every top-level test.

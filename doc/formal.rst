@@ -67,7 +67,10 @@ Proof                      Unit and size                     Kind         Proper
                                                                           a grant of the line is unacknowledged or while its recall
                                                                           is outstanding; a request that starts its fetch with no
                                                                           host copy holds a pending entry of its line until its
-                                                                          grant, which no other operation takes or recalls
+                                                                          grant, which no other operation takes or recalls; a
+                                                                          request sends one directory eviction, takes no other
+                                                                          entry until its answer, and holds the victim's entry as
+                                                                          pending from the answer's commit
 ``dir_parity``             as above, one bit of one entry    depth 4      never a second recall of any line; the exact checks above
                            flips at any time                              for every line but a lost one until an operation of that
                                                                           line meets the bad entry; an operation that meets it
@@ -103,7 +106,10 @@ leaves free. A host request that goes on is either granted or, when the free
 input ``op_fetch`` says so, starts the fetch of its line. The harness then
 expects a pending entry of the line until the grant whenever the host held no
 copy at the fetch, and it assumes that a request of a line with a fetch under
-way keeps its kind, because the host keeps one request per line.
+way keeps its kind, because the host keeps one request per line. It keeps the
+same assumption for a request that waits for its victim, and assumes that no
+chunk of that request's line issues meanwhile, which is the ordering queue's
+per-line order.
 
 The decision reads the recall record of the operation's line, and the harness
 answers it from its own list of recalls outstanding, which is what a correct
@@ -217,6 +223,14 @@ directory proofs were run again alone, two at a time at a load average near
 (``dir_parity``) of wall time. A copy of the decision that writes no entry at
 the fetch, as the decision did before, fails ``dir_own`` at step 2, where the
 request has fetched and its line has no entry.
+
+After the answer of a directory eviction began to hand the victim's entry to
+its request, the two proofs passed at the same depths in 51 s (``dir_own``)
+and 43 s (``dir_parity``) of wall time, run two at a time beside a slice build
+at a load average near 22. Two copies of the decision with one part of the
+rule taken out fail ``dir_own``: without the hand-over the answer leaves the
+victim's entry free (step 2), and without the wait the request takes a free
+entry or a second victim while its first is out.
 
 ``make model`` on the RTL with the recall record passed in 110 s at a load
 average of about 16, with every model free of errors and every model with a

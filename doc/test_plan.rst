@@ -191,7 +191,8 @@ Features
        eviction waits for its recall), top/host_grant_stall (a host that stops
        taking grants stops only its own requests), top/r6_5_dir_entry_steal
        and top/r6_5_pending_entry (the pending entry of a fetching request),
-       ``hod/*``, ``tag_host/*``
+       top/r7_1_answer_window (the answer of a directory eviction hands the
+       entry to its request), ``hod/*``, ``tag_host/*``
      - ``c_wait_recall``, ``c_recall_to_shared``
    * - Write-back channel data of absent lines written to memory through the
        write-back buffer, ahead of later fetches of the line
@@ -792,7 +793,10 @@ its bound.
        clean-invalidate drops A after its fill and before its grant. In
        round 1 a bit of A's pending entry flips, and A's request meets it
        first. In round 2 a bit flips and a GPU write of an uncached line E
-       of D meets the bad entry first.
+       of D meets the bad entry first. Where a cache set has fewer ways than
+       the ten lines of D that a round keeps cached (the small build), the
+       seven held lines are dropped from the cache by a clean-invalidate
+       each before A's request, so that B stays cached.
      - Round 0: B recalls exactly one of the seven lines and never A, A's
        entry stays pending in its way through B's grant and the
        clean-invalidate, A is fetched twice, its request is never sent back
@@ -802,6 +806,19 @@ its bound.
        operation met it, A is recalled to invalid once in round 1 and never
        in round 2, E is recalled to invalid once in round 2, and A ends
        shared in a good entry.
+   * - top/r7_1_answer_window
+     - Six rounds, each in its own directory set D of eight lines that the
+       host holds shared, and three cached, fully valid lines C of D. The
+       host asks for A, a cached line of D, and answers every recall after
+       300 cycles. Right after each answer of a line of D, while A is not
+       granted, the host asks for the next line C, timed from the latencies
+       that round 0 measures (port to first record, and write-back channel
+       message to its COMPL record) so that C's first record comes 1 to 6
+       cycles after the answer's COMPL record, one cycle later each round.
+     - A's request is sent back RECALL exactly once, no other line of D is
+       granted before A, and A is granted within 4,000 cycles of its
+       request. C's first record falls between the answer's COMPL record
+       and A's retry in at least two rounds.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

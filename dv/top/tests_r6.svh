@@ -712,6 +712,18 @@ function automatic int r6_fetches(bit [40:0] line, longint since);
   return n;
 endfunction
 
+// A directory set falls in one cache set. Where that cache set has fewer ways
+// than the lines that a round keeps cached (the small build), the lines that the
+// host holds are dropped from the cache with a clean-invalidate each, which
+// sends no recall and leaves the directory as it is.
+task automatic r6_drop_held(bit [40:0] lines[$], int round_lines);
+  if (NUM_WAYS >= round_lines) return;
+  foreach (lines[i]) begin
+    mnt_command(MNT_CLEAN_INVAL, MNT_RANGE, 0, '0, {lines[i], 7'b0}, 1);
+    mnt_wait();
+  end
+endtask
+
 // The pending entry of a host request that fetches its line, met by another
 // request of its full directory set, by a clean-invalidate of the line before
 // the grant, and by a parity error that the request itself or a GPU write of
@@ -753,6 +765,7 @@ task automatic t_r6_5_pending_entry();
     end
     drain();
     host_quiesce();
+    r6_drop_held(held, DIR_WAYS + 2);
     reg_read(REG_ERR_UNCORR, uncorr0);
 
     // A's request takes the last entry of D as pending at its fetch
@@ -1028,9 +1041,159 @@ task automatic t_r6_2_rsv_turn();
   mnt_wait_shrink();
 endtask
 
+// Records of the host request or of the write-back channel message of a line since a cycle
+function automatic longint r7_record_after(int src, bit [40:0] line, longint after, bit compl_only);
+  foreach (cs_log[i])
+    if (cs_log[i].cyc > after && int'(cs_log[i].src) == src && cs_log[i].line == line &&
+        (!compl_only || cs_log[i].opc == OPC_COMPL))
+      return cs_log[i].cyc;
+  return -1;
+endfunction
+
+// The entry that a directory eviction frees goes to the request that sent it.
+// In each round directory set D holds eight lines that the host holds shared,
+// and the host asks for A, which is cached. A recalls a victim, and the host
+// answers after DELAY cycles. Right after each answer of a victim of D the host
+// asks for C, another cached line of D, timed so that C issues between the
+// answer's COMPL record and A's retry. The rounds move C one cycle later each,
+// from the port and commit latencies that the first round measures.
+task automatic t_r7_1_answer_window();
+  localparam int ROUNDS = 6;
+  localparam int STEALS = 3;
+  localparam int DELAY = 300;
+  localparam int WB_SRC = 14;
+  localparam longint LIMIT = (STEALS + 2) * (DELAY + 500);
+  int host_src = NUM_PORTS + 2;
+  int lat_req, lat_wb, hits, stolen_all;
+  mnt_setup(1);
+  max_cycles = cycle + ROUNDS * 6 * LIMIT;
+  host_dir_evicts_exp = -1;
+  host_req_gap_max = 0;
+  host_wb_gap_max = 0;
+  host_rcl_ready_pct = 100;
+  host_gnt_ready_pct = 100;
+  fp_log_start();
+  r6_req_cycle.delete();
+  r6_req_line.delete();
+  r6_req_on = 1'b1;
+  lat_req = -1;
+  lat_wb = -1;
+  hits = 0;
+  stolen_all = 0;
+
+  for (int round = 0; round < ROUNDS; round++) begin
+    int dset = 1560 + round;
+    bit [40:0] a = hline(dset, 8);
+    bit [40:0] c[STEALS];
+    bit [40:0] held[$];
+    longint due[$];
+    longint t_fill, t0, t_grant, t_ans, t_c, t_retry;
+    int rcl_seen, sent, stolen, recalls_a;
+
+    // D full of lines held shared, then A and the lines C cached and fully valid
+    t_fill = cycle;
+    for (int k = 0; k < DIR_WAYS; k++) begin
+      held.push_back(hline(dset, k));
+      host_cmd(HCMD_RS, held[k]);
+    end
+    host_quiesce();
+    r6_drop_held(held, DIR_WAYS + 1 + STEALS);
+    for (int k = 0; k < STEALS; k++) c[k] = hline(dset, 9 + k);
+    mnt_write_line(0, {a, 7'b0}, 0);
+    foreach (c[k]) mnt_write_line(0, {c[k], 7'b0}, 0);
+    drain();
+
+    // Latencies of the idle slice, from the requests and GrantAcks of the fill
+    if (round == 0) begin
+      foreach (r6_req_line[i]) begin
+        longint r = r7_record_after(host_src, r6_req_line[i], r6_req_cycle[i] - 1, 1'b0);
+        if (r6_req_cycle[i] >= t_fill && r >= 0 && (lat_req < 0 || r - r6_req_cycle[i] < lat_req))
+          lat_req = int'(r - r6_req_cycle[i]);
+      end
+      foreach (host_ack_log_line[i]) begin
+        longint r = r7_record_after(WB_SRC, host_ack_log_line[i], host_ack_log_cycle[i] - 1, 1'b1);
+        if (host_ack_log_cycle[i] >= t_fill && host_ack_log_op[i] == HWB_GRANT_ACK && r >= 0 &&
+            (lat_wb < 0 || r - host_ack_log_cycle[i] < lat_wb))
+          lat_wb = int'(r - host_ack_log_cycle[i]);
+      end
+      $display("answer window: a request takes %0d cycles from the port to its first record, a write-back channel message %0d to its COMPL record",
+               lat_req, lat_wb);
+      if (lat_req < 0 || lat_wb < 0) sb_fail("the latencies of the idle slice were not measured");
+    end
+
+    // A recalls a victim, and C is asked for right after each answer of a victim of D
+    host_recall_delay = DELAY;
+    t0 = cycle;
+    rcl_seen = host_rcl_log_line.size();
+    sent = 0;
+    t_grant = -1;
+    host_cmd(HCMD_RS, a);
+    while (t_grant < 0 && cycle - t0 < LIMIT) begin
+      @(posedge clk);
+      while (rcl_seen < host_rcl_log_line.size()) begin
+        if (dir_set_of(host_rcl_log_line[rcl_seen]) == dset)
+          due.push_back(host_rcl_log_cycle[rcl_seen] + DELAY + lat_wb - lat_req + round);
+        rcl_seen++;
+      end
+      if (due.size() > 0 && cycle >= due[0] && sent < STEALS) begin
+        host_cmd(HCMD_RS, c[sent]);
+        sent++;
+        void'(due.pop_front());
+      end
+      t_grant = host_first_grant(a, t0);
+    end
+    host_quiesce();
+    host_recall_delay = 0;
+
+    // Where C's first record fell, and what A's request met
+    t_ans = -1;
+    foreach (cs_log[i])
+      if (t_ans < 0 && cs_log[i].cyc > t0 && int'(cs_log[i].src) == WB_SRC && cs_log[i].opc == OPC_COMPL &&
+          dir_set_of(cs_log[i].line) == dset && cs_log[i].line != a)
+        t_ans = cs_log[i].cyc;
+    t_c = r7_record_after(host_src, c[0], t0, 1'b0);
+    t_retry = r7_record_after(host_src, a, t_ans, 1'b0);
+    if (t_ans >= 0 && t_c > t_ans && t_retry > t_c) hits++;
+    stolen = 0;
+    recalls_a = 0;
+    foreach (cs_log[i]) begin
+      cs_rec_t r = cs_log[i];
+      if (int'(r.src) != host_src || r.cyc < t0 || dir_set_of(r.line) != dset) continue;
+      if (r.line == a && r.sb_valid && r.sb_reason == WAIT_RECALL && (t_grant < 0 || r.cyc < t_grant)) recalls_a++;
+      if (r.line != a && r.valid && (t_grant < 0 || r.cyc < t_grant)) stolen++;
+    end
+    stolen_all += stolen;
+    $display("answer window round %0d: first answer's COMPL record at %0d, C's first record at %0d, A's retry at %0d (C %0s the window), A %0s after %0d cycles with %0d RECALL records, %0d C requests sent, %0d other lines of D granted before A",
+             round, t_ans, t_c, t_retry, (t_ans >= 0 && t_c > t_ans && t_retry > t_c) ? "inside" : "outside",
+             t_grant >= 0 ? "granted" : "not granted", (t_grant >= 0 ? t_grant : cycle) - t0, recalls_a, sent, stolen);
+
+    // The bound: one directory eviction, and the entry it frees is A's
+    if (t_grant < 0) sb_fail($sformatf("round %0d: A was not granted within %0d cycles", round, LIMIT));
+    if (stolen != 0)
+      sb_fail($sformatf("round %0d: %0d other lines of D took an entry before A's grant", round, stolen));
+    if (recalls_a != 1)
+      sb_fail($sformatf("round %0d: A's request was sent back RECALL %0d times, expected 1", round, recalls_a));
+
+    // The host gives the set back before the next round
+    for (int k = 0; k < 9 + STEALS; k++)
+      if (host_line(hline(dset, k)).state != HS_I) host_cmd(HCMD_EVICT, hline(dset, k));
+    host_quiesce();
+  end
+  r6_req_on = 1'b0;
+  cs_log_on = 1'b0;
+  $display("answer window: C issued inside the window in %0d of %0d rounds, %0d lines took an entry before A's grant",
+           hits, ROUNDS, stolen_all);
+
+  // The stress was reached
+  if (hits < 2) sb_fail($sformatf("C issued inside the window in %0d of %0d rounds, at least 2 needed", hits, ROUNDS));
+  host_final_check();
+  host_stats();
+endtask
+
 `DSY_TEST("r6_1_rsv_lower_way", t_r6_1_rsv_lower_way())
 `DSY_TEST("r6_2_rsv_turn", t_r6_2_rsv_turn())
 `DSY_TEST("r6_3_rsv_full_buffer", t_r6_3_rsv_full_buffer())
 `DSY_TEST("r6_4_answer_backlog", t_r6_4_answer_backlog())
 `DSY_TEST("r6_5_dir_entry_steal", t_r6_5_dir_entry_steal())
 `DSY_TEST("r6_5_pending_entry", t_r6_5_pending_entry())
+`DSY_TEST("r7_1_answer_window", t_r7_1_answer_window())

@@ -199,7 +199,8 @@ What works in this release, each covered by the tests named in the test lists:
   the host marks poisoned as poison, recalls for sys-scope reads of exclusive lines,
   for writes and atomics to held lines and for directory evictions, a
   directory entry that a host request takes at the fetch that brings its line
-  in and keeps until its grant, so no other request can take it, a
+  in, or at the answer of the directory eviction it sent, and keeps until its
+  grant, so no other request can take it, a
   recall-wait pool that keeps recall waiters out of their partition's queue
   quota, and directory parity errors logged as uncorrectable. A record of the
   outstanding recalls, kept apart from the directory RAM, holds recalls to one
