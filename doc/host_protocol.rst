@@ -67,7 +67,11 @@ Rules
    stage). Without this rule a request for the victim of a directory eviction
    can be granted while the eviction's recall is still on its way, and the
    recall then takes the fresh copy without the directory knowing (found by
-   the pipeline model).
+   the pipeline model). Since rule 12, the model with this rule switched off
+   stops earlier: the request of the victim's line starts its fetch on the
+   victim's entry, the answer hands that entry to the request that sent the
+   eviction, and the request of the victim's line then waits for a directory
+   entry after its fetch.
 7. When a host request finds its directory set full, the slice recalls a victim
    entry to invalid and the request waits for that recall. The victim is never
    an entry with a recall outstanding or with an unacknowledged grant (rule 2
