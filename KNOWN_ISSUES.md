@@ -63,8 +63,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A row is found by its text only where that text is unique in its file. The texts of M02 (ordering queue, twice) and M10 (commit stage, three times) are not, so their line numbers are kept exact by hand whenever lines above them move.
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
 - The ordering queue's issue side and occupancy counts moved into dsy_hnq_issue and dsy_hnq_count. M02 moved from line 993 to 988 of dsy_hnq.v and M18 from 249 to 245, with their texts unchanged, and M18.eqy reads the two new files as library cells beside the others. Run alone (`MUTANTS="M02 M18" scripts/run_mutants.sh`), M02 is killed by hnq/smoke@1 (33 CPU seconds) and M18 is proved equivalent (102 CPU seconds). No other row is on a line that moved.
-- Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29.
-- M10 moved from line 751 to 765 of dsy_tag_commit.v with the stage registers of the hand-over of row R7-1, its text unchanged, and `MUTANTS=M10 scripts/run_mutants.sh` kills it with tag_pipe/smoke@1 (30 CPU seconds). M31 to M35 were drawn in their place.
+- Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
+- M10 moved from line 751 to 765 of dsy_tag_commit.v with the stage registers of the hand-over of row R7-1, its text unchanged, and `MUTANTS=M10 scripts/run_mutants.sh` kills it with tag_pipe/smoke@1 (30 CPU seconds).
 - `make mutants` at `JOBS=2` with an empty compiler cache, on eight cores shared with other jobs (load average about 23): before the shared builds (commit ee57218), the whole table took 2,788 CPU seconds and 3,730 s, and its seven proof rows 1,325 of them (M27 392, M21 248, M11 194, M18 188, M24 167, M23 71, M04 66). After them, a run of the 21 rows that build a bench took 1,015 CPU seconds and 1,145 s, against 1,462 for the same rows in the run before, with every row killed by its test. A whole-table run after the change was stopped after ten minutes for lack of time, so the whole-table figure after it is not measured. The proof rows run the same commands as before.
 - The data-array bench is rebuilt by nine rows. Those rows took 644 CPU seconds before (60 to 90 each) and 267 after (158 for the first, 12 to 15 for each other), and the three port rows 105 and 84. The compiler cache served 1,422 of 1,837 compiles in the run after the change, and 257 of 598 in the whole-table run before it.
 - Two copies of the data-array bench (M33 and M34) built one after the other from relative paths, with the flags of `make test`, shared only the 5 runtime-library compiles of 29 (88 and 74 CPU seconds). Verilator inlines every module into one class and numbers its temporaries across the design, so the model files of any two mutants differ. Built with `-fno-inline -fno-dfg`, the first copy took 157 CPU seconds and the second 16, with 147 of 149 compiles served by the cache. The unmutated data-array and port benches built that way pass every listed test (29 of 29 and 10 of 10), run by hand and not in CI.
