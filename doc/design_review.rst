@@ -1253,7 +1253,8 @@ written as a top-level test.
        after the answer's and seven before A's retry, A was sent back RECALL
        four times, and C1 to C3 were granted before A, which was granted
        1,293 cycles after its request (seeds 1 and 2 the same). With the
-       fix the test passes at seeds 701, 1 and 2. In every round C's first
+       fix the test passes at seeds 701, 1 and 2 on the default build and at
+       seed 701 on the small build. In every round C's first
        record came 1 to 6 cycles after the answer's and before A's retry, A
        was sent back RECALL once and granted 336 or 337 cycles after its
        request, and no other line of D was granted before A.

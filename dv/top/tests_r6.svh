@@ -1041,7 +1041,7 @@ task automatic t_r6_2_rsv_turn();
   mnt_wait_shrink();
 endtask
 
-// Records of the host request or of the write-back channel message of a line since a cycle
+// First record of a line from one source after a cycle, or -1
 function automatic longint r7_record_after(int src, bit [40:0] line, longint after, bit compl_only);
   foreach (cs_log[i])
     if (cs_log[i].cyc > after && int'(cs_log[i].src) == src && cs_log[i].line == line &&
