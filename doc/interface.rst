@@ -816,8 +816,8 @@ unacknowledged (a ReadUnique sent as soon as a GrantShared arrives can overtake
 that grant's GrantAck). A cache eviction leaves the directory alone.
 
 The request takes its entry at the first of its records that does not wait
-for the host, unless it sent a directory eviction. When the line is present and fully valid, that is the HOST
-record of its grant, which writes the entry shared or exclusive with its grant
+for the host, unless it sent a directory eviction (below). When the line is
+present and fully valid, that is the HOST record of its grant, which writes the entry shared or exclusive with its grant
 unacknowledged. When the line must be brought in first, it is the send-back
 record with reason MSHR that starts the fetch, and the entry is then written
 as pending: it names the line, its grant is marked unacknowledged (GPEND), and
@@ -842,11 +842,11 @@ alone: it is sent back with reason RECALL at every issue, it takes no free
 entry that another message of the set makes, and it picks no second victim. At
 its next issue after the answer it finds its own pending entry, and it is
 granted or fetches as above. So a request sends at most one directory eviction
-before its grant, and a request of another line of the set that issues between
-the answer and that retry finds the set full and recalls a victim of its own.
-An evict of the victim that crossed the recall leaves the entry to the answer
-as usual (see the rule on crossing evicts above), so the entry still goes to
-the request.
+before its grant, apart from the parity cases below, and a request of another
+line of the set that issues between the answer and that retry finds the set
+full and recalls a victim of its own. An evict of the victim that crossed the
+recall does not free the entry, which stays until the answer, so the entry
+still goes to the request.
 
 For example, directory set D is full of lines that the host holds shared, and
 the host asks for line A of D, which is cached. The ReadShared of A recalls a
