@@ -815,14 +815,15 @@ line has a recall outstanding, or while the latest grant of its own line is
 unacknowledged (a ReadUnique sent as soon as a GrantShared arrives can overtake
 that grant's GrantAck). A cache eviction leaves the directory alone.
 
-The request takes its entry at the first of its records that does not wait
-for the host, unless it sent a directory eviction (below). When the line is
-present and fully valid, that is the HOST record of its grant, which writes the entry shared or exclusive with its grant
-unacknowledged. When the line must be brought in first, it is the send-back
-record with reason MSHR that starts the fetch, and the entry is then written
-as pending: it names the line, its grant is marked unacknowledged (GPEND), and
-it records no host copy, because the host has none yet. A pending entry
-belongs to its request until the grant:
+The request takes its entry at the first of its records that does not wait for
+the host, unless it sent a directory eviction (below). When the line is
+present and fully valid, that is the HOST record of its grant, which writes
+the entry shared or exclusive with its grant unacknowledged. When the line
+must be brought in first, it is the send-back record with reason MSHR that
+starts the fetch, and the entry is then written as pending: it names the line,
+its grant is marked unacknowledged (GPEND), and it records no host copy,
+because the host has none yet. A pending entry belongs to its request until
+the grant:
 
 * No other request takes it, and it is never chosen as a victim.
 * A GPU chunk of the line is served as for a line not held, and no recall of
