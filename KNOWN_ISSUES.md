@@ -170,8 +170,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The MSHR file reports a half's list of waiting reads full from its state in the lookup cycle, and answers given between the lookup and the commit are not seen. A read can therefore be sent back MSHR at commit with three reads of its half still waiting, once the line's data has arrived and the list is draining. The interface specification (Ordering and visibility) does not say in which cycle the four reads are counted. No test measures how often this happens. top/r6_4_answer_backlog counts the reads waiting at the commit and found no such send-back.
 - top/r6_2_rsv_turn@602 and top/r6_3_rsv_full_buffer@603 pass. r6_2 leaves out of the bound the cycles in which an earlier holder's set is held, from its entry free to its set's last commit, which it takes from the commit stream because the hold is not seen at the ports. With the fix of R6-1 the previous holder keeps its set held through its repeat step, and one record came 189 cycles after its free, 57 of them with that set held (bound 152 without them). In r6_3 the step and the half waited with the buffer full and then with the table of writes awaiting B full, and took room that another partition's write freed, as the fix of row R6-3 gives it.
 - The r6 tests run on the default build, each on its listed seed, and top/r6_5_pending_entry also on the small build. r6_1 to r6_5_dir_entry_steal took 10.1, 11.7, 5.4, 3.0 and 5.6 CPU seconds on a machine loaded past its cores, and top/r6_5_pending_entry@606 took 4.3 to 5.7 in three runs. It also passes at seeds 1 and 2, run outside the test list. r6_5_dir_entry_steal needs two partitions and does not run on the small build.
-- top_small/r6_5_pending_entry@606 failed before the test dropped the held lines from the cache, and the cause was the test's limit, not a wait of the slice. A directory set falls in one cache set (the 2,048 directory sets and the 128 cache sets of the small build are both indexed by the low line bits), so the seven held lines, B and A of a round share one set of 8 ways. In round 0 A's fill evicted B, whose dirty data went to memory in the same cycles, and B's request then recalled a victim and fetched its line at the test's memory latency of 1,500 cycles, so it could not be granted within the 1,500 cycles that the test allows while A's fetch is in flight. The test now drops the held lines with a clean-invalidate each where a cache set has fewer ways than a round's lines, which leaves the directory as it is, and it passes on the small build (2.5 CPU seconds) and still on the default build, where nothing is dropped. The fixed test was not run on the small build of the RTL before the hand-over of row R7-1.
-- top/r7_1_answer_window@701 fails on the RTL before the hand-over of row R7-1 (seeds 701, 1 and 2, default build), where C1 to C3 were granted before A and A was sent back RECALL four times in round 0. It passes with it, at seeds 701, 1 and 2 on the default build (4.2 to 5.3 CPU seconds) and at seed 701 on the small build (2.8), with C's first record between the answer's COMPL record and A's retry in all six rounds on both builds. It has not run on the mixed build. The timing of C rests on latencies that the test measures in its first round, so a change of the port or write-back channel latency moves C but the test reports and requires that C falls in the window in at least two rounds.
+- top_small/r6_5_pending_entry@606 failed before the test dropped the held lines from the cache, and the cause was the test's limit, not a wait of the slice. A directory set falls in one cache set (the 2,048 directory sets and the 128 cache sets of the small build are both indexed by the low line bits), so the seven held lines, B and A of a round share one set of 8 ways. In round 0 A's fill evicted B, whose dirty data went to memory in the same cycles, and B's request then recalled a victim and fetched its line at the test's memory latency of 1,500 cycles, so it could not be granted within the 1,500 cycles that the test allows while A's fetch is in flight. The test now drops the held lines with a clean-invalidate each where a cache set has fewer ways than a round's lines, which leaves the directory as it is, and it passes on the small build (2.5 CPU seconds) and still on the default build, where nothing is dropped. It passes the same way on the small build of the RTL before the hand-over of row R7-1, so the test's change alone made it pass.
+- top/r7_1_answer_window@701 fails on the RTL before the hand-over of row R7-1 (seeds 701, 1 and 2 on the default build, seed 701 on the small build), where C1 to C3 were granted before A and A was sent back RECALL four times in round 0. It passes with it, at seeds 701, 1 and 2 on the default build (4.2 to 5.3 CPU seconds) and at seed 701 on the small build (2.8), with C's first record between the answer's COMPL record and A's retry in all six rounds on both builds. It has not run on the mixed build. The timing of C rests on latencies that the test measures in its first round, so a change of the port or write-back channel latency moves C but the test reports and requires that C falls in the window in at least two rounds.
 - A host request that finds its directory set full and no victim to pick (every entry pending, unacknowledged or under recall) waits for the next write-back channel message of the set, and at that message another request of the set can still pick the entry that became a victim first (interface specification, Directory and recalls). The answer of a directory eviction now hands its entry to the request that sent it (row R7-1), so this is the only window left, and it stays open only while the host keeps every entry of the set busy, for example by holding back its GrantAcks. It was found by reasoning, and no test drives it. The specification gives no bound on it.
 - A host request whose line the host already holds (a ReadUnique of a shared line) keeps that line's entry as it is while it fetches, so the entry can still be picked as a directory victim then (interface specification, Directory and recalls). After that recall the request takes a pending entry at its next fetch, so this adds at most one recall, but no test drives it.
 - The pending-entry write (the fetch term of the directory write and the state select of `dsy_tag_host`) has not been synthesized or timed. It adds one 2-bit select to the grant's entry and uses the commit stage's existing fire signal. The hand-over of row R7-1 has not been synthesized or timed either. It adds a request tag of 30 bits and a valid bit to each of the 16 recall-record slots, a second 41-bit compare per slot in the compare stage beside the first, a one-hot select of the tag into the mask-read stage, 32 flops of the commit stage register, and one more input to the entry select of a recall answer.
