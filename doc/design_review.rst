@@ -1176,7 +1176,7 @@ exception has been removed.
        the request takes a pending entry at its next fetch. And the entry
        that a victim's recall answer frees could still be taken by another
        request of the set between that answer and the waiter's retry, which
-       row R7-1 closes.
+       row R7-3 closes.
      - top/r6_5_dir_entry_steal has the host answer each recall after
        1,000 cycles and ask for a new cached line of D at each of the first
        four fetches of A, while partition 0 misses in A's cache set one read
@@ -1212,7 +1212,7 @@ written as a top-level test.
      - Severity
      - Fix
      - Test or run
-   * - R7-1
+   * - R7-3
      - Directory set D is full of lines that the host holds shared, with no
        recall outstanding and every grant acknowledged. Line A of D is cached
        and fully valid, and so are lines C1, C2 and C3 of D.
@@ -1246,7 +1246,7 @@ written as a top-level test.
        parity error in its set. The interface specification (Directory and
        recalls) states the rule with this case as its example, and what a
        parity error met by the waiting request does.
-     - top/r7_1_answer_window runs six rounds with C timed 1 to 6 cycles
+     - top/r7_3_answer_window runs six rounds with C timed 1 to 6 cycles
        after each answer's COMPL record and requires one RECALL record of A
        and no other line of D granted before A. Before the fix it fails in
        round 0 (seed 701, default build): C's first record came one cycle

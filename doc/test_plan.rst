@@ -191,7 +191,7 @@ Features
        eviction waits for its recall), top/host_grant_stall (a host that stops
        taking grants stops only its own requests), top/r6_5_dir_entry_steal
        and top/r6_5_pending_entry (the pending entry of a fetching request),
-       top/r7_1_answer_window (the answer of a directory eviction hands the
+       top/r7_3_answer_window (the answer of a directory eviction hands the
        entry to its request), ``hod/*``, ``tag_host/*``
      - ``c_wait_recall``, ``c_recall_to_shared``
    * - Write-back channel data of absent lines written to memory through the
@@ -806,7 +806,7 @@ its bound.
        operation met it, A is recalled to invalid once in round 1 and never
        in round 2, E is recalled to invalid once in round 2, and A ends
        shared in a good entry.
-   * - top/r7_1_answer_window
+   * - top/r7_3_answer_window
      - Six rounds, each in its own directory set D of eight lines that the
        host holds shared, and three cached, fully valid lines C of D. The
        host asks for A, a cached line of D, and answers every recall after

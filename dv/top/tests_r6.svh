@@ -1057,7 +1057,7 @@ endfunction
 // asks for C, another cached line of D, timed so that C issues between the
 // answer's COMPL record and A's retry. The rounds move C one cycle later each,
 // from the port and commit latencies that the first round measures.
-task automatic t_r7_1_answer_window();
+task automatic t_r7_3_answer_window();
   localparam int ROUNDS = 6;
   localparam int STEALS = 3;
   localparam int DELAY = 300;
@@ -1196,4 +1196,4 @@ endtask
 `DSY_TEST("r6_4_answer_backlog", t_r6_4_answer_backlog())
 `DSY_TEST("r6_5_dir_entry_steal", t_r6_5_dir_entry_steal())
 `DSY_TEST("r6_5_pending_entry", t_r6_5_pending_entry())
-`DSY_TEST("r7_1_answer_window", t_r7_1_answer_window())
+`DSY_TEST("r7_3_answer_window", t_r7_3_answer_window())

@@ -64,7 +64,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - M18 (ordering queue) is proved with the queue built at a depth of eight entries, as its proof file explains. The full 128-entry queue makes about 8,600 partitions and did not finish in 30 minutes.
 - The ordering queue's issue side and occupancy counts moved into dsy_hnq_issue and dsy_hnq_count. M02 moved from line 993 to 988 of dsy_hnq.v and M18 from 249 to 245, with their texts unchanged, and M18.eqy reads the two new files as library cells beside the others. Run alone (`MUTANTS="M02 M18" scripts/run_mutants.sh`), M02 is killed by hnq/smoke@1 (33 CPU seconds) and M18 is proved equivalent (102 CPU seconds). No other row is on a line that moved.
 - Rows that left the table because their lines were rewritten: M01, M06, M07, M26 and M29. M31 to M35 were drawn in their place.
-- M10 moved from line 751 to 765 of dsy_tag_commit.v with the stage registers of the hand-over of row R7-1, its text unchanged, and `MUTANTS=M10 scripts/run_mutants.sh` kills it with tag_pipe/smoke@1 (30 CPU seconds).
+- M10 moved from line 751 to 765 of dsy_tag_commit.v with the stage registers of the hand-over of row R7-3, its text unchanged, and `MUTANTS=M10 scripts/run_mutants.sh` kills it with tag_pipe/smoke@1 (30 CPU seconds).
 - `make mutants` at `JOBS=2` with an empty compiler cache, on eight cores shared with other jobs (load average about 23): before the shared builds (commit ee57218), the whole table took 2,788 CPU seconds and 3,730 s, and its seven proof rows 1,325 of them (M27 392, M21 248, M11 194, M18 188, M24 167, M23 71, M04 66). After them, a run of the 21 rows that build a bench took 1,015 CPU seconds and 1,145 s, against 1,462 for the same rows in the run before, with every row killed by its test. A whole-table run after the change was stopped after ten minutes for lack of time, so the whole-table figure after it is not measured. The proof rows run the same commands as before.
 - The data-array bench is rebuilt by nine rows. Those rows took 644 CPU seconds before (60 to 90 each) and 267 after (158 for the first, 12 to 15 for each other), and the three port rows 105 and 84. The compiler cache served 1,422 of 1,837 compiles in the run after the change, and 257 of 598 in the whole-table run before it.
 - Two copies of the data-array bench (M33 and M34) built one after the other from relative paths, with the flags of `make test`, shared only the 5 runtime-library compiles of 29 (88 and 74 CPU seconds). Verilator inlines every module into one class and numbers its temporaries across the design, so the model files of any two mutants differ. Built with `-fno-inline -fno-dfg`, the first copy took 157 CPU seconds and the second 16, with 147 of 149 compiles served by the cache. The unmutated data-array and port benches built that way pass every listed test (29 of 29 and 10 of 10), run by hand and not in CI.
@@ -170,8 +170,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The MSHR file reports a half's list of waiting reads full from its state in the lookup cycle, and answers given between the lookup and the commit are not seen. A read can therefore be sent back MSHR at commit with three reads of its half still waiting, once the line's data has arrived and the list is draining. The interface specification (Ordering and visibility) does not say in which cycle the four reads are counted. No test measures how often this happens. top/r6_4_answer_backlog counts the reads waiting at the commit and found no such send-back.
 - top/r6_2_rsv_turn@602 and top/r6_3_rsv_full_buffer@603 pass. r6_2 leaves out of the bound the cycles in which an earlier holder's set is held, from its entry free to its set's last commit, which it takes from the commit stream because the hold is not seen at the ports. With the fix of R6-1 the previous holder keeps its set held through its repeat step, and one record came 189 cycles after its free, 57 of them with that set held (bound 152 without them). In r6_3 the step and the half waited with the buffer full and then with the table of writes awaiting B full, and took room that another partition's write freed, as the fix of row R6-3 gives it.
 - The r6 tests run on the default build, each on its listed seed, and top/r6_5_pending_entry also on the small build. r6_1 to r6_5_dir_entry_steal took 10.1, 11.7, 5.4, 3.0 and 5.6 CPU seconds on a machine loaded past its cores, and top/r6_5_pending_entry@606 took 4.3 to 5.7 in three runs. It also passes at seeds 1 and 2, run outside the test list. r6_5_dir_entry_steal needs two partitions and does not run on the small build.
-- top_small/r6_5_pending_entry@606 failed before the test dropped the held lines from the cache, and the cause was the test's limit, not a wait of the slice. A directory set falls in one cache set (the 2,048 directory sets and the 128 cache sets of the small build are both indexed by the low line bits), so the seven held lines, B and A of a round share one set of 8 ways. In round 0 A's fill evicted B, whose dirty data went to memory in the same cycles, and B's request then recalled a victim and fetched its line at the test's memory latency of 1,500 cycles, so it could not be granted within the 1,500 cycles that the test allows while A's fetch is in flight. The test now drops the held lines with a clean-invalidate each where a cache set has fewer ways than a round's lines, which leaves the directory as it is, and it passes on the small build (2.5 CPU seconds) and still on the default build, where nothing is dropped. It passes the same way on the small build of the RTL before the hand-over of row R7-1, so the test's change alone made it pass.
-- top/r7_1_answer_window@701 fails on the RTL before the hand-over of row R7-1 (seeds 701, 1 and 2 on the default build, seed 701 on the small build), where C1 to C3 were granted before A and A was sent back RECALL four times in round 0. It passes with it, at seeds 701, 1 and 2 on the default build (4.2 to 5.3 CPU seconds) and at seed 701 on the small build (2.8), with C's first record between the answer's COMPL record and A's retry in all six rounds on both builds. It has not run on the mixed build. The timing of C rests on latencies that the test measures in its first round, so a change of the port or write-back channel latency moves C but the test reports and requires that C falls in the window in at least two rounds.
-- A host request that finds its directory set full and no victim to pick (every entry pending, unacknowledged or under recall) waits for the next write-back channel message of the set, and at that message another request of the set can still pick the entry that became a victim first (interface specification, Directory and recalls). The answer of a directory eviction now hands its entry to the request that sent it (row R7-1), so this is the only window left, and it stays open only while the host keeps every entry of the set busy, for example by holding back its GrantAcks. It was found by reasoning, and no test drives it. The specification gives no bound on it.
+- top_small/r6_5_pending_entry@606 failed before the test dropped the held lines from the cache, and the cause was the test's limit, not a wait of the slice. A directory set falls in one cache set (the 2,048 directory sets and the 128 cache sets of the small build are both indexed by the low line bits), so the seven held lines, B and A of a round share one set of 8 ways. In round 0 A's fill evicted B, whose dirty data went to memory in the same cycles, and B's request then recalled a victim and fetched its line at the test's memory latency of 1,500 cycles, so it could not be granted within the 1,500 cycles that the test allows while A's fetch is in flight. The test now drops the held lines with a clean-invalidate each where a cache set has fewer ways than a round's lines, which leaves the directory as it is, and it passes on the small build (2.5 CPU seconds) and still on the default build, where nothing is dropped. It passes the same way on the small build of the RTL before the hand-over of row R7-3, so the test's change alone made it pass.
+- top/r7_3_answer_window@701 fails on the RTL before the hand-over of row R7-3 (seeds 701, 1 and 2 on the default build, seed 701 on the small build), where C1 to C3 were granted before A and A was sent back RECALL four times in round 0. It passes with it, at seeds 701, 1 and 2 on the default build (4.2 to 5.3 CPU seconds) and at seed 701 on the small build (2.8), with C's first record between the answer's COMPL record and A's retry in all six rounds on both builds. It has not run on the mixed build. The timing of C rests on latencies that the test measures in its first round, so a change of the port or write-back channel latency moves C but the test reports and requires that C falls in the window in at least two rounds.
+- A host request that finds its directory set full and no victim to pick (every entry pending, unacknowledged or under recall) waits for the next write-back channel message of the set, and at that message another request of the set can still pick the entry that became a victim first (interface specification, Directory and recalls). The answer of a directory eviction now hands its entry to the request that sent it (row R7-3), so this is the only window left, and it stays open only while the host keeps every entry of the set busy, for example by holding back its GrantAcks. It was found by reasoning, and no test drives it. The specification gives no bound on it.
 - A host request whose line the host already holds (a ReadUnique of a shared line) keeps that line's entry as it is while it fetches, so the entry can still be picked as a directory victim then (interface specification, Directory and recalls). After that recall the request takes a pending entry at its next fetch, so this adds at most one recall, but no test drives it.
-- The pending-entry write (the fetch term of the directory write and the state select of `dsy_tag_host`) has not been synthesized or timed. It adds one 2-bit select to the grant's entry and uses the commit stage's existing fire signal. The hand-over of row R7-1 has not been synthesized or timed either. It adds a request tag of 30 bits and a valid bit to each of the 16 recall-record slots, a second 41-bit compare per slot in the compare stage beside the first, a one-hot select of the tag into the mask-read stage, 32 flops of the commit stage register, and one more input to the entry select of a recall answer.
+- The pending-entry write (the fetch term of the directory write and the state select of `dsy_tag_host`) has not been synthesized or timed. It adds one 2-bit select to the grant's entry and uses the commit stage's existing fire signal. The hand-over of row R7-3 has not been synthesized or timed either. It adds a request tag of 30 bits and a valid bit to each of the 16 recall-record slots, a second 41-bit compare per slot in the compare stage beside the first, a one-hot select of the tag into the mask-read stage, 32 flops of the commit stage register, and one more input to the entry select of a recall answer.
