@@ -218,6 +218,9 @@ module dsy_mem_model (
             rresp <= AXI_RESP_OKAY;
             ruser <= mem_pget(e.half);
           end
+          if (trace_on && e.half[41:1] == trace_line)
+            $display("[%0d] trace: memory R half %0d id %h%s", cycle + 1, e.half[0], e.id,
+                     e.err ? " error" : "");
           mem_r_beats++;
           mem_r_last[e.half] = cycle + 1;
         end

@@ -715,9 +715,11 @@ package dsy_tb_pkg;
         if (repair_at[h][i] <= c.commit_cycle) last_repair = repair_at[h][i];
         else if (next_repair < 0) next_repair = repair_at[h][i];
       end
-    if (next_repair < 0) return 0;
+    // The REPAIR record can come after the reads of the miss are answered, so
+    // with none recorded since the commit every later error counts
     foreach (mem_rerr_at[h][i])
-      if (mem_rerr_at[h][i] > last_repair && mem_rerr_at[h][i] <= next_repair) return 1;
+      if (mem_rerr_at[h][i] > last_repair && (next_repair < 0 || mem_rerr_at[h][i] <= next_repair))
+        return 1;
     return 0;
   endfunction
 
