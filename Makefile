@@ -46,9 +46,10 @@ model:
 # Randomized soak of every build, outside CI: make soak SEEDS=50 runs seeds 1000 to 1049 of each
 SEEDS ?= 50
 SOAK_FIRST ?= 1000
+SOAK_ARGS ?=
 
 soak:
-	scripts/run_soak.sh $(BUILD)/soak $(SEEDS) $(SOAK_FIRST) 2
+	scripts/run_soak.sh $(BUILD)/soak $(SEEDS) $(SOAK_FIRST) 2 "$(SOAK_ARGS)"
 
 # Full size unless SYNTH_KIB is given, for example 128 for the size that pnr places
 SYNTH_KIB ?= 1024

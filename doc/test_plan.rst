@@ -889,7 +889,38 @@ host data half of an absent line commits without waiting for a write-back of
 its line that was recorded just before it, so the first memory write of the
 half within 2,000 cycles of the half's record may carry the data from before
 it. The half's own write follows that write's B and is checked against the
-order as usual.
+order as usual. The REPAIR record of a failed fetch can come after the reads
+of its miss are answered, so a read answered ERR before any REPAIR record of
+its half since its commit is judged against every memory error since the last
+REPAIR before its commit.
+
+With ``+soak_wide`` (``make soak SOAK_ARGS=+soak_wide``) each phase also runs
+two more actions, and the extra actions are drawn from all nine kinds.
+
+==========================  =====================================================
+Action                      What it does
+==========================  =====================================================
+memory write errors         Errors on 2% to 10% of memory writes while one
+                            maintenance command of random kind and scope runs,
+                            or on the next write of eight chosen lines of the
+                            shared, owned and cold pools
+partition off               A partition other than 0 disabled for 500 to 3,000
+                            cycles under traffic, then enabled again
+==========================  =====================================================
+
+The memory model stores the data of a write that it answers with an error, so
+memory checks are unchanged. A command must finish with ERROR when one of its
+own write-backs got an error B, and may finish with ERROR only when some
+memory write got an error B between its acceptance and DONE, because the
+write-backs it waits for are not known at the ports (interface specification,
+Maintenance, Done). While a partition's enable changes, no new request of
+that partition is made and the change waits until none is queued or offered,
+so every request is accepted wholly before or after it. Requests accepted
+while the partition is disabled must be answered ERR (SLVERR on an AXI port)
+and change nothing. Partition 0 is never disabled, because the host's
+requests allocate in it and the specification does not say what its enable
+means for them. The small build has one partition, so there only the write
+errors are added.
 
 Review cases
 ------------

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Soak: build the three top-level builds once, run the soak test on seeds FIRST..FIRST+N-1 of each
+# Soak: build the three top-level builds once, run the soak test on seeds FIRST..FIRST+N-1 of each, with optional plusargs
 set -u
 out=$(realpath -m "${1:-build/soak}")
 seeds=${2:-50}
 first=${3:-1000}
 jobs=${4:-2}
+plusargs=${5:-}
 root=${DSY_ROOT:?}
 mkdir -p "$out"
 cd "$root"
@@ -38,7 +39,7 @@ run_seed() {
   local TIMEFORMAT='%R %U %S'
   local t rc cycles verdict
   t=$({ time timeout 3600 "$out/obj_$b/Vtb_top" +test=soak +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 +fp_log="$out/fp_${b}_$seed" > "$log" 2>&1; } 2>&1)
+    +verilator+rand+reset+2 +fp_log="$out/fp_${b}_$seed" $plusargs > "$log" 2>&1; } 2>&1)
   rc=$?
   t=$(tail -n 1 <<< "$t")
   cycles=$(sed -n 's/^SOAK_CYCLES //p' "$log")
@@ -54,7 +55,7 @@ run_seed() {
   fi
 }
 export -f run_seed
-export out
+export out plusargs
 
 for b in "${builds[@]}"; do
   for ((s = first; s < first + seeds; s++)); do echo "$b $s"; done

@@ -60,6 +60,7 @@ module dsy_axi_master #(
       if (ar_cur == null && axi_rd_q[PORT].size() > 0 && rd_out < axi_max_bursts) begin
         ar_cur = axi_rd_q[PORT].pop_front();
         in_hand++;
+        in_hand_part[ar_cur.user[2:0]]++;
         rd_out++;
         arvalid <= 1'b1;
         arid <= ar_cur.id;
@@ -110,6 +111,7 @@ module dsy_axi_master #(
       if (aw_cur == null && axi_wr_q[PORT].size() > 0 && wr_out < axi_max_bursts) begin
         aw_cur = axi_wr_q[PORT].pop_front();
         in_hand++;
+        in_hand_part[aw_cur.user[2:0]]++;
         wr_out++;
         awvalid <= 1'b1;
         awid <= aw_cur.id;

@@ -93,6 +93,7 @@ module dsy_client_bfm #(
         if (t >= 0) begin
           cur = cp_req_q[PORT].pop_front();
           in_hand++;
+          in_hand_part[cur.part]++;
           cur.tag = 8'(t);
           cur.cid = 8'($urandom);
           tag_busy[t] = 1;

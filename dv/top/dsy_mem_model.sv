@@ -67,6 +67,8 @@ module dsy_mem_model (
   int rd_line[bit [40:0]];
   int wr_line[bit [40:0]];
   bit [40:0] b_line;
+  bit b_err;
+  bit b_cmd;
 
   function automatic bit [2:0] bank_of(bit [41:0] h);
     return h[2:0] ^ h[5:3];
@@ -344,6 +346,10 @@ module dsy_mem_model (
         line_dec(wr_line, b_line);
         mem_b_log_cycle.push_back(cycle);
         mem_b_log_line.push_back(b_line);
+        if (b_err) begin
+          mem_berr_log_cycle.push_back(cycle);
+          mem_berr_log_cmd.push_back(b_cmd);
+        end
       end
       if (!bvalid || bready) begin
         automatic int pick = -1;
@@ -360,6 +366,8 @@ module dsy_mem_model (
           automatic wr_t e = b_q[pick];
           b_q.delete(pick);
           b_line <= e.addr[47:7];
+          b_err <= e.err;
+          b_cmd <= e.from_maint && !e.copy.walk;
           bvalid <= 1'b1;
           bid <= e.id;
           bresp <= e.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;

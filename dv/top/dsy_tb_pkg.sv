@@ -225,6 +225,7 @@ package dsy_tb_pkg;
   int req_serial;
   int outstanding;
   int in_hand;
+  int in_hand_part[8];
   bit [40:0] trace_line;
   bit trace_on;
   string img_hist[bit [41:0]][$];
@@ -289,6 +290,7 @@ package dsy_tb_pkg;
     bit [511:0] data[2];
     bit [7:0] pois[2];
     bit [7:0] unk[2];
+    bit walk;
   } mnt_copy_t;
   mnt_rec_t mnt_recs[$];
   mnt_copy_t mnt_wb_copy[bit [40:0]][$];
@@ -299,6 +301,10 @@ package dsy_tb_pkg;
   bit [63:0] mnt_rewritten[bit [41:0]];
   longint mem_b_log_cycle[$];
   bit [40:0] mem_b_log_line[$];
+
+  // Memory write errors by their B, and whether the write was a command's own write-back
+  longint mem_berr_log_cycle[$];
+  bit mem_berr_log_cmd[$];
 
   // Failures
   function automatic void sb_fail(string msg);
@@ -432,7 +438,9 @@ package dsy_tb_pkg;
     cp_out[key] = r;
     outstanding++;
     in_hand--;
+    in_hand_part[r.part]--;
     if (r.opcode == REQ_ATOMIC && atomic_malformed(r.aop, r.atype, r.addr)) r.malformed = 1;
+    if (r.part >= num_parts || !part_enabled[r.part]) r.malformed = 1;
     if (r.malformed) begin
       malformed_lines[r.src].push_back(r.addr[47:7]);
       return;
@@ -475,6 +483,7 @@ package dsy_tb_pkg;
     r.bad = axi_is_bad(r);
     outstanding++;
     in_hand--;
+    in_hand_part[r.user[2:0]]--;
     if (r.kind == KIND_AXI_RD) axi_rd_out[key].push_back(r);
     else axi_wr_out[key].push_back(r);
     if (r.bad) return;
@@ -533,6 +542,7 @@ package dsy_tb_pkg;
     if (rec.mask[3:0] != 0) begin
       mnt_copy_t c;
       c.sectors = rec.mask[3:0];
+      c.walk = rec.rid[0];
       for (int i = 0; i < 2; i++) begin
         c.data[i] = img_get({rec.line, 1'(i)});
         c.pois[i] = img_pget({rec.line, 1'(i)});
@@ -974,6 +984,9 @@ package dsy_tb_pkg;
     fp_taken.delete();
     outstanding = 0;
     in_hand = 0;
+    foreach (in_hand_part[i]) in_hand_part[i] = 0;
+    mem_berr_log_cycle.delete();
+    mem_berr_log_cmd.delete();
     hseq_seen = 0;
     mnt_wb_copy.delete();
     mnt_snap.delete();

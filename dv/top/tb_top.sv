@@ -548,8 +548,13 @@ module tb_top;
     return $urandom % NUM_PORTS;
   endfunction
 
+  // A partition whose enable is about to change gets no new requests
+  int part_held = -1;
+
   function automatic bit [2:0] rand_part();
-    return 3'($urandom % NUM_PARTS);
+    bit [2:0] p = 3'($urandom % NUM_PARTS);
+    while (int'(p) == part_held) p = 3'($urandom % NUM_PARTS);
+    return p;
   endfunction
 
   // Random mask within 32 bytes: full, partial runs, or scattered bytes

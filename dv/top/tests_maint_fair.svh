@@ -667,6 +667,8 @@ task automatic mnt_wait_body();
   longint start = cycle;
   int n_wb = 0;
   int n_drop = 0;
+  int n_err = 0;
+  int n_err_own = 0;
   int bad;
   do begin
     @(posedge clk);
@@ -677,8 +679,21 @@ task automatic mnt_wait_body();
   mnt_done_cycle = mnt_irq_rise;
   reg_read(REG_MNT_STATUS, st);
   if (!(st & MNT_DONE)) sb_fail($sformatf("maintenance interrupt with status %h", st));
-  if (st & (MNT_BUSY | MNT_ERROR) || (st & MNT_REJECT) && !mnt_reject_seen)
+  if (st & MNT_BUSY || (st & MNT_REJECT) && !mnt_reject_seen)
     sb_fail($sformatf("maintenance status %h at done", st));
+
+  // ERROR needs a failed write B in the command's time, and one of its own write-backs forces it
+  foreach (mem_berr_log_cycle[i])
+  if (mem_berr_log_cycle[i] >= mnt_accept - 2 && mem_berr_log_cycle[i] <= mnt_done_cycle) begin
+    n_err++;
+    if (mem_berr_log_cmd[i]) n_err_own++;
+  end
+  if ((st & MNT_ERROR) && n_err == 0)
+    sb_fail($sformatf("maintenance status %h at done with no memory write error since acceptance",
+                      st));
+  if (!(st & MNT_ERROR) && n_err_own != 0)
+    sb_fail($sformatf("maintenance status %h at done after %0d of its write-backs got an error", st,
+                      n_err_own));
   if (((st & MNT_SETWALK) != 0) != (mnt_scope != MNT_RANGE || mnt_lines > SETS))
     sb_fail($sformatf("SETWALK is %0d", (st & MNT_SETWALK) != 0));
 
@@ -705,8 +720,8 @@ task automatic mnt_wait_body();
   if (wb != 32'(n_wb) || drop != 32'(n_drop))
     sb_fail($sformatf("MNT_WB %0d and MNT_DROP %0d, the commit stream shows %0d and %0d", wb, drop,
                       n_wb, n_drop));
-  $display("maintenance kind %0d scope %0d: done %0d cycles after acceptance, %0d lines written back, %0d dropped",
-           mnt_kind, mnt_scope, mnt_done_cycle - mnt_accept, n_wb, n_drop);
+  $display("maintenance kind %0d scope %0d: done %0d cycles after acceptance, %0d lines written back, %0d dropped, %0d write errors (%0d own)",
+           mnt_kind, mnt_scope, mnt_done_cycle - mnt_accept, n_wb, n_drop, n_err, n_err_own);
   bad = mnt_check_memory("at done");
   if (bad != 0) sb_fail($sformatf("%0d halves in scope lost dirty data at done", bad));
 endtask

@@ -24,6 +24,7 @@ int soak_fp_set;
 bit soak_on;
 bit soak_fp_on;
 bit soak_watch;
+bit soak_wide;
 int soak_feeders;
 int soak_phase;
 int soak_interval;
@@ -41,6 +42,7 @@ int soak_n_mnt[3][5];
 int soak_n_ways, soak_n_quota, soak_n_weight, soak_n_mshr_zero;
 int soak_n_ecc1, soak_n_ecc2, soak_n_tag, soak_n_dpar, soak_n_rerr, soak_n_knobs;
 int soak_n_fp_checked;
+int soak_n_werr, soak_n_off;
 
 // Completion watchdog
 string soak_oldest_what;
@@ -177,9 +179,13 @@ function automatic void soak_request(int port);
     last_req.scope = ($urandom % 3) == 0;
   end else if (r < 50) begin
     int li = $urandom % soak_no;
-    bit [47:0] a = soak_own_addr(li);
-    bit [2:0] part = 3'(li % NUM_PARTS);
-    bit size = $urandom % 2;
+    bit [47:0] a;
+    bit [2:0] part;
+    bit size;
+    while (li % NUM_PARTS == part_held) li = $urandom % soak_no;
+    a = soak_own_addr(li);
+    part = 3'(li % NUM_PARTS);
+    size = $urandom % 2;
     a[6] = $urandom % 2;
     if (!size) a[5] = $urandom % 2;
     case ($urandom % 5)
@@ -484,10 +490,68 @@ task automatic soak_mem_errors();
     end
 endtask
 
+// Memory write errors, at a rate around one maintenance command, whose ERROR
+// the command check then judges, or on chosen lines for whatever writes them next
+task automatic soak_write_errors();
+  soak_n_werr++;
+  if ($urandom % 2) begin
+    mem_berr_pct = 2 + $urandom % 9;
+    soak_maintenance();
+    mem_berr_pct = 0;
+  end else
+    for (int i = 0; i < 8; i++) begin
+      int li = $urandom % soak_no;
+      case ($urandom % 3)
+        0: mem_berr_once[line_addr(40, $urandom % soak_ns) >> 7] = 1;
+        1: mem_berr_once[soak_own_addr(li) >> 7] = 1;
+        default: mem_berr_once[line_addr(SOAK_COLD_TAG + $urandom % 32, $urandom % soak_ns) >> 7] = 1;
+      endcase
+    end
+endtask
+
+// Requests of a partition are held back until none is queued or being offered,
+// so each one is accepted wholly before or after its enable changes
+function automatic bit soak_part_queued(int p);
+  if (in_hand_part[p] != 0) return 1;
+  foreach (cp_req_q[i]) foreach (cp_req_q[i][k]) if (cp_req_q[i][k].part == 3'(p)) return 1;
+  foreach (axi_rd_q[i]) foreach (axi_rd_q[i][k]) if (axi_rd_q[i][k].user[2:0] == 3'(p)) return 1;
+  foreach (axi_wr_q[i]) foreach (axi_wr_q[i][k]) if (axi_wr_q[i][k].user[2:0] == 3'(p)) return 1;
+  return 0;
+endfunction
+
+task automatic soak_part_enable(int p, bit en);
+  longint t0 = cycle;
+  part_held = p;
+  while (soak_part_queued(p)) begin
+    @(posedge clk);
+    if (cycle - t0 > soak_req_bound)
+      sb_fail($sformatf("requests of partition %0d still queued after %0d cycles", p, cycle - t0));
+  end
+  set_enable(p, en);
+  if (en) $display("[%0d] soak: partition %0d enabled", cycle, p);
+  else $display("[%0d] soak: partition %0d disabled", cycle, p);
+  part_held = -1;
+endtask
+
+// A partition other than the host's turned off under traffic for a while
+task automatic soak_part_off();
+  int p;
+  if (NUM_PARTS < 2) return;
+  p = 1 + $urandom % (NUM_PARTS - 1);
+  soak_n_off++;
+  soak_part_enable(p, 1'b0);
+  wait_cycles(500 + $urandom % 2500);
+  soak_part_enable(p, 1'b1);
+endtask
+
 // Every kind of action at least once a phase, in a random order
 task automatic soak_chaos(int extra);
   int kinds[$] = '{0, 0, 1, 1, 2, 3, 4, 5, 6};
-  for (int n = 0; n < extra; n++) kinds.push_back($urandom % 7);
+  if (soak_wide) begin
+    kinds.push_back(7);
+    kinds.push_back(8);
+  end
+  for (int n = 0; n < extra; n++) kinds.push_back($urandom % (soak_wide ? 9 : 7));
   kinds.shuffle();
   foreach (kinds[n]) begin
     wait_cycles(100 + $urandom % 300);
@@ -499,7 +563,9 @@ task automatic soak_chaos(int extra);
       3: soak_tag_parity();
       4: soak_dir_parity();
       5: soak_mem_errors();
-      default: soak_knobs();
+      6: soak_knobs();
+      7: soak_write_errors();
+      default: soak_part_off();
     endcase
   end
 endtask
@@ -642,6 +708,7 @@ endtask
 task automatic t_soak();
   int extra = 2;
   void'($value$plusargs("soak_extra=%d", extra));
+  soak_wide = $test$plusargs("soak_wide");
   soak_interval = 2 + $urandom % 3;
   mnt_setup(soak_interval);
   soak_cycle0 = cycle;
@@ -682,6 +749,9 @@ task automatic t_soak();
            st_host_prior_wb);
   $display("soak: %0d int and %0d fp atomics, %0d fp log records replayed, %0d atomic fetch errors",
            st_int_atomic, st_fp_atomic, soak_n_fp_checked, st_atomic_fetch_err);
+  if (soak_wide)
+    $display("soak: %0d memory write error actions, %0d partitions disabled for a while, %0d client requests answered ERR as malformed",
+             soak_n_werr, soak_n_off, st_malformed_err);
   host_stats();
   $display("SOAK_CYCLES %0d", cycle);
 endtask

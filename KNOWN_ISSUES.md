@@ -37,7 +37,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Soak
 - top/soak (`make soak`) does not read the error log or the interrupt, because its random memory read errors and the data errors that several sources find overlap in the counters. The `err_` tests check the log event by event.
-- The soak leaves out memory write errors, because a maintenance command whose write-back meets one finishes with ERROR, which its command check does not accept. It also leaves out malformed client requests, unsupported AXI bursts, disabled partitions and words the host marks poisoned, each of which has its directed test. A directory parity error in the soak is always met first by an operation of the bad entry's own line, because the host reference model does not follow a line that an operation of another line makes the slice forget.
+- By default the soak leaves out memory write errors and disabled partitions, so that its listed seeds keep their stimulus, and `+soak_wide` adds both (test plan, Soak). It always leaves out malformed client requests, unsupported AXI bursts and words the host marks poisoned, each of which has its directed test, and it never disables partition 0, whose enable the specification does not relate to the host's requests.
+- The maintenance check cannot see which write-backs a command waited for (interface specification, Maintenance, Done), so it requires ERROR only when one of the command's own write-backs got an error B, and accepts ERROR whenever any memory write got one between acceptance and DONE. A command that ends with ERROR for a write-back it did not wait for is therefore not caught. A directory parity error in the soak is always met first by an operation of the bad entry's own line, because the host reference model does not follow a line that an operation of another line makes the slice forget.
 - In the soak, a partition command with a way mask is checked by its records and counters only, and one without a mask by its records and by memory for the soak's pool of lines that only that partition touches. Commands over the whole cache and over ranges are checked against memory for every line in scope.
 - Data and tag errors are injected only while no command and no way-mask walk runs, on lines that no other source touches, so a walk meets such an error only when it was left in place before the command. No soak action flips a bit while its line is moving.
 - top_small/soak@1008 and top_small/soak@1001 failed the soak's completion bound on the soak's first tree (commit bc16ccd, the RTL before the write-back reservation lasted to commit and completions passed the allocation hold): with partition 0's write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES were not issued again while a maintenance walk ran, 6,274 cycles in the first case, although memory took writes all the while. Both pass on the merged tree (`.ci/run` of commit a296abd, 14.0 and 18.9 CPU seconds). Whether the changes removed the cause or only moved the timing was not traced, and the specification still gives no bound for a partition's other write-back waiters while a walk's steps take the reservation one after another (Write-back entry reservations).

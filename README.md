@@ -115,10 +115,11 @@ plan, section Soak). Every request must be answered within 10,000 cycles, and
 at the end every source is drained and memory and the host's copies are
 compared with the order after a whole-cache clean-invalidate. The script
 prints one line a seed (build, seed, PASS or FAIL, cycles, wall and CPU
-seconds) and a tally per build and in all, and fails on any failure. The soak
-does not check the error log, and it leaves out memory write errors, malformed
-requests, unsupported bursts, disabled partitions and host-poisoned words
-(`KNOWN_ISSUES.md`, section Soak).
+seconds) and a tally per build and in all, and fails on any failure.
+`make soak SOAK_ARGS=+soak_wide` adds memory write errors and partitions
+disabled under traffic to the actions. The soak does not check the error log,
+and it leaves out malformed requests, unsupported bursts and host-poisoned
+words (`KNOWN_ISSUES.md`, section Soak).
 
 ## Features
 
