@@ -49,11 +49,11 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top_small/soak@1031` (and seeds 1008 and 1026, not in the list): a copy-engine read of one of the soak's floating-point atomic lines waits past the soak's 10,000-cycle completion bound (10,050 cycles at cycle 13,632). The line takes a stream of atomics from every client port, and the specification gives no bound on how long a chunk may wait behind operations of its own line. Whether the read is passed over or only queued behind the atomics was not traced, so this may be a starvation of the read.
 - `top_small/soak@1044` (and seed 1036, not in the list): the bound checker of the reservation rule fails, a reserving write-back channel half has no record 12 cycles after its room (cycle 16,325). Completions now pass the allocation hold, so this is another case that the rule's bound does not cover, and it was not traced. It is a failed bound of the specification, not a lost or wrong datum.
 - `top_small/soak@3000`, `top_small/soak@3013` and `top_small/soak@3017`, and with `+soak_wide` `top_small/soak@4014`, fail the soak's 10,000-cycle allowance with partition 0's write-back quota at 1. A client read (3000, 3017 and 4014) and a host I/O write (3013), sent back WBB_RES just after a maintenance command was written, have no record for 8,000 to 10,000 cycles while the command walks. This is the wait of the first tree's seeds 1008 and 1001 again, which the specification does not bound (Write-back entry reservations). Host I/O writes issue in arrival order, so in 3013 the whole port waits.
-- `top_small/soak@3004` and `top_small/soak@3042`, and with `+soak_wide` `top_small/soak@4013`, fail the allowance with partition 0's MSHR quota at 1. MSHR_RES waiters (an atomic in 3004, in 3042 a host ReadShared among many client reads, and in 4013 a host I/O read of a floating-point line behind many waiting reads and writes) have no record for about 10,000 cycles. As for seed 1030, this may be overload of the one MSHR, and it was not traced.
+- `top_small/soak@3004`, `top_small/soak@3042` and `top_small/soak@3063`, and with `+soak_wide` `top_small/soak@4013`, fail the allowance with partition 0's MSHR quota at 1. MSHR_RES waiters (an atomic in 3004, in 3042 a host ReadShared among many client reads, in 3063 a copy-engine read, and in 4013 a host I/O read of a floating-point line behind many waiting reads and writes) have no record for about 10,000 cycles. As for seed 1030, this may be overload of the one MSHR, and it was not traced.
 - `top_small/soak@3051` fails the allowance on a host ReadShared of another line (no record for 9,300 cycles), while a floating-point atomic of the soak's fp lines, sent back MSHR at cycle 20,375, and a copy-engine read of the same line, accepted at 21,431 with two of its four beats given, are still open at 31,040. This looks like the copy-engine read behind a line's atomics (seeds 1008, 1026 and 1031 above). Why the host request waited was not traced.
-- `top_small/soak@3068` and `top_small/soak@3016`, and with `+soak_wide` `top_small/soak@4029` and `top_small/soak@4011`, fail the allowance with partition 0's queue quota at 3 or 4 and its MSHR quota at 1 to 3. A host I/O write (3068), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
-- `top_small/soak@3024` fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. It was not traced.
-- `top_small/soak@3073` (cycle 33,304), and with `+soak_wide` `top_small/soak@4025` (cycle 18,511) and `top_small/soak@4027` (cycle 31,604), fail the bound checker of the reservation rule as `top_small/soak@1044` does. They were not traced.
+- `top_small/soak@3068`, `top_small/soak@3016` and `top_small/soak@3070`, and with `+soak_wide` `top_small/soak@4029` and `top_small/soak@4011`, fail the allowance with partition 0's queue quota at 1 to 4. A host I/O write (3068, 3070), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
+- `top_small/soak@3024` fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. `top_small/soak@3033` fails it on a client atomic accepted at 6,344, with the write-back quota at 1 and a command written at 9,595. Neither was traced.
+- `top_small/soak@3073` (cycle 33,304), `top_small/soak@3052` (29,713) and `top_small/soak@3062` (24,985), and with `+soak_wide` `top_small/soak@4025` (cycle 18,511) and `top_small/soak@4027` (cycle 31,604), fail the bound checker of the reservation rule as `top_small/soak@1044` does. They were not traced.
 - The seeds 3000 to 4029 above failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 - The soak's completion bound of 10,000 cycles is an allowance, not a figure of the specification, which bounds no end-to-end latency. With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. In the passing seeds of `make soak SEEDS=50` the slowest answer took 3,414 cycles on the default build, 7,278 on the mixed build and 9,832 on the small build, so the bound leaves little room on the small build. How long a chunk may wait behind operations of its own line is not bounded by the specification, and no test measures it.
 
