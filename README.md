@@ -602,7 +602,7 @@ this tree. Figures from other commits name theirs.
 | Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 485 of 494 hit, the other 9 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
 | Soak, seeds 1000 to 1049 of each build (commit bc16ccd, failing seeds run again on the corrected reference model) | no failure | 137 of 150 passed (8,622,023 cycles, 2,562 CPU s, about 21, 9 and 21 CPU s a seed on the default, small and mixed builds). Nine of the 13 failures came from three rules of the reference model and pass since they were corrected. Four seeds of the small build still fail (`KNOWN_ISSUES.md`, section Soak) | `make soak SEEDS=50` |
 | Soak on the merged tree, seeds 1000 to 1049 of each build, commit 7df3f96 | no failure | 145 of 150 passed (8,902,914 cycles, 3,134 CPU s): default and mixed 50 of 50, small 45 of 50. The five small-build failures (a copy-engine read behind a line's atomics past the 10,000-cycle bound, seeds 1008, 1026 and 1031, and the 12-cycle bound of a reserving write-back channel half, seeds 1036 and 1044) are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=50` |
-| Soak of the same RTL (commit 6d82ed2) on new seeds: 3000 to 3038 on the default build with that commit's bench, 3000 to 3079 (small) and 3000 to 3026 (mixed) with the bench of commit e543db3 | no failure | 130 of 146 passed (7,392,784 cycles, 2,794 CPU s): default 38 of 39, small 65 of 80, mixed 27 of 27. The default failure (seed 3025) was a reference-model rule, corrected since. The 15 small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=3000` |
+| Soak of the same RTL (commit 6d82ed2) on new seeds: 3000 to 3038 on the default build with that commit's bench, 3000 to 3079 (small) and 3000 to 3026 (mixed) with the bench of commit e543db3 | no failure | 130 of 146 passed (7,392,784 cycles, 2,793 CPU s): default 38 of 39, small 65 of 80, mixed 27 of 27. The default failure (seed 3025) was a reference-model rule, corrected since. The 15 small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=3000` |
 | Soak with `+soak_wide` (memory write errors and disabled partitions), seeds 4000 to 4039 (small), 4000 to 4020 (mixed) and 24 seeds from 4000 to 4039 (default), bench of commit e543db3 (for the default build, without the reference-model correction of commit e3d519c) | no failure | 79 of 85 passed (5,248,798 cycles, 2,079 CPU s): default 24 of 24, small 34 of 40, mixed 21 of 21. The six small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=4000 SOAK_ARGS=+soak_wide` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
