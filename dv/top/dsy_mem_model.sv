@@ -67,6 +67,8 @@ module dsy_mem_model (
   int rd_line[bit [40:0]];
   int wr_line[bit [40:0]];
   bit [40:0] b_line;
+  bit b_err;
+  bit b_cmd;
 
   function automatic bit [2:0] bank_of(bit [41:0] h);
     return h[2:0] ^ h[5:3];
@@ -218,6 +220,9 @@ module dsy_mem_model (
             rresp <= AXI_RESP_OKAY;
             ruser <= mem_pget(e.half);
           end
+          if (trace_on && e.half[41:1] == trace_line)
+            $display("[%0d] trace: memory R half %0d id %h%s", cycle + 1, e.half[0], e.id,
+                     e.err ? " error" : "");
           mem_r_beats++;
           mem_r_last[e.half] = cycle + 1;
         end
@@ -341,6 +346,10 @@ module dsy_mem_model (
         line_dec(wr_line, b_line);
         mem_b_log_cycle.push_back(cycle);
         mem_b_log_line.push_back(b_line);
+        if (b_err) begin
+          mem_berr_log_cycle.push_back(cycle);
+          mem_berr_log_cmd.push_back(b_cmd);
+        end
       end
       if (!bvalid || bready) begin
         automatic int pick = -1;
@@ -357,6 +366,8 @@ module dsy_mem_model (
           automatic wr_t e = b_q[pick];
           b_q.delete(pick);
           b_line <= e.addr[47:7];
+          b_err <= e.err;
+          b_cmd <= e.from_maint && !e.copy.walk;
           bvalid <= 1'b1;
           bid <= e.id;
           bresp <= e.err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;

@@ -37,7 +37,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Soak
 - top/soak (`make soak`) does not read the error log or the interrupt, because its random memory read errors and the data errors that several sources find overlap in the counters. The `err_` tests check the log event by event.
-- The soak leaves out memory write errors, because a maintenance command whose write-back meets one finishes with ERROR, which its command check does not accept. It also leaves out malformed client requests, unsupported AXI bursts, disabled partitions and words the host marks poisoned, each of which has its directed test. A directory parity error in the soak is always met first by an operation of the bad entry's own line, because the host reference model does not follow a line that an operation of another line makes the slice forget.
+- By default the soak leaves out memory write errors and disabled partitions, so that its listed seeds keep their stimulus, and `+soak_wide` adds both (test plan, Soak). It always leaves out malformed client requests, unsupported AXI bursts and words the host marks poisoned, each of which has its directed test, and it never disables partition 0, whose enable the specification does not relate to the host's requests.
+- The maintenance check cannot see which write-backs a command waited for (interface specification, Maintenance, Done), so it requires ERROR only when one of the command's own write-backs got an error B, and accepts ERROR whenever any memory write got one between acceptance and DONE. A command that ends with ERROR for a write-back it did not wait for is therefore not caught. A directory parity error in the soak is always met first by an operation of the bad entry's own line, because the host reference model does not follow a line that an operation of another line makes the slice forget.
 - In the soak, a partition command with a way mask is checked by its records and counters only, and one without a mask by its records and by memory for the soak's pool of lines that only that partition touches. Commands over the whole cache and over ranges are checked against memory for every line in scope.
 - Data and tag errors are injected only while no command and no way-mask walk runs, on lines that no other source touches, so a walk meets such an error only when it was left in place before the command. No soak action flips a bit while its line is moving.
 - top_small/soak@1008 and top_small/soak@1001 failed the soak's completion bound on the soak's first tree (commit bc16ccd, the RTL before the write-back reservation lasted to commit and completions passed the allocation hold): with partition 0's write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES were not issued again while a maintenance walk ran, 6,274 cycles in the first case, although memory took writes all the while. Both pass on the merged tree (`.ci/run` of commit a296abd, 14.0 and 18.9 CPU seconds). Whether the changes removed the cause or only moved the timing was not traced, and the specification still gives no bound for a partition's other write-back waiters while a walk's steps take the reservation one after another (Write-back entry reservations).
@@ -53,6 +54,13 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top_small/soak@1044 and seed 1036 failed the bound checker of the reservation rule: a reserving write-back channel half had no record 12 cycles after its room, at cycles 8,162 and 29,060. Both were traced to one case, row R7-1 of the design review record. A client operation of the half's own line, which the queue had picked in the cycle the half was offered again, went first, and the half was recorded 14 cycles after its room. The write-back buffer now gives the half its room one cycle ahead (`wb_host_next`), and both seeds pass on the soak's build of commit b9dd963 (10.3 and 11.3 CPU seconds). top_small/soak@1044 stays in the test list as a passing test. Its run in `make test`, on the build with the coverage counters, has not been repeated.
 - Seeds 1000 to 1049 of the small build on the soak's build of commit b9dd963 (`scripts/run_soak.sh` flags, run by hand): 48 of 50 passed, with 1,970,357 cycles in the passing seeds and 648 CPU seconds in all. No seed failed a bound checker. top_small/soak@1031 fails as before (a copy-engine read open 10,050 cycles at cycle 13,632), and seed 1008 fails the completion allowance with a client read open 10,025 cycles at cycle 19,072. An earlier version of the fix, which also ended the in-flight table's count of a busy line at the queue's feedback (see the progress proof under Design weaknesses), failed seeds 1012, 1029, 1038 and 1043 on the same allowance instead (10,026 to 10,047 cycles: a copy-engine read that had not issued, a client read and an atomic sent back WBB_RES and MSHR_RES, and a host request sent back MSHR_RES), while 1008, 1026 and 1031 passed there. The four pass on the RTL before the fix. The allowance failures of the small build therefore move between seeds with small changes of timing, and they have not been traced further.
 - Seeds 1000 to 1019 of the default and mixed builds pass on the soak's builds of commit b9dd963 (20 of 20 each, 1,277,073 and 1,538,898 cycles, 582 and 501 CPU seconds). Seeds 1020 to 1049 of those builds were not run on it.
+- `top_small/soak@3000`, `top_small/soak@3013` and seed 3017 (not in the test list), and with `+soak_wide` seed 4014 (not in the test list), fail the soak's 10,000-cycle allowance with partition 0's write-back quota at 1. A client read (3000, 3017 and 4014) and a host I/O write (3013), sent back WBB_RES just after a maintenance command was written, have no record for 8,000 to 10,000 cycles while the command walks. This is the wait of the first tree's seeds 1008 and 1001 again, which the specification does not bound (Write-back entry reservations). Host I/O writes issue in arrival order, so in 3013 the whole port waits.
+- `top_small/soak@3004`, `top_small/soak@3042` and seed 3063 (not in the test list), and with `+soak_wide` seed 4013 (not in the test list), fail the allowance with partition 0's MSHR quota at 1. MSHR_RES waiters (an atomic in 3004, in 3042 a host ReadShared among many client reads, in 3063 a copy-engine read, and in 4013 a host I/O read of a floating-point line behind many waiting reads and writes) have no record for about 10,000 cycles. As for seed 1030, this may be overload of the one MSHR, and it was not traced.
+- `top_small/soak@3051` fails the allowance on a host ReadShared of another line (no record for 9,300 cycles), while a floating-point atomic of the soak's fp lines, sent back MSHR at cycle 20,375, and a copy-engine read of the same line, accepted at 21,431 with two of its four beats given, are still open at 31,040. This looks like the copy-engine read behind a line's atomics (seeds 1008, 1026 and 1031 above). Why the host request waited was not traced.
+- `top_small/soak@3068`, `top_small/soak@3016` and seed 3070 (not in the test list), and with `+soak_wide` seed 4029 (not in the test list) and seed 4011 (not in the test list), fail the allowance with partition 0's queue quota at 1 to 4. A host I/O write (3068, 3070), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
+- `top_small/soak@3024` fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. `top_small/soak@3033` fails it on a client atomic accepted at 6,344, with the write-back quota at 1 and a command written at 9,595. Neither was traced.
+- seed 3073 (not in the test list) (cycle 33,304), `top_small/soak@3052` (29,713) and `top_small/soak@3062` (24,985), and with `+soak_wide` seed 4025 (not in the test list) (cycle 18,511) and seed 4027 (not in the test list) (cycle 31,604), fail the bound checker of the reservation rule as `top_small/soak@1044` does. They were not traced.
+- Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.

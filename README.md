@@ -119,10 +119,11 @@ take to drain (test plan, section Soak), and at the end every source is
 drained and memory and the host's copies are compared with the order after a
 whole-cache clean-invalidate. The script
 prints one line a seed (build, seed, PASS or FAIL, cycles, wall and CPU
-seconds) and a tally per build and in all, and fails on any failure. The soak
-does not check the error log, and it leaves out memory write errors, malformed
-requests, unsupported bursts, disabled partitions and host-poisoned words
-(`KNOWN_ISSUES.md`, section Soak).
+seconds) and a tally per build and in all, and fails on any failure.
+`make soak SOAK_ARGS=+soak_wide` adds memory write errors and partitions
+disabled under traffic to the actions. The soak does not check the error log,
+and it leaves out malformed requests, unsupported bursts and host-poisoned
+words (`KNOWN_ISSUES.md`, section Soak).
 
 ## Features
 
@@ -616,6 +617,8 @@ this tree. Figures from other commits name theirs.
 | Soak on the merged tree, seeds 1000 to 1049 of each build, commit 7df3f96 | no failure | 145 of 150 passed (8,902,914 cycles, 3,134 CPU s): default and mixed 50 of 50, small 45 of 50. The five small-build failures (an AXI read past the then fixed 10,000-cycle bound, seeds 1008, 1026 and 1031, each queued behind the operations its partition held when the soak lowered its quotas, and the 12-cycle bound of a reserving write-back channel half, seeds 1036 and 1044) are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=50` |
 | Soak with the completion bound derived from the quotas, commit 676e35b, seeds 1000 to 1019 of each build and 1020 to 1049 of the small build | no failure | 87 of 90 passed: default and mixed 20 of 20, small 47 of 50. Seed 1008 waits for write-back entries behind maintenance steps past the bound, and seeds 1036 and 1044 fail the reservation rule's bound checker, all three listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=20`, then the small build alone on seeds 1020 to 1049 |
 | Soak after the early room flag of the write-back buffer, commit b9dd963, each build as `make soak` builds it | no failure | 88 of 90 passed: small seeds 1000 to 1049 48 of 50 (1,970,357 cycles in the passing seeds, 648 CPU s), default and mixed seeds 1000 to 1019 20 of 20 each (1,277,073 and 1,538,898 cycles, 582 and 501 CPU s). Small seeds 1008 and 1031 fail the 10,000-cycle completion allowance, and no seed fails a bound checker (`KNOWN_ISSUES.md`, section Soak) | seeds run by hand with the flags of `make soak` |
+| Soak of the same RTL (commit 6d82ed2) on new seeds: 3000 to 3038 on the default build with that commit's bench, 3000 to 3079 (small) and 3000 to 3026 (mixed) with the bench of commit e543db3 | no failure | 130 of 146 passed (7,392,784 cycles, 2,793 CPU s): default 38 of 39, small 65 of 80, mixed 27 of 27. The default failure (seed 3025) was a reference-model rule, corrected since. The 15 small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=3000` |
+| Soak with `+soak_wide` (memory write errors and disabled partitions), seeds 4000 to 4039 (small), 4000 to 4020 (mixed) and 24 seeds from 4000 to 4039 (default), bench of commit e543db3 (for the default build, without the reference-model correction of commit e3d519c) | no failure | 79 of 85 passed (5,248,798 cycles, 2,079 CPU s): default 24 of 24, small 34 of 40, mixed 21 of 21. The six small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=4000 SOAK_ARGS=+soak_wide` |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
