@@ -50,6 +50,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top_small/soak@1008 fails the derived bound on the soak's build: a copy-engine read is open 15,297 cycles at cycle 26,816 (bound 15,285). Partition 0's write-back quota is 1 from cycle 9,135 while two maintenance commands run one after the other (a clean-invalidate of a range longer than NUM_SETS, 9,482 cycles with 206 write-backs, then another from cycle 19,148). The read's chunk of line 0x1418 waited in its port from its AR at cycle 11,519 until 19,910 behind the partition's 11 queued operations, was sent back WBB_RES at 19,915, and was then the oldest entry in the queue while the walk's steps were sent back WBB_RES every few cycles. This is the open case of the write-back reservation above, where no bound is given for a partition's other write-back waiters while a walk's steps take the reservation one after another, and the derived bound allows only for MSHRs. Its test-list line passes on the build with the coverage counters (15.5 CPU seconds, oldest answer 3,548 cycles), so the outcome again depends on the build.
 - Soak runs with the derived bound (commit 676e35b, the soak's own builds): `make soak SEEDS=20` passed 59 of 60 seeds (default 20 of 20, mixed 20 of 20, small 19 of 20, 3,638,622 cycles and 1,435 CPU seconds), and seeds 1020 to 1049 of the small build, run the same way, passed 28 of 30 (412 CPU seconds). The small build fails seeds 1008 (above) and 1036 and 1044 (the reservation rule's bound checker, as above). Only seeds 1026 and 1031 had an answer slower than 10,000 cycles (14,569 and 13,416). The slowest answers were 5,492 cycles on the default build and 2,437 on the mixed build.
 - The soak's completion bound is an allowance, not a figure of the specification, which bounds no end-to-end latency. It is 10,000 cycles plus a drain term that each quota write can raise for the rest of the phase (test plan, Soak). The drain term assumes that every queued operation may need an MSHR for 400 cycles, twice the memory latency, where the traced misses held theirs for about 230. It does not allow for write-back entries kept from a partition by maintenance steps (seed 1008 above). With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. The interface specification now states that behind its own line an admitted chunk waits only for the chunks and host requests of that line admitted before it (Ordering and visibility, Waiting behind other operations), which the ordering queue's order proof and checker assert. The soak does not measure that wait on its own.
+- A NONE send-back ends an operation's wait for a write-back entry or an MSHR, so a waiter that meets NONE at its retry (a bank without credit, say) is queued again as a new waiter and loses its place. The interface specification (Send-back reasons) does not say whether a waiter's bound survives a NONE, and no test drives it.
+- A rule that made a maintenance walk take turns with its partition's write-back waiters (a step takes no second entry of a partition while the partition's traffic waits, and only a woken waiter takes a freed entry) was built and run outside this tree. It bounded the waiters of a partition behind a walk in a directed test, but top/r6_3_rsv_full_buffer then missed its stress case and more small-build soak seeds ran past the completion allowance (1012, 1019, 1040 and 1048 on the soak's build), so it was not taken. The walk's steps may still take the reservation one after another without a bound for the partition's other waiters.
 - The MSHR_RES and WBB_RES wake-ups choose among the waiters only. An operation that was never sent back for the resource and reaches commit between a free and the woken waiter's commit takes the freed MSHR or write-back entry, and the waiter is sent back again (interface specification, Send-back reasons). The wait of such a waiter is therefore not bounded by the number of waiters ahead of it, and a stream of new misses timed to the frees could hold it back without end. This was found by reading the commit stage, whose MSHR and write-back checks (`tp_ms_ok`, `tp_wb_ok`) take only the partition's free count, and no test drives it. In seed 1031 of the small build, of the 25 MSHR-taking records between the copy-engine read's MSHR_RES record and its commit, 24 were the retries of older waiters in admission order and one was a read miss of another line that had never been sent back (cycle 9,996). Whether that miss took a new MSHR or joined one was not checked. Gating the resource as recall room is gated, so that only the woken waiter can take a freed MSHR or entry while any waits, would close the gap.
 - top_small/soak@1044 and seed 1036 failed the bound checker of the reservation rule: a reserving write-back channel half had no record 12 cycles after its room, at cycles 8,162 and 29,060. Both were traced to one case, row R7-1 of the design review record. A client operation of the half's own line, which the queue had picked in the cycle the half was offered again, went first, and the half was recorded 14 cycles after its room. The write-back buffer now gives the half its room one cycle ahead (`wb_host_next`), and both seeds pass on the soak's build of commit b9dd963 (10.3 and 11.3 CPU seconds). top_small/soak@1044 stays in the test list as a passing test. Its run in `make test`, on the build with the coverage counters, has not been repeated.
 - Seeds 1000 to 1049 of the small build on the soak's build of commit b9dd963 (`scripts/run_soak.sh` flags, run by hand): 48 of 50 passed, with 1,970,357 cycles in the passing seeds and 648 CPU seconds in all. No seed failed a bound checker. top_small/soak@1031 fails as before (a copy-engine read open 10,050 cycles at cycle 13,632), and seed 1008 fails the completion allowance with a client read open 10,025 cycles at cycle 19,072. An earlier version of the fix, which also ended the in-flight table's count of a busy line at the queue's feedback (see the progress proof under Design weaknesses), failed seeds 1012, 1029, 1038 and 1043 on the same allowance instead (10,026 to 10,047 cycles: a copy-engine read that had not issued, a client read and an atomic sent back WBB_RES and MSHR_RES, and a host request sent back MSHR_RES), while 1008, 1026 and 1031 passed there. The four pass on the RTL before the fix. The allowance failures of the small build therefore move between seeds with small changes of timing, and they have not been traced further.
