@@ -399,8 +399,10 @@ before. Wall time and peak memory are those of the whole flow, as
 | `hod_req`, 25% with pins one track apart, commit 31af897 | final | 998 | 23% | +1006.8 | +92.9 | +1112.9 | +42.2 | 0 | 5 min | 1.4 GB | met |
 | `hod_dir` | placement (detailed placement) | 28,590, 128 | 41% | +816.9 | +66.9 | +1012.8 | +28.3 | - | 31 min | 1.2 GB | missed |
 | `tag_pipe16`, 30%, commit d12fba0 | placement (clock tree's detailed placement) | 41,669, 48 | 31% | -41.7 | +55.1 | +541.9 | +0.9 | - | 18 min | - | missed |
-| `tag_pipe16`, 30% with a 4 um halo, second attempt, commit 31af897 | global route (no overflow), detailed route running at the time of writing | 43,951, 48 | 32% | +33.8 | +17.2 | +610.8 | -0.2 | - | - | 7.3 GB at the start of detailed route | not yet known |
+| `tag_pipe16`, 30% with a 4 um halo, second attempt, commit 31af897 | detailed route, stopped by hand at 21 GB halfway through its first pass | 43,951, 48 | 32% | +33.8 | +17.2 | +610.8 | -0.2 | - | - | 21 GB when stopped | not run to the end |
 | `hod_gnt` | detailed route, stopped by hand in its first repair iteration to leave memory for the `tag_pipe16` route | - | - | - | - | - | - | - | - | 7.4 GB | not run to the end |
+| `hod_dir`, 35% with a 4 um halo, second attempt, commit 6d82ed2 | global route, stopped by hand in its fourth round of overflow repair after 85 minutes | 28,590, 128 | 36% | -1787.3 (clock tree) | - | - | - | - | 144 min | 3.2 GB | missed |
+| `maint`, commit 6d82ed2 | final | 6,672 | 43% | +1540.0 | +80.9 | +1824.7 | +37.1 | 0 | 56 min | 3.4 GB | met |
 | `data_rsp_join` | global route (detailed route killed) | 40,434 | 42% | +1071.4 | +100.3 | +1596.4 | +48.5 | - | 67 min | 9.0 GB | missed |
 | `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
 | `tag_pipe`, commit 8271fe9 (16 ways then), 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
@@ -428,8 +430,26 @@ The second attempt of the 16-way tile passed the clock tree and, for the first
 time, global route, with no overflowing track on any layer (17.6% of the
 routing resource used). Its slack after global route, on placement estimates,
 is +33.8 ps for setup at WC and -0.2 ps for hold at BC, which the repair after
-detailed route is there to take up. Its detailed route was still running when
-this was written.
+detailed route is there to take up. Its detailed route reached 21 GB halfway
+through its first pass, beside another tile's route on this 23 GB machine, and
+was stopped before the kernel's out-of-memory handler took it, so the tile
+needs the machine to itself for its route.
+
+The second attempt of `hod_dir` (35%, 4 um halo, commit 6d82ed2) placed its
+cells and passed the clock tree, but its worst setup slack after the clock
+tree was -1787.3 ps at WC (TNS -488,410.8 ps), on the path from the `wr_set`
+input through the write forwarding of the directory view to `view_entries`,
+an input-to-output path that the two port budgets leave 40% of the period.
+Global route then left tracks overflowing and was still in its fourth of 30
+rounds of overflow repair after 85 minutes, at about 20 minutes a round, and it
+was stopped. After two attempts `hod_dir` is a listed miss. Its best figures
+are those of the first attempt's placement (+816.9 ps setup at WC), which
+stopped at detailed placement. In the slice the same path runs from the
+commit stage's register to its directory check, and `make synth` times it
+there (Synthesis).
+
+`maint` (commit 6d82ed2) met sign-off in 56 minutes at 3.4 GB, with its
+worst setup path from `mn_pres_slot_q[0]` to the `mnt_op` output.
 
 The ingress tile is pin-bound, with 6,053 port bits against 853 um2 of cells.
 At 40% its first run stopped at pin placement, so its die is sized for its pins
