@@ -401,7 +401,7 @@ before. Wall time and peak memory are those of the whole flow, as
 | `tag_pipe16`, 30%, commit d12fba0 | placement (clock tree's detailed placement) | 41,669, 48 | 31% | -41.7 | +55.1 | +541.9 | +0.9 | - | 18 min | - | missed |
 | `tag_pipe16`, 30% with a 4 um halo, second attempt, commit 31af897 | detailed route, stopped by hand at 21 GB halfway through its first pass | 43,951, 48 | 32% | +33.8 | +17.2 | +610.8 | -0.2 | - | - | 21 GB when stopped | not run to the end |
 | `hod_gnt` | detailed route, stopped by hand in its first repair iteration to leave memory for the `tag_pipe16` route | - | - | - | - | - | - | - | - | 7.4 GB | not run to the end |
-| `hod_dir`, 35% with a 4 um halo, second attempt, commit 6d82ed2 | global route, stopped by hand in its fourth round of overflow repair after 85 minutes | 28,590, 128 | 36% | -1787.3 (clock tree) | - | - | - | - | 144 min | 3.2 GB | missed |
+| `hod_dir`, 35% with a 4 um halo, second attempt, commit 6d82ed2 | clock tree (global route stopped by hand in its fourth round of overflow repair after 85 minutes) | 51,677, 128 | 41% | -1788.6 | +28.2 | -1030.7 | +0.8 | - | 142 min | 3.0 GB | missed |
 | `maint`, commit 6d82ed2 | final | 6,672 | 43% | +1540.0 | +80.9 | +1824.7 | +37.1 | 0 | 56 min | 3.4 GB | met |
 | `data_rsp_join` | global route (detailed route killed) | 40,434 | 42% | +1071.4 | +100.3 | +1596.4 | +48.5 | - | 67 min | 9.0 GB | missed |
 | `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
@@ -437,7 +437,7 @@ needs the machine to itself for its route.
 
 The second attempt of `hod_dir` (35%, 4 um halo, commit 6d82ed2) placed its
 cells and passed the clock tree, but its worst setup slack after the clock
-tree was -1787.3 ps at WC (TNS -488,410.8 ps), on the path from the `wr_set`
+tree was -1788.6 ps at WC (TNS -488,784.3 ps), on the path from the `wr_set`
 input through the write forwarding of the directory view to `view_entries`,
 an input-to-output path that the two port budgets leave 40% of the period.
 Global route then left tracks overflowing and was still in its fourth of 30
