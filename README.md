@@ -623,8 +623,8 @@ this tree. Figures from other commits name theirs.
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB and 16 ways after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
-| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 unless named | every tile routed, no DRC violation, at least 0 ps | `regs`, `hod_rcl`, `ingress` and `hod_req` (commit 31af897) met (0 DRC violations, worst hold +37.7, +48.5, +40.7 and +42.2 ps at BC). `client_port` missed on both attempts (global route overflow at 40% and 30%), `data_rsp_join`, `hod_dir` and `tag_pipe16` stopped short on their first attempt, and the other tiles have not been run (Place and route, Results by tile) | `make pnr`, one tile at a time with `make pnr_unit` |
-| Routed tiles from X through reset, every control output known | every tile passes | `regs`, `hod_rcl`, `ingress` and `hod_req` (commit 31af897) pass; the other tiles have no routed netlist | `make gls` (reset check) |
+| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 unless named | every tile routed, no DRC violation, at least 0 ps | `regs`, `hod_rcl`, `ingress`, `hod_req` (commit 31af897), `maint` and `hod_gnt` (commit 6d82ed2) met (0 DRC violations, worst hold +37.7, +48.5, +40.7, +42.2, +37.1 and +50.7 ps at BC). `client_port` (global route overflow at 40% and 30%) and `hod_dir` (detailed placement, then negative setup slack after the clock tree and global route overflow) missed on both attempts. `data_rsp_join` and `tag_pipe16` stopped short of the end for lack of memory, and the other tiles have not been run through the whole flow (Place and route, Results by tile) | `make pnr`, one tile at a time with `make pnr_unit` |
+| Routed tiles from X through reset, every control output known | every tile passes | `regs`, `hod_rcl`, `ingress`, `hod_req` (commit 31af897), `maint` and `hod_gnt` (commit 6d82ed2) pass; the other tiles have no routed netlist | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 410 s at eight job slots, 1,618 CPU seconds | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME, commit aab4f8f | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
