@@ -62,6 +62,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top_small/soak@3068`, `top_small/soak@3016` and seed 3070 (not in the test list), and with `+soak_wide` seed 4029 (not in the test list) and seed 4011 (not in the test list), fail the allowance with partition 0's queue quota at 1 to 4. A host I/O write (3068, 3070), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
 - `top_small/soak@3024` fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. `top_small/soak@3033` fails it on a client atomic accepted at 6,344, with the write-back quota at 1 and a command written at 9,595. Neither was traced.
 - seed 3073 (not in the test list) (cycle 33,304), `top_small/soak@3052` (29,713) and `top_small/soak@3062` (24,985), and with `+soak_wide` seed 4025 (not in the test list) (cycle 18,511) and seed 4027 (not in the test list) (cycle 31,604), fail the bound checker of the reservation rule as `top_small/soak@1044` does. They were not traced.
+- `top_small/soak@1012` fails the bound checker of the reservation rule on the soak's build of commit 2071925: a reserving write-back channel half has no record 12 cycles after its room (cycle 52,863 of simulation time). It was not traced. The two cases in which a half can still miss the bound, found by reading the RTL (an MSHR repair offered in the same cycle goes first, and an earlier maintenance line step of the half's line waits behind an allocation hold), are the likely causes. That run of `make soak SEEDS=50` passed 149 of 150 seeds (default and mixed 50 of 50, small 49 of 50, 8,906,719 cycles, 3,540 CPU seconds).
 - Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 
 ## Proofs and models
