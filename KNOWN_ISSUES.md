@@ -42,7 +42,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - In the soak, a partition command with a way mask is checked by its records and counters only, and one without a mask by its records and by memory for the soak's pool of lines that only that partition touches. Commands over the whole cache and over ranges are checked against memory for every line in scope.
 - Data and tag errors are injected only while no command and no way-mask walk runs, on lines that no other source touches, so a walk meets such an error only when it was left in place before the command. No soak action flips a bit while its line is moving.
 - top_small/soak@1008 and top_small/soak@1001 failed the soak's completion bound on the soak's first tree (commit bc16ccd, the RTL before the write-back reservation lasted to commit and completions passed the allocation hold): with partition 0's write-back quota at 1, a client atomic (seed 1008) and a host ReadShared (seed 1001) sent back WBB_RES were not issued again while a maintenance walk ran, 6,274 cycles in the first case, although memory took writes all the while. Both pass on the merged tree (`.ci/run` of commit a296abd, 14.0 and 18.9 CPU seconds). Whether the changes removed the cause or only moved the timing was not traced, and the specification still gives no bound for a partition's other write-back waiters while a walk's steps take the reservation one after another (Write-back entry reservations).
-- `top_small/soak@1030` fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced. With the derived bound (commit 676e35b) it passes on the soak's build, and on the build with the coverage counters it fails instead at the reservation rule's bound checker (a reserving write-back channel half with no record 12 cycles after its room, cycle 25,199).
+- top_small/soak@1030 fails the same bound with the MSHR quota of partition 0, the only partition, at 1: a client atomic is still open 10,056 cycles after acceptance. This may be overload of the one MSHR, and it was not traced. With the derived bound (commit 676e35b) it passes on the soak's build, and on the build with the coverage counters it fails instead at the reservation rule's bound checker (a reserving write-back channel half with no record 12 cycles after its room, cycle 25,199).
 - top_small/soak@1048 failed the bound checker of the reservation rule (`dv/sva/wb_rsv_sva.sv`) on that first tree: a reserving host half had no record 12 cycles after its room, as row R5-3 of the design review record predicts for a half of a set held for an allocation. It passes on the merged tree, where completions pass the allocation hold (commit a296abd).
 - The soak seeds in the test list run in `make test` at about 5 to 19 CPU seconds each. Their outcome depends on the build: the random initial state of a build with the coverage counters differs from one without, so top_small/soak@1008 passes in the `.ci/run` of commit 0e5e1b1 and fails in the soak's build of the same RTL, and top_small/soak@1030 the other way round.
 - `make soak SEEDS=50` on the merged tree (commit 7df3f96, the forward-progress fixes before the per-half list-full flag of the MSHR file): 145 of 150 seeds passed, 8,902,914 cycles and 3,134 CPU seconds in all (default 50 of 50, mixed 50 of 50, small 45 of 50). The five small-build failures fail again on the soak's build of commit e198dd6, the tree of this note, where seeds 1001, 1030 and 1048 pass. They are of two kinds, below, and neither is fixed.
@@ -56,13 +56,15 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top_small/soak@1044 and seed 1036 failed the bound checker of the reservation rule: a reserving write-back channel half had no record 12 cycles after its room, at cycles 8,162 and 29,060. Both were traced to one case, row R7-1 of the design review record. A client operation of the half's own line, which the queue had picked in the cycle the half was offered again, went first, and the half was recorded 14 cycles after its room. The write-back buffer now gives the half its room one cycle ahead (`wb_host_next`), and both seeds pass on the soak's build of commit b9dd963 (10.3 and 11.3 CPU seconds). top_small/soak@1044 stays in the test list as a passing test. Its run in `make test`, on the build with the coverage counters, has not been repeated.
 - Seeds 1000 to 1049 of the small build on the soak's build of commit b9dd963 (`scripts/run_soak.sh` flags, run by hand): 48 of 50 passed, with 1,970,357 cycles in the passing seeds and 648 CPU seconds in all. No seed failed a bound checker. top_small/soak@1031 fails as before (a copy-engine read open 10,050 cycles at cycle 13,632), and seed 1008 fails the completion allowance with a client read open 10,025 cycles at cycle 19,072. An earlier version of the fix, which also ended the in-flight table's count of a busy line at the queue's feedback (see the progress proof under Design weaknesses), failed seeds 1012, 1029, 1038 and 1043 on the same allowance instead (10,026 to 10,047 cycles: a copy-engine read that had not issued, a client read and an atomic sent back WBB_RES and MSHR_RES, and a host request sent back MSHR_RES), while 1008, 1026 and 1031 passed there. The four pass on the RTL before the fix. The allowance failures of the small build therefore move between seeds with small changes of timing, and they have not been traced further.
 - Seeds 1000 to 1019 of the default and mixed builds pass on the soak's builds of commit b9dd963 (20 of 20 each, 1,277,073 and 1,538,898 cycles, 582 and 501 CPU seconds). Seeds 1020 to 1049 of those builds were not run on it.
-- `top_small/soak@3000`, `top_small/soak@3013` and seed 3017 (not in the test list), and with `+soak_wide` seed 4014 (not in the test list), fail the soak's 10,000-cycle allowance with partition 0's write-back quota at 1. A client read (3000, 3017 and 4014) and a host I/O write (3013), sent back WBB_RES just after a maintenance command was written, have no record for 8,000 to 10,000 cycles while the command walks. This is the wait of the first tree's seeds 1008 and 1001 again, which the specification does not bound (Write-back entry reservations). Host I/O writes issue in arrival order, so in 3013 the whole port waits.
-- `top_small/soak@3004`, `top_small/soak@3042` and seed 3063 (not in the test list), and with `+soak_wide` seed 4013 (not in the test list), fail the allowance with partition 0's MSHR quota at 1. MSHR_RES waiters (an atomic in 3004, in 3042 a host ReadShared among many client reads, in 3063 a copy-engine read, and in 4013 a host I/O read of a floating-point line behind many waiting reads and writes) have no record for about 10,000 cycles. As for seed 1030, this may be overload of the one MSHR, and it was not traced.
+- top_small/soak@3000, top_small/soak@3013 and `top_small/soak@3017`, and with `+soak_wide` seed 4014 (not in the test list), fail the soak's 10,000-cycle allowance with partition 0's write-back quota at 1. A client read (3000, 3017 and 4014) and a host I/O write (3013), sent back WBB_RES just after a maintenance command was written, have no record for 8,000 to 10,000 cycles while the command walks. This is the wait of the first tree's seeds 1008 and 1001 again, which the specification does not bound (Write-back entry reservations). Host I/O writes issue in arrival order, so in 3013 the whole port waits.
+- top_small/soak@3004, top_small/soak@3042 and seed 3063 (not in the test list), and with `+soak_wide` seed 4013 (not in the test list), fail the allowance with partition 0's MSHR quota at 1. MSHR_RES waiters (an atomic in 3004, in 3042 a host ReadShared among many client reads, in 3063 a copy-engine read, and in 4013 a host I/O read of a floating-point line behind many waiting reads and writes) have no record for about 10,000 cycles. As for seed 1030, this may be overload of the one MSHR, and it was not traced.
 - `top_small/soak@3051` fails the allowance on a host ReadShared of another line (no record for 9,300 cycles), while a floating-point atomic of the soak's fp lines, sent back MSHR at cycle 20,375, and a copy-engine read of the same line, accepted at 21,431 with two of its four beats given, are still open at 31,040. This looks like the copy-engine read behind a line's atomics (seeds 1008, 1026 and 1031 above). Why the host request waited was not traced.
-- `top_small/soak@3068`, `top_small/soak@3016` and seed 3070 (not in the test list), and with `+soak_wide` seed 4029 (not in the test list) and seed 4011 (not in the test list), fail the allowance with partition 0's queue quota at 1 to 4. A host I/O write (3068, 3070), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
-- `top_small/soak@3024` fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. `top_small/soak@3033` fails it on a client atomic accepted at 6,344, with the write-back quota at 1 and a command written at 9,595. Neither was traced.
-- seed 3073 (not in the test list) (cycle 33,304), `top_small/soak@3052` (29,713) and `top_small/soak@3062` (24,985), and with `+soak_wide` seed 4025 (not in the test list) (cycle 18,511) and seed 4027 (not in the test list) (cycle 31,604), fail the bound checker of the reservation rule as `top_small/soak@1044` does. They were not traced.
+- top_small/soak@3068, top_small/soak@3016 and seed 3070 (not in the test list), and with `+soak_wide` seed 4029 (not in the test list) and seed 4011 (not in the test list), fail the allowance with partition 0's queue quota at 1 to 4. A host I/O write (3068, 3070), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
+- top_small/soak@3024 fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. top_small/soak@3033 fails it on a client atomic accepted at 6,344, with the write-back quota at 1 and a command written at 9,595. Neither was traced.
+- seed 3073 (not in the test list) (cycle 33,304), top_small/soak@3052 (29,713) and top_small/soak@3062 (24,985), and with `+soak_wide` seed 4025 (not in the test list) (cycle 18,511) and seed 4027 (not in the test list) (cycle 31,604), fail the bound checker of the reservation rule as top_small/soak@1044 does. They were not traced.
+- `top/hang_host_wb_reserve@209` fails its own setup check in the `.ci/run` of commit d548a14: neither half of the host's evict of an absent line was sent back WBB_RES (halves written 11 and 19 cycles after the evict), so the case it was written for, a half that waits for partition 0's one write-back entry under an eviction stream, was not reached, and none of its bounds was shown broken. It passed on the RTL before the early room flag of the write-back buffer, the quiet fills of the MSHR file and the host directory's pending entry and hand-over, and which of those moved its timing was not traced.
 - `top_small/soak@1012` fails the bound checker of the reservation rule on the soak's build of commit 2071925: a reserving write-back channel half has no record 12 cycles after its room (cycle 52,863 of simulation time). It was not traced. The two cases in which a half can still miss the bound, found by reading the RTL (an MSHR repair offered in the same cycle goes first, and an earlier maintenance line step of the half's line waits behind an allocation hold), are the likely causes. That run of `make soak SEEDS=50` passed 149 of 150 seeds (default and mixed 50 of 50, small 49 of 50, 8,906,719 cycles, 3,540 CPU seconds).
+- On this tree's RTL (commit d548a14, the same RTL as commit 2071925) the seeds above were run again. In the `.ci/run` of commit d548a14 (builds with the coverage counters) the listed seeds 1030, 1044, 3000, 3004, 3013, 3016, 3024, 3033, 3042, 3051, 3052, 3062 and 3068 passed. On the soak's build of commit 2071925 every one of the 21 seeds 3000 to 4029 above passed except two: `top_small/soak@3017` (a maintenance command not done 17,680 cycles into the soak, with partition 0's write-back and MSHR quotas at 1) and `top_small/soak@3051` (a copy-engine write waited 16,221 cycles against the derived bound of 16,166). Neither was traced. Those two stay listed, and 3017 is now in the test list.
 - Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 
 ## Proofs and models
