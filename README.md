@@ -594,12 +594,13 @@ and test builds. The check has therefore not run on the slice.
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-below are from one `.ci/run` of commit 0e5e1b1 on a clean clone with an empty
-HOME, on eight cores shared with two layout flows and two synthesis runs. It
-passed in 1,387 s: 353 of the 356 listed tests passed, and the three that
-failed are listed in `KNOWN_ISSUES.md`. The run on two cores of its own was last
-measured on commit aab4f8f (3,061 s, 320 tests) and has not been repeated on
-this tree. Figures from other commits name theirs.
+below are from one `.ci/run` of commit d548a14 on a clean clone with an empty
+HOME and two cores of its own (`taskset -c 0,1`), beside layout flows and
+simulations pinned to the other six cores. It took 3,445 s. Of its 377 tests,
+376 passed and top/hang_host_wb_reserve@209 failed its setup check, so that
+run failed. That test is now listed in `KNOWN_ISSUES.md`, and the tree since
+adds only documents, two listed soak seeds and the job costs of that run.
+Figures from other commits name theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -626,13 +627,13 @@ this tree. Figures from other commits name theirs.
 | Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 unless named | every tile routed, no DRC violation, at least 0 ps | `regs`, `hod_rcl`, `ingress`, `hod_req` (commit 31af897), `maint` and `hod_gnt` (commit 6d82ed2) met (0 DRC violations, worst hold +37.7, +48.5, +40.7, +42.2, +37.1 and +50.7 ps at BC). `client_port` (global route overflow at 40% and 30%) and `hod_dir` (detailed placement, then negative setup slack after the clock tree and global route overflow) missed on both attempts. `data_rsp_join` and `tag_pipe16` stopped short of the end for lack of memory, and the other tiles have not been run through the whole flow (Place and route, Results by tile) | `make pnr`, one tile at a time with `make pnr_unit` |
 | Routed tiles from X through reset, every control output known | every tile passes | `regs`, `hod_rcl`, `ingress`, `hod_req` (commit 31af897), `maint` and `hod_gnt` (commit 6d82ed2) pass; the other tiles have no routed netlist | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 410 s at eight job slots, 1,618 CPU seconds | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit aab4f8f | under 60 minutes | 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s, coverage 9 s, proofs 51 s beside coverage, mutants 732 s; 6,080 CPU seconds | `taskset -c 0,1 bash .ci/run` |
-| `.ci/run` on a clean clone, eight shared cores, empty HOME, commit 0e5e1b1 | none (the two-core figure above is the target's) | 1,387 s: lint 43 s, elaboration 11 s beside it, test 886 s, coverage 10 s, proofs 27 s beside coverage, mutants 410 s; about 6,300 CPU seconds (builds 2,505, tests 1,947, proofs 135, mutants 1,618) | `bash .ci/run` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 775 s at two job slots, 1,532 CPU seconds | `make mutants` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit d548a14 | under 60 minutes | 3,445 s (57.4 minutes): lint 47 s, elaboration 6 s beside it, test 2,518 s, coverage 11 s, proofs 88 s beside coverage, mutants 775 s; builds 2,562, tests 2,432, proofs 175 and mutants 1,532 CPU seconds. It failed on one test, listed since (above) | `taskset -c 0,1 bash .ci/run` |
+| The same on commit 6d82ed2, before this tree's fixes and tests | under 60 minutes | 3,060 s (51 minutes): lint 39 s, elaboration 9 s, test 2,194 s, coverage 10 s, proofs 56 s, mutants 752 s; passed | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 11 of 11 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
-| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,872 statement blocks), 99.9% of branches (1,334 of 1,336), one line excluded with its reason (`dv/coverage/exclusions.txt`) | `make coverage` |
+| RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,898 statement blocks), 99.9% of branches (1,338 of 1,340), one line excluded with its reason (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
-| Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 485 of 494 hit, the other 9 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
+| Covergroup bins of the test plan (11 covergroups, all three builds) | every bin hit or listed with its reason | 486 of 494 hit, the other 8 listed in `KNOWN_ISSUES.md` (Coverage) | `make coverage` |
 | Soak, seeds 1000 to 1049 of each build (commit bc16ccd, failing seeds run again on the corrected reference model) | no failure | 137 of 150 passed (8,622,023 cycles, 2,562 CPU s, about 21, 9 and 21 CPU s a seed on the default, small and mixed builds). Nine of the 13 failures came from three rules of the reference model and pass since they were corrected. Four seeds of the small build still fail (`KNOWN_ISSUES.md`, section Soak) | `make soak SEEDS=50` |
 | Soak on the merged tree, seeds 1000 to 1049 of each build, commit 7df3f96 | no failure | 145 of 150 passed (8,902,914 cycles, 3,134 CPU s): default and mixed 50 of 50, small 45 of 50. The five small-build failures (an AXI read past the then fixed 10,000-cycle bound, seeds 1008, 1026 and 1031, each queued behind the operations its partition held when the soak lowered its quotas, and the 12-cycle bound of a reserving write-back channel half, seeds 1036 and 1044) are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=50` |
 | Soak with the completion bound derived from the quotas, commit 676e35b, seeds 1000 to 1019 of each build and 1020 to 1049 of the small build | no failure | 87 of 90 passed: default and mixed 20 of 20, small 47 of 50. Seed 1008 waits for write-back entries behind maintenance steps past the bound, and seeds 1036 and 1044 fail the reservation rule's bound checker, all three listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=20`, then the small build alone on seeds 1020 to 1049 |
