@@ -11,8 +11,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - host_reset, dr5_dir_set_pair and host_recall_cross_evict run on a second seed, and host_random also on the mixed build and on a second seed of the small build. The other host tests are directed and run on their listed seed only. The ten host lines added to the test list took 308 s of simulation in all on a loaded machine, 117 s of it in the two that fail.
 
 ## Coverage
-- The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. In the `.ci/run` of commit 0e5e1b1, over all 353 passing tests of the three top-level builds and the unit benches, 485 of 494 bins were hit: cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 15/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 85/85, cg_reconfig 9/9, cg_sendback 119/123, cg_wait 38/38. Every one of the 9 bins missed is listed below with its reason. By build, measured earlier over 135 of the top-level lines: the small build alone hits no fp atomic, error-log or reconfiguration bin, because its tests of those kinds run on the default build only.
-- Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,872 blocks (commit 0e5e1b1, 353 passing tests). Two of 1,336 branches are missed (`rtl/data/dsy_data_bank_scrub.v:120` and `rtl/regs/dsy_regs.v:210`, below), and one line is excluded (`rtl/miss/dsy_wbb.v:601`, below).
+- The covergroups of the test plan (Functional coverage) are in the suite, and `make coverage` fails on a missed bin that this section does not list. In the two-core `.ci/run` of commit d548a14, over all 376 passing tests of the three top-level builds and the unit benches, 486 of 494 bins were hit: cg_atomic_fp 36/36, cg_atomic_int 75/75, cg_dir_gpu 34/34, cg_dir_host 16/20, cg_error_log 8/8, cg_error_path 12/12, cg_maint 54/54, cg_operation 85/85, cg_reconfig 9/9, cg_sendback 119/123, cg_wait 38/38. Every one of the 8 bins missed is listed below with its reason. `cg_dir_host.x_state_request.parity_x_read_shared`, listed below as not driven, was hit in that run, by a test that was not traced. By build, measured earlier over 135 of the top-level lines: the small build alone hits no fp atomic, error-log or reconfiguration bin, because its tests of those kinds run on the default build only.
+- Verilator's line counts are per statement block, not per source line, so the 100.0% of lines of `make coverage` is of 1,898 blocks (commit d548a14, 376 passing tests). Two of 1,340 branches are missed (`rtl/data/dsy_data_bank_scrub.v:120` and `rtl/regs/dsy_regs.v:210`, below), and one line is excluded (`rtl/miss/dsy_wbb.v:601`, below).
 - Tests added after that run reach three of its missed bins, each measured with the counters of its own run only (default build, listed seed), not in a coverage run of the whole suite: top/fcov_hio_read_full reaches cg_sendback.x_chunk_reason.hio_read_x_mshr and cg_operation.x_read_result.hio_read_x_fill_in_flight (4 records each), and top/fcov_ways_grow reaches cg_reconfig.cp_change.ways_grow (2 mask writes). top/fcov_wait_sweep did not reach the host I/O bins, because its host I/O read queued behind 40 client reads of the half, same-line operations leave the ordering queue in arrival order, and so the read was issued only after the miss had ended. The four tests of dv/top/tests_cover2.svh run on the default build only, and were run on their listed seeds and on seeds 1, 2 and 3 (2.4 to 6.1 CPU seconds each).
 - top/fcov_hio_bank_none reaches cg_sendback.cp_hio_write_reason.none and cg_sendback.x_chunk_reason.hio_read_x_none, which earlier full runs hit only by chance. Its host I/O reads and writes hit lines of a bank that atomics of every port keep busy while the client ports take responses in a fifth of the cycles. Measured with the counters of its own run only (default build), it reached them with 44 and 31, 43 and 47, 35 and 51, and 38 and 56 records (read chunks and writes) at seeds 99, 1, 2 and 3, in 3.2 to 3.9 CPU seconds. It has not run on the small or mixed build.
 - The else branch of the scrub age count (`rtl/data/dsy_data_bank_scrub.v:105`, a scrub that has waited its full age) was missed in that run and is reached by top/cov_scrub_aged, where a corrected word's scrub waits behind 320 atomics of every port to other rows of its bank. The branch was taken in 14 cycles of that test alone (default build, seed 84). top/cov_scrub_starve does not reach it, because a plain read holds its bank for one cycle, so the bank queue runs empty often enough for the scrub to issue before it ages.
