@@ -90,7 +90,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The proof rows were not made cheaper. eqy proves each partition in a Yosys run of its own, and the partitions number 2,835 (M21), 1,914 (M24), 1,598 (M18), 797 (M04), 732 (M27) and 603 (M23), about 0.1 CPU seconds each. M27 spends most of its time in the one partition proved by PDR. For M11, boolector had not finished the induction step after seven minutes, where bitwuzla took three and a half, so bitwuzla stays. Other PDR or induction engines for M27 and smaller scopes for the eqy rows were not tried.
 
 ## Synthesis and timing
-- `make pnr` lays the slice out unit by unit, and it does not pass. Eight tiles (`regs`, `hod_rcl`, `ingress`, `hod_req` on its second attempt, `maint`, `hod_gnt`, `axi_port_ce` and `mshr_fetch`) meet sign-off, and `axi_port_hio` was stopped in detailed route to leave memory for other work. `client_port` missed on both attempts (global route overflow around its 25 response-queue RAMs at 40% and at 30%), so its miss stands with the first run's figures. `hod_dir` missed on both attempts: the first stopped at detailed placement between its 128 macros, and the second (35%, 4 um halo) had -1788.6 ps of setup slack at WC after the clock tree, on an input-to-output path through the directory view's write forwarding, and was stopped in global route's overflow repair after 85 minutes. `tag_pipe16` passed global route on its second attempt, and its detailed route was stopped at 21 GB, so it needs a machine of its own. `data_rsp_join` (detailed route killed for lack of memory) stopped short on its first attempt, and the other tiles have not been run through the whole flow. The tiles laid out on commit 6d82ed2 (`maint`, `hod_gnt`, `axi_port_ce`, `hod_dir`) predate the pending directory entry and the recall hand-over (host directory, tag pipeline), the early room flag of the write-back buffer and the quiet fills of the MSHR file. Of those, only `hod_dir`'s RTL changed (its entry-in-use term), and the host grant channel, the AXI ports and the maintenance engine did not. The recall channel's RTL (`dsy_hod_rcl`) changed after its tile met sign-off (commit 2197a53), because the recall record now keeps the requester's tag, and the tile met sign-off again on the new RTL (commit e360fbc). The README gives each tile's result (Place and route, Results by tile). A tile without a report fails the target.
+- `make pnr` lays the slice out unit by unit, and it does not pass. Nine tiles (`regs`, `hod_rcl`, `ingress`, `hod_req` on its second attempt, `maint`, `hod_gnt`, `axi_port_ce`, `mshr_fetch` and `mshr_answer`) meet sign-off, and `axi_port_hio` was stopped in detailed route to leave memory for other work. `client_port` missed on both attempts (global route overflow around its 25 response-queue RAMs at 40% and at 30%), so its miss stands with the first run's figures. `hod_dir` missed on both attempts: the first stopped at detailed placement between its 128 macros, and the second (35%, 4 um halo) had -1788.6 ps of setup slack at WC after the clock tree, on an input-to-output path through the directory view's write forwarding, and was stopped in global route's overflow repair after 85 minutes. `tag_pipe16` passed global route on its second attempt, and its detailed route was stopped at 21 GB, so it needs a machine of its own. `data_rsp_join` (detailed route killed for lack of memory) stopped short on its first attempt, and the other tiles have not been run through the whole flow. The tiles laid out on commit 6d82ed2 (`maint`, `hod_gnt`, `axi_port_ce`, `hod_dir`) predate the pending directory entry and the recall hand-over (host directory, tag pipeline), the early room flag of the write-back buffer and the quiet fills of the MSHR file. Of those, only `hod_dir`'s RTL changed (its entry-in-use term), and the host grant channel, the AXI ports and the maintenance engine did not. The recall channel's RTL (`dsy_hod_rcl`) changed after its tile met sign-off (commit 2197a53), because the recall record now keeps the requester's tag, and the tile met sign-off again on the new RTL (commit e360fbc). The README gives each tile's result (Place and route, Results by tile). A tile without a report fails the target.
 - The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement by `make synth`, which has not been run on this RTL.
 - The ordering-queue tile is built at 40 of its 128 entries because the unit bench passes all 39 lines there (commit 13af6c9). At 32 entries `alloc_hold_mix@30` and `@31` fail its throughput check behind a stalled source (486 and 487 operations of the other sources finished against 500), and at 36 `wake_hold@37` fails the maintenance-hold assertion. On the RTL before the forward-progress changes (commit 2197a53) 32 entries passed all 33 lines of that list, and 24 and 16 failed throughput checks only.
 - No bench runs the miss-operation table at 4 slots, because the data array fixes its slot count at 8.

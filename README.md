@@ -407,6 +407,7 @@ before. Wall time and peak memory are those of the whole flow, as
 | `axi_port_hio`, commit 6d82ed2 | detailed route, stopped by hand at 60% of its first pass to leave memory for a timed CI run | - | - | - | - | - | - | - | 35 min | 8.9 GB when stopped | not run to the end |
 | `mshr_fetch`, commit e360fbc | final | 7,191 | 46% | +1407.9 | +104.0 | +1804.4 | +50.5 | 0 | 13 min | 3.3 GB | met |
 | `hod_rcl`, commit e360fbc (with the requester tag of the recall record) | final | 10,818 | 41% | +358.3 | +84.8 | +804.2 | +37.6 | 0 | 20 min | 4.4 GB | met |
+| `mshr_answer`, commit e360fbc (with the quiet fills) | final | 5,488, 14 | 44% | +809.4 | +81.2 | +1024.2 | +25.1 | 0 | 11 min | 3.1 GB | met |
 | `data_rsp_join` | global route (detailed route killed) | 40,434 | 42% | +1071.4 | +100.3 | +1596.4 | +48.5 | - | 67 min | 9.0 GB | missed |
 | `data_bank`, commit 8271fe9 | final | 41,319, 24 | 41% | +516.9 | +65.8 | +881.1 | +7.7 | 0 | 72 min of detailed route | 16.7 GB | met |
 | `tag_pipe`, commit 8271fe9 (16 ways then), 30% | clock tree (global route did not converge) | 45,253, 48 | 32% | +0.1 | +1.2 | +619.5 | -23.1 | - | over 3 h 20 min | - | missed |
@@ -608,9 +609,11 @@ below are from one `.ci/run` of commit d548a14 on a clean clone with an empty
 HOME and two cores of its own (`taskset -c 0,1`), beside layout flows and
 simulations pinned to the other six cores. It took 3,445 s. Of its 377 tests,
 376 passed and top/hang_host_wb_reserve@209 failed its setup check, so that
-run failed. That test is now listed in `KNOWN_ISSUES.md`, and the tree since
-adds only documents, two listed soak seeds and the job costs of that run.
-Figures from other commits name theirs.
+run failed. That test is now listed in `KNOWN_ISSUES.md`, and the run of
+commit 3e9e731 (two more listed soak seeds and the job costs of the first run)
+passed on two cores in 3,100 s, with 378 tests passed and the listed one
+failed. The tree since adds only documents. Figures from other commits name
+theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -634,10 +637,11 @@ Figures from other commits name theirs.
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB and 16 ways after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
-| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 unless named | every tile routed, no DRC violation, at least 0 ps | `regs`, `ingress`, `hod_req` (commit 31af897), `maint`, `hod_gnt`, `axi_port_ce` (commit 6d82ed2), `mshr_fetch` and `hod_rcl` (commit e360fbc) met (0 DRC violations, worst hold +37.7, +40.7, +42.2, +37.1, +50.7, +36.9, +50.5 and +37.6 ps at BC). `client_port` (global route overflow at 40% and 30%) and `hod_dir` (detailed placement, then negative setup slack after the clock tree and global route overflow) missed on both attempts. `data_rsp_join` and `tag_pipe16` stopped short of the end for lack of memory, and the other tiles have not been run through the whole flow (Place and route, Results by tile) | `make pnr`, one tile at a time with `make pnr_unit` |
-| Routed tiles from X through reset, every control output known | every tile passes | `regs`, `ingress`, `hod_req` (commit 31af897), `maint`, `hod_gnt`, `axi_port_ce` (commit 6d82ed2), `mshr_fetch` and `hod_rcl` (commit e360fbc) pass; the other tiles have no routed netlist | `make gls` (reset check) |
+| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 unless named | every tile routed, no DRC violation, at least 0 ps | `regs`, `ingress`, `hod_req` (commit 31af897), `maint`, `hod_gnt`, `axi_port_ce` (commit 6d82ed2), `mshr_fetch`, `hod_rcl` and `mshr_answer` (commit e360fbc) met (0 DRC violations, worst hold +37.7, +40.7, +42.2, +37.1, +50.7, +36.9, +50.5, +37.6 and +25.1 ps at BC). `client_port` (global route overflow at 40% and 30%) and `hod_dir` (detailed placement, then negative setup slack after the clock tree and global route overflow) missed on both attempts. `data_rsp_join` and `tag_pipe16` stopped short of the end for lack of memory, and the other tiles have not been run through the whole flow (Place and route, Results by tile) | `make pnr`, one tile at a time with `make pnr_unit` |
+| Routed tiles from X through reset, every control output known | every tile passes | `regs`, `ingress`, `hod_req` (commit 31af897), `maint`, `hod_gnt`, `axi_port_ce` (commit 6d82ed2), `mshr_fetch`, `hod_rcl` and `mshr_answer` (commit e360fbc) pass; the other tiles have no routed netlist | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 775 s at two job slots, 1,532 CPU seconds | `make mutants` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 3e9e731 | under 60 minutes | 3,100 s (51.7 minutes), passed: lint 46 s, elaboration 10 s, test 2,332 s (378 passed, the one listed test failed), coverage 11 s, proofs 54 s, mutants 647 s | `taskset -c 0,1 bash .ci/run` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME, commit d548a14 | under 60 minutes | 3,445 s (57.4 minutes): lint 47 s, elaboration 6 s beside it, test 2,518 s, coverage 11 s, proofs 88 s beside coverage, mutants 775 s; builds 2,562, tests 2,432, proofs 175 and mutants 1,532 CPU seconds. It failed on one test, listed since (above) | `taskset -c 0,1 bash .ci/run` |
 | The same on commit 6d82ed2, before this tree's fixes and tests | under 60 minutes | 3,060 s (51 minutes): lint 39 s, elaboration 9 s, test 2,194 s, coverage 10 s, proofs 56 s, mutants 752 s; passed | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 11 of 11 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
