@@ -3,8 +3,14 @@
 set clk_period 3000
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
-# Port delays as a share of the period, separate for setup and hold
-set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+# The slice's own external reset reaches only the synchronizer's clear pins, and a
+# tile's reset input is the synchronizer's output, a register on this clock
+set slice_top [expr { [llength [get_cells -quiet {u_reset_sync u_reset_sync/* u_reset_sync.*}]] > 0 }]
+if { $slice_top } {
+  set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+} else {
+  set inputs [delete_from_list [all_inputs] [get_ports clk]]
+}
 
 # The blocks around the slice are clocked from the same balanced tree as its own
 # registers, so port delays are taken from the clock's arrival at one of our registers.
@@ -16,10 +22,17 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
     break
   }
 }
-set_input_delay -max [expr $clk_period * 0.30] -clock core_clock -reference_pin $reference $inputs
-set_input_delay -min [expr $clk_period * 0.05] -clock core_clock -reference_pin $reference $inputs
-set_output_delay -max [expr $clk_period * 0.30] -clock core_clock -reference_pin $reference [all_outputs]
-set_output_delay -min [expr $clk_period * 0.05] -clock core_clock -reference_pin $reference [all_outputs]
 
-# The asynchronous reset goes through the synchronizer, so only its release is timed
-set_false_path -from [get_ports rst_n]
+# Setup: 30% of the period for the logic on either side of a port. Hold: a driver
+# keeps its outputs for 5% of the period after its clock, and a receiver takes no
+# credit for it, so the 150 ps cover the clock skew between two tiles.
+set_input_delay -max [expr $clk_period * 0.30] -clock core_clock -reference_pin $reference $inputs
+set_input_delay -min 0 -clock core_clock -reference_pin $reference $inputs
+set_output_delay -max [expr $clk_period * 0.30] -clock core_clock -reference_pin $reference [all_outputs]
+set_output_delay -min [expr -$clk_period * 0.05] -clock core_clock -reference_pin $reference [all_outputs]
+
+# Only the assertion of the external reset is asynchronous. Its release is taken
+# up by the synchronizer, whose output is timed with recovery and removal.
+if { $slice_top } {
+  set_false_path -from [get_ports rst_n]
+}
