@@ -31,4 +31,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO ?= 2 2
+
+# Hold is repaired 20 ps past zero, because the fast corner moves by about that much
+# from placement estimates to extracted parasitics
+export HOLD_SLACK_MARGIN ?= 20
 export GDS_ALLOW_EMPTY = fake.*
