@@ -97,7 +97,7 @@ time_unit:
 		DSY_STA_LIBS="$$($(TIME_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 		DSY_STA_NETLIST="$$($(TIME_FLOW) -s print-RESULTS_DIR | sed -n 's/^RESULTS_DIR: //p')/1_2_yosys.v" \
 		sta -no_splash -exit $(DSY_ROOT)/syn/sta_unit.tcl > $(BUILD)/time_$(UNIT)/timing.rpt 2>&1; \
-		rc=$$?; grep -m1 'worst setup slack' $(BUILD)/time_$(UNIT)/timing.rpt || \
+		rc=$$?; grep -E '^worst (setup|recovery|removal) slack|failing endpoints' $(BUILD)/time_$(UNIT)/timing.rpt || \
 		{ echo "time_unit: no timing result"; exit 1; }; exit $$rc
 
 mutants:

@@ -6,10 +6,20 @@ read_verilog $::env(DSY_STA_NETLIST)
 link_design dsy_l2_slice
 read_sdc $::env(DSY_ROOT)/syn/constraint.sdc
 
-# The reset tree is only built at placement, so we time data pins alone and leave
-# recovery, removal and the synchronized reset's own fanout to the layout run
-set sta_recovery_removal_checks_enabled 0
-set_false_path -from [get_cells -quiet {u_reset_sync/* u_reset_sync.*}]
+# Nothing buffers the synchronized reset before placement, so we time it as an ideal net, as
+# the clock is before its tree: its release reaches every flop between 5% and 30% of the period
+# after the clock, the hold that a driver keeps and the budget that a tile's reset input gets.
+# Its tree is timed in the tiles.
+set sta_recovery_removal_checks_enabled 1
+set period [get_property [get_clocks core_clock] period]
+set reset_net [lindex [get_nets -quiet {rst_sync_n u_reset_sync/rst_sync_n u_reset_sync.rst_sync_n}] 0]
+if { $reset_net eq "" || [llength [set reset_driver [sta::net_driver_pins $reset_net]]] != 1 } {
+  puts "no single driver of the synchronized reset rst_sync_n"
+  exit 1
+}
+set_disable_timing [get_timing_edges -to $reset_driver]
+set_input_delay -clock core_clock -max [expr { $period * 0.30 }] $reset_driver
+set_input_delay -clock core_clock -min [expr { $period * 0.05 }] $reset_driver
 
 set out $::env(DSY_STA_OUT)
 
@@ -58,19 +68,26 @@ foreach macro [lsort [dict keys $macro_count]] {
 puts $fh "end macros"
 close $fh
 
-# Slack summary
+# Slack summary; a check with no path leaves its line out
 set fh [open $out/slack.rpt w]
-puts $fh [format "worst_setup_slack_ps %.1f" [expr { [sta::worst_slack_cmd max] * 1e12 }]]
+foreach {name group check} {setup core_clock max recovery asynchronous max removal asynchronous min} {
+  set worst [find_timing_paths -path_group $group -path_delay $check]
+  if { [llength $worst] > 0 } {
+    puts $fh [format "worst_%s_slack_ps %.1f" $name [get_property [lindex $worst 0] slack]]
+  }
+}
 puts $fh [format "tns_ps %.1f" [expr { [sta::total_negative_slack_cmd max] * 1e12 }]]
 puts $fh [format "failing_endpoints %d" [sta::endpoint_violation_count max]]
 puts $fh "end slack"
 close $fh
 
 # Worst paths, one per endpoint, and the worst few in full
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+report_checks -path_delay max -path_group core_clock -group_path_count 20 -endpoint_path_count 1 \
   -format json > $out/paths.json
-report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
+report_checks -path_delay max -path_group core_clock -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $out/paths_full.rpt
+report_checks -path_delay min_max -path_group asynchronous -fields {fanout cap slew} -digits 1 \
+  >> $out/paths_full.rpt
 
 # The three fair schedulers, for the loop of compare, grant and select
 foreach sched {u_ingress/u_wfq u_hnq/u_wfq u_mem_sched/u_wfq} {
