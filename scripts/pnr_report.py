@@ -36,6 +36,7 @@ def read_summary(text):
         fail("timing summary not closed")
     fields = {}
     slack = {}
+    release = {}
     for line in head.splitlines():
         words = line.split()
         if not words:
@@ -44,6 +45,9 @@ def read_summary(text):
             if words[0] == "slack":
                 corner, check, worst, total = words[1:5]
                 slack[(corner, check)] = (float(worst), float(total))
+            elif words[0] == "async":
+                corner, check, worst = words[1:4]
+                release[(corner, check)] = float(worst)
             elif words[0] == "design_area":
                 fields["design_area"] = float(words[1])
                 fields["utilization"] = float(words[2])
@@ -59,7 +63,10 @@ def read_summary(text):
         for check in ("max", "min"):
             if (corner, check) not in slack:
                 fail(f"no {check} slack at corner {corner}")
-    return fields, slack, paths
+        for check in ("recovery", "removal"):
+            if (corner, check) not in release:
+                fail(f"no {check} slack at corner {corner}")
+    return fields, slack, release, paths
 
 
 def worst_path(paths):
@@ -120,7 +127,7 @@ def run_cost(logs):
 
 def tile_figures(folder):
     logs = folder / "logs"
-    fields, slack, paths = read_summary(read(folder / "pnr_sta.rpt"))
+    fields, slack, release, paths = read_summary(read(folder / "pnr_sta.rpt"))
     step = fields["step"]
     source, length = wire_length(step, logs)
     drc = drc_count(step, folder, logs)
@@ -134,8 +141,12 @@ def tile_figures(folder):
     for (corner, check), (worst, _) in sorted(slack.items()):
         if worst < 0:
             misses.append(f"negative {'setup' if check == 'max' else 'hold'} slack at {corner}")
+    for (corner, check), worst in sorted(release.items()):
+        if worst < 0:
+            misses.append(f"negative {check} slack at {corner}")
     return {
-        "fields": fields, "slack": slack, "step": step, "source": source, "length": length,
+        "fields": fields, "slack": slack, "release": release, "step": step, "source": source,
+        "length": length,
         "drc": drc, "path": (start, end), "seconds": seconds, "peak_gb": peak_gb,
         "misses": misses,
     }
@@ -159,6 +170,9 @@ def print_tile(figures):
         for check, name in (("max", "setup"), ("min", "hold")):
             worst, total = figures["slack"][(corner, check)]
             rows.append((f"{corner} worst {name} slack, TNS", f"{worst:.1f} ps, {total:.1f} ps"))
+        rows.append((f"{corner} worst recovery, removal slack",
+                     f"{figures['release'][(corner, 'recovery')]:.1f} ps, "
+                     f"{figures['release'][(corner, 'removal')]:.1f} ps"))
     rows.append(("worst setup path (WC)", " -> ".join(figures["path"])))
     rows.append(("flow steps, wall time and peak memory",
                  f"{figures['seconds'] / 60:.0f} min, {figures['peak_gb']:.1f} GB"))
@@ -171,7 +185,7 @@ def print_tile(figures):
 def print_table(tiles, folder):
     header = ["tile", "step", "cells", "macros", "area", "util"]
     for corner in CORNERS:
-        header += [f"{corner} setup", "TNS", f"{corner} hold", "TNS"]
+        header += [f"{corner} setup", "TNS", f"{corner} hold", "TNS", "recovery", "removal"]
     header += ["DRC", "minutes", "GB", "sign-off"]
     print(" ".join(f"{name:>10}" for name in header))
     broken = 0
@@ -189,6 +203,7 @@ def print_table(tiles, folder):
         for corner in CORNERS:
             for check in ("max", "min"):
                 row += [f"{value:.1f}" for value in figures["slack"][(corner, check)]]
+            row += [f"{figures['release'][(corner, check)]:.1f}" for check in ("recovery", "removal")]
         row += ["-" if figures["drc"] is None else str(figures["drc"]),
                 f"{figures['seconds'] / 60:.0f}", f"{figures['peak_gb']:.1f}",
                 "met" if not figures["misses"] else "missed"]

@@ -65,12 +65,15 @@ def main():
     summary = dict(read_section(["begin"] + lines, "begin", "end slack"))
     try:
         wns = float(summary["worst_setup_slack_ps"])
+        recovery = float(summary["worst_recovery_slack_ps"])
+        removal = float(summary["worst_removal_slack_ps"])
         tns = float(summary["tns_ps"])
         failing = int(summary["failing_endpoints"])
     except (KeyError, ValueError) as error:
         fail(f"unparsed slack summary ({error})")
     print(f"worst setup slack {wns:.1f} ps, total negative slack {tns:.1f} ps, "
-          f"{failing} failing endpoints")
+          f"{failing} failing endpoints (setup and recovery)")
+    print(f"worst recovery slack {recovery:.1f} ps, worst removal slack {removal:.1f} ps")
     print()
 
     # Worst paths, grouped by start and end unit
@@ -111,7 +114,7 @@ def main():
             fail(f"unparsed scheduler report {report.name} ({error})")
         print(f"scheduler {name}: worst {slack:.1f} ps, {start} -> {end}")
 
-    if wns < 0:
+    if min(wns, recovery, removal) < 0:
         print("\ntiming: NOT MET at the slow corner")
         sys.exit(1)
     print("\ntiming: met at the slow corner")

@@ -58,10 +58,23 @@ foreach corner $::env(CORNERS) {
     puts $out [format "slack %s %s %.1f %.1f" $corner $check [expr { $ws * 1e12 }] [expr { $tns * 1e12 }]]
   }
 }
+
+# Recovery and removal alone; a check with no path leaves its line out
+foreach corner $::env(CORNERS) {
+  foreach {name check} {recovery max removal min} {
+    set worst [find_timing_paths -path_group asynchronous -path_delay $check -scenes $corner]
+    if { [llength $worst] > 0 } {
+      puts $out [format "async %s %s %.1f" $corner $name [get_property [lindex $worst 0] slack]]
+    }
+  }
+}
 puts $out "end summary"
 close $out
 
 foreach corner $::env(CORNERS) {
-  report_checks -path_delay max -scenes $corner -fields {slew cap fanout} -digits 1 >> $::env(DSY_PNR_OUT)
-  report_checks -path_delay min -scenes $corner -digits 1 >> $::env(DSY_PNR_OUT)
+  report_checks -path_delay max -path_group core_clock -scenes $corner -fields {slew cap fanout} \
+    -digits 1 >> $::env(DSY_PNR_OUT)
+  report_checks -path_delay min -path_group core_clock -scenes $corner -digits 1 >> $::env(DSY_PNR_OUT)
+  report_checks -path_delay min_max -path_group asynchronous -scenes $corner -digits 1 \
+    >> $::env(DSY_PNR_OUT)
 }
