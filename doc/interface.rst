@@ -513,8 +513,8 @@ returns AxLEN+1 beats with SLVERR.
 A burst is cut into chunks at 64-byte boundaries. Write strobes become the
 chunk's byte mask, and a chunk with no strobe set is dropped. The B of a write
 burst is sent only after every chunk of the burst has committed. A port keeps
-up to 16 write bursts between AW and B, and AW stays not ready while all 16 are
-open. B responses are returned in AXI order per ID (this release returns all B
+up to 16 write bursts between AW and the offer of their B, so up to 17 between
+AW and the B handshake while BREADY is low. B responses are returned in AXI order per ID (this release returns all B
 responses of a port in AW order). Read data are returned in AXI order per ID
 (this release returns all reads of a port in AR order), with RRESP SLVERR on a
 beat whose data is poisoned or whose memory read failed. Reorder space is
