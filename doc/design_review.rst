@@ -602,8 +602,8 @@ specification and are not counted again here.
        2. The host sends DirtyEvict of A. Half 0 finds A absent and the entry
           taken, and is sent back WBB_RES. ``dsy_hod`` waits for
           ``wb_host_avail`` before it offers the half again.
-       3. The memory port takes the W data of the eviction in cycle t and the
-          entry frees. The half is offered once ``wb_host_avail`` is high,
+       3. The W data of the eviction enter the memory port's W queue in cycle
+          t and the entry frees. The half is offered once ``wb_host_avail`` is high,
           and it commits four pipeline stages after its issue. Every
           partition 0 write that issued in the cycles before it commits
           earlier, and the first of them with a dirty victim takes the entry
@@ -1046,8 +1046,8 @@ exception has been removed.
        2. Following the microarchitecture, which counts room in the whole
           buffer, the step is sent back WBB_RES and takes the reservation in
           partition 2, which holds no write.
-       3. Memory takes the W beat of a partition 1 write. Partition 1 counts
-          one entry fewer for the reservation and leaves the freed entry.
+       3. The W beat of a partition 1 write enters the memory port's W
+          queue. Partition 1 counts one entry fewer for the reservation and leaves the freed entry.
        4. The interface specification keeps for the step only an entry that
           frees in its own partition, and defines f the same way. Partition 2
           has no write to free, so f never comes and the step is not issued

@@ -760,8 +760,8 @@ buffer of a maintenance command's Done rule includes these writes.
 A data half waits only for a fill in flight to its own half of a cached line,
 for a write-back entry and host slot when its line is absent, and for an MSHR
 of an absent line that lost its tag to a parity error. The entry and slot
-free once the memory port has taken the write's W data, which depends on no
-client port and not on the host. A half that finds no entry or slot free
+free once the write's W data have entered the memory port's W queue, which
+depends on no client port and not on the host. A half that finds no entry or slot free
 reserves the next ones, so partition 0's own evictions and the maintenance
 write-backs charged to it cannot keep taking them (see Write-back entry
 reservations). The fill waits depend on an MSHR, which is freed only once its reads are
@@ -1667,8 +1667,8 @@ operation or step without a reservation counts one entry fewer in a partition
 for every reservation held in that partition, and one fewer in the buffer as
 a whole for every reservation held, and is sent back WBB_RES instead of taking
 a kept entry. The queue's WBB_RES waiters are not woken for a kept entry. The
-wait of a half depends only on the memory port, because its host slot is
-freed by the W data of a write like its entry.
+wait of a half depends only on the memory port, because its host slot frees
+with its entry.
 
 At most two reservations are held at a time. The write-back channel issues
 one operation at a time, so only its head half can hold one. Of the
@@ -1704,13 +1704,14 @@ quota is lowered. A waiter needs room for one more write in the quota of the
 partition it is charged to, in the 16 entries of the buffer and in the 32
 slots for writes awaiting B (of which a partition holds at most twice its
 quota), beyond what the reservations ahead of it keep. An entry frees in the
-cycle the memory port takes the last W beat of a write, and a slot in the
-cycle its B arrives, whatever partition the write belongs to. Let a waiter be
+cycle its last beat enters the memory port's four-beat W queue, up to four
+beats ahead of the W handshake, and a slot in the cycle its B arrives,
+whatever partition the write belongs to. Let a waiter be
 sent back WBB_RES, and let f be the first cycle after its record in which
 such room (and for a half also a host slot) is there for it. For example, if
 partition 1 fills the whole buffer while partition 2 has room in its quota,
 a step charged to partition 2 is sent back WBB_RES, and f is the cycle in
-which the memory port takes the W data of one of partition 1's writes.
+which the last beat of one of partition 1's writes enters the W queue.
 
 * A half is issued again after f, and its next record is not WBB_RES and
   comes at most 12 cycles after f. Cycles in which the second half of an evict
@@ -1735,8 +1736,8 @@ For example, partition 0 has a write-back quota of 1 and a client of
 partition 0 streams writes that each evict a dirty line. The host sends a
 DirtyEvict of a line that is not cached. Half 0 is sent back WBB_RES while the
 entry holds an eviction. From that record, every partition 0 write that
-would evict is sent back WBB_RES too, and when the memory port takes the
-eviction's W beat the half is issued again and commits as WRITE, at most 12
+would evict is sent back WBB_RES too, and when the eviction's W beat enters
+the memory port's W queue the half is issued again and commits as WRITE, at most 12
 cycles later, whatever the client stream does.
 
 In the same way, a clean of the whole cache runs with MNT_INTERVAL 16 while
@@ -1745,7 +1746,7 @@ dirty line, and the last way to handle in set X holds a dirty partition 1
 line L that port 2 writes back to back. The step of X is sent back WBB_RES
 and takes the reservation, and from that record every partition 1 write that
 would evict is sent back WBB_RES. The step waits without issuing. When the
-memory port takes the W beat of the eviction in the entry, the step takes the
+W beat of the eviction in the entry enters the W queue, the step takes the
 hold on X and the writes of L already issued commit. The step's next record
 comes within the bound above (56 cycles at MNT_INTERVAL 16, if no other set
 is held and no completion issues), and it commits with the write-back of L

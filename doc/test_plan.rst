@@ -618,8 +618,11 @@ its bound.
        write waits WBB_RES. After each WBB_RES record of a host half, its
        first record after the next entry free comes within 12 cycles of that
        free and is not WBB_RES. Every write of the window is charged to
-       partition 0, so the test reads the frees off the memory port: the last
-       W beat of a write, or the next B while two writes await B. Partition
+       partition 0, so the test reads the frees off the memory port, as the
+       last W handshake of a write or the next B while two writes await B.
+       An entry frees when that beat enters the W queue, so the test's free
+       can be late by up to four beats, or two cycles early while the W
+       queue is full. Partition
        1's read is answered within the sum of the halves' waits, each taken
        at the longest time to a free in the window plus 32 cycles, plus the
        recall, the host's messages and the fetch behind the B. The host's
@@ -757,8 +760,9 @@ its bound.
        step has been sent back WBB_RES the host evicts a dirty line that is
        not cached. The stream stops 2,000 or 4,000 cycles later.
      - In the first round both the step and the first half are sent back
-       WBB_RES. Room is taken at the next last W beat (first round) or B
-       (second round), the older waiter's first and the younger's second.
+       WBB_RES. Room, read as the next last W handshake (first round) or B
+       (second round), is taken by the older waiter first and the younger
+       second.
        The step's next record after that comes within 2 x 2 + 24 cycles and
        the half's within 12, and neither is WBB_RES. The clean is done within
        8,000 cycles of the end of the stream.

@@ -26,10 +26,12 @@ task automatic fp_log_start();
 endtask
 
 // Write-back entry frees of a partition whose writes are the only ones on the
-// memory port. An entry is free for a waiter at the last W beat of a write, or
-// at the next B while the partition has twice its quota of writes awaiting B.
-// We count the write whose W it is among those awaiting B, which can only make
-// the free later than the specification's.
+// memory port. We take an entry as free for a waiter at the last W handshake of a
+// write, or at the next B while the partition has twice its quota of writes
+// awaiting B. The entry really frees when that beat enters the memory port's
+// four-beat W queue, so our free can be up to four beats late, or two cycles early
+// while that queue is full. Counting the write whose W it is among those awaiting
+// B can only make it later.
 function automatic longint fp_free_after(longint after, int quota);
   longint w_last[$];
   longint b[$];

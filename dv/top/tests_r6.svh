@@ -391,8 +391,9 @@ task automatic t_r6_1_rsv_lower_way();
   mnt_wait_shrink();
 endtask
 
-// Cycles in which the buffer gets room back: the last W beat of a write, or a B
-// while the table of writes awaiting B is full. This round fills one of the two,
+// Cycles in which the buffer gets room back, read as the last W handshake of a
+// write (its entry frees when that beat enters the W queue, up to four beats
+// earlier), or a B while the table of writes awaiting B is full. This round fills one of the two,
 // so we take the events of that one.
 function automatic longint r6_room_after(longint after, bit by_b, int skip);
   if (by_b) begin
