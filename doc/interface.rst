@@ -375,8 +375,9 @@ A read gets one beat per 32 bytes (the lower half first), a write one beat with
 zero data, an atomic one beat, and every error one beat. The beats of one
 response are consecutive. The status is given per beat: a beat with any
 ``cp_rsp_poison`` bit set is POISON, so the two beats of a 64-byte read can
-differ. An atomic whose old word is poisoned sets bit 0. Responses of different
-requests may come in any order. The valid stays high and the beat stable until
+differ. POISON and ``cp_rsp_poison`` cover every poisoned word of the beat,
+masked or not. An atomic whose old word is poisoned sets bit 0. Responses of
+different requests may come in any order. The valid stays high and the beat stable until
 ``cp_rsp_ready``. A port whose client holds ``cp_rsp_ready`` low stops its own
 traffic, because an operation issues only with response space reserved for it
 at its port. It can also keep an MSHR from being freed, as described next.
@@ -593,8 +594,10 @@ m_rlast    1      in   not used, because every read is one beat
   writes of one line outstanding.
 * WUSER and RUSER carry one poison bit per 64-bit word. The memory must store
   it with the data and return it, so that a word that was uncorrectable in the
-  cache stays poisoned in memory. A poisoned word read from memory is written
-  into the cache as poison and returned poisoned.
+  cache stays poisoned in memory. A word written in part keeps its stored
+  poison bit unless WUSER sets it, and a word written whole takes WUSER. A
+  poisoned word read from memory is written into the cache as poison and
+  returned poisoned.
 * R and B may return in any order across IDs. RRESP other than OKAY answers the
   waiting reads with an error, and BRESP other than OKAY is logged with its
   address.
@@ -785,9 +788,11 @@ these reads logs an uncorrectable DATA event, as for any uncorrectable word.
 A half of an absent line goes to memory instead, with the WUSER bit of each
 poisoned word set and that word's data undefined. The memory returns the bit
 on RUSER, so a later fetch brings the word in as poison and the reads above
-see the same outcomes. The write-back itself logs nothing. A GPU write of all
-eight bytes of the word stores good data again, and a partial write leaves
-the word poisoned. The commit stream does not show poison. Its WRITE records carry the bytes as they
+see the same outcomes. A read answered from that fill logs nothing, because it
+reads no bank, and a later read of the word from the array logs the DATA
+event. The write-back itself logs nothing. A GPU write of all eight bytes of
+the word stores good data again, and a partial write leaves the word
+poisoned. The commit stream does not show poison. Its WRITE records carry the bytes as they
 were sent, so a reference model takes the poison from the message, whose
 records follow in channel order.
 
