@@ -40,7 +40,8 @@ Rules
 -----
 
 1. The host keeps at most one request per line outstanding. It acknowledges
-   every grant with GrantAck on the write-back channel.
+   every grant with GrantAck on the write-back channel. It sends no request
+   for a line while its evict of that line awaits EvictAck.
 2. The slice sends no recall for a line until the latest grant of that line has
    been acknowledged. Without this rule a recall can overtake its grant on the
    other channel. The host then answers "not held", keeps the line when the

@@ -659,7 +659,8 @@ Op, address and tag must be the same on both beats, and the slice takes them
 from the first. CleanEvict, RecallAck and GrantAck are one beat with
 ``ho_wb_last`` high, and their data are ignored. A recall is one beat.
 GrantShared and GrantExclusive are two beats, lower half first, with
-``ho_gnt_last`` on the second. EvictAck is one beat with ``ho_gnt_last`` high.
+``ho_gnt_last`` on the second. The two beats of a grant follow each other with
+no other message between them. EvictAck is one beat with ``ho_gnt_last`` high.
 
 ReadShared is answered with GrantShared and ReadUnique with GrantExclusive.
 The tag of a GrantAck should be that of the grant it acknowledges. The slice
