@@ -1339,6 +1339,9 @@ Memory write error                logged with its address
 Unmapped APB access               PSLVERR
 ================================  =======================================================
 
+A write that gets an error B is not repeated, and what memory holds for its
+bytes is then undefined.
+
 Memory read errors
 ~~~~~~~~~~~~~~~~~~
 
