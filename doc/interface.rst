@@ -277,7 +277,9 @@ A beat transfers in a cycle where ``cp_req_valid`` and
 ``cp_req_ready[cp_req_part]`` are both high. Ready is one bit per partition, so
 a partition that has used its ordering-queue quota never blocks another
 partition on the same port. The client may offer a beat without looking at
-ready, and must hold it until it transfers.
+ready, and must hold it until it transfers. A port keeps its ready bits low
+while 128 of its requests are unanswered, except for the second beat of a
+write.
 
 * A read is one beat with ``cp_req_last`` high. Its mask is relative to the
   aligned address: a 32-byte read uses bits 31:0 (bits 63:32 must be zero), a
@@ -292,7 +294,8 @@ ready, and must hold it until it transfers.
 * An atomic is one beat. The address is aligned to the operand size (2 bytes
   for F16 and BF16, 4 for I32 and F32, 8 for I64). The operand is in
   ``cp_req_data[63:0]`` low-aligned, and a compare-swap's compare value in
-  ``cp_req_data[127:64]``. Size and mask are ignored.
+  ``cp_req_data[127:64]``. Bits above the operand size, in the operand and in
+  the compare value, are ignored. Size and mask are ignored.
 
 Atomic operations are ADD (0), SMIN (1), SMAX (2), UMIN (3), UMAX (4), AND (5),
 OR (6), XOR (7), XCHG (8) and CAS (9) on I32 (0) and I64 (1), and FADD (10),
