@@ -357,7 +357,9 @@ Each partition has five 32-bit counters. A tag slot is counted for every
 ordering-queue operation that reaches the commit stage of the tag pipeline,
 retries included, and a hit or a read miss is counted when such an operation
 commits as one. The memory counters count 64-byte beats on the read and write
-data channels of the memory port. The counters stop at 0xFFFFFFFF, which is
+data channels of the memory port. A write-back counts for the partition whose
+write-back quota its entry takes (for an eviction, the evicting partition).
+The counters stop at 0xFFFFFFFF, which is
 far beyond a 100,000-cycle measurement.
 
 Writing 1 to ``STAT_CTRL`` bit 0 zeroes every counter of every partition in the
