@@ -1131,9 +1131,12 @@ are not yet handled (below). Steps take
 at most one issue slot in every MNT_INTERVAL cycles, so traffic keeps running
 during a walk. The engine offers its next step only once the ordering queue
 has issued the one before, so two steps issue at least max(4, MNT_INTERVAL +
-2) cycles apart. For example, with MNT_INTERVAL 2 and no other traffic, a set
-walk of the default build that has one step per set takes about 4 x 512 =
-2,048 cycles. A step on a line with a pending fill waits until the MSHR has
+2) cycles apart. With no other traffic, no other walk and no write-back
+outstanding, a set walk whose steps find nothing to do (a clean of a clean
+cache, for example) sets DONE at most NUM_SETS x max(4, MNT_INTERVAL + 2) + 11
+cycles after the access phase of its ``MNT_CMD`` write, which is 2,059 cycles
+at MNT_INTERVAL 2 in the default build. No upper bound is given for other
+walks. A step on a line with a pending fill waits until the MSHR has
 finished, so a range invalidate over outstanding misses finishes after them
 and drops the filled lines.
 
