@@ -277,7 +277,9 @@ A beat transfers in a cycle where ``cp_req_valid`` and
 ``cp_req_ready[cp_req_part]`` are both high. Ready is one bit per partition, so
 a partition that has used its ordering-queue quota never blocks another
 partition on the same port. The client may offer a beat without looking at
-ready, and must hold it until it transfers.
+ready, and must hold it until it transfers. A port keeps its ready bits low
+while 128 of its requests are unanswered, except for the second beat of a
+write.
 
 * A read is one beat with ``cp_req_last`` high. Its mask is relative to the
   aligned address: a 32-byte read uses bits 31:0 (bits 63:32 must be zero), a
@@ -292,7 +294,8 @@ ready, and must hold it until it transfers.
 * An atomic is one beat. The address is aligned to the operand size (2 bytes
   for F16 and BF16, 4 for I32 and F32, 8 for I64). The operand is in
   ``cp_req_data[63:0]`` low-aligned, and a compare-swap's compare value in
-  ``cp_req_data[127:64]``. Size and mask are ignored.
+  ``cp_req_data[127:64]``. Bits above the operand size, in the operand and in
+  the compare value, are ignored. Size and mask are ignored.
 
 Atomic operations are ADD (0), SMIN (1), SMAX (2), UMIN (3), UMAX (4), AND (5),
 OR (6), XOR (7), XCHG (8) and CAS (9) on I32 (0) and I64 (1), and FADD (10),
@@ -375,8 +378,9 @@ A read gets one beat per 32 bytes (the lower half first), a write one beat with
 zero data, an atomic one beat, and every error one beat. The beats of one
 response are consecutive. The status is given per beat: a beat with any
 ``cp_rsp_poison`` bit set is POISON, so the two beats of a 64-byte read can
-differ. An atomic whose old word is poisoned sets bit 0. Responses of different
-requests may come in any order. The valid stays high and the beat stable until
+differ. POISON and ``cp_rsp_poison`` cover every poisoned word of the beat,
+masked or not. An atomic whose old word is poisoned sets bit 0. Responses of
+different requests may come in any order. The valid stays high and the beat stable until
 ``cp_rsp_ready``. A port whose client holds ``cp_rsp_ready`` low stops its own
 traffic, because an operation issues only with response space reserved for it
 at its port. It can also keep an MSHR from being freed, as described next.
@@ -513,8 +517,8 @@ returns AxLEN+1 beats with SLVERR.
 A burst is cut into chunks at 64-byte boundaries. Write strobes become the
 chunk's byte mask, and a chunk with no strobe set is dropped. The B of a write
 burst is sent only after every chunk of the burst has committed. A port keeps
-up to 16 write bursts between AW and B, and AW stays not ready while all 16 are
-open. B responses are returned in AXI order per ID (this release returns all B
+up to 16 write bursts between AW and the offer of their B, so up to 17 between
+AW and the B handshake while BREADY is low. B responses are returned in AXI order per ID (this release returns all B
 responses of a port in AW order). Read data are returned in AXI order per ID
 (this release returns all reads of a port in AR order), with RRESP SLVERR on a
 beat whose data is poisoned or whose memory read failed. Reorder space is
@@ -593,8 +597,10 @@ m_rlast    1      in   not used, because every read is one beat
   writes of one line outstanding.
 * WUSER and RUSER carry one poison bit per 64-bit word. The memory must store
   it with the data and return it, so that a word that was uncorrectable in the
-  cache stays poisoned in memory. A poisoned word read from memory is written
-  into the cache as poison and returned poisoned.
+  cache stays poisoned in memory. A word written in part keeps its stored
+  poison bit unless WUSER sets it, and a word written whole takes WUSER. A
+  poisoned word read from memory is written into the cache as poison and
+  returned poisoned.
 * R and B may return in any order across IDs. RRESP other than OKAY answers the
   waiting reads with an error, and BRESP other than OKAY is logged with its
   address.
@@ -656,7 +662,8 @@ Op, address and tag must be the same on both beats, and the slice takes them
 from the first. CleanEvict, RecallAck and GrantAck are one beat with
 ``ho_wb_last`` high, and their data are ignored. A recall is one beat.
 GrantShared and GrantExclusive are two beats, lower half first, with
-``ho_gnt_last`` on the second. EvictAck is one beat with ``ho_gnt_last`` high.
+``ho_gnt_last`` on the second. The two beats of a grant follow each other with
+no other message between them. EvictAck is one beat with ``ho_gnt_last`` high.
 
 ReadShared is answered with GrantShared and ReadUnique with GrantExclusive.
 The tag of a GrantAck should be that of the grant it acknowledges. The slice
@@ -760,8 +767,8 @@ buffer of a maintenance command's Done rule includes these writes.
 A data half waits only for a fill in flight to its own half of a cached line,
 for a write-back entry and host slot when its line is absent, and for an MSHR
 of an absent line that lost its tag to a parity error. The entry and slot
-free once the memory port has taken the write's W data, which depends on no
-client port and not on the host. A half that finds no entry or slot free
+free once the write's W data have entered the memory port's W queue, which
+depends on no client port and not on the host. A half that finds no entry or slot free
 reserves the next ones, so partition 0's own evictions and the maintenance
 write-backs charged to it cannot keep taking them (see Write-back entry
 reservations). The fill waits depend on an MSHR, which is freed only once its reads are
@@ -785,9 +792,11 @@ these reads logs an uncorrectable DATA event, as for any uncorrectable word.
 A half of an absent line goes to memory instead, with the WUSER bit of each
 poisoned word set and that word's data undefined. The memory returns the bit
 on RUSER, so a later fetch brings the word in as poison and the reads above
-see the same outcomes. The write-back itself logs nothing. A GPU write of all
-eight bytes of the word stores good data again, and a partial write leaves
-the word poisoned. The commit stream does not show poison. Its WRITE records carry the bytes as they
+see the same outcomes. A read answered from that fill logs nothing, because it
+reads no bank, and a later read of the word from the array logs the DATA
+event. The write-back itself logs nothing. A GPU write of all eight bytes of
+the word stores good data again, and a partial write leaves the word
+poisoned. The commit stream does not show poison. Its WRITE records carry the bytes as they
 were sent, so a reference model takes the poison from the message, whose
 records follow in channel order.
 
@@ -1122,9 +1131,12 @@ are not yet handled (below). Steps take
 at most one issue slot in every MNT_INTERVAL cycles, so traffic keeps running
 during a walk. The engine offers its next step only once the ordering queue
 has issued the one before, so two steps issue at least max(4, MNT_INTERVAL +
-2) cycles apart. For example, with MNT_INTERVAL 2 and no other traffic, a set
-walk of the default build that has one step per set takes about 4 x 512 =
-2,048 cycles. A step on a line with a pending fill waits until the MSHR has
+2) cycles apart. With no other traffic, no other walk and no write-back
+outstanding, a set walk whose steps find nothing to do (a clean of a clean
+cache, for example) sets DONE at most NUM_SETS x max(4, MNT_INTERVAL + 2) + 11
+cycles after the access phase of its ``MNT_CMD`` write, which is 2,059 cycles
+at MNT_INTERVAL 2 in the default build. No upper bound is given for other
+walks. A step on a line with a pending fill waits until the MSHR has
 finished, so a range invalidate over outstanding misses finishes after them
 and drops the filled lines.
 
@@ -1332,6 +1344,9 @@ Memory read error                 ERR to the waiting reads, sectors restored, po
 Memory write error                logged with its address
 Unmapped APB access               PSLVERR
 ================================  =======================================================
+
+A write that gets an error B is not repeated, and what memory holds for its
+bytes is then undefined.
 
 Memory read errors
 ~~~~~~~~~~~~~~~~~~
@@ -1667,8 +1682,8 @@ operation or step without a reservation counts one entry fewer in a partition
 for every reservation held in that partition, and one fewer in the buffer as
 a whole for every reservation held, and is sent back WBB_RES instead of taking
 a kept entry. The queue's WBB_RES waiters are not woken for a kept entry. The
-wait of a half depends only on the memory port, because its host slot is
-freed by the W data of a write like its entry.
+wait of a half depends only on the memory port, because its host slot frees
+with its entry.
 
 At most two reservations are held at a time. The write-back channel issues
 one operation at a time, so only its head half can hold one. Of the
@@ -1704,13 +1719,14 @@ quota is lowered. A waiter needs room for one more write in the quota of the
 partition it is charged to, in the 16 entries of the buffer and in the 32
 slots for writes awaiting B (of which a partition holds at most twice its
 quota), beyond what the reservations ahead of it keep. An entry frees in the
-cycle the memory port takes the last W beat of a write, and a slot in the
-cycle its B arrives, whatever partition the write belongs to. Let a waiter be
+cycle its last beat enters the memory port's four-beat W queue, up to four
+beats ahead of the W handshake, and a slot in the cycle its B arrives,
+whatever partition the write belongs to. Let a waiter be
 sent back WBB_RES, and let f be the first cycle after its record in which
 such room (and for a half also a host slot) is there for it. For example, if
 partition 1 fills the whole buffer while partition 2 has room in its quota,
 a step charged to partition 2 is sent back WBB_RES, and f is the cycle in
-which the memory port takes the W data of one of partition 1's writes.
+which the last beat of one of partition 1's writes enters the W queue.
 
 * A half is issued again after f, and its next record is not WBB_RES and
   comes at most 12 cycles after f. Cycles in which the second half of an evict
@@ -1735,8 +1751,8 @@ For example, partition 0 has a write-back quota of 1 and a client of
 partition 0 streams writes that each evict a dirty line. The host sends a
 DirtyEvict of a line that is not cached. Half 0 is sent back WBB_RES while the
 entry holds an eviction. From that record, every partition 0 write that
-would evict is sent back WBB_RES too, and when the memory port takes the
-eviction's W beat the half is issued again and commits as WRITE, at most 12
+would evict is sent back WBB_RES too, and when the eviction's W beat enters
+the memory port's W queue the half is issued again and commits as WRITE, at most 12
 cycles later, whatever the client stream does.
 
 In the same way, a clean of the whole cache runs with MNT_INTERVAL 16 while
@@ -1745,7 +1761,7 @@ dirty line, and the last way to handle in set X holds a dirty partition 1
 line L that port 2 writes back to back. The step of X is sent back WBB_RES
 and takes the reservation, and from that record every partition 1 write that
 would evict is sent back WBB_RES. The step waits without issuing. When the
-memory port takes the W beat of the eviction in the entry, the step takes the
+W beat of the eviction in the entry enters the W queue, the step takes the
 hold on X and the writes of L already issued commit. The step's next record
 comes within the bound above (56 cycles at MNT_INTERVAL 16, if no other set
 is held and no completion issues), and it commits with the write-back of L
