@@ -219,11 +219,15 @@ runs the 128 KiB build with the other parameters at their defaults. RAM wrappers
 over 4,096 bits, and 1R1W wrappers of 16 rows or more from 2,048 bits, are built
 from the platform's fakeram7 and fakeregfile macros. The target fails when a macro view is missing,
 when the flow infers any other array over 4,096 bits, or when the flow stops.
-OpenSTA then times the netlist at the slow corner (`syn/sta.tcl`). This is done
-before placement, so only data pins are timed, and the reset tree and the
-buffering of high-fanout nets are left to layout. `scripts/timing_report.py`
-prints the cells and area of every top-level unit, the macros, the worst setup
-slack, the twenty worst paths grouped by start and end unit and the worst path
+OpenSTA then times the netlist at the slow corner (`syn/sta.tcl`), with
+recovery and removal checked at every flop that the synchronized reset clears.
+This is done before placement, when nothing buffers a net, so the synchronized
+reset is timed as an ideal net, as the clock is before its tree: its release
+reaches every flop between 5% and 30% of the period after the clock. Its tree
+is timed in the tiles, and the buffering of other high-fanout nets is left to
+layout. `scripts/timing_report.py`
+prints the cells and area of every top-level unit, the macros, the worst setup,
+recovery and removal slack, the twenty worst paths grouped by start and end unit and the worst path
 into each fair scheduler. It fails on a missing or unparsed report and when
 timing is not met.
 
@@ -297,18 +301,35 @@ port stands for all four and one data bank for all eight. The two AXI ports
 differ in their source number and get a tile each.
 
 The clock is 333 MHz at the slow (WC) and fast (BC) corners. Every port gets the
-slice's budget of 30% of the period as its maximum delay and 5% as its minimum
-delay. These delays are taken from the clock's arrival at one of the tile's own
-registers, because the blocks around a tile hang off the same clock tree. Taken
-from the clock port, every input would have to make up the whole insertion delay
-with hold buffers, and the first data-bank run stopped at the resizer's buffer
-limit that way.
+slice's budget of 30% of the period as its maximum delay. For hold, an output
+must stay unchanged for 5% of the period (150 ps) after the clock, and an input
+takes no credit (minimum delay 0), so the hold of a path between two tiles is
+checked at the driving tile's output, with 150 ps left for the clock skew
+between the tiles. These delays are taken from the clock's arrival at one of the
+tile's own registers, because the blocks around a tile hang off the same clock
+tree. Taken from the clock port, every input would have to make up the whole
+insertion delay with hold buffers, and the first data-bank run stopped at the
+resizer's buffer limit that way. A tile's reset input is the output of the
+slice's reset synchronizer, a register on the same clock, so it gets the port
+delays of any other input, and recovery and removal are timed at every flop it
+clears, through the reset tree that the tile's own flow builds. Only the slice's
+external reset, which reaches the synchronizer alone, is a false path. Hold is
+repaired to 20 ps past zero, because the fast corner moves by about that much
+from placement estimates to extracted parasitics.
+
+Because the slice is never laid out whole, some paths are timed nowhere: the
+wiring between tiles, including the synchronized reset's route to each tile,
+and clock skew between tiles beyond 150 ps. A path that crosses from one tile
+into the next is also timed against 30% of the period on each side, which
+leaves up to 140% of the period for the two tiles' own logic together, so
+setup across tile boundaries is timed only by `make synth`, before placement.
 
 A tile meets sign-off when every net is routed, the router reports no DRC
 violation, and neither corner has negative setup or hold slack on extracted
 parasitics. After a tile's flow, `syn/pnr_sta.tcl` loads the last step reached
 and `scripts/pnr_report.py` prints its figures (cells, macros, area,
-utilization, worst slack and TNS of setup and hold at each corner, wire length,
+utilization, worst slack and TNS of setup and hold and the worst recovery and
+removal slack at each corner, wire length,
 DRC count, worst path, and the flow's wall time and peak memory summed and taken
 over its step logs). Timing uses extracted parasitics after route and placement
 estimates before. `make pnr` runs the tiles two at a time at most, fewer when
