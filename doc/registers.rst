@@ -356,8 +356,10 @@ Statistics
 Each partition has five 32-bit counters. A tag slot is counted for every
 ordering-queue operation that reaches the commit stage of the tag pipeline,
 retries included, and a hit or a read miss is counted when such an operation
-commits as one. The memory counters count 64-byte beats on the read and write
-data channels of the memory port. A write-back counts for the partition whose
+commits as one. The memory counters count 64-byte beats of the memory port: a
+read beat at its AR handshake, because each read is one beat, and a write beat
+at its W handshake. Over a window, STAT_RBEATS can therefore differ from the R
+beats seen by the reads in flight at its two ends. A write-back counts for the partition whose
 write-back quota its entry takes (for an eviction, the evicting partition).
 The counters stop at 0xFFFFFFFF, which is
 far beyond a 100,000-cycle measurement.
