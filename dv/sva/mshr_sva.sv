@@ -73,9 +73,8 @@ module dsy_mshr_sva #(
     input logic [NUM_MSHRS*LINE_W-1:0] ent_line,
     input logic [NUM_MSHRS*WAY_W-1:0] ent_way,
     input logic [NUM_MSHRS*PART_W-1:0] ent_part,
+    input logic [NUM_MSHRS*4-1:0] ent_pend,
     input logic [NUM_MSHRS*4-1:0] ent_fill,
-    input logic [NUM_MSHRS-1:0] ent_rep_sent,
-    input logic [NUM_MSHRS-1:0] ent_rep_done,
     input logic [2*NUM_MSHRS-1:0] half_fetch,
     input logic [2*NUM_MSHRS-1:0] half_busy,
     input logic [2*NUM_MSHRS-1:0] half_err,
@@ -99,6 +98,7 @@ module dsy_mshr_sva #(
   localparam logic [1:0] CLS_AUX = 2'd1;
   localparam logic [3:0] SRC_REPAIR = 4'd15;
   localparam int OP_RID_LO = 697;
+  localparam int OP_MASK_LO = 576;
 
   function automatic logic [LINE_W-1:0] line_of(int e);
     return ent_line[e*LINE_W+:LINE_W];
@@ -119,7 +119,7 @@ module dsy_mshr_sva #(
       ent_slot_at[e] = {ent_line[e*LINE_W+:SET_W], ent_way[e*WAY_W+:WAY_W]};
     end
     line_twin = -1;
-    way_twin = -1;
+    way_twin  = -1;
     for (int p = 0; p < MAX_PARTS; p++) owned[p] = 0;
     for (int e = 0; e < NUM_MSHRS; e++) begin
       if (ent_valid[e]) begin
@@ -206,9 +206,24 @@ module dsy_mshr_sva #(
       freeing |-> half_occ[ev_ms_free_idx*2*LIST_SLOTS+:2*LIST_SLOTS] == '0 &&
                   half_busy[2*ev_ms_free_idx+:2] == 2'b00)
   else $error("mshr: entry freed with reads or answers outstanding");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      freeing && (half_err[2*ev_ms_free_idx+:2] != 2'b00) |-> ent_rep_done[ev_ms_free_idx])
-  else $error("mshr: entry freed before its repair committed");
+
+  // A half with a read waiting or a fill job running keeps both its sectors pending, so
+  // that no write commits before the read has its data
+  int open_half;
+
+  always_comb begin
+    open_half = -1;
+    for (int hh = 0; hh < 2 * NUM_MSHRS; hh++) begin
+      if (open_half < 0 && ent_valid[hh/2] &&
+          (half_occ[hh*LIST_SLOTS+:LIST_SLOTS] != '0 || half_busy[hh]) &&
+          ent_pend[2*hh+:2] != 2'b11)
+        open_half = hh;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) open_half < 0)
+  else
+    $error("mshr: half %0d has a read or fill outstanding and its sectors not pending", open_half);
 
   logic [NUM_SRCS*NUM_RIDS-1:0] waiting;
 
@@ -282,14 +297,63 @@ module dsy_mshr_sva #(
   ) && rd_half == rd_id[0])
   else $error("mshr: memory read does not match its entry");
 
-  // Repairs
+  // Repairs. We follow the halves that each offered repair names (its failed halves
+  // not named before) and credit them at its commit. An entry frees only once every
+  // failed half has been credited, and its repair masks touch named halves only.
+  wire [MSHR_W-1:0] aux_entry = aux_op[OP_RID_LO+:MSHR_W];
+  wire [MSHR_W-1:0] cmt_entry = cmt_rid[MSHR_W-1:0];
+  wire rep_commit = cmt_valid && cmt_done && cmt_cls == CLS_AUX && cmt_src == SRC_REPAIR;
+  wire [3:0] aux_sectors = aux_op[OP_MASK_LO+:4] | aux_op[OP_MASK_LO+4+:4];
+  logic aux_held_q;
+  logic [2*NUM_MSHRS-1:0] rep_named_q;
+  logic [2*NUM_MSHRS-1:0] rep_done_q;
+  logic [NUM_MSHRS-1:0] rep_out_q;
+  logic [1:0] aux_named;
+
+  wire aux_new = aux_valid && !aux_held_q;
+  assign aux_named = half_err[2*aux_entry+:2] & ~rep_named_q[2*aux_entry+:2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aux_held_q  <= 1'b0;
+      rep_named_q <= '0;
+      rep_done_q  <= '0;
+      rep_out_q   <= '0;
+    end else begin
+      aux_held_q <= aux_valid && !aux_ready;
+      if (rep_commit) begin
+        rep_done_q[2*cmt_entry+:2] <= rep_named_q[2*cmt_entry+:2];
+        rep_out_q[cmt_entry] <= 1'b0;
+      end
+      if (aux_new) begin
+        rep_named_q[2*aux_entry+:2] <= rep_named_q[2*aux_entry+:2] | aux_named;
+        rep_out_q[aux_entry] <= 1'b1;
+      end
+      if (alloc) begin
+        rep_named_q[2*ma_idx+:2] <= 2'b00;
+        rep_done_q[2*ma_idx+:2] <= 2'b00;
+        rep_out_q[ma_idx] <= 1'b0;
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      aux_valid |-> ent_rep_sent[aux_op[OP_RID_LO+:MSHR_W]] && half_err[2*aux_op[OP_RID_LO+:MSHR_W]+:2] != 2'b00)
-  else $error("mshr: repair for an entry without a failed read");
+      aux_new |-> ent_valid[aux_entry] && aux_named != 2'b00 && !rep_out_q[aux_entry])
+  else $error("mshr: repair of entry %0d names no new failed half or overlaps another", aux_entry);
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmt_valid && cmt_done && cmt_cls == CLS_AUX && cmt_src == SRC_REPAIR |->
-      ent_rep_sent[cmt_rid[MSHR_W-1:0]] && !ent_rep_done[cmt_rid[MSHR_W-1:0]])
-  else $error("mshr: repair commit for an entry that is not waiting for one");
+      aux_new |-> (aux_sectors & ~{{2{aux_named[1]}}, {2{aux_named[0]}}}) == 4'b0000)
+  else $error("mshr: repair of entry %0d restores sectors of a half it does not name", aux_entry);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rep_commit |-> ent_valid[cmt_entry] && rep_out_q[cmt_entry] &&
+      !(aux_new && aux_entry == cmt_entry))
+  else $error("mshr: repair commit for entry %0d, which is not waiting for one", cmt_entry);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      freeing |-> (half_err[2*ev_ms_free_idx+:2] & ~rep_done_q[2*ev_ms_free_idx+:2]) == 2'b00 &&
+                  !rep_out_q[ev_ms_free_idx])
+  else
+    $error(
+        "mshr: entry %0d freed before the repair of every failed half committed", ev_ms_free_idx
+    );
 
 endmodule
 
@@ -367,9 +431,8 @@ bind dsy_mshr dsy_mshr_sva #(
     .ent_line(ent_line_q),
     .ent_way(ent_way_q),
     .ent_part(ent_part_q),
+    .ent_pend(ent_pend_q),
     .ent_fill(ent_fill_q),
-    .ent_rep_sent(ent_rep_sent_q),
-    .ent_rep_done(ent_rep_done_q),
     .half_fetch(half_fetch_q),
     .half_busy(half_busy_q),
     .half_err(half_err_q),

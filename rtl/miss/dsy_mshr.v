@@ -5,7 +5,7 @@
 // answer slot taken, is answered later by a data-array read while its sectors stay
 // pending. A half closes (ev_ms_fill) once its fill is in the array and all its reads
 // are answered, and the entry frees (ev_ms_free) once every fetched half has closed
-// or, after a read error, once its repair has committed.
+// or, after a read error, once the repair of every failed half has committed.
 module dsy_mshr (
     clk,
     rst_n,
@@ -220,8 +220,6 @@ module dsy_mshr (
   reg [NUM_MSHRS*4-1:0] ent_restore_q;
   reg [NUM_MSHRS*4-1:0] ent_partial_q;
   reg [NUM_MSHRS-1:0] ent_retire_q;
-  reg [NUM_MSHRS-1:0] ent_rep_sent_q;
-  reg [NUM_MSHRS-1:0] ent_rep_done_q;
 
   // Half state, indexed by {entry, half}
   reg [NUM_HALVES-1:0] half_fetch_q;
@@ -231,6 +229,8 @@ module dsy_mshr (
   reg [NUM_HALVES-1:0] half_closed_q;
   reg [NUM_HALVES-1:0] half_wait_q;
   reg [NUM_HALVES-1:0] half_quiet_q;
+  reg [NUM_HALVES-1:0] half_rep_sent_q;
+  reg [NUM_HALVES-1:0] half_rep_done_q;
   reg [NUM_HALVES*LIST_SLOTS-1:0] half_occ_q;
   reg [NUM_HALVES*SRC_W-1:0] half_dsrc_q;
 
@@ -242,8 +242,6 @@ module dsy_mshr (
   wire [NUM_MSHRS*4-1:0] ent_fill_d;
   wire [NUM_MSHRS*4-1:0] ent_restore_d;
   wire [NUM_MSHRS*4-1:0] ent_partial_d;
-  wire [NUM_MSHRS-1:0] ent_rep_sent_d;
-  wire [NUM_MSHRS-1:0] ent_rep_done_d;
   wire [NUM_MSHRS-1:0] lk_valid_x;
   wire [NUM_MSHRS*4-1:0] lk_pend_x;
   wire [NUM_MSHRS*2-1:0] lk_merge_ok_x;
@@ -260,6 +258,8 @@ module dsy_mshr (
   wire [NUM_HALVES-1:0] half_closed_d;
   wire [NUM_HALVES-1:0] half_wait_d;
   wire [NUM_HALVES-1:0] half_quiet_d;
+  wire [NUM_HALVES-1:0] half_rep_sent_d;
+  wire [NUM_HALVES-1:0] half_rep_done_d;
   wire [NUM_HALVES*LIST_SLOTS-1:0] half_occ_d;
   wire [NUM_HALVES*SRC_W-1:0] half_dsrc_d;
   wire [NUM_HALVES-1:0] half_ok;
@@ -355,7 +355,11 @@ module dsy_mshr (
       wire [4-1:0] close_clear = {
         {2{close_gnt[2*ge+1] & ~reopen[1]}}, {2{close_gnt[2*ge] & ~reopen[0]}}
       };
-      wire any_err = half_err_q[2*ge] | half_err_q[2*ge+1];
+      wire [4-1:0] reopen_pend = {{2{reopen[1]}}, {2{reopen[0]}}};
+      wire [2-1:0] err_q = half_err_q[2*ge+:2];
+      wire [2-1:0] rep_sent_q = half_rep_sent_q[2*ge+:2];
+      wire [2-1:0] rep_done_q = half_rep_done_q[2*ge+:2];
+      wire rep_busy = |(rep_sent_q & ~rep_done_q);
 
       for (gh = 0; gh < 2; gh = gh + 1) begin : g_half
         localparam HI = 2 * ge + gh;
@@ -381,6 +385,10 @@ module dsy_mshr (
         assign half_busy_d[HI] = ~alloc & (half_busy_q[HI] | (ld_hit & ~(ld_quiet & ld_err))) & ~end_hit;
         assign half_quiet_d[HI] = ~alloc & ((half_quiet_q[HI] & ~mrs_hit) | (ld_hit & ld_quiet & ~ld_err));
         assign half_closed_d[HI] = ~alloc & ~reopen[gh] & (half_closed_q[HI] | close_gnt[HI]);
+        assign half_rep_sent_d[HI] = ~alloc & (half_rep_sent_q[HI] |
+            (repair_gnt[ge] & aux_load & half_err_q[HI]));
+        assign half_rep_done_d[HI] = ~alloc & (half_rep_done_q[HI] |
+            (rep_commit[ge] & half_rep_sent_q[HI]));
         assign half_wait_d[HI] = ~alloc & (defer_hit | (half_wait_q[HI] & ~ld_hit));
         assign half_dsrc_d[HI*SRC_W+:SRC_W] = defer_hit ? ans_src : dsrc_q;
         assign half_occ_d[HI*LIST_SLOTS+:LIST_SLOTS] = alloc ? occ_add :
@@ -407,8 +415,10 @@ module dsy_mshr (
       assign ent_line_d[ge*LINE_W+:LINE_W] = alloc ? ma_line : ent_line_q[ge*LINE_W+:LINE_W];
       assign ent_way_d[ge*WAY_W+:WAY_W] = alloc ? ma_way : ent_way_q[ge*WAY_W+:WAY_W];
       assign ent_part_d[ge*PART_W+:PART_W] = alloc ? ma_part : ent_part_q[ge*PART_W+:PART_W];
-      assign ent_pend_d[ge*4+:4] = alloc ? ma_pend :
-          ((ent_pend_q[ge*4+:4] & ~close_clear) | (merge ? ma_pend : 4'b0000));
+      // A read that joins a half closed since its lookup makes the half pending again,
+      // so that writes wait until the read has its data
+      assign ent_pend_d[ge*4+:4] = alloc ? ma_pend : ((ent_pend_q[ge*4+:4] & ~close_clear) |
+          (merge ? ma_pend : 4'b0000) | reopen_pend);
       assign ent_fill_d[ge*4+:4] = alloc ? ma_fill :
           (ent_fill_q[ge*4+:4] | (merge ? ma_fill : 4'b0000));
       // A repair puts back only sectors that were not already valid at the fetch
@@ -416,8 +426,6 @@ module dsy_mshr (
           (ent_restore_q[ge*4+:4] | (merge ? (ma_fill & ~ma_keep_all) : 4'b0000));
       assign ent_partial_d[ge*4+:4] = alloc ? (ma_fill & ma_keep_any & ~ma_keep_all) :
           (ent_partial_q[ge*4+:4] | (merge ? (ma_fill & ma_keep_any & ~ma_keep_all) : 4'b0000));
-      assign ent_rep_sent_d[ge] = ~alloc & (ent_rep_sent_q[ge] | (repair_gnt[ge] & aux_load));
-      assign ent_rep_done_d[ge] = ~alloc & (ent_rep_done_q[ge] | rep_commit[ge]);
 
       assign lk_valid_x[ge] = ent_valid_q[ge] & ~ent_retire_q[ge];
       assign lk_pend_x[ge*4+:4] = ent_pend_q[ge*4+:4] &
@@ -426,12 +434,14 @@ module dsy_mshr (
       assign rep_commit[ge] = cmt_valid & cmt_done & (cmt_cls == CLS_AUX) & (cmt_src == SRC_REPAIR) &
           (cmt_rid == {{(RID_W - MSHR_W) {1'b0}}, IDX});
 
-      // The repair waits for every fetched half, so it restores both at once
-      assign repair_req[ge] = ent_valid_q[ge] & any_err & ~ent_rep_sent_q[ge] &
+      // A repair waits for every fetched half, so it restores both at once when both
+      // fail. A fetch added later gets a repair of its own if it fails too, once the
+      // earlier one has committed, because a commit names only the entry.
+      assign repair_req[ge] = ent_valid_q[ge] & |(err_q & ~rep_sent_q) & ~rep_busy &
           (~half_fetch_q[2*ge] | half_landed_q[2*ge]) &
           (~half_fetch_q[2*ge+1] | half_landed_q[2*ge+1]);
       assign retire_req[ge] = ent_valid_q[ge] & ~ent_retire_q[ge] & ~merge &
-          half_ok[2*ge] & half_ok[2*ge+1] & (~any_err | ent_rep_done_q[ge]);
+          half_ok[2*ge] & half_ok[2*ge+1] & ~|(err_q & ~rep_done_q);
     end
   endgenerate
 
@@ -441,8 +451,6 @@ module dsy_mshr (
       ent_valid_q <= {NUM_MSHRS{1'b0}};
       ent_pend_q <= {NUM_MSHRS * 4{1'b0}};
       ent_retire_q <= {NUM_MSHRS{1'b0}};
-      ent_rep_sent_q <= {NUM_MSHRS{1'b0}};
-      ent_rep_done_q <= {NUM_MSHRS{1'b0}};
       half_fetch_q <= {NUM_HALVES{1'b0}};
       half_landed_q <= {NUM_HALVES{1'b0}};
       half_err_q <= {NUM_HALVES{1'b0}};
@@ -450,13 +458,13 @@ module dsy_mshr (
       half_closed_q <= {NUM_HALVES{1'b0}};
       half_wait_q <= {NUM_HALVES{1'b0}};
       half_quiet_q <= {NUM_HALVES{1'b0}};
+      half_rep_sent_q <= {NUM_HALVES{1'b0}};
+      half_rep_done_q <= {NUM_HALVES{1'b0}};
       half_occ_q <= {NUM_HALVES * LIST_SLOTS{1'b0}};
     end else begin
       ent_valid_q <= ent_valid_d;
       ent_pend_q <= ent_pend_d;
       ent_retire_q <= retire_any ? retire_gnt : {NUM_MSHRS{1'b0}};
-      ent_rep_sent_q <= ent_rep_sent_d;
-      ent_rep_done_q <= ent_rep_done_d;
       half_fetch_q <= half_fetch_d;
       half_landed_q <= half_landed_d;
       half_err_q <= half_err_d;
@@ -464,6 +472,8 @@ module dsy_mshr (
       half_closed_q <= half_closed_d;
       half_wait_q <= half_wait_d;
       half_quiet_q <= half_quiet_d;
+      half_rep_sent_q <= half_rep_sent_d;
+      half_rep_done_q <= half_rep_done_d;
       half_occ_q <= half_occ_d;
     end
   end
@@ -849,7 +859,7 @@ module dsy_mshr (
   reg [PART_W-1:0] aux_part_q;
   reg aux_half_q;
   reg [8-1:0] aux_mask_q;
-  wire [2-1:0] rep_err = half_err_q[2*repair_idx+:2];
+  wire [2-1:0] rep_err = half_err_q[2*repair_idx+:2] & ~half_rep_sent_q[2*repair_idx+:2];
   wire [4-1:0] rep_sectors = {{2{rep_err[1]}}, {2{rep_err[0]}}};
 
   assign aux_load = repair_any & (~aux_valid_q | aux_ready);

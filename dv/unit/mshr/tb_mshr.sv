@@ -259,8 +259,10 @@ module tb_mshr #(
   bit merr[NUM_MSHRS][2];
   bit [63:0] mkeep[NUM_MSHRS][2];
   int mreaders[NUM_MSHRS][2];
-  bit mrep_sent[NUM_MSHRS];
-  bit mrep_done[NUM_MSHRS];
+  bit mrep_sent[NUM_MSHRS][2];
+  bit mrep_done[NUM_MSHRS][2];
+  int mrep_count[NUM_MSHRS];
+  bit mreopen[NUM_MSHRS][2];
   int part_cnt[MAX_PARTS];
   int live_cnt;
   int part_prev[MAX_PARTS];
@@ -341,8 +343,10 @@ module tb_mshr #(
   } mrs_t;
   mrs_t mrs_q[$];
 
-  // Repairs accepted on aux and not yet committed
+  // Repairs accepted on aux and not yet committed, and the halves named by the one offered
   int rep_pending;
+  bit aux_held;
+  bit [1:0] aux_halves;
 
   // Port credits
   int cred[NUM_SRCS];
@@ -365,6 +369,8 @@ module tb_mshr #(
   int n_poison_rsp;
   int n_mop_read;
   int n_late_merge;
+  int n_reopen_wait;
+  int n_second_repair;
   longint beats_first;
   longint beats_last;
   longint beats_burst_last;
@@ -593,6 +599,37 @@ module tb_mshr #(
         pct_err = 5;
         reset_at = 3000;
       end
+      // Reads of one half at a time, so that the other half's fetch often joins after
+      // the repair of the first was loaded, and repairs that wait long on aux
+      "error_late_half": begin
+        n_ops = 3000;
+        n_lines = 8;
+        n_sets = 4;
+        window = 48;
+        pct_write = 10;
+        pct_evict = 4;
+        pct_prefetch = 0;
+        pct_read64 = 0;
+        pct_err = 50;
+        pct_aux_ready = 8;
+        mem_lat_min = 5;
+        mem_lat_max = 30;
+      end
+      // Many reads and writes of few lines, so that reads join halves that closed
+      // after their lookup and writes of those halves follow at once
+      "late_merge_write": begin
+        n_ops = 16000;
+        n_lines = 16;
+        n_sets = 4;
+        window = 96;
+        pct_write = 30;
+        pct_evict = 15;
+        pct_prefetch = 0;
+        pct_partial = 0;
+        mem_lat_min = 5;
+        mem_lat_max = 40;
+        pct_mop_ready = 30;
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -632,12 +669,14 @@ module tb_mshr #(
     for (int e = 0; e < NUM_MSHRS; e++) begin
       mv[e] = 0;
       mlife[e] = 0;
-      mrep_sent[e] = 0;
-      mrep_done[e] = 0;
+      mrep_count[e] = 0;
       for (int h = 0; h < 2; h++) begin
         mfetch[e][h] = 0;
         merr[e][h] = 0;
         mreaders[e][h] = 0;
+        mrep_sent[e][h] = 0;
+        mrep_done[e][h] = 0;
+        mreopen[e][h] = 0;
       end
     end
     for (int p = 0; p < MAX_PARTS; p++) part_cnt[p] = 0;
@@ -658,6 +697,7 @@ module tb_mshr #(
     mem_inflight = 0;
     mr_hold = 0;
     rep_pending = 0;
+    aux_held = 0;
   endtask
 
   task automatic make_lines();
@@ -762,9 +802,14 @@ module tb_mshr #(
       cmt_cls = CLS_AUX;
       cmt_src = SRC_REPAIR;
       cmt_rid = RID_W'(op.e);
-      if (!mv[op.e] || !mrep_sent[op.e] || mrep_done[op.e])
-        fail("repair commits for an entry not waiting for it");
-      mrep_done[op.e] = 1;
+      if (!mv[op.e]) fail("repair commits for an idle entry");
+      for (int hh = 0; hh < 2; hh++) begin
+        if (op.mask[hh]) begin
+          if (!mrep_sent[op.e][hh] || mrep_done[op.e][hh])
+            fail($sformatf("repair commits for half %0d, which is not waiting for it", hh));
+          mrep_done[op.e][hh] = 1;
+        end
+      end
       rep_pending--;
       n_repair++;
       in_flight[l]   = 0;
@@ -795,6 +840,7 @@ module tb_mshr #(
 
     if (op.kind == KIND_WRITE) begin
       if (f.hit && pend_h != 0) begin
+        if (mreopen[f.idx][h]) n_reopen_wait++;
         park_mshr(l, f.idx);
         return;
       end
@@ -846,7 +892,8 @@ module tb_mshr #(
         park_mshr(l, f.idx);
         return;
       end
-      merge_read(f, 2'b00, pend_h);
+      // As in the commit stage, a merge that adds no fetch names no pending sectors
+      merge_read(f, 2'b00, 4'b0000);
       return;
     end
     if (!need_missing) begin
@@ -1007,12 +1054,14 @@ module tb_mshr #(
     mway[e] = way;
     mpart[e] = op.part;
     mlife[e]++;
-    mrep_sent[e] = 0;
-    mrep_done[e] = 0;
+    mrep_count[e] = 0;
     for (int hh = 0; hh < 2; hh++) begin
       mfetch[e][hh] = 0;
       merr[e][hh] = 0;
       mreaders[e][hh] = 0;
+      mrep_sent[e][hh] = 0;
+      mrep_done[e][hh] = 0;
+      mreopen[e][hh] = 0;
     end
     part_cnt[op.part]++;
     live_cnt++;
@@ -1205,7 +1254,9 @@ module tb_mshr #(
     if (ev_ms_fill_valid) begin
       int e = ev_ms_fill_idx;
       int h = ev_ms_fill_half;
+      // A read that joins in this cycle reopens the half until its next fill event
       if (new_reader(e, h) != 0) n_late_merge++;
+      mreopen[e][h] = new_reader(e, h) != 0;
       if (!mv[e] || !mfetch[e][h]) fail("fill event for a half that was not fetched");
       if (merr[e][h]) fail("fill event for a half whose read failed");
       if (fill_out[ml[e]][h] != 0) fail("fill event before the fill is in the array");
@@ -1217,12 +1268,14 @@ module tb_mshr #(
       if (ev_ms_free_set !== line_addr[ml[e]][SET_W-1:0]) fail("free event names another set");
       if (ev_ms_free_way !== WAY_W'(mway[e])) fail("free event names another way");
       if (ev_ms_free_err !== {merr[e][1], merr[e][0]})
-        fail($sformatf("free event error halves %b, model %b%b", ev_ms_free_err, merr[e][1], merr[e][0]));
+        fail($sformatf(
+             "free event error halves %b, model %b%b", ev_ms_free_err, merr[e][1], merr[e][0]));
       if (ev_ms_free_err != 2'b00) n_free_err++;
       if (mreaders[e][0] + mreaders[e][1] - new_reader(e, 0) - new_reader(e, 1) != 0)
         fail("entry freed with waiting reads");
-      if ((merr[e][0] || merr[e][1]) && !mrep_done[e])
-        fail("entry freed before its repair committed");
+      for (int h = 0; h < 2; h++)
+      if (merr[e][h] && !mrep_done[e][h])
+        fail($sformatf("entry freed before the repair of its half %0d committed", h));
       for (int h = 0; h < 2; h++)
       if (mfetch[e][h] && !merr[e][h] && !(commit_fetch[h] && commit_fetch_e == e) && fill_out[ml[e]][h] != 0)
         fail("entry freed before its fill");
@@ -1322,16 +1375,19 @@ module tb_mshr #(
       mrs_q.push_back(r);
     end
 
-    // Repairs
-    if (aux_valid && aux_ready) begin
-      op_t op;
+    // Repairs. An offer names every failed half of its entry not named before, and
+    // one entry has one repair outstanding at a time, because its commit names
+    // only the entry. A fetch that joins while the offer waits is not in it.
+    if (aux_valid && !aux_held) begin
       int e = aux_op[OP_RID_LO+:MSHR_W];
       bit [3:0] restore = 0;
       bit [3:0] partial = 0;
-      if (!mv[e] || !(merr[e][0] || merr[e][1])) fail("repair for an entry without a failed read");
-      if (mrep_sent[e]) fail("second repair for one entry");
+      aux_halves = {merr[e][1] & ~mrep_sent[e][1], merr[e][0] & ~mrep_sent[e][0]};
+      if (!mv[e] || aux_halves == 0) fail("repair for an entry without a failed half to repair");
+      for (int h = 0; h < 2; h++)
+      if (mrep_sent[e][h] && !mrep_done[e][h]) fail("second repair while one is outstanding");
       for (int h = 0; h < 2; h++) begin
-        if (merr[e][h]) begin
+        if (aux_halves[h]) begin
           for (int k = 0; k < 2; k++) begin
             bit [31:0] kept = mkeep[e][h][32*k+:32];
             restore[2*h+k] = kept != '1;
@@ -1345,14 +1401,22 @@ module tb_mshr #(
         fail("repair line or partition wrong");
       if (aux_op[OP_MASK_LO+:8] != {partial, restore})
         fail($sformatf("repair masks %h, model %h", aux_op[OP_MASK_LO+:8], {partial, restore}));
-      mrep_sent[e] = 1;
+      if (mrep_count[e] != 0) n_second_repair++;
+      mrep_count[e]++;
+    end
+    if (aux_valid && aux_ready) begin
+      op_t op;
+      int  e = aux_op[OP_RID_LO+:MSHR_W];
+      for (int h = 0; h < 2; h++) if (aux_halves[h]) mrep_sent[e][h] = 1;
       rep_pending++;
       op.kind = KIND_REPAIR;
       op.e = e;
       op.src = SRC_REPAIR;
       op.rid = e;
+      op.mask = {62'd0, aux_halves};
       rep_q[ml[e]].push_back(op);
     end
+    aux_held = aux_valid && !aux_ready;
 
     // Responses
     if (ms_rsv !== (ms_rsp_valid ? (NUM_SRCS'(1) << ms_rsp_src) : '0))
@@ -1454,7 +1518,7 @@ module tb_mshr #(
     mem_inflight_max = 0;
     {ops_made, ops_done, n_alloc, n_merge, n_merge_fetch, n_hit, n_write, n_evict} = '0;
     {n_err_rsp, n_repair, n_rsp, n_stale, n_poison_rsp, n_beats, n_mop_read, n_late_merge, n_beat_stall, n_err_event, n_mr_err, n_full} = '0;
-    {n_fetch, n_fetch_full, n_join_beside_full, n_both_full} = '0;
+    {n_fetch, n_fetch_full, n_join_beside_full, n_both_full, n_reopen_wait, n_second_repair} = '0;
     do_reset();
     done = 0;
     while (!done) begin
@@ -1535,22 +1599,35 @@ module tb_mshr #(
         // come after the burst and are not counted.
         longint span;
         span = beats_burst_last - beats_first + 1;
-        $display("%s: %0d beats of the burst in %0d cycles, %0d cycles held back, %0d deferred answers, %0d error responses",
-                 test_name, 2 * n_lines, span, n_beat_stall, n_mop_read, n_err_rsp);
-        if (mem_inflight_max != 2 * n_lines) fail($sformatf("at most %0d reads in flight", mem_inflight_max));
+        $display(
+            "%s: %0d beats of the burst in %0d cycles, %0d cycles held back, %0d deferred answers, %0d error responses",
+            test_name, 2 * n_lines, span, n_beat_stall, n_mop_read, n_err_rsp);
+        if (mem_inflight_max != 2 * n_lines)
+          fail($sformatf("at most %0d reads in flight", mem_inflight_max));
         if (n_mop_read == 0) fail("no fill found the answer slots taken");
         if (2 * (2 * n_lines + 4) < span) fail("read data held back behind the answers");
-        if (test_name == "backlog_err" && (n_err_rsp == 0 || n_repair == 0)) fail("no memory read error was seen");
+        if (test_name == "backlog_err" && (n_err_rsp == 0 || n_repair == 0))
+          fail("no memory read error was seen");
       end
+      "error_late_half":
+      if (n_second_repair == 0) fail("no failed half joined an entry after its first repair");
+      "late_merge_write":
+      if (n_late_merge < 10 || n_reopen_wait == 0)
+        fail($sformatf(
+             "%0d reads joined a closing half, %0d writes waited for them",
+             n_late_merge,
+             n_reopen_wait
+             ));
       "inflight":
       if (mem_inflight_max != 2 * NUM_MSHRS)
         fail($sformatf("at most %0d reads in flight", mem_inflight_max));
       default: ;
     endcase
     $display(
-        "PASS %s: %0d cycles, %0d responses, %0d allocations, %0d merges (%0d adding a fetch), %0d hits, %0d writes, %0d evicts, %0d error responses, %0d repairs, %0d merges at the free event, %0d at the fill event, %0d full lists, %0d data-array reads, %0d reads in flight at most",
+        "PASS %s: %0d cycles, %0d responses, %0d allocations, %0d merges (%0d adding a fetch), %0d hits, %0d writes, %0d evicts, %0d error responses, %0d repairs (%0d after another of the entry), %0d merges at the free event, %0d at the fill event (%0d writes waited for them), %0d full lists, %0d data-array reads, %0d reads in flight at most",
         test_name, cyc, n_rsp, n_alloc, n_merge, n_merge_fetch, n_hit, n_write, n_evict, n_err_rsp,
-        n_repair, n_stale, n_late_merge, n_full, n_mop_read, mem_inflight_max);
+        n_repair, n_second_repair, n_stale, n_late_merge, n_reopen_wait, n_full, n_mop_read,
+        mem_inflight_max);
     $finish;
   end
 
