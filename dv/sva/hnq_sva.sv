@@ -63,6 +63,7 @@ module dsy_hnq_sva #(
     input logic [DEPTH-1:0] woken_res,
     input logic [DEPTH-1:0] woken_way,
     input logic [DEPTH-1:0] way_given_back,
+    input logic [DEPTH-1:0] way_give,
     input logic [DEPTH-1:0] way_lose
 );
 
@@ -329,23 +330,36 @@ module dsy_hnq_sva #(
     else $error("hnq: woken resource waiter %0d kept its wake-up without being able to issue", k);
   end
 
-  // Way waiters give their ways back one a cycle, so a long run is allowed when many are
-  // stuck together, and every cycle with one that should give its way back gives one back
-  logic [6:0] way_run[DEPTH];
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < DEPTH; k++) way_run[k] <= '0;
-    end else begin
-      for (int k = 0; k < DEPTH; k++)
-        way_run[k] <= !stuck_way[k] ? 7'd0 : (way_run[k] == 7'h7f) ? 7'h7f : way_run[k] + 1'b1;
-    end
-  end
-  for (genvar k = 0; k < DEPTH; k++) begin : g_way_run
-    assert property (@(posedge clk) disable iff (!rst_n) way_run[k] < 7'd64)
-    else $error("hnq: woken way waiter %0d kept its way for 64 cycles without issuing", k);
-  end
+  // Way waiters give their ways back one a cycle in turn, so every cycle with one that
+  // should give its way back gives one back or passes one at a commit, and none gives back
+  // twice while another stays woken without being able to issue
   assert property (@(posedge clk) disable iff (!rst_n) (|way_lose) |-> (|way_given_back))
   else $error("hnq: a woken way waiter that cannot issue did not give its way back");
+
+  logic [DEPTH-1:0] give_id;
+  logic [DEPTH-1:0] gave_while_stuck[DEPTH];
+  logic [DEPTH-1:0] new_id_oh;
+  always_comb begin
+    give_id = '0;
+    for (int p = 0; p < DEPTH; p++) if (way_give[p]) give_id[hnq_id_q[p]] = 1'b1;
+    new_id_oh = '0;
+    if (adm_valid) new_id_oh[hnq_new_id] = 1'b1;
+  end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < DEPTH; k++) gave_while_stuck[k] <= '0;
+    end else begin
+      for (int k = 0; k < DEPTH; k++) begin
+        gave_while_stuck[k] <= stuck_way[k] ? ((gave_while_stuck[k] | give_id) & ~new_id_oh) : '0;
+      end
+    end
+  end
+  for (genvar k = 0; k < DEPTH; k++) begin : g_way_turn
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(stuck_way[k] && (|(gave_while_stuck[k] & give_id))))
+    else
+      $error("hnq: woken way waiter %0d passed over by a waiter that gave its way back twice", k);
+  end
 
   // Recall room by admission order. Every admission gets a stamp, kept by identifier. A
   // waiter counts, from its RCL_FULL record, the older operations waiting then and every
@@ -488,5 +502,6 @@ bind dsy_hnq dsy_hnq_sva #(
     .woken_res(pos_woken_ms | pos_woken_wb | pos_woken_rcl),
     .woken_way(pos_woken_way),
     .way_given_back(hnq_leave_oh),
-    .way_lose(pos_woken_way & pos_lose)
+    .way_give(hnq_lose_way_oh),
+    .way_lose(pos_woken_way & ~pos_ready)
 );

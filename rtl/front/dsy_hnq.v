@@ -677,48 +677,48 @@ module dsy_hnq (
   // left the way free, so the way is passed to the next waiter. WAIT_WAY again means
   // every way of its mask is held by an MSHR whose free will come, but that covers the
   // passed way only if its mask still holds it, so a mask change keeps the pass going.
-  // A woken way waiter that cannot issue gives the way back too, one a cycle and never
-  // beside a commit that passes a way.
   wire [DEPTH-1:0] hnq_cm_leave_oh = hnq_wkh_q & (pos_free | pos_sback);
   wire hnq_cm_leave = |hnq_cm_leave_oh;
 
-  // Waiters that cannot issue give their ways back oldest first and in turn from the
-  // position after the last one, alternately. Oldest first alone would starve a younger
-  // one, because a waiter alone in its set gets its way straight back and is soon the
-  // oldest to give back again.
+  // Woken way waiters that are not ready give their ways back one a cycle, never beside a
+  // commit that passes a way, in turn by position from the one after the last to give back.
+  // A waiter counts from its first cycle not ready, and the pointer moves down with the
+  // array, so none gives back twice while another waits to.
   reg [POS_W-1:0] hnq_give_ptr_q;
-  reg hnq_give_turn_q;
-  wire [DEPTH-1:0] hnq_give_cand = pos_woken_way & pos_lose;
+  wire [DEPTH-1:0] hnq_give_cand = pos_woken_way & ~pos_ready;
   wire [DEPTH-1:0] hnq_give_upper = hnq_give_cand & ({DEPTH{1'b1}} << hnq_give_ptr_q);
   wire [DEPTH-1:0] hnq_lose_way_oh = first_one(
-      (hnq_give_turn_q && (|hnq_give_upper)) ? hnq_give_upper : hnq_give_cand
+      (|hnq_give_upper) ? hnq_give_upper : hnq_give_cand
   ) & {DEPTH{!hnq_cm_leave}};
 
   reg [POS_W-1:0] hnq_give_pos;
+  reg [POS_W-1:0] hnq_free_pos;
   always @(*) begin : give_enc
     integer i;
     hnq_give_pos = {POS_W{1'b0}};
+    hnq_free_pos = {POS_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (hnq_lose_way_oh[i]) begin
-        hnq_give_pos = hnq_give_pos | i[POS_W-1:0];
-      end
+      hnq_give_pos = hnq_give_pos | ({POS_W{hnq_lose_way_oh[i]}} & i[POS_W-1:0]);
+      hnq_free_pos = hnq_free_pos | ({POS_W{pos_free[i]}} & i[POS_W-1:0]);
     end
   end
+
+  wire [POS_W:0] hnq_give_base = (|hnq_lose_way_oh) ? ({1'b0, hnq_give_pos} + 1'b1) :
+      {1'b0, hnq_give_ptr_q};
+  wire hnq_give_down = hnq_free_any && ({1'b0, hnq_free_pos} < hnq_give_base);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hnq_give_ptr_q  <= {POS_W{1'b0}};
-      hnq_give_turn_q <= 1'b0;
-    end else if (|hnq_lose_way_oh) begin
-      hnq_give_ptr_q  <= hnq_give_pos + 1'b1;
-      hnq_give_turn_q <= !hnq_give_turn_q;
+      hnq_give_ptr_q <= {POS_W{1'b0}};
+    end else begin
+      hnq_give_ptr_q <= hnq_give_base[POS_W-1:0] - {{(POS_W - 1) {1'b0}}, hnq_give_down};
     end
   end
 
-  wire [DEPTH-1:0] hnq_leave_oh = hnq_cm_leave_oh | hnq_lose_way_oh;
-  reg [SET_W-1:0] hnq_pass_set_or;
-  reg [WAY_W-1:0] hnq_pass_way_or;
-  reg [PART_W-1:0] hnq_pass_part;
+  wire [ DEPTH-1:0] hnq_leave_oh = hnq_cm_leave_oh | hnq_lose_way_oh;
+  reg  [ SET_W-1:0] hnq_pass_set_or;
+  reg  [ WAY_W-1:0] hnq_pass_way_or;
+  reg  [PART_W-1:0] hnq_pass_part;
   always @(*) begin : pass_gather
     integer i;
     hnq_pass_set_or = {SET_W{1'b0}};

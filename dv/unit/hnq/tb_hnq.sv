@@ -189,6 +189,7 @@ module tb_hnq;
   bit check_cpl_pass;  // completions issue through allocation holds
   bit check_rcl_adm;  // recall room by admission order, whatever the record order
   bit check_hold_wake;  // woken waiters of a held set give their wake-up back
+  bit check_way_turn;  // woken way waiters of held sets give their ways back in turn
 
   // ---------------------------------------------------------------------------
   // Model of the queue
@@ -225,6 +226,10 @@ module tb_hnq;
     // applies two cycles later
     bit [1:0] ferr_before_rp;
     longint rp_cyc;
+    // Woken for a way and unable to issue, and the ops that gave their ways back since
+    bit way_stuck;
+    longint way_stuck_cyc;
+    bit way_gave[int];
   endclass
 
   OpRec ops[int];  // by serial, live ops only
@@ -378,6 +383,7 @@ module tb_hnq;
     check_cpl_pass = 0;
     check_rcl_adm = 0;
     check_hold_wake = 0;
+    check_way_turn = 0;
   endtask
 
   task automatic configure();
@@ -606,6 +612,31 @@ module tb_hnq;
         drain_pct = 100;
         msrsv_pct = 0;
         check_hold_wake = 1;
+      end
+      // Way waiters of two sets under long maintenance holds, with ways of the held set
+      // freed during the hold, so that several woken waiters of one held set cannot issue
+      // at once and must take turns giving their ways back
+      "way_hold": begin
+        n_ops = 3000;
+        n_lines = 24;
+        set_share = 2;
+        hwr_pct = 0;
+        w_done = 45;
+        w_none = 0;
+        w_mshr = 0;
+        w_wb = 0;
+        w_rcl = 0;
+        w_msres = 0;
+        w_wbres = 0;
+        w_way = 55;
+        ev_near_pct = 10;
+        decoy_pct = 25;
+        hold_pct = 4;
+        avail_mode = 0;
+        credit_cap = 64;
+        drain_pct = 100;
+        msrsv_pct = 0;
+        check_way_turn = 1;
       end
       // Recall-room waiters of eight partitions, woken oldest first
       "rcl_order": begin
@@ -1031,6 +1062,7 @@ module tb_hnq;
     if (mnt_hold_valid) set_held_cyc[longint'(mnt_hold_set)] = cyc;
     if (u_dut.hnq_ah_valid_q) set_held_cyc[longint'(u_dut.hnq_ah_set_q)] = cyc;
     if (check_hold_wake) model_hold_wake();
+    model_way_turn();
     if (check_cpl_pass) model_cpl_pass();
     model_res_wake();
 
@@ -1392,6 +1424,48 @@ module tb_hnq;
     end
   endtask
 
+  // Woken way waiters that cannot issue give their ways back one a cycle in turn, so none
+  // gives back twice while another stays woken and unable to issue. The give-backs and the
+  // waiters come from the queue, and the ops are followed by serial.
+  int way_turn_gives;
+  int way_turn_crowded;
+  longint way_turn_longest;
+  task automatic model_way_turn();
+    int by_idx[int];
+    int stuck[$];
+    int giver = -1;
+    int held_stuck[longint];
+    bit crowded = 0;
+    foreach (ops[s]) if (ops[s].idx >= 0) by_idx[ops[s].idx] = s;
+    for (int k = 0; k < DEPTH; k++) begin
+      int id = int'(u_dut.hnq_id_q[k]);
+      if (!u_dut.hnq_vld_q[k] || !by_idx.exists(id)) continue;
+      if (u_dut.pos_woken_way[k] && !u_dut.pos_ready[k]) stuck.push_back(by_idx[id]);
+      if (u_dut.hnq_lose_way_oh[k]) giver = by_idx[id];
+    end
+    if (giver >= 0) way_turn_gives++;
+    foreach (ops[s]) if (!(s inside {stuck})) ops[s].way_stuck = 0;
+    foreach (stuck[i]) begin
+      OpRec r = ops[stuck[i]];
+      if (!r.way_stuck) begin
+        r.way_stuck = 1;
+        r.way_stuck_cyc = cyc;
+        r.way_gave.delete();
+      end
+      if (cyc - r.way_stuck_cyc + 1 > way_turn_longest) way_turn_longest = cyc - r.way_stuck_cyc + 1;
+      if (giver >= 0 && r.way_gave.exists(giver))
+        fail($sformatf("woken way waiter %0d passed over by op %0d giving its way back twice",
+                       stuck[i], giver));
+      if (giver >= 0) r.way_gave[giver] = 1;
+      if (set_held(r.line)) begin
+        longint set = longint'(SET_W'(r.line));
+        held_stuck[set] = held_stuck.exists(set) ? held_stuck[set] + 1 : 1;
+        if (held_stuck[set] >= 3) crowded = 1;
+      end
+    end
+    if (crowded) way_turn_crowded++;
+  endtask
+
   // A completion whose line is idle is taken within CPL_WAIT_LIMIT cycles, also while an
   // allocation holds its set
   localparam int CPL_WAIT_LIMIT = 6;
@@ -1692,7 +1766,13 @@ module tb_hnq;
       // way that the waiter's partition cannot allocate in
       int picks[$];
       foreach (ops[s]) if (ops[s].state == M_PARKED && ops[s].reason == WAIT_WAY) picks.push_back(s);
-      if (picks.size() > 0) begin
+      if (check_way_turn && mnt_hold_valid) begin
+        ev_ms_free_valid <= 1'b1;
+        ev_ms_free_idx   <= MSHR_W'(64 + urand(64));
+        ev_ms_free_set   <= mnt_hold_set;
+        ev_ms_free_way   <= WAY_W'(urand(NUM_WAYS));
+        decoys_sent++;
+      end else if (picks.size() > 0) begin
         OpRec r = ops[picks[urand(picks.size())]];
         logic [NUM_WAYS-1:0] m = way_mask[r.part];
         ev_ms_free_valid <= 1'b1;
@@ -1823,9 +1903,16 @@ module tb_hnq;
             set = u_dut.hnq_line_q[k*LINE_W+:SET_W];
         end
       end
+      // Or at the set of a way waiter
+      if (check_way_turn && chance(80)) begin
+        foreach (ops[s]) begin
+          if (ops[s].state == M_PARKED && ops[s].reason == WAIT_WAY) set = SET_W'(ops[s].line);
+        end
+      end
       mnt_hold_valid <= 1'b1;
       mnt_hold_set <= set;
       hold_until = t + 20 + urand(check_hold_wake ? 40 : 300);
+      if (check_way_turn) hold_until = t + 100 + urand(200);
       // The engine offers the step of the held set with the hold
       if (!mnt_valid || mnt_issue_due) begin
         mnt_valid <= 1'b1;
@@ -2186,6 +2273,11 @@ module tb_hnq;
     if (check_rcl_adm) begin
       $display("younger waiters recorded first, summed over recall-room wake-ups: %0d", rcl_adm_reorder);
       if (rcl_adm_reorder < 10) fail("too few waiters recorded out of admission order");
+    end
+    if (check_way_turn) begin
+      $display("way give-backs %0d, cycles with three or more woken way waiters of a held set unable to issue %0d, longest such wait %0d cycles",
+               way_turn_gives, way_turn_crowded, way_turn_longest);
+      if (way_turn_crowded < 200) fail("too few cycles with three woken way waiters of a held set");
     end
     if (check_hold_wake) begin
       $display("cycles with waiters of one resource in held and free sets %0d, wake-ups given back for a hold %0d",
