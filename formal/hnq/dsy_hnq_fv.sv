@@ -459,40 +459,47 @@ module dsy_hnq_fv #(
 
   // A waiter woken by a single wake-up that cannot issue gives it back. A resource waiter
   // stays woken and not ready for at most three cycles in a row. Way waiters give their
-  // ways back one a cycle, so one of them that has been stuck for three cycles sees a way
-  // given back in this cycle.
+  // ways back one a cycle in turn, so while one is stuck a way is given back or passed at
+  // a commit in every cycle, and none gives back twice while another stays stuck.
   logic [DEPTH-1:0] stuck_res;
   logic [DEPTH-1:0] stuck_way;
+  logic [DEPTH-1:0] give_id;
+  logic [DEPTH-1:0] new_id_oh;
   logic [2:0] res_run[DEPTH];
-  logic [2:0] way_run[DEPTH];
+  logic [DEPTH-1:0] gave_q[DEPTH];
   always_comb begin
     stuck_res = '0;
     stuck_way = '0;
+    give_id = '0;
+    new_id_oh = '0;
     for (int p = 0; p < DEPTH; p++) begin
       if ((u_dut.pos_woken_ms[p] || u_dut.pos_woken_wb[p] || u_dut.pos_woken_rcl[p]) &&
           !u_dut.pos_ready[p])
         stuck_res[u_dut.hnq_id_q[p][2:0]] = 1'b1;
       if (u_dut.pos_woken_way[p] && !u_dut.pos_ready[p]) stuck_way[u_dut.hnq_id_q[p][2:0]] = 1'b1;
+      if (u_dut.hnq_lose_way_oh[p]) give_id[u_dut.hnq_id_q[p][2:0]] = 1'b1;
     end
+    if (adm_valid) new_id_oh[u_dut.hnq_new_id[2:0]] = 1'b1;
   end
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int k = 0; k < DEPTH; k++) begin
         res_run[k] <= '0;
-        way_run[k] <= '0;
+        gave_q[k]  <= '0;
       end
     end else begin
       for (int k = 0; k < DEPTH; k++) begin
         res_run[k] <= !stuck_res[k] ? 3'd0 : (res_run[k] == 3'd7) ? 3'd7 : res_run[k] + 1'b1;
-        way_run[k] <= !stuck_way[k] ? 3'd0 : (way_run[k] == 3'd7) ? 3'd7 : way_run[k] + 1'b1;
+        gave_q[k]  <= stuck_way[k] ? ((gave_q[k] | give_id) & ~new_id_oh) : '0;
       end
     end
   end
   always_comb begin
     if (rst_n && !init) begin
+      if (|stuck_way) assert (|u_dut.hnq_leave_oh);
       for (int k = 0; k < DEPTH; k++) begin
         assert (res_run[k] <= 3'd3);
-        if (stuck_way[k] && way_run[k] >= 3'd3) assert (|u_dut.hnq_leave_oh);
+        if (stuck_way[k]) assert (!(|(gave_q[k] & give_id)));
       end
     end
   end

@@ -1,7 +1,8 @@
 # Bounded proof, depth 13 cycles from reset with a two-cycle pipeline: while any entry is
-# ready an issue follows within six cycles, no wake-up is lost, and a woken waiter of a
-# port that stalls gives its wake-up back. One port may stall and the others keep response
-# space. Data flops start at zero and the fair scheduler is replaced by a free choice.
+# ready an issue follows within six cycles, no wake-up is lost, a woken waiter of a port
+# that stalls gives its wake-up back, and woken way waiters give their ways back in turn.
+# One port may stall and the others keep response space. Data flops start at zero and the
+# fair scheduler is replaced by a free choice.
 [options]
 mode bmc
 depth 13
