@@ -39,9 +39,10 @@ Proof                      Unit and size                     Kind         Proper
                            may stall once, the others keep                waiters for recall room that can issue never spend two cycles
                            response space                                 in a row with room and neither a wake-up in progress nor a
                                                                           woken waiter outstanding; a woken resource waiter is never
-                                                                          woken and not ready for more than three cycles in a row, and
-                                                                          a way waiter in that state for three cycles sees a way given
-                                                                          back
+                                                                          woken and not ready for more than three cycles in a row; while
+                                                                          a woken way waiter is not ready, a way is given back or passed
+                                                                          at a commit in every cycle, and no entry gives its way back
+                                                                          twice before that waiter gives its own back
 ``hnq_cpl_pass_bmc13``     as the order proof                depth 13     a completion whose line has no queue entry in flight and no
                                                                           older slot of its line claims the next issue slot, also
                                                                           while an allocation holds its set
@@ -188,7 +189,10 @@ queue with the split issue side and the alternating way give-back, in which
 the count, order and progress proofs took 44 s, 40 s and 78 s of wall time.
 A whole ``make formal`` on the queue just before the alternating give-back
 proved all eleven, two at a time, in 283 s of wall time and 118 s of process
-time.
+time. On the queue with the plain way give-back turn, and with the turn rule
+in the progress proof, the five ordering-queue proofs were run alone, two at
+a time, and were proved at the same depths in 23 s (count), 29 s (order), 54 s
+(progress), 13 s (completion pass) and 17 s (recall order) of wall time.
 
 =========================  ===========  ==========================================  =======
 Proof                      Kind         Result                                      Time

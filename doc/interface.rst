@@ -1588,18 +1588,31 @@ set may not be held by a maintenance walk or for another operation's
 allocation (below), and a host I/O write must be next in sequence. An
 operation that loses this after its wake-up and before its issue, for example
 because its client holds ``cp_rsp_ready`` low or its set is held, waits again
-within three cycles and records nothing in the commit stream, and the wake-up
-goes to the next operation that can issue. It is woken again when it can
-issue and the resource is still free. A woken waiter therefore does not keep
-its wake-up through a hold of its set, and the other waiters of the same
-resource do not wait for that hold. A freed or passed way with no waiter
-that can issue goes to the oldest waiter, which gives it back in the same way,
-so the way keeps passing among the waiters of the set until one of them can
-issue. A port that does not drain its responses therefore holds back only its
-own operations. For example, with 16 recalls outstanding, a write of port 1
-and a later write of port 2 wait RCL_FULL while port 1's client holds
-``cp_rsp_ready`` low. When a recall answer commits, the write of port 2 is
-issued again, and the write of port 1 waits until its port has space.
+and records nothing in the commit stream, and the wake-up goes to the next
+operation that can issue. It is woken again when it can issue and the resource
+is still free. A woken waiter therefore does not keep its wake-up through a
+hold of its set, and the other waiters of the same resource do not wait for
+that hold. A freed or passed way with no waiter that can issue goes to the
+oldest waiter, which gives it back in the same way, so the way keeps passing
+among the waiters of the set until one of them can issue. A port that does not
+drain its responses therefore holds back only its own operations. For example,
+with 16 recalls outstanding, a write of port 1 and a later write of port 2
+wait RCL_FULL while port 1's client holds ``cp_rsp_ready`` low. When a recall
+answer commits, the write of port 2 is issued again, and the write of port 1
+waits until its port has space.
+
+A woken MSHR_RES, WBB_RES or RCL_FULL waiter that cannot issue waits again
+within three cycles. Woken WAY waiters that cannot issue give their ways back
+one at a time, in queue order, each turn starting after the last one to give
+its way back. One of them gives its way back in every cycle, except a cycle
+in which a woken WAY waiter commits or is sent back and its way is passed on
+(above). So, however many cannot issue at once, none gives its way back twice
+while another waits to give its way back, and a waiter waits at most one
+give-back of each other operation in the queue. For example, woken WAY
+waiters A, B and C of one set, in queue order, cannot issue while a
+maintenance walk holds their set. They give their ways back in the order A,
+B, C, A, B, C, each is woken again by the way it or another one gave back,
+and no waiter of the set keeps a way for the whole hold.
 
 An allocation whose own ways in the set are all held, some of them by older
 operations still between issue and commit rather than by MSHRs, is sent back

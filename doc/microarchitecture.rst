@@ -247,24 +247,24 @@ reason. We check it a cycle late, on a registered copy of the credit compare
 (``hnq_cred_ok_q``) and only when the entry is not ready now, to keep it off
 the issue select. The parking clears the outstanding waiter of its wake
 module (``drop_part``), so the level wake-up picks the next waiter that can
-issue, and the entry itself is woken again once it can issue. A parked way
-waiter gives its way back through the pass, one per cycle and never in a cycle
-in which a commit passes a way. Among the waiters that cannot issue, every other
-give-back goes to the oldest and the rest in turn from the position after the
-last one to give back (``hnq_give_turn_q``, ``hnq_give_ptr_q``). Oldest first
-alone would let two old waiters that cannot issue, each alone in its set and
-so given its way straight back, keep the turn from a younger one without
-bound. Taking turns alone would leave the oldest waiting while younger ones
-give back, and the progress proof requires a give-back in every cycle in
-which a waiter has been stuck for three cycles, which a waiter passed over
-can miss in a cycle where it briefly looks able to issue. The free and the pass prefer the oldest
-candidate that can issue and fall back to the oldest candidate, which gives
-the way straight back, so the pass goes round the waiters of the set every
-two cycles until one of them can issue. A pass is never dropped for want of
-an eligible waiter, which keeps the argument below intact. The progress proof
-of the queue lets one port stall at any cycle and checks that no woken
-resource waiter stays woken and not ready for more than three cycles, and that
-a way waiter in that state sees a way given back.
+issue, and the entry itself is woken again once it can issue. A woken way
+waiter gives its way back through the pass instead, one per cycle and never in
+a cycle in which a commit passes a way. It is a candidate from its first cycle
+not ready, without the late check, and the candidates take turns by position
+from the one after the last to give back (``hnq_give_ptr_q``). The pointer
+moves down by one when an entry below it leaves the array, so a shift never
+carries a waiter past it. No waiter then gives back twice while another stays
+a candidate, however many are stuck at once. Any precedence for the oldest
+candidate would let the two oldest waiters of a held set, each given its own
+way straight back, take every turn from a third. The free and the pass prefer
+the oldest candidate that can issue and fall back to the oldest candidate,
+which gives the way straight back, so the pass goes round the waiters of the
+set until one of them can issue. A pass is never dropped for want of an eligible waiter,
+which keeps the argument below intact. The progress proof of the queue lets
+one port stall at any cycle and checks that no woken resource waiter stays
+woken and not ready for more than three cycles, that a way is given back or
+passed in every cycle with a woken way waiter that is not ready, and that no
+way waiter gives back twice while another is in that state.
 
 An allocation whose partition has every way of the set held by MSHRs parks
 with ``WAIT_WAY`` (code 7). Only the free of an MSHR in one of the

@@ -138,7 +138,10 @@ Features
        without stalls, and the allocation hold under completions, maintenance
        holds, host writes and a stalled port, with the allocation hold checker),
        hnq/alloc_hold_cpl (completions of a held set taken within 6 cycles, and
-       a third send-back for held ways only with a completion of the set ahead)
+       a third send-back for held ways only with a completion of the set ahead),
+       hnq/way_hold (three or more woken way waiters of a set held by a long
+       maintenance hold give their ways back in turn, none twice while another
+       waits to)
      - ``c_wait_way``
    * - Weighted fair arbitration
      - top/fair_share, top/fair_reweight, top/fair_idle_return, every ``wfq`` test,
