@@ -228,6 +228,27 @@ module dsy_mshr_sva #(
       ms_rsp_valid |-> waiting[ms_rsp_src*NUM_RIDS+ms_rsp_rid])
   else $error("mshr: response to a read that is not waiting");
 
+  // Reads that join a fetched half with none of its sectors pending, which is the
+  // state after the half's close, counted for the top-level tests
+  longint merges_after_close;
+  logic [LINE_W-1:0] late_merge_line;
+  logic late_merge_half;
+
+  wire late_merge = merge && ma_rd_valid && half_fetch[ma_hidx] && !half_err[ma_hidx] &&
+                    ent_fill[ma_idx*4+2*ma_rd_half+:2] == 2'b00;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merges_after_close <= 0;
+      late_merge_line <= '0;
+      late_merge_half <= 1'b0;
+    end else if (late_merge) begin
+      merges_after_close <= merges_after_close + 1;
+      late_merge_line <= ma_line;
+      late_merge_half <= ma_rd_half;
+    end
+  end
+
   // Response space
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       ms_rsv

@@ -183,6 +183,7 @@ module dsy_mem_model (
         mem_ar_count++;
         mem_ar_log_cycle.push_back(cycle);
         mem_ar_log_half.push_back(e.half);
+        mem_ar_log_id.push_back(arid);
       end
       arready <= ($urandom % 100) < mem_ready_pct;
     end
@@ -296,6 +297,9 @@ module dsy_mem_model (
         automatic bit [7:0] wu = w_user_q.pop_front();
         automatic bit wl = w_last_q.pop_front();
         mem_w_t log;
+        if (mem_w_limit.exists(h) && (ws & ~mem_w_limit[h]) != 0)
+          sb_fail($sformatf("memory write of half %h strobes %h, of which %h are bytes the cache cannot hold",
+                            h, ws, ws & ~mem_w_limit[h]));
         if (wb_check_image) check_writeback(h, wd, ws, wu, aw_q[0]);
         host_prior_cycle.delete(h);
         host_prior_data.delete(h);

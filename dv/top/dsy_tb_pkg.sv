@@ -188,6 +188,7 @@ package dsy_tb_pkg;
   bit [41:0] mem_aw_log_half[$];
   longint mem_ar_log_cycle[$];
   bit [41:0] mem_ar_log_half[$];
+  bit [7:0] mem_ar_log_id[$];
 
   typedef struct {
     longint cyc;
@@ -198,6 +199,9 @@ package dsy_tb_pkg;
     bit last;
   } mem_w_t;
   mem_w_t mem_w_log[$];
+
+  // Bytes a test allows the slice to write to memory, by half
+  bit [63:0] mem_w_limit[bit [41:0]];
 
   // Reference image in serialization order, by half-line address
   bit [511:0] img_data[bit [41:0]];

@@ -1146,6 +1146,7 @@ endtask
 `include "tests_fprog2.svh"
 `include "tests_r6.svh"
 `include "tests_r7.svh"
+`include "tests_r8.svh"
 `include "tests_soak.svh"
 `include "tests_cover3.svh"
 
