@@ -171,6 +171,9 @@ module dsy_mem_model (
         start = (bank_free[bank] > cycle) ? bank_free[bank] : cycle;
         bank_free[bank] = start + mem_bank_busy;
         e.due = start + mem_latency;
+
+        // A latency range draws each read's latency from it
+        if (mem_latency_max > mem_latency) e.due += $urandom % (mem_latency_max - mem_latency + 1);
         e.err = ($urandom % 1000) < mem_rerr_pct * 10;
         if (mem_rerr_once.exists(e.half)) begin
           e.err = 1;

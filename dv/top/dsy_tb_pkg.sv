@@ -35,6 +35,7 @@ package dsy_tb_pkg;
 
   // Memory model knobs
   int mem_latency = 200;
+  int mem_latency_max = 0;
   int mem_bank_busy = 2;
   int mem_reorder = 1;
   int mem_b_delay_min = 1;

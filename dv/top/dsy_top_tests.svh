@@ -1148,6 +1148,7 @@ endtask
 `include "tests_r7.svh"
 `include "tests_soak.svh"
 `include "tests_cover3.svh"
+`include "tests_r8_wake.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
