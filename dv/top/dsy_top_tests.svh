@@ -1149,6 +1149,7 @@ endtask
 `include "tests_r8.svh"
 `include "tests_soak.svh"
 `include "tests_cover3.svh"
+`include "tests_r8_wake.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
