@@ -49,8 +49,11 @@ Proof                      Unit and size                     Kind         Proper
                                                                           and was admitted earlier, whatever the order of their
                                                                           RCL_FULL records
 ``mshr_bmc16``             MSHR file, 4 entries,             depth 16     one MSHR per line; allocation, fill and free name the right
-                           2 partitions, 4 lines                          entries; every waiting read answered once and never lost
-                                                                          with its entry; MSHR quota never exceeded
+                           2 partitions, 4 lines, commit                  entries; every waiting read answered once and never lost
+                           one to three cycles after the                  with its entry; MSHR quota never exceeded; a half with a
+                           lookup                                         waiting read shows both sectors pending; every failed half
+                                                                          is named by a repair, and the entry frees only after that
+                                                                          repair has committed
 ``ingress_quota``          ingress arbiter, 4 sources,       unbounded    queue capacity; at most one admission per cycle, only of a
                            2 partitions, abstract queue of                complete chunk; work conserving; queue quota at all times,
                            3 entries with the pool                        with recall waiters kept in the pool until they leave
@@ -143,6 +146,16 @@ about eleven minutes on a loaded machine. The directory proofs were also tried
 unbounded, by PDR and by k-induction with the entry-bit checks as induction
 aids, and neither finished within ten minutes. The three-partition proof of
 the fair scheduler did not finish within 20 minutes and is not in the suite.
+The MSHR harness commits an operation one to three cycles after its lookup and
+passes it the MSHR events of the cycles between, as the tag pipeline does, so
+that a read can join a half that closed after its lookup. With that delay and
+the pending and repair properties, the proof took 125 s of wall time at depth
+16 beside other builds. On the MSHR file before a reopened half was made
+pending again, it fails the pending property at step 15. The repair property
+finds nothing within 16 cycles on the MSHR file before failed halves were
+repaired one by one, because a second failed fetch after a repair takes longer
+than that, so that fault is caught only in simulation (the MSHR unit test
+``error_late_half`` and the bound checker).
 
 Checker twins
 -------------

@@ -726,13 +726,21 @@ port has no credit is answered later by a data-array read. ``ev_ms_fill``
 pulses when a half is closed, that is when its fill is in the array and every
 read waiting on it has been answered, and ``lk_ms_pend`` drops the half's
 sectors in the same cycle. ``lk_ms_merge_ok`` stays high for a fetched half
-until it closes. ``ev_ms_free`` pulses when the entry is free, with the set
+until it closes. A read whose lookup came before its half closed can still
+join the half in the cycle after the close, and then reopens it. Its sectors
+are pending again until the half closes once more, so a later write of the
+half waits until the read has its data. ``ev_ms_free`` pulses when the entry is free, with the set
 and way of the entry and the halves whose memory read failed
 (``ev_ms_free_set``, ``ev_ms_free_way``, ``ev_ms_free_err``), all selected by
 the one-hot retire register. On a memory read error the waiting reads get error responses and the
 file issues a repair operation (``SRC_REPAIR``, the entry index in
 ``OP_RID``, the sectors to restore in ``OP_MASK[3:0]`` and those that go back
-to partial in ``OP_MASK[7:4]``), and frees the entry once the repair commits.
+to partial in ``OP_MASK[7:4]``). A repair waits until every fetched half has
+landed and names every failed half that no earlier repair of the entry named.
+A read can add the fetch of the other half after that, and if that fetch fails
+too, the half gets a repair of its own once the first has committed, because
+the commit names only the entry. The entry frees once the repair of every
+failed half has committed.
 
 Read data go into a four-beat buffer and from there into the fill job
 register, which takes one beat or one data-array read for a deferred answer

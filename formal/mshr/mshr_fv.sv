@@ -22,6 +22,7 @@ module dsy_mshr_fv (
 
   // Free choices of the environment
   (* anyseq *) reg env_go;
+  (* anyseq *) reg env_hold;
   (* anyseq *) reg [1:0] env_line;
   (* anyseq *) reg env_half;
   (* anyseq *) reg env_part;
@@ -98,8 +99,17 @@ module dsy_mshr_fv (
   wire err_valid;
   wire [ADDR_W-1:0] err_addr;
 
-  // Operation between lookup and commit, one at a time
+  // Operation between lookup and commit, one at a time. It commits one to three cycles
+  // after its lookup, as in the tag pipeline, and the MSHR events before its commit
+  // cycle reach it: a free turns its hit into a miss, and a fill sends it back.
   reg op_q;
+  reg [1:0] op_age_q;
+  reg cap_hit_q;
+  reg [MSHR_W-1:0] cap_idx_q;
+  reg [3:0] cap_pend_q;
+  reg [1:0] cap_merge_ok_q;
+  reg [1:0] cap_full_q;
+  reg [NUM_WAYS-1:0] cap_lock_q;
   reg [1:0] op_line_q;
   reg op_half_q;
   reg op_part_q;
@@ -121,21 +131,40 @@ module dsy_mshr_fv (
   reg [2:0] mr_id_q;
   reg mr_err_q;
   reg [NUM_MSHRS-1:0] repair_q;
+  reg wait_half_q[0:NUM_TAGS-1];
+  reg [NUM_IDS-1:0] failed_q;
+  reg [NUM_IDS-1:0] rep_named_q;
+  reg [NUM_IDS-1:0] rep_done_q;
+  reg [1:0] wait_at_lookup_q;
 
-  // Commit decision
+  // Lookup answer: the registered one in the first cycle, then the captured one
+  wire first = op_age_q == 2'd0;
+  wire v_hit = first ? lk_ms_hit : cap_hit_q;
+  wire [MSHR_W-1:0] v_idx = first ? lk_ms_idx : cap_idx_q;
+  wire [3:0] v_pend = first ? lk_ms_pend : cap_pend_q;
+  wire [1:0] v_merge_ok = first ? lk_ms_merge_ok : cap_merge_ok_q;
+  wire [1:0] v_full = first ? lk_ms_full : cap_full_q;
+  wire [NUM_WAYS-1:0] v_lock = first ? lk_ms_way_lock : cap_lock_q;
+  wire op_wait = op_q & env_hold & (op_age_q != 2'd2);
+  wire seen_free = op_wait & v_hit & ev_ms_free_valid & (ev_ms_free_idx == v_idx);
+  wire seen_fill = op_wait & v_hit & ev_ms_fill_valid & (ev_ms_fill_idx == v_idx);
+
+  // Commit decision. As in the commit stage, a merge that adds no fetch names no
+  // pending sectors.
   wire [3:0] half_sectors = op_half_q ? 4'b1100 : 4'b0011;
-  wire [3:0] pend_here = lk_ms_pend & half_sectors;
+  wire [3:0] pend_here = v_pend & half_sectors;
   wire tag_free = ~wait_q[rid_next_q[2:0]];
-  wire do_merge = op_q & lk_ms_hit & ~lk_ms_full[op_half_q] & lk_ms_merge_ok[op_half_q] & tag_free;
-  wire do_alloc = op_q & ~lk_ms_hit & ms_free_valid & ms_part_avail[op_part_q] &
-      ~lk_ms_way_lock[env_way] & tag_free;
+  wire op_go = op_q & ~op_wait;
+  wire do_merge = op_go & v_hit & ~v_full[op_half_q] & v_merge_ok[op_half_q] & tag_free;
+  wire do_alloc = op_go & ~v_hit & ms_free_valid & ms_part_avail[op_part_q] &
+      ~v_lock[env_way] & tag_free;
 
   always @(*) begin
     ma_valid = do_merge | do_alloc;
     ma_new = do_alloc;
-    ma_idx = do_alloc ? ms_free_idx : lk_ms_idx;
+    ma_idx = do_alloc ? ms_free_idx : v_idx;
     ma_fetch = (do_alloc | (pend_here == 4'b0000)) ? (op_half_q ? 2'b10 : 2'b01) : 2'b00;
-    ma_pend = (ma_fetch != 2'b00) ? half_sectors : pend_here;
+    ma_pend = (ma_fetch != 2'b00) ? half_sectors : 4'b0000;
     ma_rd_valid = ma_valid;
   end
 
@@ -245,7 +274,11 @@ module dsy_mshr_fv (
   always @(posedge clk) begin
     if (!rst_n) begin
       op_q <= 1'b0;
+      op_age_q <= 2'd0;
       rid_next_q <= {RID_W{1'b0}};
+      failed_q <= {NUM_IDS{1'b0}};
+      rep_named_q <= {NUM_IDS{1'b0}};
+      rep_done_q <= {NUM_IDS{1'b0}};
       live_q <= {NUM_MSHRS{1'b0}};
       wait_q <= {NUM_TAGS{1'b0}};
       mem_out_q <= {NUM_IDS{1'b0}};
@@ -253,7 +286,16 @@ module dsy_mshr_fv (
       repair_q <= {NUM_MSHRS{1'b0}};
       mrs_valid_q <= 1'b0;
     end else begin
-      op_q <= lk_valid;
+      op_q <= lk_valid | (op_wait & ~seen_fill);
+      op_age_q <= op_wait ? op_age_q + 2'd1 : 2'd0;
+      if (op_wait) begin
+        cap_hit_q <= v_hit & ~seen_free;
+        cap_idx_q <= v_idx;
+        cap_pend_q <= v_pend;
+        cap_merge_ok_q <= v_merge_ok;
+        cap_full_q <= v_full;
+        cap_lock_q <= v_lock;
+      end
       if (lk_valid) begin
         op_line_q <= env_line;
         op_half_q <= env_half;
@@ -266,11 +308,15 @@ module dsy_mshr_fv (
         wait_q[tag] <= 1'b1;
         wait_src_q[tag] <= op_src_q;
         wait_entry_q[tag] <= ma_idx;
+        wait_half_q[tag] <= op_half_q;
         rid_next_q <= {{(RID_W - 3) {1'b0}}, tag + 3'd1};
       end
 
       if (freeing) live_q[ev_ms_free_idx] <= 1'b0;
       if (ma_valid && ma_new) begin
+        failed_q[2*ma_idx+:2] <= 2'b00;
+        rep_named_q[2*ma_idx+:2] <= 2'b00;
+        rep_done_q[2*ma_idx+:2] <= 2'b00;
         live_q[ma_idx] <= 1'b1;
         live_line_q[ma_idx] <= op_line_q;
         live_part_q[ma_idx] <= op_part_q;
@@ -278,12 +324,30 @@ module dsy_mshr_fv (
 
       if (rd_valid && env_rd_ready) mem_out_q[rd_id[2:0]] <= 1'b1;
       if (mr_valid && mr_ready) mem_out_q[mr_id[2:0]] <= 1'b0;
+      if (mr_valid && mr_ready && mr_err) failed_q[mr_id[2:0]] <= 1'b1;
       mr_hold_q <= mr_valid & ~mr_ready;
       mr_id_q   <= mr_id[2:0];
       mr_err_q  <= mr_err;
 
-      if (aux_valid && env_aux_ready) repair_q[aux_op[OP_RID_LO+:2]] <= 1'b1;
-      if (cmt_valid) repair_q[env_cmt_idx] <= 1'b0;
+      // Halves a repair names, from its sector masks (no byte is kept at a fetch here)
+      if (aux_valid && env_aux_ready) begin
+        repair_q[aux_op[OP_RID_LO+:2]] <= 1'b1;
+        rep_named_q[2*aux_op[OP_RID_LO+:2]+:2] <= aux_halves;
+      end
+      if (cmt_valid) begin
+        repair_q[env_cmt_idx] <= 1'b0;
+        rep_done_q[2*env_cmt_idx+:2] <= rep_done_q[2*env_cmt_idx+:2] |
+            rep_named_q[2*env_cmt_idx+:2];
+      end
+
+      // Waiting reads of each half of the looked-up line
+      wait_at_lookup_q <= 2'b00;
+      for (i = 0; i < NUM_TAGS; i = i + 1) begin
+        if (lk_valid && wait_q[i] && live_q[wait_entry_q[i]] &&
+            live_line_q[wait_entry_q[i]] == env_line) begin
+          wait_at_lookup_q[wait_half_q[i]] <= 1'b1;
+        end
+      end
 
       mrs_valid_q <= mop_valid & env_mop_ready;
       mrs_tag_q   <= mop_tag;
@@ -291,9 +355,12 @@ module dsy_mshr_fv (
     end
   end
 
+  wire [1:0] aux_halves = {|aux_op[OP_MASK_LO+2+:2], |aux_op[OP_MASK_LO+:2]};
+  wire [3:0] wait_sectors = {{2{wait_at_lookup_q[1]}}, {2{wait_at_lookup_q[0]}}};
+
   // Properties
-  reg [3:0] owned0;
-  reg [3:0] owned1;
+  reg  [3:0] owned0;
+  reg  [3:0] owned1;
 
   always @(*) begin
     owned0 = 4'd0;
@@ -327,6 +394,20 @@ module dsy_mshr_fv (
         if (freeing && wait_q[i]) assert (wait_entry_q[i] != ev_ms_free_idx);
       end
 
+      // A half with a waiting read shows both its sectors pending, so writes wait
+      if (op_q && first && wait_at_lookup_q != 2'b00) begin
+        assert (lk_ms_hit);
+        assert ((lk_ms_pend & wait_sectors) == wait_sectors);
+      end
+
+      // Every failed half is repaired, and the entry frees only after that commit
+      if (aux_valid && env_aux_ready) begin
+        assert (aux_halves != 2'b00);
+        assert ((aux_halves & ~failed_q[2*aux_op[OP_RID_LO+:2]+:2]) == 2'b00);
+      end
+      if (freeing)
+        assert ((failed_q[2*ev_ms_free_idx+:2] & ~rep_done_q[2*ev_ms_free_idx+:2]) == 2'b00);
+
       // Quota never exceeded
       assert ({4'd0, owned0} <= quota0);
       assert ({4'd0, owned1} <= quota1);
@@ -341,6 +422,9 @@ module dsy_mshr_fv (
       cover (ev_ms_fill_valid);
       cover (ma_valid && !ma_new && ma_fetch != 2'b00);
       cover (cmt_valid);
+      cover (merge_now && ma_rd_valid && ev_ms_fill_valid && ev_ms_fill_idx == ma_idx &&
+             ev_ms_fill_half == op_half_q);
+      cover (aux_valid && env_aux_ready && rep_done_q[2*aux_op[OP_RID_LO+:2]+:2] != 2'b00);
     end
   end
 
