@@ -1461,7 +1461,10 @@ changes no data. Its ``cs_line`` is the line of the miss, ``cs_rid`` the
 index of the MSHR, and ``cs_mask`` bits 3:0 the sectors that become invalid
 again, of which bits 7:4 name those that go back to partial and keep the bytes
 they held before the miss. Sectors that were valid before the miss are not
-named.
+named. One record covers every half of the miss whose fetch has failed, once
+no fetch of the miss is in flight. A half whose fetch joins the miss after
+that record was issued and fails too gets a REPAIR record of its own, later in
+the commit order, and the MSHR is freed only after the last of these records.
 HOST and MAINT records change no data.
 
 Send-back reasons
