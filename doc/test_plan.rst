@@ -31,8 +31,9 @@ Build           Parameters                                          Tests
                                                                     mnt_clean_all, host_random,
                                                                     host_maint_held,
                                                                     fcov_wait_sweep, rsp_hold_fill,
-                                                                    rsp_hold_parity, soak (six
-                                                                    seeds, see Soak)
+                                                                    rsp_hold_parity,
+                                                                    r8_3_wake_through_hold, soak
+                                                                    (six seeds, see Soak)
 ``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
                                                                     axi_errors, fair_share,
                                                                     mnt_scopes, host_random,
@@ -838,6 +839,27 @@ its bound.
        granted before A, and A is granted within 4,000 cycles of its
        request. C's first record falls between the answer's COMPL record
        and A's retry in at least two rounds.
+   * - top/r8_3_wake_through_hold
+     - Partition 0 has eight ways and the quotas of a one-partition build
+       (128 queue entries, 32 MSHRs and 16 write-back entries). Every client
+       port reads and writes 14 lines in each of sets NUM_SETS / 4 and
+       3 x NUM_SETS / 4, with four requests queued on each port, memory
+       answers reads in 100 to 200 cycles, and whole-cache commands run back
+       to back at MNT_INTERVAL 16. The traffic lasts as long as three walks
+       of one step per set, and at least 8,000 cycles (``+r8_cycles`` sets
+       16,000 on the small build). Misses wait WAY, and the walk's steps
+       hold the two sets. ``+r8_kind`` selects the command kind, and the
+       small build runs all three.
+     - The ordering queue's checker of woken way waiters stays quiet, so
+       every woken waiter of a held set gives its way back. Every request is
+       answered within 20,000 cycles, every command reaches DONE with memory
+       holding its scope, and memory matches the reference model after a
+       final whole-cache clean-invalidate. The case counts as reached only
+       if, under one command, a step of a hot set was sent back WAY or a
+       second time NONE (so it holds its set before its next issue) while
+       three or more WAY waiters of the set were parked, and 64 cycles or
+       more passed from the first such send-back to the step's last record
+       of that set.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

@@ -3,6 +3,7 @@
 localparam int R8_LINES_PER_SET = 14;
 localparam int R8_QUEUED = 4;
 localparam longint R8_TRAFFIC_MIN = 8000;
+localparam int R8_INTERVAL = 16;
 
 // The test's own allowances, because the specification gives no figure for a
 // request that waits behind held sets and a full ordering queue, or for a walk
@@ -19,6 +20,7 @@ localparam longint R8_SPAN_MIN = 64;
 bit r8_on;
 bit r8_walking;
 int r8_commands;
+longint r8_accepts[$];
 int r8_sets[2];
 bit [47:0] r8_lines[$];
 dsy_req r8_reqs[$];
@@ -29,17 +31,19 @@ longint r8_traffic_start;
 // send-back has a waiter parked on a way, since only the oldest operation of a
 // line is issued. A set step takes the hold on its set at its second NONE
 // send-back in a pass and before its issue after a WAY send-back (interface
-// specification, Held sets), so we take the held span of a pass from the first
-// such record to the step's last record in the pass.
+// specification, Held sets). The engine works on several sets at once, so a
+// pass of a set is every step record of that set under one command, and we
+// take its held span from the first such send-back to the last record.
 int r8_scanned;
+int r8_record_cmd;
 bit r8_way_parked[bit [40:0]];
 int r8_way_records;
-int r8_pass_set = -1;
-int r8_pass_nones;
-bit r8_pass_held;
-int r8_pass_waiters;
-longint r8_span_start;
-longint r8_span_last;
+int r8_pass_cmd[2];
+int r8_pass_nones[2];
+bit r8_pass_held[2];
+int r8_pass_waiters[2];
+longint r8_span_start[2];
+longint r8_span_last[2];
 int r8_held_passes;
 int r8_passes_reached;
 int r8_most_waiters;
@@ -49,8 +53,10 @@ function automatic int r8_set_of(bit [40:0] line);
   return int'(line % 41'(SETS));
 endfunction
 
-function automatic bit r8_hot(int set);
-  return set == r8_sets[0] || set == r8_sets[1];
+function automatic int r8_hot_index(int set);
+  if (set == r8_sets[0]) return 0;
+  if (set == r8_sets[1]) return 1;
+  return -1;
 endfunction
 
 function automatic int r8_parked_in(int set);
@@ -59,29 +65,32 @@ function automatic int r8_parked_in(int set);
   return n;
 endfunction
 
-// A pass of a set ends at the first step record of another set
-function automatic void r8_pass_end();
-  if (r8_pass_held) begin
-    longint span = r8_span_last - r8_span_start;
+function automatic void r8_pass_end(int h);
+  if (r8_pass_held[h]) begin
+    longint span = r8_span_last[h] - r8_span_start[h];
     r8_held_passes++;
-    if (r8_pass_waiters >= R8_WAITERS_MIN) begin
+    if (r8_pass_waiters[h] >= R8_WAITERS_MIN) begin
       if (span >= R8_SPAN_MIN) r8_passes_reached++;
       if (span > r8_longest_span) r8_longest_span = span;
     end
   end
-  r8_pass_nones = 0;
-  r8_pass_held = 1'b0;
-  r8_pass_waiters = 0;
+  r8_pass_nones[h] = 0;
+  r8_pass_held[h] = 1'b0;
+  r8_pass_waiters[h] = 0;
 endfunction
 
 function automatic void r8_scan();
   while (r8_scanned < cs_log.size()) begin
     cs_rec_t rec = cs_log[r8_scanned];
     int set = r8_set_of(rec.line);
+    int h = r8_hot_index(set);
     r8_scanned++;
+    while (r8_record_cmd < r8_accepts.size() && r8_accepts[r8_record_cmd] <= rec.cyc)
+    r8_record_cmd++;
+    if (h < 0) continue;
 
     // Way waiters of the hot sets
-    if (int'(rec.src) < NUM_PORTS && r8_hot(set)) begin
+    if (int'(rec.src) < NUM_PORTS) begin
       bit way = rec.sb_valid && rec.sb_reason == WAIT_WAY;
       r8_way_parked[rec.line] = way;
       if (way) r8_way_records++;
@@ -89,18 +98,17 @@ function automatic void r8_scan();
     if (rec.src != 4'(SRC_MAINT_TB)) continue;
 
     // Steps of the hot sets
-    if (set != r8_pass_set) begin
-      r8_pass_end();
-      r8_pass_set = set;
+    if (r8_record_cmd != r8_pass_cmd[h]) begin
+      r8_pass_end(h);
+      r8_pass_cmd[h] = r8_record_cmd;
     end
-    if (!r8_hot(set)) continue;
-    r8_span_last = rec.cyc;
-    if (rec.sb_valid && rec.sb_reason == WAIT_NONE) r8_pass_nones++;
-    if (rec.sb_valid && (rec.sb_reason == WAIT_WAY || rec.sb_reason == WAIT_NONE && r8_pass_nones >= 2)) begin
+    r8_span_last[h] = rec.cyc;
+    if (rec.sb_valid && rec.sb_reason == WAIT_NONE) r8_pass_nones[h]++;
+    if (rec.sb_valid && (rec.sb_reason == WAIT_WAY || rec.sb_reason == WAIT_NONE && r8_pass_nones[h] >= 2)) begin
       int waiters = r8_parked_in(set);
-      if (!r8_pass_held) r8_span_start = rec.cyc;
-      r8_pass_held = 1'b1;
-      if (waiters > r8_pass_waiters) r8_pass_waiters = waiters;
+      if (!r8_pass_held[h]) r8_span_start[h] = rec.cyc;
+      r8_pass_held[h] = 1'b1;
+      if (waiters > r8_pass_waiters[h]) r8_pass_waiters[h] = waiters;
       if (waiters > r8_most_waiters) r8_most_waiters = waiters;
     end
   end
@@ -154,6 +162,7 @@ task automatic r8_walks(int kind);
     begin
       while (r8_on) begin
         mnt_command(kind, MNT_ALL);
+        r8_accepts.push_back(mnt_accept);
         mnt_wait();
         r8_commands++;
       end
@@ -167,18 +176,18 @@ endtask
 // their set steps hold the two sets. A way freed under a hold wakes a waiter
 // that cannot issue, which must give its wake-up back (interface specification,
 // Send-back reasons), and the ordering queue's checker bounds how long it keeps
-// it. +r8_kind selects the command kind and +r8_cycles the traffic time.
+// it. The traffic lasts as long as three walks of one step per set, and at
+// least 8,000 cycles. +r8_kind selects the command kind and +r8_cycles the
+// traffic time.
 task automatic t_r8_3_wake_through_hold();
   int kind = MNT_CLEAN;
-  longint traffic = R8_TRAFFIC_MIN;
+  longint traffic = 3 * SETS * (R8_INTERVAL + 2);
   longint t0;
   int stale = 0;
   void'($value$plusargs("r8_kind=%d", kind));
   void'($value$plusargs("r8_cycles=%d", traffic));
   if (traffic < R8_TRAFFIC_MIN) traffic = R8_TRAFFIC_MIN;
-  mnt_setup(16);
-  mem_latency = 100;
-  mem_latency_max = 200;
+  mnt_setup(1);
 
   // Partition 0 allocates in eight ways, with the quotas of a one-partition build
   if (NUM_WAYS > 8) begin
@@ -186,6 +195,9 @@ task automatic t_r8_3_wake_through_hold();
     mnt_wait_shrink();
   end
   reg_write(reg_part(0, 2), {8'b0, 8'd16, 8'd32, 8'd128});
+  reg_write(REG_MNT_INTERVAL, 32'(R8_INTERVAL));
+  mem_latency = 100;
+  mem_latency_max = 200;
 
   // The hot lines
   r8_sets = '{SETS / 4, 3 * SETS / 4};
@@ -198,6 +210,7 @@ task automatic t_r8_3_wake_through_hold();
   for (int p = 0; p < NUM_PORTS; p++) r8_feed(p);
   r8_walks(kind);
   r8_traffic_start = cycle;
+  $display("r8_3: traffic from cycle %0d", r8_traffic_start);
   while (cycle - r8_traffic_start < traffic) begin
     wait_cycles(64);
     r8_scan();
@@ -215,13 +228,13 @@ task automatic t_r8_3_wake_through_hold();
               "the last command was not done %0d cycles after the traffic stopped", R8_WALK_MAX));
   end
   r8_scan();
-  r8_pass_end();
+  r8_pass_end(0);
+  r8_pass_end(1);
   cs_log_on = 1'b0;
   $display(
-      "r8_3: kind %0d, sets %0d and %0d, traffic from cycle %0d, %0d commands done, %0d WAY records in the hot sets, %0d held passes of a hot set, %0d with %0d or more WAY waiters parked and a span of %0d cycles or more, most waiters at a hold %0d, longest span with enough waiters %0d cycles, oldest request open at a check %0d cycles",
-      kind, r8_sets[0], r8_sets[1], r8_traffic_start, r8_commands, r8_way_records, r8_held_passes,
-      r8_passes_reached, R8_WAITERS_MIN, R8_SPAN_MIN, r8_most_waiters, r8_longest_span,
-      r8_oldest_seen);
+      "r8_3: kind %0d, sets %0d and %0d, %0d commands done, %0d WAY records in the hot sets, %0d held passes of a hot set, %0d with %0d or more WAY waiters parked and a span of %0d cycles or more, most waiters at a hold %0d, longest span with enough waiters %0d cycles, oldest request open at a check %0d cycles",
+      kind, r8_sets[0], r8_sets[1], r8_commands, r8_way_records, r8_held_passes, r8_passes_reached,
+      R8_WAITERS_MIN, R8_SPAN_MIN, r8_most_waiters, r8_longest_span, r8_oldest_seen);
 
   // The case was reached
   if (r8_commands < 1) sb_fail("no command finished during the traffic");

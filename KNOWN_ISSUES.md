@@ -168,6 +168,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - hnq/wake_hold has not been run again at the reduced queue depths since its bench and the maintenance-hold checker were corrected. Before that, 4 of seeds 1 to 40 failed at 32 and at 36 entries and 5 at 40, and the failures seen at 128 entries were all in the bench or the checker. At 128 entries every one of seeds 1 to 40 passes now.
 
 ## Forward-progress bounds
+- top_small/r8_3_wake_through_hold@801, @803 (INVALIDATE) and @804 (CLEAN_INVALIDATE) and top/r8_3_wake_through_hold@802 fail at the ordering queue's checker ("woken way waiter N kept its way for 64 cycles without issuing"), 6,458, 797, 794 and 26,743 cycles after their traffic starts. A way freed while a maintenance step holds the waiters' set wakes a waiter that cannot issue, and one of three or more such waiters keeps its wake-up through the hold, which the interface specification (Send-back reasons) rules out. Seeds 1, 2 and 3, run outside the test list, fail the same way on the small build with every command kind and on the default build with CLEAN, the latest of them 9,026 cycles into the traffic (small build, INVALIDATE and CLEAN_INVALIDATE at seed 2, which pass with the 8,000 cycles that the test takes without `+r8_cycles`).
+- The reach of top/r8_3_wake_through_hold (a step of a hot set sent back WAY, or NONE a second time, with three or more WAY waiters of its set parked and 64 cycles or more to the step's last record of the set) is read from the commit stream, because a hold is not seen at the ports, so it can overstate how long the set was held. Its later checks (reach, answers, DONE and memory) have run only in copies of the tree whose queue checker printed the 64-cycle case instead of stopping. On the default build seeds 802, 1, 2 and 3 passed. On the small build, with an earlier version of the test that wrote MNT_INTERVAL in another order, seeds 801, 1, 2 and 3 and the lines of seeds 803 and 804 passed at 8,000 cycles of traffic, and seeds 801, 803, 804, 1 (CLEAN) and 2 (INVALIDATE) at 16,000. Every run had at least four reached passes and took about 7 CPU seconds on the small build at 16,000 cycles and 16 on the default build. They have not run on an ordering queue with the give-back mended.
 - A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
 - The holder's set step is issued on the way it was charged for only, and the set is issued once more afterwards for its other ways (design review record, row R6-1), which costs one maintenance slot for each reservation of a set step. The commit stage passes that way to the engine in the MSHR field of the step's WBB_RES record. maint/rsv_hold makes a lower way dirty under the hold, and no test frees an MSHR of the set during the hold.
 - wbb/wb_rsv_room and wbb/wb_rsv_full check the room output to the engine, the second with partition quotas that sum above the buffer (design review record, row R6-3). Both fail on the buffer before the reservation changes only because that output is missing there.
