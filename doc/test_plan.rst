@@ -838,6 +838,44 @@ its bound.
        granted before A, and A is granted within 4,000 cycles of its
        request. C's first record falls between the answer's COMPL record
        and A's retry in at least two rounds.
+   * - top/r8_1_repair_late_half
+     - Partition 0 has one way and memory answers in 40 cycles. For each of
+       247 offsets a new line L that is not cached: port 0 reads half 0 (64
+       bytes), port 1 reads half 1 (64 bytes) 42 to 60 cycles later, and
+       port 2 writes 11 bytes of half 1's first sector (mask 0x0304E5E0)
+       from 2 cycles before to 10 cycles after that read. Both fetches of L
+       return SLVERR. Port 3 then reads the 11 bytes, and port 0 reads
+       another line of the set, which evicts L.
+     - Each read of a half gets ERR, the write is acknowledged OK, and the
+       read of the 11 bytes returns them with status OK. Each half whose
+       fetch failed has a REPAIR record after its error. The write-back of L
+       has WUSER 0 and strobes exactly the 11 bytes in half 1 and nothing in
+       half 0, which the memory model checks on the W beats, and memory then
+       holds the serialized values. At least one offset must fetch half 1 in
+       the MSHR of half 0 after half 0's data came back, and the test prints
+       how many do.
+   * - top/r8_1_repair_one_half
+     - The sweep of top/r8_1_repair_late_half, first with only the fetch of
+       half 0 failing and then with only that of half 1.
+     - As in top/r8_1_repair_late_half, where a half whose fetch returned
+       OKAY may be strobed anywhere within it.
+   * - top/r8_2_read_after_close
+     - Memory answers in 100 cycles. For each case a new line: port 0 reads
+       half 1 (64 bytes), which misses, and port 1 reads sector 3 (32 bytes)
+       at one of 25 offsets around the answer of the first read, with port 2
+       writing all of sector 3 1 to 3 cycles behind it. The sweep runs four
+       times: alone, with a read of half 0 from port 3 that keeps the MSHR
+       open past the close of half 1, with that read and a read of sector 2
+       that joins the fill, and with the read of half 0 while atomics of
+       ports 3 and up keep busy the data bank that holds the line's sector
+       3. Then the same with port 0's responses held until 30 cycles after
+       the fill, behind a miss of another line and 48 hits of port 0.
+     - Every read returns the values of the commit order, so the read of
+       sector 3 never returns the later write, and the bank checker (a
+       commit-stage access to a sector whose MSHR work still waits) stays
+       quiet. At least one read must join its half after the close, which
+       the MSHR checker counts (a read merged into a half from the cycle of
+       its fill event on), and the test prints how many do.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

@@ -228,26 +228,75 @@ module dsy_mshr_sva #(
       ms_rsp_valid |-> waiting[ms_rsp_src*NUM_RIDS+ms_rsp_rid])
   else $error("mshr: response to a read that is not waiting");
 
-  // Reads that join a fetched half with none of its sectors pending, which is the
-  // state after the half's close, counted for the top-level tests
+  // Reads that join a half whose fill is in and answered, from the cycle of its fill
+  // event on, counted for the top-level tests
+  logic [2*NUM_MSHRS-1:0] half_closed_q;
   longint merges_after_close;
   logic [LINE_W-1:0] late_merge_line;
   logic late_merge_half;
 
-  wire late_merge = merge && ma_rd_valid && half_fetch[ma_hidx] && !half_err[ma_hidx] &&
-                    ent_fill[ma_idx*4+2*ma_rd_half+:2] == 2'b00;
+  wire closing = ev_ms_fill_valid && {ev_ms_fill_idx, ev_ms_fill_half} == ma_hidx;
+  wire late_merge = merge && ma_rd_valid && (half_closed_q[ma_hidx] || closing);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      half_closed_q <= '0;
       merges_after_close <= 0;
       late_merge_line <= '0;
       late_merge_half <= 1'b0;
-    end else if (late_merge) begin
-      merges_after_close <= merges_after_close + 1;
-      late_merge_line <= ma_line;
-      late_merge_half <= ma_rd_half;
+    end else begin
+      if (alloc) half_closed_q[2*ma_idx+:2] <= 2'b00;
+      if (ev_ms_fill_valid) half_closed_q[{ev_ms_fill_idx, ev_ms_fill_half}] <= 1'b1;
+      if (late_merge) begin
+        merges_after_close <= merges_after_close + 1;
+        late_merge_line <= ma_line;
+        late_merge_half <= ma_rd_half;
+      end
     end
   end
+
+  // Events of one line's entry, printed with +mshr_trace_line=<line>
+  logic [LINE_W-1:0] trace_line;
+  bit trace_on;
+  int trace_idx;
+
+  initial trace_on = $value$plusargs("mshr_trace_line=%h", trace_line);
+
+  always @(posedge clk)
+    if (trace_on && rst_n) begin
+      trace_idx = -1;
+      for (int e = 0; e < NUM_MSHRS; e++)
+      if (ent_valid[e] && line_of(e) == trace_line) trace_idx = e;
+      if (ma_valid && ma_line == trace_line)
+        $display(
+            "[%0t] mshr trace: %s entry %0d fetch %b pend %b read %0d half %0d src %0d",
+            $time,
+            ma_new ? "alloc" : "merge",
+            ma_idx,
+            ma_fetch,
+            ma_pend,
+            ma_rd_valid,
+            ma_rd_half,
+            ma_rd_src
+        );
+      if (trace_idx >= 0) begin
+        if (ev_ms_fill_valid && ev_ms_fill_idx == trace_idx)
+          $display("[%0t] mshr trace: fill event half %0d", $time, ev_ms_fill_half);
+        if (ev_ms_free_valid && ev_ms_free_idx == trace_idx)
+          $display("[%0t] mshr trace: free", $time);
+        if (ans_fire && ans_half[MSHR_W:1] == trace_idx)
+          $display("[%0t] mshr trace: answer half %0d slot %0d", $time, ans_half[0], ans_slot);
+        if (mop_valid && mop_ready && mop_tag == trace_idx)
+          $display(
+              "[%0t] mshr trace: data-array operation kind %0d half %0d", $time, mop_kind, mop_half
+          );
+        if (rework_load) $display("[%0t] mshr trace: deferred answer loaded", $time);
+        $display("[%0t] mshr trace: entry %0d pend %b busy %b occ %b fetch %b err %b", $time,
+                 trace_idx, ent_fill[trace_idx*4+:4], half_busy[2*trace_idx+:2],
+                 half_occ[2*trace_idx*LIST_SLOTS+:2*LIST_SLOTS], half_fetch[2*trace_idx+:2],
+                 half_err[2*trace_idx+:2]);
+      end
+    end
 
   // Response space
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

@@ -298,8 +298,12 @@ module dsy_mem_model (
         automatic bit wl = w_last_q.pop_front();
         mem_w_t log;
         if (mem_w_limit.exists(h) && (ws & ~mem_w_limit[h]) != 0)
-          sb_fail($sformatf("memory write of half %h strobes %h, of which %h are bytes the cache cannot hold",
-                            h, ws, ws & ~mem_w_limit[h]));
+          sb_fail($sformatf(
+                  "memory write of half %h strobes %h, of which %h are bytes the cache cannot hold",
+                  h,
+                  ws,
+                  ws & ~mem_w_limit[h]
+                  ));
         if (wb_check_image) check_writeback(h, wd, ws, wu, aw_q[0]);
         host_prior_cycle.delete(h);
         host_prior_data.delete(h);
