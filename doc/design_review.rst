@@ -429,7 +429,8 @@ and R3-3 are in the design. The tests in the last column are described in the te
        line and its set are not blocked. A woken waiter that loses this
        before it issues goes back to waiting, and the wake-up passes to the
        next waiter. The queue checks this a cycle late, so such a waiter
-       waits again within three cycles. A freed or passed way with no
+       waits again within three cycles, or at its turn for a woken way
+       waiter (row R8-3). A freed or passed way with no
        waiter that can issue goes to the oldest waiter, which gives it back,
        so the pass goes round until one can issue and is never dropped.
      - top/r3_2_rcl_room_stall: the case above. The write of M must commit
@@ -866,8 +867,9 @@ specification and the RTL later, and its tests are named in the row.
        stated.
      - Low
      - The hold is in that list. A woken waiter of a held set gives its
-       wake-up back within three cycles, as for any other loss of the
-       ability to issue, and is woken again after the hold. The Held sets
+       wake-up back within three cycles, or at its turn for a woken way
+       waiter (row R8-3), as for any other loss of the ability to issue,
+       and is woken again after the hold. The Held sets
        rule that kept it woken through a maintenance hold was changed to
        match.
      - hnq/wake_hold (maintenance and allocation holds aimed at woken
@@ -1339,3 +1341,99 @@ written as a top-level test.
        wait, the single eviction and the hand-over (``dir_own`` and
        ``dir_parity``), and the directory checker asserts the single
        eviction and the hand-over in every top-level test.
+
+Failed-fetch repairs, reads after a close and the way give-back
+---------------------------------------------------------------
+
+Three faults were found after the recall-answer window was closed. The first
+was worked through the MSHR file by hand from the rules of the interface
+specification (Memory read errors), and the other two were traced in random
+runs in which the bank checker and the ordering-queue checker fired. The
+rules of the first two are unchanged. For the third, the bound that a woken
+WAY waiter keeps was restated (interface specification, Send-back reasons).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R8-1
+     - Partition 0 has one way, and memory answers both fetches of line L
+       with SLVERR.
+
+       1. Port 0 reads half 0 of L, which misses, and MSHR m fetches half 0.
+       2. Port 1 reads half 1 of L. Half 0's data arrive with the error, and
+          m's repair of half 0 is issued.
+       3. Port 2 writes 11 bytes of half 1, sector 0. Nothing of half 1 is
+          pending, so the write commits.
+       4. Port 1's read commits, joins m and fetches half 1, which fails
+          too.
+
+       m had asked for one repair, naming the halves failed at that time,
+       and was freed once that repair committed. Half 1 kept the failed
+       fill as valid data with poison. A read of the 11 bytes got POISON
+       with bytes of both the write and the fill, and the eviction of L
+       wrote 21 bytes that no write gave and lost 9 of the 11.
+     - High
+     - Each half keeps its own repair marks. A repair names every failed
+       half not yet named once no fetch of the miss is in flight. A half
+       whose fetch joins later and fails gets a repair of its own once the
+       earlier one has committed, and the MSHR is freed only after the
+       repair of every failed half has committed. The interface
+       specification (Commit stream) states the second REPAIR record.
+     - top/r8_1_repair_late_half sweeps the read of half 1 and the write
+       over 247 offsets around the repair on the default and small builds,
+       and requires the 11 bytes back with OK and the eviction to write
+       exactly those bytes with WUSER clear. top/r8_1_repair_one_half is
+       the same with one fetch failing. mshr/error_late_half drives second
+       repairs in the unit bench. The MSHR checker fails an MSHR freed
+       before the repair of each failed half has committed, and the MSHR
+       proof states the same rule.
+   * - R8-2
+     - Half H of MSHR m closes in cycle c: its fill is written and its last
+       read answered. A 32-byte read of a sector of H, looked up before the
+       close, commits at c+1 as a miss, joins m without a fetch and reopens
+       H, and its answer is a later data-array read. The merge adds no
+       pending sector, so a 64-byte write of H from another port commits at
+       c+8 and enters the bank queue ahead of that read. The read returned
+       the write's bytes although the commit stream records it first.
+     - High
+     - A merge that reopens a half marks both of its sectors pending again
+       until the half closes once more, so later writes are sent back MSHR
+       until the read has its data. The other ways a half can get a reader
+       after its close were read in the MSHR file and found closed: a close
+       in the lookup or commit cycle is seen there, and a deferred answer
+       or a quiet fill keeps the half open.
+     - top/r8_2_read_after_close sweeps the second read over the cycles
+       around the close with a write right behind it, with the line's bank
+       kept busy, and checks every read against the commit order.
+       mshr/late_merge_write does the same in the unit bench. The MSHR
+       checker fails a half with a waiting read or fill whose sectors are
+       not pending, and the MSHR proof, which now commits one to three
+       cycles after the lookup, states the same rule.
+   * - R8-3
+     - Small build, whole-cache CLEAN commands back to back at
+       MNT_INTERVAL 16, slow memory, and every port reading and writing 14
+       lines in each of two sets. Three woken WAY waiters of a set that a
+       walk step holds cannot issue. Give-backs went alternately to the
+       oldest and in turn after the last one, so the two oldest gave their
+       ways back on alternate cycles and were woken again at once, and the
+       third kept its way for the rest of the hold.
+     - Medium
+     - Woken WAY waiters that cannot issue give their ways back in plain
+       turn by queue position, starting after the last one. The turn
+       pointer follows the collapsing queue, and a waiter counts from its
+       first cycle not ready, so none gives back twice while another waits
+       to. One give-back a cycle cannot meet three cycles for more than
+       three stuck waiters, so the specification bounds woken WAY waiters
+       by that turn, and keeps three cycles for MSHR_RES, WBB_RES and
+       RCL_FULL waiters, which give back in parallel.
+     - top/r8_3_wake_through_hold, on the small build with each command
+       kind and on the default build with partition 0 on eight ways.
+       hnq/way_hold holds sets with three or more woken way waiters for at
+       least 200 cycles. The queue checker and the progress proof state the
+       turn rule.
