@@ -863,19 +863,21 @@ its bound.
      - Memory answers in 100 cycles. For each case a new line: port 0 reads
        half 1 (64 bytes), which misses, and port 1 reads sector 3 (32 bytes)
        at one of 25 offsets around the answer of the first read, with port 2
-       writing all of sector 3 1 to 3 cycles behind it. The sweep runs four
-       times: alone, with a read of half 0 from port 3 that keeps the MSHR
+       writing all of sector 3 1 to 3 cycles behind it. The sweep runs in four
+       modes: alone, with a read of half 0 from port 3 that keeps the MSHR
        open past the close of half 1, with that read and a read of sector 2
        that joins the fill, and with the read of half 0 while atomics of
-       ports 3 and up keep busy the data bank that holds the line's sector
-       3. Then the same with port 0's responses held until 30 cycles after
-       the fill, behind a miss of another line and 48 hits of port 0.
+       ports 3 and up, from cycle 96 of the case, keep busy the data bank
+       that holds the line's sector 3. Each mode first measures when the
+       first read is answered and centres its offsets there. Then the same
+       with port 0's responses held until 30 cycles after the fill, behind a
+       miss of another line and 48 hits of port 0.
      - Every read returns the values of the commit order, so the read of
        sector 3 never returns the later write, and the bank checker (a
        commit-stage access to a sector whose MSHR work still waits) stays
        quiet. At least one read must join its half after the close, which
        the MSHR checker counts (a read merged into a half from the cycle of
-       its fill event on), and the test prints how many do.
+       its fill event on), and the test prints how many do in each mode.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

@@ -205,7 +205,15 @@ task automatic t_r8_1_repair(bit both);
   localparam int WRITE_FIRST = -2;
   localparam int WRITE_LAST = 10;
   int index = 0;
+  int read_first = READ_FIRST;
+  int read_last = READ_LAST;
+  int write_first = WRITE_FIRST;
+  int write_last = WRITE_LAST;
   bit [1:0] fail_sets[$];
+
+  // One placement alone, with +r8_read_at=N and +r8_write_at=N
+  if ($value$plusargs("r8_read_at=%d", read_first)) read_last = read_first;
+  if ($value$plusargs("r8_write_at=%d", write_first)) write_last = write_first;
   if (both) fail_sets.push_back(2'b11);
   else begin
     fail_sets.push_back(2'b01);
@@ -220,8 +228,8 @@ task automatic t_r8_1_repair(bit both);
     int cases = 0;
     int late = 0;
     int apart = 0;
-    for (int d = READ_FIRST; d <= READ_LAST; d++)
-    for (int k = WRITE_FIRST; k <= WRITE_LAST; k++) begin
+    for (int d = read_first; d <= read_last; d++)
+    for (int k = write_first; k <= write_last; k++) begin
       bit reached, split;
       r8_1_case(index++, d, k, fail_sets[f], reached, split);
       cases++;

@@ -35,6 +35,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The order of two error events found in the same cycle is not visible at the ports. top/cov_err_same_cycle sweeps the delay between a malformed request and a correctable data error, and between a correctable data error and a memory read error, and checks the counters and that each event is logged at some step, but it cannot tell which step met in one cycle, so the priority rule of the error log is not checked at the top level.
 - A maintenance range that runs past the top of the address space counts only its lines below the top toward the set-walk threshold (NUM_SETS lines), as the interface specification (Maintenance) now states from the slice's behaviour (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top still accepts either walk, so the rule is not checked by a test.
 
+## MSHR repairs and late readers
+- `top/r8_1_repair_late_half@801` and `top_small/r8_1_repair_late_half@801` fail on this RTL, and so do seeds 1, 2 and 3 of both builds, at their second offset. When the fetch of half 1 joins the MSHR of half 0 after half 0's read data came back with an error and its repair was recorded (REPAIR record naming sectors 0 and 1 only), and half 1's fetch fails too, no REPAIR record names half 1 and the failed fill stays in the array. The eviction then writes half 1 with WSTRB 0x00000000FFFFFFFF, of which only 0x0304E5E0 are bytes that a write gave (interface specification, Memory read errors and Memory port). The test stops at that case, so how many of its 247 offsets reach the case is printed only where it passes.
+- `top/r8_2_read_after_close@802` and `top_small/r8_2_read_after_close@802` fail on this RTL at the bank checker, and so do seeds 1, 2 and 3 of both builds. A read of sector 3 that joins its half in the cycle of the half's close adds no pending sector, so a write of the sector from another port commits 8 cycles later and enters the bank queue while the read's answer, loaded as a deferred read of the data array, still waits there behind atomics to that bank (interface specification, Response acceptance, and Ordering and visibility). With the banks free (modes 0 to 2 of the test) such reads were answered before the write reached the bank and returned the right data.
+- top/r8_2_read_after_close counts a read as joining after the close from the cycle of its half's fill event on, as the MSHR checker sees it. A merge one cycle before that event, if the slice has one, is counted as joining the pending fill. The test's modes and offsets are calibrated against the first read's answer in each mode, and the held-port phase did not make the late read's own answer wait for response space, because the late read comes from port 1, whose responses are taken.
+- top/r8_1_repair_late_half and top/r8_1_repair_one_half require at least one offset whose fetch of half 1 joins the MSHR of half 0 after half 0's data came back, which the test reads from ARID on the memory port. An RTL that sent such a read back until the entry is freed would meet the specification and fail that reach check.
+
 ## Soak
 - top/soak (`make soak`) does not read the error log or the interrupt, because its random memory read errors and the data errors that several sources find overlap in the counters. The `err_` tests check the log event by event.
 - By default the soak leaves out memory write errors and disabled partitions, so that its listed seeds keep their stimulus, and `+soak_wide` adds both (test plan, Soak). It always leaves out malformed client requests, unsupported AXI bursts and words the host marks poisoned, each of which has its directed test, and it never disables partition 0, whose enable the specification does not relate to the host's requests.
