@@ -36,10 +36,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A maintenance range that runs past the top of the address space counts only its lines below the top toward the set-walk threshold (NUM_SETS lines), as the interface specification (Maintenance) now states from the slice's behaviour (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top still accepts either walk, so the rule is not checked by a test.
 
 ## MSHR repairs and late readers
-- `top/r8_1_repair_late_half@801` and `top_small/r8_1_repair_late_half@801` fail on this RTL, and so do seeds 1, 2 and 3 of both builds, at their second offset. When the fetch of half 1 joins the MSHR of half 0 after half 0's read data came back with an error and its repair was recorded (REPAIR record naming sectors 0 and 1 only), and half 1's fetch fails too, no REPAIR record names half 1 and the failed fill stays in the array. The eviction then writes half 1 with WSTRB 0x00000000FFFFFFFF, of which only 0x0304E5E0 are bytes that a write gave (interface specification, Memory read errors and Memory port). The test stops at that case, so how many of its 247 offsets reach the case is printed only where it passes.
-- `top/r8_2_read_after_close@802` and `top_small/r8_2_read_after_close@802` fail on this RTL at the bank checker, and so do seeds 1, 2 and 3 of both builds. A read of sector 3 that joins its half in the cycle of the half's close adds no pending sector, so a write of the sector from another port commits 8 cycles later and enters the bank queue while the read's answer, loaded as a deferred read of the data array, still waits there behind atomics to that bank (interface specification, Response acceptance, and Ordering and visibility). With the banks free (modes 0 to 2 of the test) such reads were answered before the write reached the bank and returned the right data.
+- top/r8_1_repair_late_half, top/r8_1_repair_one_half and top/r8_2_read_after_close (design review record, rows R8-1 and R8-2) failed on the MSHR file before its per-half repairs and its pending reopened halves, on both builds at their listed seeds and at seeds 1, 2 and 3, and pass on this RTL at their listed seeds. On this RTL the second fetch joined after the first half's data at 161 of 247 offsets on the default build (82 of them after the first REPAIR record) and 158 (80) on the small build, and 2 reads on the default build and 9 on the small build joined a half after its close. Seeds 1, 2 and 3 were not run on this RTL.
 - top/r8_2_read_after_close counts a read as joining after the close from the cycle of its half's fill event on, as the MSHR checker sees it. A merge one cycle before that event, if the slice has one, is counted as joining the pending fill. The test's modes and offsets are calibrated against the first read's answer in each mode, and the held-port phase did not make the late read's own answer wait for response space, because the late read comes from port 1, whose responses are taken.
 - top/r8_1_repair_late_half and top/r8_1_repair_one_half require at least one offset whose fetch of half 1 joins the MSHR of half 0 after half 0's data came back, which the test reads from ARID on the memory port. An RTL that sent such a read back until the entry is freed would meet the specification and fail that reach check.
+- The repair property of the MSHR proof (depth 16) finds nothing within its depth on the MSHR file before the per-half repairs, because that case needs a longer trace. The rule is checked in simulation by the MSHR checker, mshr/error_late_half and top/r8_1_repair_late_half. The pending property fails at step 15 on the file before the mend.
+- mshr/error_late_half@15 reaches 2 second repairs, and mshr/late_merge_write@16 2 to 5 writes that waited on a reopened half, per seed (seeds 16, 1, 2 and 3 of the second). Both ran on their listed seeds only in the test list.
+- A merge that reopens a half makes both of its sectors pending again, including a sector that the joining read does not read, so a write to that sector waits (sent back MSHR) until the half closes again. This costs only time.
 
 ## Soak
 - top/soak (`make soak`) does not read the error log or the interrupt, because its random memory read errors and the data errors that several sources find overlap in the counters. The `err_` tests check the log event by event.
@@ -96,6 +98,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The proof rows were not made cheaper. eqy proves each partition in a Yosys run of its own, and the partitions number 2,835 (M21), 1,914 (M24), 1,598 (M18), 797 (M04), 732 (M27) and 603 (M23), about 0.1 CPU seconds each. M27 spends most of its time in the one partition proved by PDR. For M11, boolector had not finished the induction step after seven minutes, where bitwuzla took three and a half, so bitwuzla stays. Other PDR or induction engines for M27 and smaller scopes for the eqy rows were not tried.
 
 ## Synthesis and timing
+- Every tile port gets 30% of the period for the logic on its other side, so a path from a register of one tile to a register of the next is allowed 70% of the period in each tile run, up to 140% together. Setup across tile boundaries is therefore timed only by `make synth`, before placement. The wiring between tiles, including the synchronized reset's route to each tile, is timed nowhere, and the 150 ps that the hold budget between tiles leaves for clock skew is not measured, because the slice is never laid out whole.
+- `make synth` times the release of the synchronized reset as an ideal net, between 5% and 30% of the period after the clock, because nothing buffers it before placement (README, Synthesis and timing). Its recovery and removal figures therefore check the flops' own recovery and removal times against that window, and the reset tree is timed only in the tiles.
+- An input takes no hold credit and an output must hold for 150 ps, so a path from an input straight to an output needs 150 ps at the fast corner, and every output driven straight from a register needs hold buffers. On `axi_port_ce`, whose read data outputs come from registers, this took the tile from 26,721 cells (commit 6d82ed2) to 40,619 at global route.
 - `make pnr` lays the slice out unit by unit, and it does not pass. Nine tiles (`regs`, `hod_rcl`, `ingress`, `hod_req` on its second attempt, `maint`, `hod_gnt`, `axi_port_ce`, `mshr_fetch` and `mshr_answer`) meet sign-off, and `axi_port_hio` was stopped in detailed route to leave memory for other work. `client_port` missed on both attempts (global route overflow around its 25 response-queue RAMs at 40% and at 30%), so its miss stands with the first run's figures. `hod_dir` missed on both attempts: the first stopped at detailed placement between its 128 macros, and the second (35%, 4 um halo) had -1788.6 ps of setup slack at WC after the clock tree, on an input-to-output path through the directory view's write forwarding, and was stopped in global route's overflow repair after 85 minutes. `tag_pipe16` passed global route on its second attempt, and its detailed route was stopped at 21 GB, so it needs a machine of its own. `data_rsp_join` (detailed route killed for lack of memory) stopped short on its first attempt, and the other tiles have not been run through the whole flow. The tiles laid out on commit 6d82ed2 (`maint`, `hod_gnt`, `axi_port_ce`, `hod_dir`) predate the pending directory entry and the recall hand-over (host directory, tag pipeline), the early room flag of the write-back buffer and the quiet fills of the MSHR file. Of those, only `hod_dir`'s RTL changed (its entry-in-use term), and the host grant channel, the AXI ports and the maintenance engine did not. The recall channel's RTL (`dsy_hod_rcl`) changed after its tile met sign-off (commit 2197a53), because the recall record now keeps the requester's tag, and the tile met sign-off again on the new RTL (commit e360fbc). The README gives each tile's result (Place and route, Results by tile). A tile without a report fails the target.
 - The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement by `make synth`, which has not been run on this RTL.
 - The ordering-queue tile is built at 40 of its 128 entries because the unit bench passes all 39 lines there (commit 13af6c9). At 32 entries `alloc_hold_mix@30` and `@31` fail its throughput check behind a stalled source (486 and 487 operations of the other sources finished against 500), and at 36 `wake_hold@37` fails the maintenance-hold assertion. On the RTL before the forward-progress changes (commit 2197a53) 32 entries passed all 33 lines of that list, and 24 and 16 failed throughput checks only.
@@ -129,7 +134,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Design weaknesses found and not yet fixed
 - A write-back channel half can still miss its 12-cycle reservation bound in two cases that the interface specification (Write-back entry reservations) does not set apart. Both were found by reading the RTL, and no test drives them. An MSHR repair offered on the completion class in the same cycle goes ahead of the half, because `dsy_hod` prefers the repairs. A maintenance line step of the half's own line that the in-flight table captured earlier holds the half behind it, and that step waits while its set is held for an allocation.
-- The ordering-queue progress proof (hnq_progress_bmc13) passes at its depth of 13, but on the queue of commit 6d82ed2 it fails at step 13 once its depth is raised to 16, in a probe run outside CI. A woken way waiter that has not been able to issue for three cycles gives no way back in the third (the assertion at line 495 of `formal/hnq/dsy_hnq_fv.sv`). Ending the in-flight table's count of a busy line at the queue's feedback, which was tried for row R7-1 of the design review record, brings the same failure to step 12, so that change was left out.
+- The ordering-queue progress proof (hnq_progress_bmc13) passes at its depth of 13, but on the queue of commit 6d82ed2 it fails at step 13 once its depth is raised to 16, in a probe run outside CI. A woken way waiter that has not been able to issue for three cycles gives no way back in the third (the assertion at line 495 of `formal/hnq/dsy_hnq_fv.sv`). Ending the in-flight table's count of a busy line at the queue's feedback, which was tried for row R7-1 of the design review record, brings the same failure to step 12, so that change was left out. The proof now states the give-back turn, and it has not been run at depth 16 on this queue.
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
@@ -165,7 +170,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. It has been timed only in the tag pipeline alone at 1 MiB with its ports at 30% of the period (+412.0 ps, `make time_unit UNIT=tag_pipe`, commit e7a8fca), not in the slice. If it misses 333 MHz there, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
-- The simulation checker bounds a woken way waiter that cannot issue at 64 cycles, and the progress proof at a way given back after three. With credits that change every cycle and several way waiters stuck at once, the one-a-cycle give-back has no tighter bound that the checker could state.
+- Woken WAY waiters that cannot issue are bounded by their turn (interface specification, Send-back reasons), not by a number of cycles. The queue checker and the progress proof state the turn rule. Operations admitted while a waiter waits can take a turn ahead of it, so its wait is not bounded by the 128 queue entries alone. This was found by reasoning, and no test drives it.
 - top/prog_rcl_priority@209 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218, built with this test and the earlier checkers): X's recall was the fifth sent after the record filled, against the first. With the rule it is the first, and the 25 WAIT_RCL_FULL send-backs are one for each of the 25 writes that met the full record or the waiter. It runs on the default build only. hnq/rcl_order@26 fails on that RTL at cycle 605 (a waiter of partition 1 woken ahead of an older waiter of partition 4) and passes on the new one.
 - tag_pipe/way_retry fails on the RTL before the allocation hold (commit ee57218 with this bench, which sees no held-ways report there): the allocation under 40 hits went back 39 times against the bound of 2. With the hold it goes back twice, both for held ways. hnq/alloc_hold@28 fails on that RTL at cycle 41 (an op sent back for held ways three times in a row) and passes on the new one, where the most in a row is 2.
 - hnq/alloc_hold_mix first ran with every line in four sets and maintenance holds in 3% of cycles, and both seeds failed the bench's check that other sources finish at least 500 operations while source 0 stalls (364 and 308 done), because one held set stops a quarter of all traffic and allocation holds of the four sets queue behind each other. With the lines spread over 16 sets and holds in 2% of cycles, both seeds pass (767 and 582). The cost of queued allocation holds under such crowding has not been measured beyond this.
@@ -174,14 +179,16 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - hnq/wake_hold has not been run again at the reduced queue depths since its bench and the maintenance-hold checker were corrected. Before that, 4 of seeds 1 to 40 failed at 32 and at 36 entries and 5 at 40, and the failures seen at 128 entries were all in the bench or the checker. At 128 entries every one of seeds 1 to 40 passes now.
 
 ## Forward-progress bounds
-- top_small/r8_3_wake_through_hold@801, @803 (INVALIDATE) and @804 (CLEAN_INVALIDATE) and top/r8_3_wake_through_hold@802 fail at the ordering queue's checker ("woken way waiter N kept its way for 64 cycles without issuing"), 6,458, 797, 794 and 26,743 cycles after their traffic starts. A way freed while a maintenance step holds the waiters' set wakes a waiter that cannot issue, and one of three or more such waiters keeps its wake-up through the hold, which the interface specification (Send-back reasons) rules out. Seeds 1, 2 and 3, run outside the test list, fail the same way on the small build with every command kind and on the default build with CLEAN, the latest of them 9,026 cycles into the traffic (small build, INVALIDATE and CLEAN_INVALIDATE at seed 2, which pass with the 8,000 cycles that the test takes without `+r8_cycles`).
-- The reach of top/r8_3_wake_through_hold (a step of a hot set sent back WAY, or NONE a second time, with three or more WAY waiters of its set parked and 64 cycles or more to the step's last record of the set) is read from the commit stream, because a hold is not seen at the ports, so it can overstate how long the set was held. Its later checks (reach, answers, DONE and memory) have run only in copies of the tree whose queue checker printed the 64-cycle case instead of stopping. On the default build seeds 802, 1, 2 and 3 passed. On the small build, with an earlier version of the test that wrote MNT_INTERVAL in another order, seeds 801, 1, 2 and 3 and the lines of seeds 803 and 804 passed at 8,000 cycles of traffic, and seeds 801, 803, 804, 1 (CLEAN) and 2 (INVALIDATE) at 16,000. Every run had at least four reached passes and took about 7 CPU seconds on the small build at 16,000 cycles and 16 on the default build. They have not run on an ordering queue with the give-back mended.
+- The forward-progress tests (fprog_host_wb_quota, fprog_maint_wb_quota, the fprog2 tests and r6_3_rsv_full_buffer) take a write-back entry's free at the last W handshake on the memory port. The entry frees when that beat enters the memory port's four-beat W queue (interface specification, Write-back entry reservations), so their f can be up to four beats late, or early while the queue is full, and their 12-cycle and 2 x MNT_INTERVAL + 24 bounds are checked against that f.
+- The upper bound of an idle set walk with nothing to do (interface specification, Maintenance) was derived by reading the engine and the ordering queue, and measured once (top_small/mnt_clean_all@38: 778 cycles to the interrupt at MNT_INTERVAL 4, against 776 to DONE). No test checks it, and the walks at MNT_INTERVAL 2 or less, whose steps are 4 cycles apart, were not measured.
+- top/r8_3_wake_through_hold (design review record, row R8-3) failed on every listed line and at seeds 1, 2 and 3 at the queue checker's former 64-cycle bound (797 to 26,743 cycles into the traffic) on the queue before the plain give-back turn, and passes on this RTL at its listed lines, with 5 (default build) and 7 to 12 (small build) held passes of a hot set that had three or more WAY waiters parked over 64 cycles or more. Seeds 1, 2 and 3 were not run on this RTL.
+- The reach of top/r8_3_wake_through_hold (a step of a hot set sent back WAY, or NONE a second time, with three or more WAY waiters of its set parked and 64 cycles or more to the step's last record of the set) is read from the commit stream, because a hold is not seen at the ports, so it can overstate how long the set was held.
 - A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
 - The holder's set step is issued on the way it was charged for only, and the set is issued once more afterwards for its other ways (design review record, row R6-1), which costs one maintenance slot for each reservation of a set step. The commit stage passes that way to the engine in the MSHR field of the step's WBB_RES record. maint/rsv_hold makes a lower way dirty under the hold, and no test frees an MSHR of the set during the hold.
 - wbb/wb_rsv_room and wbb/wb_rsv_full check the room output to the engine, the second with partition quotas that sum above the buffer (design review record, row R6-3). Both fail on the buffer before the reservation changes only because that output is missing there.
 - The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn, except that the holder of the reservation goes first once its entry is kept and its set held. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
 - Rows R5-3 to R5-5 of the design review record are fixed in the interface specification (Send-back reasons, Held sets), and R5-3 also in the queue, whose completions now pass an allocation hold. hnq/alloc_hold_cpl@32 and @33 fail on the queue before that change (commit 2197a53, run with the new bench and checkers), where a completion of a held set was not taken within 6 cycles with its line idle (cycles 52 and 50), and pass on the new queue. The proof hnq_cpl_pass_bmc13 fails on the old queue at step 12 and passes on the new one. hnq/rcl_adm_order@34 and @35 and hnq/wake_hold@36 and @37 pass on the old queue too, with the same cycle counts, because the queue already woke recall-room waiters by admission and already took a wake-up back from a waiter whose set was held. Only the specification changed there, and its Held sets rule had said the opposite of the queue for woken waiters. No top-level test drives a write-back channel half into a set held for an allocation, so the 12-cycle bound of the slice checker has not been reached in that case. The six new hnq lines took 5.0 and 5.5 (alloc_hold_cpl), 10.3 and 10.2 (rcl_adm_order) and 7.2 and 6.2 (wake_hold) CPU seconds, 44 in all, and the two new proofs 6 and 8, on a machine loaded to about three times its cores. The whole hnq bench (39 lines) took 370 CPU seconds there.
-- hnq/alloc_hold_mix@31 failed after completions passed the allocation hold (the queue checker's 64-cycle bound on a woken way waiter that cannot issue, at cycle 1168), while it passes on the queue before. Two older way waiters of a stalled port, each alone in its set, gave their ways back in alternate cycles and got them straight back, and the lowest-position-first give-back never reached a younger waiter whose set a maintenance walk held. Way waiters now give their ways back oldest first and in turn, alternately (microarchitecture document, Commit feedback), and the test passes. Taking turns alone failed the progress proof at step 12 (a waiter passed over for three cycles, then briefly seen able to issue, with no give-back in that cycle). The alternation has not been proved to bound the wait of a younger waiter. It rests on the queue checker's 64-cycle bound in simulation. The give-back order was the same on the queue before, so the starvation could happen there too, and that seed did not reach it.
+- hnq/alloc_hold_mix@31 once failed the queue checker's former 64-cycle bound on a woken way waiter, when two older way waiters each alone in its set took turns giving back and a younger one in a held set was never reached. Give-backs now go in plain turn by position, and a waiter counts from its first cycle not ready, which is what the progress proof needed (design review record, row R8-3). The test passes.
 - top/fprog_way_hits@404 passes, at seeds 404, 1, 2, 3, 4 and 5. Partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles (bound 416), as the allocation hold of the interface specification (Send-back reasons) bounds it. The hits are recorded every 8 cycles, and an allocation meets the held way only when it is recorded 1 to 4 cycles after one, so attempt n sends its allocation 300 + n cycles after the hits start and the eight attempts meet every phase of the period. Write attempts 0 and 1 took the way on their first pass, as fast as with no hits (9 cycles), and attempt 2 was sent back NONE twice and answered after 33 cycles (34 at seeds 1, 2 and 4, bound 201). With a fixed wait of 300 cycles for every attempt, each write was recorded 5 or 6 cycles after a hit, because a full-half write takes one cycle more than a read from the port to issue (its second data beat), and none of the eight was sent back NONE, so the test's reach check for writes failed. On the RTL before the hold (commit ee57218) the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), at seeds 404, 1 and 2. That run had the fixed wait, which is also the wait of the read's first attempt now, and it was not repeated with the new wait. The six seeds differ only in that write's latency (33 or 34 cycles), so the seed changes little in this test.
 - top/fprog_maint_wb_quota@402 fails on the RTL before the write-back entry reservations (commit ee57218): a step sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2), though the clean finished within its bound (409 cycles against 1,656). It passes with the reservations, at seeds 402, 1 and 2.
 - top/fprog_recall_room@403 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218): one recall of a new write was taken ahead of the parked write's at the first freed room (also at seeds 1 and 2), though the parked write was answered within the latency bound (1,993 cycles against 2,632), because the answers come in one burst. It passes with the rule, at seeds 403, 1 and 2.
