@@ -24,12 +24,14 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 }
 
 # Setup: 30% of the period for the logic on either side of a port. Hold: a driver
-# keeps its outputs for 5% of the period after its clock, and a receiver takes no
-# credit for it, so the 150 ps cover the clock skew between two tiles.
+# keeps its outputs for 5% of the period after its clock, and a receiver counts on
+# all but 50 ps of that, which are left for the clock skew between two tiles.
+set output_hold [expr $clk_period * 0.05]
+set tile_skew 50
 set_input_delay -max [expr $clk_period * 0.30] -clock core_clock -reference_pin $reference $inputs
-set_input_delay -min 0 -clock core_clock -reference_pin $reference $inputs
+set_input_delay -min [expr $output_hold - $tile_skew] -clock core_clock -reference_pin $reference $inputs
 set_output_delay -max [expr $clk_period * 0.30] -clock core_clock -reference_pin $reference [all_outputs]
-set_output_delay -min [expr -$clk_period * 0.05] -clock core_clock -reference_pin $reference [all_outputs]
+set_output_delay -min [expr -$output_hold] -clock core_clock -reference_pin $reference [all_outputs]
 
 # Only the assertion of the external reset is asynchronous. Its release is taken
 # up by the synchronizer, whose output is timed with recovery and removal.

@@ -303,9 +303,9 @@ differ in their source number and get a tile each.
 The clock is 333 MHz at the slow (WC) and fast (BC) corners. Every port gets the
 slice's budget of 30% of the period as its maximum delay. For hold, an output
 must stay unchanged for 5% of the period (150 ps) after the clock, and an input
-takes no credit (minimum delay 0), so the hold of a path between two tiles is
-checked at the driving tile's output, with 150 ps left for the clock skew
-between the tiles. These delays are taken from the clock's arrival at one of the
+counts on 100 ps of that (minimum delay 100 ps), so the hold of a path between
+two tiles is checked on both sides of the boundary, with 50 ps left for the
+clock skew between the tiles. These delays are taken from the clock's arrival at one of the
 tile's own registers, because the blocks around a tile hang off the same clock
 tree. Taken from the clock port, every input would have to make up the whole
 insertion delay with hold buffers, and the first data-bank run stopped at the
@@ -319,7 +319,7 @@ from placement estimates to extracted parasitics.
 
 Because the slice is never laid out whole, some paths are timed nowhere: the
 wiring between tiles, including the synchronized reset's route to each tile,
-and clock skew between tiles beyond 150 ps. A path that crosses from one tile
+and clock skew between tiles beyond 50 ps. A path that crosses from one tile
 into the next is also timed against 30% of the period on each side, which
 leaves up to 140% of the period for the two tiles' own logic together, so
 setup across tile boundaries is timed only by `make synth`, before placement.
