@@ -540,6 +540,38 @@ An earlier `make pnr`, which laid the slice out whole, reached the floorplan
 with all 534 macros placed and the power grid (commit d9b84e8). Its placement
 needs 10 GB or more beside the tile routes, and it was not taken further.
 
+### Tiles with the reset release and hold budget timed
+
+The constraints above time the release of the synchronized reset at every
+flop of a tile and keep the hold budget between tiles on the driving side.
+The runs in the table above predate that: their reset input was a false path,
+and their outputs were checked for hold against any arrival after -150 ps.
+Their sign-off therefore stands only under the earlier constraints. The tiles
+whose earlier runs met sign-off were laid out again with the present
+constraints, two at a time, each with `scripts/run_flow.sh unit` as `make
+pnr_unit` runs it. The runs of commits a56e5b4 and c777eac gave inputs no hold
+credit at all (minimum input delay 0), which is stricter than the 100 ps that
+the constraints now give, and their RTL is the same as this tree's. Recovery
+and removal are the worst slack of each check at that corner, on extracted
+parasitics.
+
+| Tile | Last step reached | Cells, macros | Utilization | Setup WC | Hold WC | Recovery / removal WC | Setup BC | Hold BC | Recovery / removal BC | DRC | Wall time | Peak memory | Sign-off |
+| --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `hod_req`, commit a56e5b4 | final | 1,546 | 35% | +626.7 | +39.6 | +2013.7 / +55.7 | +934.8 | +15.6 | +2057.8 / +25.5 | 0 | 3 min | 1.2 GB | met |
+| `hod_rcl`, commit a56e5b4 | final | 12,079 | 44% | +90.6 | +45.8 | +1859.5 / +47.0 | +696.2 | +12.3 | +1973.3 / +27.2 | 0 | 20 min | 4.2 GB | met |
+| `regs`, commit a56e5b4 | final | 8,449 | 54% | +316.1 | +44.9 | +1508.6 / +68.7 | +799.1 | +10.6 | +1826.6 / +34.0 | 0 | 15 min | 4.0 GB | met |
+| `maint`, commit c777eac | final | 9,404 | 54% | +1388.1 | +45.5 | +1622.8 / +45.5 | +1759.9 | +10.4 | +1856.6 / +25.5 | 0 | 12 min | 2.6 GB | met |
+| `hod_gnt`, commit c777eac | final | 27,393 | 48% | +622.4 | +54.3 | +1935.9 / +78.7 | +1383.4 | +5.3 | +2030.3 / +33.7 | 0 | 49 min | 7.8 GB | met |
+| `mshr_fetch`, commit c777eac | final | 7,632 | 48% | +1402.2 | +55.2 | +1918.7 / +75.6 | +1791.4 | +11.4 | +2018.0 / +32.9 | 0 | 13 min | 2.5 GB | met |
+
+Every output now holds 150 ps after the clock, so the flow adds hold buffers
+behind every output that a register drives: `regs` grew from 6,486 cells to
+8,449 and `maint` from 6,672 to 9,404. The setup figures are those of the
+core clock's paths, and the worst of them are still input-to-output paths
+(`hod_rcl` from `done_line[35]` to `line_rcl_for_tag[17]`, +90.6 ps at WC).
+The reset check of `make gls` passes on the six routed netlists above
+(`DSY_GLS_PARTS=reset` with these six tiles).
+
 ### Data RAM macros
 
 Each 72-bit codeword of a bank sits in a RAM of its own, so that a word is
