@@ -102,7 +102,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `make synth` times the release of the synchronized reset as an ideal net, between 5% and 30% of the period after the clock, because nothing buffers it before placement (README, Synthesis and timing). Its recovery and removal figures therefore check the flops' own recovery and removal times against that window, and the reset tree is timed only in the tiles.
 - An output must hold for 150 ps and an input counts on 100 ps of that, so a path from an input straight to an output needs 50 ps at the fast corner, and every output driven straight from a register needs hold buffers for 150 ps. On `axi_port_ce`, whose read data outputs come from registers, this took the tile from 26,721 cells (commit 6d82ed2) to 40,619 at global route, in a run whose inputs took no hold credit at all. Tiles run with that earlier budget (README, Results by tile) met a stricter input hold check than the constraints now set.
 - `make pnr` lays the slice out unit by unit, and it does not pass. Nine tiles (`regs`, `hod_rcl`, `ingress`, `hod_req` on its second attempt, `maint`, `hod_gnt`, `axi_port_ce`, `mshr_fetch` and `mshr_answer`) meet sign-off, and `axi_port_hio` was stopped in detailed route to leave memory for other work. `client_port` missed on both attempts (global route overflow around its 25 response-queue RAMs at 40% and at 30%), so its miss stands with the first run's figures. `hod_dir` missed on both attempts: the first stopped at detailed placement between its 128 macros, and the second (35%, 4 um halo) had -1788.6 ps of setup slack at WC after the clock tree, on an input-to-output path through the directory view's write forwarding, and was stopped in global route's overflow repair after 85 minutes. `tag_pipe16` passed global route on its second attempt, and its detailed route was stopped at 21 GB, so it needs a machine of its own. `data_rsp_join` (detailed route killed for lack of memory) stopped short on its first attempt, and the other tiles have not been run through the whole flow. The tiles laid out on commit 6d82ed2 (`maint`, `hod_gnt`, `axi_port_ce`, `hod_dir`) predate the pending directory entry and the recall hand-over (host directory, tag pipeline), the early room flag of the write-back buffer and the quiet fills of the MSHR file. Of those, only `hod_dir`'s RTL changed (its entry-in-use term), and the host grant channel, the AXI ports and the maintenance engine did not. The recall channel's RTL (`dsy_hod_rcl`) changed after its tile met sign-off (commit 2197a53), because the recall record now keeps the requester's tag, and the tile met sign-off again on the new RTL (commit e360fbc). The README gives each tile's result (Place and route, Results by tile). A tile without a report fails the target.
-- The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement by `make synth`, which has not been run on this RTL.
+- The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement, by `make synth`.
 - The ordering-queue tile is built at 40 of its 128 entries because the unit bench passes all 39 lines there (commit 13af6c9). At 32 entries `alloc_hold_mix@30` and `@31` fail its throughput check behind a stalled source (486 and 487 operations of the other sources finished against 500), and at 36 `wake_hold@37` fails the maintenance-hold assertion. On the RTL before the forward-progress changes (commit 2197a53) 32 entries passed all 33 lines of that list, and 24 and 16 failed throughput checks only.
 - No bench runs the miss-operation table at 4 slots, because the data array fixes its slot count at 8.
 - The ordering-queue tile at 40 entries is 71,661 cells, larger than anything routed on these machines so far (41,319 cells in 16.7 GB), so its memory figure in `syn/tiles.list` (22 GB) is an estimate, and it may not route here at all. It has not been run.
@@ -116,12 +116,12 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The data-array bench of `make gls` covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run, and no netlist of the slice exists on this RTL, so its reset check from X has not been tried either. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - The reset check of `make gls` has passed on the routed netlists of `regs`, `hod_rcl` and `ingress` only. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.
 - The tag pipeline's routed netlist has not been run under its unit bench at gate level. The tile is not routed, and the bench reads signals inside the commit stage (`dut.cs_valid` and others) that a netlist does not keep, so the bench needs those checks made optional first.
-- No breakdown by unit has been measured at 1 MiB on this RTL, and `make synth` at either size has not been run on it. The README gives the small build's breakdown from the synthesis step of `make pnr`.
+- `make synth` at 1 MiB has run on this tree's RTL (commit ecb5cbb, README, Measured results), and `make synth SYNTH_KIB=128` has not. The README's breakdown of the small build is from the synthesis step of `make pnr` on commit d9b84e8.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
 - The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
-- Alone, the tag pipeline meets 3.0 ns with +408.1 ps on commit fd375c3, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`, which has not been run on this RTL. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.
+- Alone, the tag pipeline meets 3.0 ns with +408.1 ps on commit fd375c3, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.
 
 ## Ordering-queue checker
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
@@ -140,7 +140,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
 - Completions pass an allocation hold (interface specification, Send-back reasons), so the holder's retry can meet a way held in flight by a completion of its set issued just ahead of it, and each such retry allows one more NONE send-back. Under a stream of write-back channel messages to one set, the allocation's send-backs are bounded by that stream and not by a constant. hnq/alloc_hold_cpl drives completions into held sets with the bench's own commit model, and no top-level test drives a write-back channel half into a set held for an allocation. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
 - The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. The proof hnq_cpl_pass_bmc13 shows that a completion passes the hold, and the first hold is reached only at step 12, so no proof reaches the record of a retry under the hold. The bound is asserted per entry by the allocation hold checker in every unit and top-level test, and hnq/alloc_hold, hnq/alloc_hold_cpl and tag_pipe/way_retry check it against their own models.
-- The allocation hold's set compare over every queue entry, its busy OR feeding the holder's readiness, the way give-back's turn pointer (a 128-bit mask from the pointer, a first-one search and an encoder on the registered give-back path) and the queue after its issue side and counts moved into modules of their own were synthesized and timed only in the whole slice at 128 KiB before placement (`make synth SYNTH_KIB=128`, commit daa4dbc): timing is met with +225.9 ps, none of the twenty worst paths runs through them, and the worst path into the queue's fair scheduler (+356.1 ps) starts at the allocation hold's set register. At 1 MiB (`make synth`, same commit) timing is met with +234.0 ps, and the worst path inside a unit (+289.9 ps) runs from that set register into the queue's fair scheduler, which is the tightest margin of the slice before placement. They have not been placed.
+- The allocation hold's set compare over every queue entry, its busy OR feeding the holder's readiness, the way give-back's turn pointer (a mask from the pointer, a first-one search, the encoders of the giver and of a freed position, a compare and a decrement) and the MSHR file's per-half repair marks are timed only before placement, by `make synth` at 1 MiB on this tree's RTL (commit ecb5cbb): timing is met with +283.9 ps, and the worst path inside a unit (+297.2 ps) runs from the allocation hold's set register into the queue's fair scheduler, the tightest margin of the slice before placement. They have not been placed.
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
 - While an operation waits WAIT_RCL_FULL, every other operation that needs a recall is sent back and goes through the one-at-a-time wake-up, even with room (interface specification, Send-back reasons). So while a waiter of a port that holds its responses stays parked, new recalls are sent one wake-up round trip apart instead of one per cycle. That rate has not been measured.
 - The ordering-queue proofs check that recall-room waiters are woken, and hnq_rcl_order_bmc10 that each wake-up goes to the waiter admitted first among those that can issue, whatever the order of their RCL_FULL records (8 entries, depth 10, a wake-up past a younger waiter recorded first is reached at step 9 in a cover run done by hand). No proof states the count of the recall-room bound, and none covers the commit stage's rule that room goes to the waiters first. The queue checker asserts the order and the count of the bound (interface specification, Send-back reasons) in every unit and top-level test (a_rcl_wake_oldest, a_rcl_room_bound). The rest is checked in simulation only: hnq/rcl_order and hnq/rcl_full check the order of wake-ups against the bench's model, and the tag pipeline checker's assertions (a_rcl_wake_mark, a_rcl_push_first, a_rcl_room_kept) run in every top-level test. The tag_pipe bench drives no directory, so the commit stage's side is exercised at the top level only (top/prog_rcl_priority, and the host tests).

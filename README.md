@@ -680,9 +680,9 @@ theirs.
 | Latches, loops, undriven and multiply driven nets | none | none | `make elab` |
 | Atomic ALU alone, longest register-to-register path, slow corner, before placement, commit b47e400 | at most 3.0 ns | 1.82 ns | `make synth_unit UNIT=atomic_alu` |
 | Host protocol models, with and without one directory parity error | no error | no error, and each rule's counterexample found with the rule off | `make model` |
-| Synthesis at 1 MiB, cells and area, commit daa4dbc (the forward-progress changes, before the per-half list-full flag of the MSHR file) | none | 1,249,449 cells, 714,981 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46); largest units: data array 430,503 cells, ordering queue 222,706, MSHR file 168,354, tag pipeline 59,323; 2 h 0 min and 4.6 GB on a shared machine | `make synth` |
-| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +234.0 ps, no failing endpoint; the worst path runs from the host I/O port's `hio_rready` input into its read side, and the worst inside a unit (+289.9 ps) from the ordering queue's allocation-hold set register into its fair scheduler | `make synth` |
-| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +737.2 ps, ordering queue +289.9 ps, memory port +1543.0 ps | `make synth` |
+| Synthesis at 1 MiB, cells and area, commit ecb5cbb (the RTL of this tree) | none | 1,255,636 cells, 716,140 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46); largest units: data array 428,786 cells, ordering queue 223,842, MSHR file 173,142, tag pipeline 59,419; 44 min and 4.5 GB on a shared machine | `make synth` |
+| Worst setup, recovery and removal slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | setup +283.9 ps, no failing endpoint; the worst path runs from the host I/O port's `hio_rready` input into its read side, and the worst inside a unit (+297.2 ps) from the ordering queue's allocation-hold set register into its fair scheduler. Recovery +2112.5 ps and removal +107.2 ps, with the synchronized reset as an ideal net released between 5% and 30% of the period (Synthesis and timing) | `make synth` |
+| Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +770.3 ps, ordering queue +297.2 ps, memory port +1546.0 ps | `make synth` |
 | Synthesis at 128 KiB (other parameters at their defaults), cells and area, commit daa4dbc (the forward-progress changes, before the per-half list-full flag of the MSHR file) | none | 1,218,065 cells, 306,242 um2 (macros: 192 fakeram7_256x32, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46); largest units: data array 425,117 cells, ordering queue 219,297, MSHR file 168,858, ingress 38,456, tag pipeline 36,274; 1 h 54 min and 4.5 GB on a shared machine | `make synth SYNTH_KIB=128` |
 | Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +225.9 ps, no failing endpoint; the worst paths run from the commit stage's host check (`u_tag_pipe/u_commit/tp_dir_match_s4`) to the data RAMs' row registers in every bank. Worst path into each fair scheduler: ingress +746.6 ps, ordering queue +356.1 ps (from the allocation-hold set register), memory port +1546.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit fd375c3 | at least 0 ps | +408.1 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
