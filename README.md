@@ -551,7 +551,11 @@ whose earlier runs met sign-off were laid out again with the present
 constraints, two at a time, each with `scripts/run_flow.sh unit` as `make
 pnr_unit` runs it. The runs of commits a56e5b4 and c777eac gave inputs no hold
 credit at all (minimum input delay 0), which is stricter than the 100 ps that
-the constraints now give, and their RTL is the same as this tree's. Recovery
+the constraints now give, and their RTL is the same as this tree's.
+`mshr_answer` stopped at the clock tree's hold repair with that budget,
+because every input bit of its 14 write-data RAMs needed about 90 ps of
+buffers at BC and the resizer reached its buffer limit (RSZ-0060), so it
+ran again on commit bad28b0 with the 100 ps input budget. Recovery
 and removal are the worst slack of each check at that corner, on extracted
 parasitics.
 
@@ -564,6 +568,7 @@ parasitics.
 | `hod_gnt`, commit c777eac | final | 27,393 | 48% | +622.4 | +54.3 | +1935.9 / +78.7 | +1383.4 | +5.3 | +2030.3 / +33.7 | 0 | 49 min | 7.8 GB | met |
 | `mshr_fetch`, commit c777eac | final | 7,632 | 48% | +1402.2 | +55.2 | +1918.7 / +75.6 | +1791.4 | +11.4 | +2018.0 / +32.9 | 0 | 13 min | 2.5 GB | met |
 
+| `mshr_answer`, commit bad28b0 | final | 5,863, 14 | 44% | +747.8 | +64.3 | +1938.8 / +73.3 | +996.7 | +15.4 | +2014.3 / +77.2 | 0 | 24 min | 2.7 GB | met |
 Every output now holds 150 ps after the clock, so the flow adds hold buffers
 behind every output that a register drives: `regs` grew from 6,486 cells to
 8,449 and `maint` from 6,672 to 9,404. The setup figures are those of the
