@@ -574,8 +574,8 @@ behind every output that a register drives: `regs` grew from 6,486 cells to
 8,449 and `maint` from 6,672 to 9,404. The setup figures are those of the
 core clock's paths, and the worst of them are still input-to-output paths
 (`hod_rcl` from `done_line[35]` to `line_rcl_for_tag[17]`, +90.6 ps at WC).
-The reset check of `make gls` passes on the six routed netlists above
-(`DSY_GLS_PARTS=reset` with these six tiles).
+The reset check of `make gls` passes on the seven routed netlists above
+(`DSY_GLS_PARTS=reset` with these tiles).
 
 ### Data RAM macros
 
