@@ -576,7 +576,7 @@ behind every output that a register drives: `regs` grew from 6,486 cells to
 from 11,038 to 18,992. The setup figures are those of the
 core clock's paths, and the worst of them are still input-to-output paths
 (`hod_rcl` from `done_line[35]` to `line_rcl_for_tag[17]`, +90.6 ps at WC).
-The reset check of `make gls` passes on the routed netlists above but `ingress`'s, which was not run
+The reset check of `make gls` passes on every routed netlist above
 (`DSY_GLS_PARTS=reset` with these tiles).
 
 ### Data RAM macros
