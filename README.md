@@ -697,8 +697,8 @@ theirs.
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB and 16 ways after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
-| Tiles of the small build through route, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 2197a53 unless named | every tile routed, no DRC violation, at least 0 ps | `regs`, `ingress`, `hod_req` (commit 31af897), `maint`, `hod_gnt`, `axi_port_ce` (commit 6d82ed2), `mshr_fetch`, `hod_rcl` and `mshr_answer` (commit e360fbc) met (0 DRC violations, worst hold +37.7, +40.7, +42.2, +37.1, +50.7, +36.9, +50.5, +37.6 and +25.1 ps at BC). `client_port` (global route overflow at 40% and 30%) and `hod_dir` (detailed placement, then negative setup slack after the clock tree and global route overflow) missed on both attempts. `data_rsp_join` and `tag_pipe16` stopped short of the end for lack of memory, and the other tiles have not been run through the whole flow (Place and route, Results by tile) | `make pnr`, one tile at a time with `make pnr_unit` |
-| Routed tiles from X through reset, every control output known | every tile passes | `regs`, `ingress`, `hod_req` (commit 31af897), `maint`, `hod_gnt`, `axi_port_ce` (commit 6d82ed2), `mshr_fetch`, `hod_rcl` and `mshr_answer` (commit e360fbc) pass; the other tiles have no routed netlist | `make gls` (reset check) |
+| Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac and bad28b0, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress` and `mshr_answer` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9 and +15.4 ps, worst removal +17.7 ps). The data bank met sign-off only under the earlier constraints (commit 8271fe9). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
+| Routed tiles from X through reset, every control output known | every tile passes | the eight tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 775 s at two job slots, 1,532 CPU seconds | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 3e9e731 | under 60 minutes | 3,100 s (51.7 minutes), passed: lint 46 s, elaboration 10 s, test 2,332 s (378 passed, the one listed test failed), coverage 11 s, proofs 54 s, mutants 647 s | `taskset -c 0,1 bash .ci/run` |
