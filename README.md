@@ -665,15 +665,12 @@ and test builds. The check has therefore not run on the slice.
 ## Measured results
 
 The figures of `make test`, `make coverage`, `make formal` and `make mutants`
-below are from one `.ci/run` of commit d548a14 on a clean clone with an empty
-HOME and two cores of its own (`taskset -c 0,1`), beside layout flows and
-simulations pinned to the other six cores. It took 3,445 s. Of its 377 tests,
-376 passed and top/hang_host_wb_reserve@209 failed its setup check, so that
-run failed. That test is now listed in `KNOWN_ISSUES.md`, and the run of
-commit 3e9e731 (two more listed soak seeds and the job costs of the first run)
-passed on two cores in 3,100 s, with 378 tests passed and the listed one
-failed. The tree since adds only documents. Figures from other commits name
-theirs.
+below are from one `.ci/run` of commit 494d14a on a clean clone with an empty
+HOME and two cores of its own (`taskset -c 0,1`), beside layout flows and a
+synthesis pinned to the other six cores. It passed in 3,000 s. Of its 393
+tests, 392 passed and the listed top/hang_host_wb_reserve@209 failed its setup
+check. The commits since change only documents and the layout constraints,
+which CI does not read. Figures from other commits name theirs.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -700,10 +697,8 @@ theirs.
 | Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac and bad28b0, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress` and `mshr_answer` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9 and +15.4 ps, worst removal +17.7 ps). The data bank met sign-off only under the earlier constraints (commit 8271fe9). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
 | Routed tiles from X through reset, every control output known | every tile passes | the eight tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 775 s at two job slots, 1,532 CPU seconds | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 3e9e731 | under 60 minutes | 3,100 s (51.7 minutes), passed: lint 46 s, elaboration 10 s, test 2,332 s (378 passed, the one listed test failed), coverage 11 s, proofs 54 s, mutants 647 s | `taskset -c 0,1 bash .ci/run` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit d548a14 | under 60 minutes | 3,445 s (57.4 minutes): lint 47 s, elaboration 6 s beside it, test 2,518 s, coverage 11 s, proofs 88 s beside coverage, mutants 775 s; builds 2,562, tests 2,432, proofs 175 and mutants 1,532 CPU seconds. It failed on one test, listed since (above) | `taskset -c 0,1 bash .ci/run` |
-| The same on commit 6d82ed2, before this tree's fixes and tests | under 60 minutes | 3,060 s (51 minutes): lint 39 s, elaboration 9 s, test 2,194 s, coverage 10 s, proofs 56 s, mutants 752 s; passed | `taskset -c 0,1 bash .ci/run` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 618 s at two job slots | `make mutants` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 494d14a | under 60 minutes | 3,000 s (50.0 minutes), passed: lint 34 s, elaboration 9 s, test 2,263 s (392 passed, the one listed test failed), coverage 10 s, proofs 66 s, mutants 618 s | `taskset -c 0,1 bash .ci/run` |
 | Proofs at small sizes | pass | 11 of 11 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,898 statement blocks), 99.9% of branches (1,338 of 1,340), one line excluded with its reason (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
