@@ -75,6 +75,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - On this tree's RTL (commit d548a14, the same RTL as commit 2071925) the seeds above were run again. In the `.ci/run` of commit d548a14 (builds with the coverage counters) the listed seeds 1030, 1044, 3000, 3004, 3013, 3016, 3024, 3033, 3042, 3051, 3052, 3062 and 3068 passed. On the soak's build of commit 2071925 every one of the 21 seeds 3000 to 4029 above passed except two: `top_small/soak@3017` (a maintenance command not done 17,680 cycles into the soak, with partition 0's write-back and MSHR quotas at 1) and `top_small/soak@3051` (a copy-engine write waited 16,221 cycles against the derived bound of 16,166). Neither was traced. Those two stay listed, and 3017 is now in the test list.
 - Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 
+- In the two-core `.ci/run` of commit 494d14a (builds with the coverage counters), the listed seeds top_small/soak@1012, top_small/soak@3017 and top_small/soak@3051 passed and top/hang_host_wb_reserve@209 failed its setup check as before. No soak was run on this tree's RTL with the soak's own builds, so whether the mended MSHR file and give-back turn change the listed soak failures is not known.
+
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
@@ -127,6 +129,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
+- The two-core `.ci/run` of commit 494d14a passed in 3,000 s (lint 34 s, elaboration 9 s, test 2,263 s with 392 of 393 passed and the listed one failed, coverage 10 s, proofs 66 s, mutants 618 s), with layout flows and a synthesis on the other six cores. The margin to the 60-minute target is ten minutes.
 - `.ci/run` of commit aab4f8f on a clean clone, with an empty HOME, under `taskset -c 0,1` on two cores kept free of other work, passed in 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s with 320 of 320 passed, coverage 9 s, proofs 51 s beside coverage, mutants 732 s, with 6,080 CPU seconds in all (`time`, user and system). The commits after it change the maintenance engine's slot order and add one short unit test, and they have not been timed on two cores again (their `.ci/run` on eight free cores took 673 s). The margin to the 60-minute target is small, and the other six cores of the machine were busy with layout and other runs, which share its memory bandwidth. An earlier run of commit 70f5442, before the functional coverage, the forward-progress rules and their tests, passed in the same way in 2,982 s (lint 37 s, elaboration 11 s beside it, test 1,991 s with 301 of 301 passed, coverage 8 s, proofs 52 s beside coverage, mutants 883 s), with 5,830 CPU seconds in all. The tree of commit 0e5e1b1, with the forward-progress fixes and 36 more tests, has not been timed on two cores: its `.ci/run` on eight cores shared with two layout flows and two synthesis runs took 1,387 s and about 6,300 CPU seconds (builds 2,505, tests 1,947, proofs 135, mutants 1,618), against 6,080 for aab4f8f. Scaled from that run, a two-core run would take about 53 to 58 minutes, so the margin to the 60-minute target is now very small.
 - On two free cores a job takes about half the CPU seconds it took on the eight shared cores of the earlier runs (13,170 CPU seconds for the run of commit 70ce597), because those were loaded well past their count. Most of the saving came from the testbench: the MSHR checker compared every pair of the 128 entries in 256 assertions each cycle, and the APB tasks, which Verilator copies into every call site, left about 7,400 nonblocking-assignment flags that every cycle checked. Both are rewritten with the same checks and the same bus timing, and on one shared machine they took top/fair_share@31 from 227.7 to 125.1 CPU seconds, top/fair_idle_return@33 from 286.8 to 159.4 and mshr/fetch_only@11 from 277.2 to 46.9. top/r3_3_way_pass_mask sets MNT_INTERVAL to 1, so its way-mask walks run four times faster (214.9 to 26.7). The client port's identifier allocator, which Verilator settled as circular logic, is now built one vector per tree level (proved equivalent to the old tree with Yosys's equivalence commands, 146 of 146 points). The 100,000-cycle fair-share window and the 300,000-cycle idle return are as before.
 - The three top-level builds are the longest jobs (573, 542 and 505 CPU seconds in the run of commit 70f5442), so on two cores the first 20 minutes go mostly to building. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples of top/fair_share), and are unchanged.
