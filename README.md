@@ -571,10 +571,10 @@ parasitics.
 | `maint`, commit c777eac | final | 9,404 | 54% | +1388.1 | +45.5 | +1622.8 / +45.5 | +1759.9 | +10.4 | +1856.6 / +25.5 | 0 | 12 min | 2.6 GB | met |
 | `hod_gnt`, commit c777eac | final | 27,393 | 48% | +622.4 | +54.3 | +1935.9 / +78.7 | +1383.4 | +5.3 | +2030.3 / +33.7 | 0 | 49 min | 7.8 GB | met |
 | `mshr_fetch`, commit c777eac | final | 7,632 | 48% | +1402.2 | +55.2 | +1918.7 / +75.6 | +1791.4 | +11.4 | +2018.0 / +32.9 | 0 | 13 min | 2.5 GB | met |
-
 | `ingress`, 10%, commit c777eac | final | 18,992 | 22% | +664.3 | +38.8 | +1895.0 / +46.2 | +1358.6 | +6.9 | +1996.6 / +17.7 | 0 | 80 min | 7.4 GB | met |
 | `axi_port_ce`, commit bad28b0 | final | 33,928, 18 | 44% | +771.2 | +72.5 | +1562.4 / +94.4 | +1006.9 | +10.7 | +1813.7 / +100.8 | 0 | 41 min | 13.0 GB | met |
 | `mshr_answer`, commit bad28b0 | final | 5,863, 14 | 44% | +747.8 | +64.3 | +1938.8 / +73.3 | +996.7 | +15.4 | +2014.3 / +77.2 | 0 | 24 min | 2.7 GB | met |
+
 Every output now holds 150 ps after the clock, so the flow adds hold buffers
 behind every output that a register drives: `regs` grew from 6,486 cells to
 8,449, `maint` from 6,672 to 9,404 and `ingress`, with its 6,053 port bits,
