@@ -75,7 +75,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - On this tree's RTL (commit d548a14, the same RTL as commit 2071925) the seeds above were run again. In the `.ci/run` of commit d548a14 (builds with the coverage counters) the listed seeds 1030, 1044, 3000, 3004, 3013, 3016, 3024, 3033, 3042, 3051, 3052, 3062 and 3068 passed. On the soak's build of commit 2071925 every one of the 21 seeds 3000 to 4029 above passed except two: `top_small/soak@3017` (a maintenance command not done 17,680 cycles into the soak, with partition 0's write-back and MSHR quotas at 1) and `top_small/soak@3051` (a copy-engine write waited 16,221 cycles against the derived bound of 16,166). Neither was traced. Those two stay listed, and 3017 is now in the test list.
 - Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 
-- In the two-core `.ci/run` of commit 494d14a (builds with the coverage counters), the listed seeds top_small/soak@1012, top_small/soak@3017 and top_small/soak@3051 passed and top/hang_host_wb_reserve@209 failed its setup check as before. No soak was run on this tree's RTL with the soak's own builds, so whether the mended MSHR file and give-back turn change the listed soak failures is not known.
+- In the two-core `.ci/run` of commit 494d14a (builds with the coverage counters), the listed seeds top_small/soak@1012, top_small/soak@3017 and top_small/soak@3051 passed and top/hang_host_wb_reserve@209 failed its setup check as before. On this tree's RTL (commit 113af24) `make soak SEEDS=10 SOAK_FIRST=5000` passed all 30 new seeds (1,860,253 cycles, 578 CPU seconds), and the listed failing seeds were not run again on the soak's own builds, so whether the mended MSHR file and give-back turn change their outcome there is not known.
 
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
