@@ -103,7 +103,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Every tile port gets 30% of the period for the logic on its other side, so a path from a register of one tile to a register of the next is allowed 70% of the period in each tile run, up to 140% together. Setup across tile boundaries is therefore timed only by `make synth`, before placement. The wiring between tiles, including the synchronized reset's route to each tile, is timed nowhere, and the 150 ps that the hold budget between tiles leaves for clock skew is not measured, because the slice is never laid out whole.
 - `make synth` times the release of the synchronized reset as an ideal net, between 5% and 30% of the period after the clock, because nothing buffers it before placement (README, Synthesis and timing). Its recovery and removal figures therefore check the flops' own recovery and removal times against that window, and the reset tree is timed only in the tiles.
 - An output must hold for 150 ps and an input counts on 100 ps of that, so a path from an input straight to an output needs 50 ps at the fast corner, and every output driven straight from a register needs hold buffers for 150 ps. On `axi_port_ce`, whose read data outputs come from registers, this took the tile from 26,721 cells (commit 6d82ed2) to 33,928 (commit bad28b0), and to 40,619 at global route in a run whose inputs took no hold credit at all. Tiles run with that earlier budget (README, Results by tile) met a stricter input hold check than the constraints now set.
-- `make pnr` lays the slice out unit by unit, and it does not pass. Under the present constraints, which time the reset release at every flop and keep the hold budget between tiles on the driving side, nine tiles meet sign-off: `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce` and `mshr_answer` (README, Tiles with the reset release and hold budget timed). The data bank met sign-off only under the earlier constraints (commit 8271fe9), whose false path on the reset input and hold check of -150 ps on outputs did not time the reset release or the hold between tiles, and it has not been laid out again (its detailed route needs about 17 GB, more than this machine had free beside the other runs). The other tiles never met sign-off: `client_port` and `hod_dir` missed on two attempts each (global route overflow around the 25 response-queue RAMs at 40% and 30%, and -1788.6 ps of setup slack at WC after the clock tree on an input-to-output path through the directory view's write forwarding, then global route overflow), `tag_pipe` missed twice on global route congestion, `tag_pipe16` passed global route and its detailed route was stopped at 21 GB, `data_rsp_join` and `axi_port_hio` were stopped in detailed route for lack of memory, and `hnq`, `data_mop`, `mshr_fill`, `mem_sched`, `wbb` and `hod_wb` have not been run through the whole flow. The README gives each run (Place and route, Results by tile). A tile without a report fails the target.
+- `make pnr` lays the slice out unit by unit, and it does not pass. Under the present constraints, which time the reset release at every flop and keep the hold budget between tiles on the driving side, ten tiles meet sign-off: `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `hod_wb` and `mshr_answer` (README, Tiles with the reset release and hold budget timed). The data bank met sign-off only under the earlier constraints (commit 8271fe9), whose false path on the reset input and hold check of -150 ps on outputs did not time the reset release or the hold between tiles, and it has not been laid out again (its detailed route needs about 17 GB, more than this machine had free beside the other runs). The other tiles never met sign-off: `client_port` and `hod_dir` missed on two attempts each (global route overflow around the 25 response-queue RAMs at 40% and 30%, and -1788.6 ps of setup slack at WC after the clock tree on an input-to-output path through the directory view's write forwarding, then global route overflow), `tag_pipe` missed twice on global route congestion, `tag_pipe16` passed global route and its detailed route was stopped at 21 GB, `data_rsp_join` and `axi_port_hio` were stopped in detailed route for lack of memory, and `hnq`, `data_mop`, `mshr_fill`, `mem_sched` and `wbb` have not been run through the whole flow. The README gives each run (Place and route, Results by tile). A tile without a report fails the target.
 - The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement, by `make synth`.
 - The ordering-queue tile is built at 40 of its 128 entries because the unit bench passes all 39 lines there (commit 13af6c9). At 32 entries `alloc_hold_mix@30` and `@31` fail its throughput check behind a stalled source (486 and 487 operations of the other sources finished against 500), and at 36 `wake_hold@37` fails the maintenance-hold assertion. On the RTL before the forward-progress changes (commit 2197a53) 32 entries passed all 33 lines of that list, and 24 and 16 failed throughput checks only.
 - No bench runs the miss-operation table at 4 slots, because the data array fixes its slot count at 8.

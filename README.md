@@ -559,7 +559,9 @@ ran again on commit bad28b0 with the 100 ps input budget. `axi_port_ce` was
 stopped twice in detailed route by the kernel's out-of-memory handler with
 that earlier budget (40,619 cells at global route, 12.2 and 10.3 GB), beside
 other routes and test builds, and then met sign-off on commit bad28b0 at
-33,928 cells, with a peak of 13.0 GB. Recovery
+33,928 cells, with a peak of 13.0 GB. `hod_wb` (commit 078ff80, the same RTL
+and constraints as bad28b0) had not been laid out before, and met sign-off on
+its first run. Recovery
 and removal are the worst slack of each check at that corner, on extracted
 parasitics.
 
@@ -573,6 +575,7 @@ parasitics.
 | `mshr_fetch`, commit c777eac | final | 7,632 | 48% | +1402.2 | +55.2 | +1918.7 / +75.6 | +1791.4 | +11.4 | +2018.0 / +32.9 | 0 | 13 min | 2.5 GB | met |
 | `ingress`, 10%, commit c777eac | final | 18,992 | 22% | +664.3 | +38.8 | +1895.0 / +46.2 | +1358.6 | +6.9 | +1996.6 / +17.7 | 0 | 80 min | 7.4 GB | met |
 | `axi_port_ce`, commit bad28b0 | final | 33,928, 18 | 44% | +771.2 | +72.5 | +1562.4 / +94.4 | +1006.9 | +10.7 | +1813.7 / +100.8 | 0 | 41 min | 13.0 GB | met |
+| `hod_wb`, commit 078ff80 | final | 31,164 | 48% | +676.7 | +94.6 | +2039.8 / +98.3 | +958.0 | +5.2 | +2072.1 / +92.8 | 0 | 44 min | 8.3 GB | met |
 | `mshr_answer`, commit bad28b0 | final | 5,863, 14 | 44% | +747.8 | +64.3 | +1938.8 / +73.3 | +996.7 | +15.4 | +2014.3 / +77.2 | 0 | 24 min | 2.7 GB | met |
 
 Every output now holds 150 ps after the clock, so the flow adds hold buffers
@@ -699,8 +702,8 @@ which CI does not read. Figures from other commits name theirs.
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB and 16 ways after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
-| Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac and bad28b0, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce` and `mshr_answer` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7 and +15.4 ps, worst removal +17.7 ps). The data bank met sign-off only under the earlier constraints (commit 8271fe9). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
-| Routed tiles from X through reset, every control output known | every tile passes | the nine tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
+| Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac, bad28b0 and 078ff80, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `hod_wb` and `mshr_answer` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7, +5.2 and +15.4 ps, worst removal +17.7 ps). The data bank met sign-off only under the earlier constraints (commit 8271fe9). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
+| Routed tiles from X through reset, every control output known | every tile passes | the ten tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 618 s at two job slots | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 494d14a | under 60 minutes | 3,000 s (50.0 minutes), passed: lint 34 s, elaboration 9 s, test 2,263 s (392 passed, the one listed test failed), coverage 10 s, proofs 66 s, mutants 618 s | `taskset -c 0,1 bash .ci/run` |
