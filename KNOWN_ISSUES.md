@@ -36,7 +36,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - A maintenance range that runs past the top of the address space counts only its lines below the top toward the set-walk threshold (NUM_SETS lines), as the interface specification (Maintenance) now states from the slice's behaviour (MNT_STATUS.SETWALK 0 for MNT_LINES 0xFFFFFFFF four lines below the top). top/cov_mnt_range_top still accepts either walk, so the rule is not checked by a test.
 
 ## MSHR repairs and late readers
-- top/r8_1_repair_late_half, top/r8_1_repair_one_half and top/r8_2_read_after_close (design review record, rows R8-1 and R8-2) failed on the MSHR file before its per-half repairs and its pending reopened halves, on both builds at their listed seeds and at seeds 1, 2 and 3, and pass on this RTL at their listed seeds. On this RTL the second fetch joined after the first half's data at 161 of 247 offsets on the default build (82 of them after the first REPAIR record) and 158 (80) on the small build, and 2 reads on the default build and 9 on the small build joined a half after its close. Seeds 1, 2 and 3 were not run on this RTL.
+- top/r8_1_repair_late_half, top/r8_1_repair_one_half and top/r8_2_read_after_close (design review record, rows R8-1 and R8-2) failed on the MSHR file before its per-half repairs and its pending reopened halves, on both builds at their listed seeds and at seeds 1, 2 and 3, and pass on this RTL at their listed seeds. On this RTL the second fetch joined after the first half's data at 161 of 247 offsets on the default build (82 of them after the first REPAIR record) and 158 (80) on the small build, and 2 reads on the default build and 9 on the small build joined a half after its close. At seeds 1, 2 and 3 all three pass on both builds of this RTL as `make soak` builds them (without the coverage counters), with the same counts of late fetches and late readers as at their listed seeds, in 11.6 to 32.7 CPU seconds each.
 - top/r8_2_read_after_close counts a read as joining after the close from the cycle of its half's fill event on, as the MSHR checker sees it. A merge one cycle before that event, if the slice has one, is counted as joining the pending fill. The test's modes and offsets are calibrated against the first read's answer in each mode, and the held-port phase did not make the late read's own answer wait for response space, because the late read comes from port 1, whose responses are taken.
 - top/r8_1_repair_late_half and top/r8_1_repair_one_half require at least one offset whose fetch of half 1 joins the MSHR of half 0 after half 0's data came back, which the test reads from ARID on the memory port. An RTL that sent such a read back until the entry is freed would meet the specification and fail that reach check.
 - The repair property of the MSHR proof (depth 16) finds nothing within its depth on the MSHR file before the per-half repairs, because that case needs a longer trace. The rule is checked in simulation by the MSHR checker, mshr/error_late_half and top/r8_1_repair_late_half. The pending property fails at step 15 on the file before the mend.
@@ -74,8 +74,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top_small/soak@1012` fails the bound checker of the reservation rule on the soak's build of commit 2071925: a reserving write-back channel half has no record 12 cycles after its room (cycle 52,863 of simulation time). It was not traced. The two cases in which a half can still miss the bound, found by reading the RTL (an MSHR repair offered in the same cycle goes first, and an earlier maintenance line step of the half's line waits behind an allocation hold), are the likely causes. That run of `make soak SEEDS=50` passed 149 of 150 seeds (default and mixed 50 of 50, small 49 of 50, 8,906,719 cycles, 3,540 CPU seconds).
 - On this tree's RTL (commit d548a14, the same RTL as commit 2071925) the seeds above were run again. In the `.ci/run` of commit d548a14 (builds with the coverage counters) the listed seeds 1030, 1044, 3000, 3004, 3013, 3016, 3024, 3033, 3042, 3051, 3052, 3062 and 3068 passed. On the soak's build of commit 2071925 every one of the 21 seeds 3000 to 4029 above passed except two: `top_small/soak@3017` (a maintenance command not done 17,680 cycles into the soak, with partition 0's write-back and MSHR quotas at 1) and `top_small/soak@3051` (a copy-engine write waited 16,221 cycles against the derived bound of 16,166). Neither was traced. Those two stay listed, and 3017 is now in the test list.
 - Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
-
-- In the two-core `.ci/run` of commit 494d14a (builds with the coverage counters), the listed seeds top_small/soak@1012, top_small/soak@3017 and top_small/soak@3051 passed and top/hang_host_wb_reserve@209 failed its setup check as before. On this tree's RTL (commit 113af24) `make soak SEEDS=10 SOAK_FIRST=5000` passed all 30 new seeds (1,860,253 cycles, 578 CPU seconds), and the listed failing seeds were not run again on the soak's own builds, so whether the mended MSHR file and give-back turn change their outcome there is not known.
+- In the two-core `.ci/run` of commit 494d14a (builds with the coverage counters), the listed seeds top_small/soak@1012, top_small/soak@3017 and top_small/soak@3051 passed and top/hang_host_wb_reserve@209 failed its setup check as before. On this tree's RTL (commit 113af24) `make soak SEEDS=10 SOAK_FIRST=5000` passed all 30 new seeds (1,860,253 cycles, 578 CPU seconds).
+- On the soak's build of commit a43e1ed, which has the mended MSHR file and the plain give-back turn, every `top_small soak` line of the test list was run with its plusargs, and so were seeds 3063, 3070 and 3073 and, with `+soak_wide`, seeds 4011, 4013, 4014, 4025, 4027 and 4029. Three listed seeds still fail, each with the same message at the same cycle as on the soak's build of commit 2071925. top_small/soak@1012 fails the bound checker of the reservation rule (a reserving write-back channel half with no record 12 cycles after its room, simulation time 52,863, about cycle 26,431). top_small/soak@3017 fails with a maintenance command not done 17,680 cycles into the soak (cycle 25,216). top_small/soak@3051 fails with a copy-engine write that waited 16,221 cycles against the derived bound of 16,166 (cycle 37,504). The other 17 listed seeds and all nine seeds outside the test list pass there, in 7.9 to 20.7 CPU seconds each. Of the seeds 3000 to 4029 above, only 3017 and 3051 fail on that build, as on the soak's build of commit 2071925.
 
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
@@ -184,7 +184,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Forward-progress bounds
 - The forward-progress tests (fprog_host_wb_quota, fprog_maint_wb_quota, the fprog2 tests and r6_3_rsv_full_buffer) take a write-back entry's free at the last W handshake on the memory port. The entry frees when that beat enters the memory port's four-beat W queue (interface specification, Write-back entry reservations), so their f can be up to four beats late, or early while the queue is full, and their 12-cycle and 2 x MNT_INTERVAL + 24 bounds are checked against that f.
 - The upper bound of an idle set walk with nothing to do (interface specification, Maintenance) was derived by reading the engine and the ordering queue, and measured once (top_small/mnt_clean_all@38: 778 cycles to the interrupt at MNT_INTERVAL 4, against 776 to DONE). No test checks it, and the walks at MNT_INTERVAL 2 or less, whose steps are 4 cycles apart, were not measured.
-- top/r8_3_wake_through_hold (design review record, row R8-3) failed on every listed line and at seeds 1, 2 and 3 at the queue checker's former 64-cycle bound (797 to 26,743 cycles into the traffic) on the queue before the plain give-back turn, and passes on this RTL at its listed lines, with 5 (default build) and 7 to 12 (small build) held passes of a hot set that had three or more WAY waiters parked over 64 cycles or more. Seeds 1, 2 and 3 were not run on this RTL.
+- top/r8_3_wake_through_hold (design review record, row R8-3) failed on every listed line and at seeds 1, 2 and 3 at the queue checker's former 64-cycle bound (797 to 26,743 cycles into the traffic) on the queue before the plain give-back turn, and passes on this RTL at its listed lines, with 5 (default build) and 7 to 12 (small build) held passes of a hot set that had three or more WAY waiters parked over 64 cycles or more. At seeds 1, 2 and 3 every listed line passes on both builds of this RTL as `make soak` builds them, with 4 to 6 such passes on the default build (12.0 to 13.0 CPU seconds) and 7 to 11 on the small build (4.0 to 4.4).
 - The reach of top/r8_3_wake_through_hold (a step of a hot set sent back WAY, or NONE a second time, with three or more WAY waiters of its set parked and 64 cycles or more to the step's last record of the set) is read from the commit stream, because a hold is not seen at the ports, so it can overstate how long the set was held.
 - A write-back entry reservation now ends only at its holder's commit or at a send-back for an MSHR or a way, and the holding step issues only with its entry free and its set held (design review record, row R5-1). maint/rsv_hold fails on the engine before the change at its first reservation (the holder was issued again at once, before its entry was free and without its set held) and passes on the new one. wbb/wb_rsv_room fails on the buffer before the change only because the room output is missing there. No listed top-level test drives the case of the row itself.
 - The holder's set step is issued on the way it was charged for only, and the set is issued once more afterwards for its other ways (design review record, row R6-1), which costs one maintenance slot for each reservation of a set step. The commit stage passes that way to the engine in the MSHR field of the step's WBB_RES record. maint/rsv_hold makes a lower way dirty under the hold, and no test frees an MSHR of the set during the hold.
