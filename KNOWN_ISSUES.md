@@ -118,9 +118,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The data-array bench of `make gls` covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run, and no netlist of the slice exists on this RTL, so its reset check from X has not been tried either. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - The reset check of `make gls` has passed on the routed netlists of `regs`, `hod_rcl` and `ingress` only. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.
 - The tag pipeline's routed netlist has not been run under its unit bench at gate level. The tile is not routed, and the bench reads signals inside the commit stage (`dut.cs_valid` and others) that a netlist does not keep, so the bench needs those checks made optional first.
-- `make synth` at 1 MiB has run on this tree's RTL (commit ecb5cbb, README, Measured results), and `make synth SYNTH_KIB=128` has not. The README's breakdown of the small build is from the synthesis step of `make pnr` on commit d9b84e8.
+- `make synth` at 1 MiB (commit ecb5cbb) and `make synth SYNTH_KIB=128` (commit a43e1ed) have run on this tree's RTL and meet the clock before placement (README, Measured results). The README's breakdown of the small build is from the synthesis step of `make pnr` on commit d9b84e8.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.
-- The 128 KiB figures of `make synth SYNTH_KIB=128` are of the RTL before the recall record, the failed-fetch outcomes, the exact way wake-ups and the 256x32 data RAMs. The ordering queue's recall-room wake-up, way pass and the taking back of single wake-ups, the commit stage's history of replaced lines and the maintenance hold have been synthesized and timed only in the small build (above), not at the default parameters.
 - The first two full syntheses missed the clock: -4875 ps in the tag pipeline's victim choice, fixed by the restructured tag pipeline and directory writes, and then -441.1 ps from the ordering queue's issue select into the tag pipeline's first stage, where one payload mux drove the set into every way's tag RAM address pins. The queue now sends the set in one copy per way.
 - The slice is mapped with the ABC area script, because the speed script had not finished the ordering queue's 130,000 gates after 50 minutes. Timing figures are from that mapping.
 - Alone, the tag pipeline meets 3.0 ns with +408.1 ps on commit fd375c3, with the write-back entry reservations and the recall-room waiter count in its commit stage (`make time_unit UNIT=tag_pipe`), and the host unit with +641.3 ps on commit e7a8fca (`make time_unit UNIT=hod`). Their ports get the slice's 30% share of the period, so the paths between units are timed only by `make synth`. The write-back buffer's reservations and the ordering queue's allocation hold are in no unit that is timed alone.

@@ -695,8 +695,8 @@ which CI does not read. Figures from other commits name theirs.
 | Synthesis at 1 MiB, cells and area, commit ecb5cbb (the RTL of this tree) | none | 1,255,636 cells, 716,140 um2 (macros: 128 fakeram7_2048x39, 394 fakeregfile_128x64, 231 fakeregfile_32x46); largest units: data array 428,786 cells, ordering queue 223,842, MSHR file 173,142, tag pipeline 59,419; 44 min and 4.5 GB on a shared machine | `make synth` |
 | Worst setup, recovery and removal slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | setup +283.9 ps, no failing endpoint; the worst path runs from the host I/O port's `hio_rready` input into its read side, and the worst inside a unit (+297.2 ps) from the ordering queue's allocation-hold set register into its fair scheduler. Recovery +2112.5 ps and removal +107.2 ps, with the synchronized reset as an ideal net released between 5% and 30% of the period (Synthesis and timing) | `make synth` |
 | Fair-scheduler loop, worst path into each scheduler, same run | at least 0 ps | ingress +770.3 ps, ordering queue +297.2 ps, memory port +1546.0 ps | `make synth` |
-| Synthesis at 128 KiB (other parameters at their defaults), cells and area, commit daa4dbc (the forward-progress changes, before the per-half list-full flag of the MSHR file) | none | 1,218,065 cells, 306,242 um2 (macros: 192 fakeram7_256x32, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46); largest units: data array 425,117 cells, ordering queue 219,297, MSHR file 168,858, ingress 38,456, tag pipeline 36,274; 1 h 54 min and 4.5 GB on a shared machine | `make synth SYNTH_KIB=128` |
-| Worst setup slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | +225.9 ps, no failing endpoint; the worst paths run from the commit stage's host check (`u_tag_pipe/u_commit/tp_dir_match_s4`) to the data RAMs' row registers in every bank. Worst path into each fair scheduler: ingress +746.6 ps, ordering queue +356.1 ps (from the allocation-hold set register), memory port +1546.0 ps | `make synth SYNTH_KIB=128` |
+| Synthesis at 128 KiB (other parameters at their defaults), cells and area, commit a43e1ed (the RTL of this tree) | none | 1,230,467 cells, 307,686 um2 (macros: 192 fakeram7_256x32, 198 fakeregfile_128x64, 48 fakeregfile_64x64, 231 fakeregfile_32x46); largest units: data array 430,373 cells, ordering queue 220,091, MSHR file 173,392, memory scheduler 54,591, ingress 38,077, tag pipeline 36,054; 59 min and 4.5 GB on a machine shared with two layout flows | `make synth SYNTH_KIB=128` |
+| Worst setup, recovery and removal slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | setup +213.4 ps, no failing endpoint; the worst paths run from the commit stage's host check (`u_tag_pipe/u_commit/tp_dir_match_s4`) to the data RAMs' row registers in every bank. Recovery +2112.5 ps and removal +107.2 ps. Worst path into each fair scheduler: ingress +761.4 ps, ordering queue +257.4 ps (from the commit stage's host check), memory port +1526.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit fd375c3 | at least 0 ps | +408.1 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
