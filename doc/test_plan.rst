@@ -1005,6 +1005,9 @@ write-back, plus the following.
   round trips) and grows with the quotas the soak writes, as below.
 * No valid that the bench drives waits for its ready longer than the same
   bound.
+* A maintenance command is done within NUM_SETS × (NUM_WAYS + 2) ×
+  max(4, MNT_INTERVAL + 2) + 10,000 cycles of its acceptance. This allows for
+  the spacing of the steps only, not for write-back room.
 * At the end, after every source has drained, the host's clean copies equal
   the serialization order, every line the host holds is recalled by a GPU
   write, a clean-invalidate of the whole cache leaves memory equal to the order
@@ -1028,6 +1031,17 @@ the small build a write of queue quota 28 and MSHR quota 2 gives (128 + 7 +
 50) × 400 / 2 = 37,000 extra cycles, so the bound becomes 47,000. The write
 of an MSHR quota of zero and its restore count as a queue quota of 32 with
 the restored MSHR quota.
+
+To tell a hang from a long wait, top/soak_drain runs the soak's stimulus
+with no limit on a command and stops every source at the cycle given by
+``+soak_stop_at``. The list of actions ends with its current one, and every
+request that is more than 2,000 cycles old at the stop and the running command
+are reported when they close. Everything must then drain with the checks
+above, so a hang fails a time limit (400,000 cycles for a command and 200,000
+for the drain). ``+trace_from`` and
+``+trace_to`` print the commit records, memory writes, copy-engine admissions
+and the state of the write-back reservation in that window. The test is not in
+the test list.
 
 Three rules of the reference model come from mixing sources. A read that
 commits as a miss after its fetch has returned an error but before the REPAIR

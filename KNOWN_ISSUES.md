@@ -65,14 +65,15 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Seeds 1000 to 1049 of the small build on the soak's build of commit b9dd963 (`scripts/run_soak.sh` flags, run by hand): 48 of 50 passed, with 1,970,357 cycles in the passing seeds and 648 CPU seconds in all. No seed failed a bound checker. top_small/soak@1031 fails as before (a copy-engine read open 10,050 cycles at cycle 13,632), and seed 1008 fails the completion allowance with a client read open 10,025 cycles at cycle 19,072. An earlier version of the fix, which also ended the in-flight table's count of a busy line at the queue's feedback (see the progress proof under Design weaknesses), failed seeds 1012, 1029, 1038 and 1043 on the same allowance instead (10,026 to 10,047 cycles: a copy-engine read that had not issued, a client read and an atomic sent back WBB_RES and MSHR_RES, and a host request sent back MSHR_RES), while 1008, 1026 and 1031 passed there. The four pass on the RTL before the fix. The allowance failures of the small build therefore move between seeds with small changes of timing, and they have not been traced further.
 - Seeds 1000 to 1019 of the default and mixed builds pass on the soak's builds of commit b9dd963 (20 of 20 each, 1,277,073 and 1,538,898 cycles, 582 and 501 CPU seconds). Seeds 1020 to 1049 of those builds were not run on it.
 - top_small/soak@3000, top_small/soak@3013 and `top_small/soak@3017`, and with `+soak_wide` seed 4014 (not in the test list), fail the soak's 10,000-cycle allowance with partition 0's write-back quota at 1. A client read (3000, 3017 and 4014) and a host I/O write (3013), sent back WBB_RES just after a maintenance command was written, have no record for 8,000 to 10,000 cycles while the command walks. This is the wait of the first tree's seeds 1008 and 1001 again, which the specification does not bound (Write-back entry reservations). Host I/O writes issue in arrival order, so in 3013 the whole port waits.
+- `top_small/soak@3017` fails on the soak's build of commit a43e1ed because a CLEAN_INVALIDATE of partition 0, the only partition, accepted at cycle 7,532 with partition 0's write-back and MSHR quotas at 1, is not done within the soak's command limit of 17,680 cycles (test plan, Soak). It is a long wait that ends, not a hang. In top/soak_drain, which runs the same stimulus without that limit, the command is done 18,962 cycles after its acceptance, and with every source stopped at cycle 25,216, where the soak fails, it is done 1,292 cycles after the stop and everything drains in 7,573. Stopped at cycle 15,000, halfway through the walk, it is done at 26,377, only 131 cycles earlier than with traffic running. The walk wrote back 493 lines through partition 0's one write-back entry, and all 495 memory writes of its time were of its own lines, so traffic took no entry from it (with an MSHR quota of 1, traffic committed only 273 operations meanwhile). A write-back took 38 cycles on average, about 26 from the entry free to the reserving step's record and 13 from that record to the next free, so the walk's own write-backs set its length. Its records were 835 commits, 2,315 WBB_RES send-backs and one NONE, and the step checker of the reservation bound (2N + 24, 32 cycles at MNT_INTERVAL 4) saw a longest counted wait of 18 cycles over the 552 reservations of the run. The specification gives no upper bound for a walk that writes back (Maintenance), and the soak's limit allows only for the spacing of the steps. A limit that adds about 64 cycles for every line that can be written back at a write-back quota of 1 would cover this case.
 - top_small/soak@3004, top_small/soak@3042 and seed 3063 (not in the test list), and with `+soak_wide` seed 4013 (not in the test list), fail the allowance with partition 0's MSHR quota at 1. MSHR_RES waiters (an atomic in 3004, in 3042 a host ReadShared among many client reads, in 3063 a copy-engine read, and in 4013 a host I/O read of a floating-point line behind many waiting reads and writes) have no record for about 10,000 cycles. As for seed 1030, this may be overload of the one MSHR, and it was not traced.
-- `top_small/soak@3051` fails the allowance on a host ReadShared of another line (no record for 9,300 cycles), while a floating-point atomic of the soak's fp lines, sent back MSHR at cycle 20,375, and a copy-engine read of the same line, accepted at 21,431 with two of its four beats given, are still open at 31,040. This looks like the copy-engine read behind a line's atomics (seeds 1008, 1026 and 1031 above). Why the host request waited was not traced.
+- `top_small/soak@3051` fails the derived bound on the soak's build of commit a43e1ed with a copy-engine write burst to 0xA1180 (line 0x1423), accepted at cycle 21,283 and open 16,221 cycles at 37,504 (bound 16,166). It is a long wait that ends, not a hang. In top/soak_drain, with every source stopped at cycle 37,504, the write is answered 132 cycles after the stop and everything drains in 1,066. Stopped at cycle 25,000, inside the way-mask walk below, the write is answered at 30,166, after the walk's last write-back. At cycle 21,008 the soak set partition 0's write-back quota to 1, its MSHR quota to 12 and its queue quota to 28, while the partition held about 120 queue entries and a way-mask walk (from cycle 19,992) was writing lines back. The copy-engine port admitted nothing from cycle 20,993 to 30,056, because the partition's entries fell only to 31 (by cycle 21,877), above its queue quota, and from 21,902 to 29,785 no queue operation of the partition had a record. Twenty of them waited WBB_RES, and the walk's steps took the reservation one after another, so every entry that became free was kept for a step (the walk wrote back 317 lines, and 195 of the 203 memory writes from the quota write to the walk's end were of its lines). The burst's first chunk was admitted at 30,743, sent back WBB_RES at 30,748 and 31,169, and committed at 37,625, after a partition INVALIDATE accepted at 31,152 had written back 150 lines in the same way (151 of the 154 memory writes of its time). The interface specification allows both waits and bounds neither (Ordering and visibility, Waiting behind other operations, and Write-back entry reservations, where a step takes the reservation at its first WBB_RES record after the last one ended and the queue's waiters are not woken for a kept entry). Its summary there, that the traffic gets every entry after the one a waiter takes, holds for one step only, because the walk's next step reserves the next entry. The derived bound does not allow for entries kept by maintenance steps. On the earlier tree the seed failed on a host ReadShared instead, which was not traced.
 - top_small/soak@3068, top_small/soak@3016 and seed 3070 (not in the test list), and with `+soak_wide` seed 4029 (not in the test list) and seed 4011 (not in the test list), fail the allowance with partition 0's queue quota at 1 to 4. A host I/O write (3068, 3070), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
-- top_small/soak@3024 fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. top_small/soak@3033 fails it on a client atomic accepted at 6,344, with the write-back quota at 1 and a command written at 9,595. Neither was traced.
+- top_small/soak@3024 and top_small/soak@3033 pass on the soak's build of commit a43e1ed, with oldest answers of 6,064 and 12,681 cycles against derived bounds of 12,312 and 34,666. Traced in top/soak_drain, the slowest wait of 3033 is the case of seed 3051. A host ReadShared of line 0x5E0401 was sent back WBB_RES at cycle 9,691, just after a CLEAN of the whole cache was accepted with partition 0's write-back quota at 1, and had no record until 19,146, while the walk wrote back 285 lines (285 of the 287 memory writes). Seed 3024 was not traced. On the earlier tree 3024 failed on a copy-engine write and 3033 on a client atomic, neither of which was traced.
 - seed 3073 (not in the test list) (cycle 33,304), top_small/soak@3052 (29,713) and top_small/soak@3062 (24,985), and with `+soak_wide` seed 4025 (not in the test list) (cycle 18,511) and seed 4027 (not in the test list) (cycle 31,604), fail the bound checker of the reservation rule as top_small/soak@1044 does. They were not traced.
 - `top/hang_host_wb_reserve@209` fails its own setup check in the `.ci/run` of commit d548a14: neither half of the host's evict of an absent line was sent back WBB_RES (halves written 11 and 19 cycles after the evict), so the case it was written for, a half that waits for partition 0's one write-back entry under an eviction stream, was not reached, and none of its bounds was shown broken. It passed on the RTL before the early room flag of the write-back buffer, the quiet fills of the MSHR file and the host directory's pending entry and hand-over, and which of those moved its timing was not traced.
 - `top_small/soak@1012` fails the bound checker of the reservation rule on the soak's build of commit 2071925: a reserving write-back channel half has no record 12 cycles after its room (cycle 52,863 of simulation time). It was not traced. The two cases in which a half can still miss the bound, found by reading the RTL (an MSHR repair offered in the same cycle goes first, and an earlier maintenance line step of the half's line waits behind an allocation hold), are the likely causes. That run of `make soak SEEDS=50` passed 149 of 150 seeds (default and mixed 50 of 50, small 49 of 50, 8,906,719 cycles, 3,540 CPU seconds).
-- On this tree's RTL (commit d548a14, the same RTL as commit 2071925) the seeds above were run again. In the `.ci/run` of commit d548a14 (builds with the coverage counters) the listed seeds 1030, 1044, 3000, 3004, 3013, 3016, 3024, 3033, 3042, 3051, 3052, 3062 and 3068 passed. On the soak's build of commit 2071925 every one of the 21 seeds 3000 to 4029 above passed except two: `top_small/soak@3017` (a maintenance command not done 17,680 cycles into the soak, with partition 0's write-back and MSHR quotas at 1) and `top_small/soak@3051` (a copy-engine write waited 16,221 cycles against the derived bound of 16,166). Neither was traced. Those two stay listed, and 3017 is now in the test list.
+- On this tree's RTL (commit d548a14, the same RTL as commit 2071925) the seeds above were run again. In the `.ci/run` of commit d548a14 (builds with the coverage counters) the listed seeds 1030, 1044, 3000, 3004, 3013, 3016, 3024, 3033, 3042, 3051, 3052, 3062 and 3068 passed. On the soak's build of commit 2071925 every one of the 21 seeds 3000 to 4029 above passed except two: `top_small/soak@3017` (a maintenance command not done 17,680 cycles into the soak, with partition 0's write-back and MSHR quotas at 1) and `top_small/soak@3051` (a copy-engine write waited 16,221 cycles against the derived bound of 16,166). Both are traced above, on commit a43e1ed. Those two stay listed, and 3017 is now in the test list.
 - Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 
 - In the two-core `.ci/run` of commit 494d14a (builds with the coverage counters), the listed seeds top_small/soak@1012, top_small/soak@3017 and top_small/soak@3051 passed and top/hang_host_wb_reserve@209 failed its setup check as before. On this tree's RTL (commit 113af24) `make soak SEEDS=10 SOAK_FIRST=5000` passed all 30 new seeds (1,860,253 cycles, 578 CPU seconds), and the listed failing seeds were not run again on the soak's own builds, so whether the mended MSHR file and give-back turn change their outcome there is not known.
