@@ -1756,8 +1756,13 @@ which the last beat of one of partition 1's writes enters the W queue.
   for a step, and cycles in which the ordering queue issues a completion, do
   not count.
 
-A waiter therefore takes one freed entry from the traffic of its partition,
-and that traffic gets every later one. A step that takes the reservation at
+A waiter therefore takes one freed entry from the traffic of its partition.
+The traffic gets the next one only if no other waiter has taken the
+reservation by then. During a maintenance walk that writes back, each step
+takes the reservation at its first WBB_RES record after the previous one
+ended, so the walk can take every entry of the partition that frees, one
+after another, and the partition's other WBB_RES waiters have no bound while
+the walk has lines to write back. A step that takes the reservation at
 its WBB_RES record, and still has a line to write back when it is issued
 again, writes it back with the first entry of its partition that becomes free
 after that record. If the reservation moves, the step uses the first entry of
