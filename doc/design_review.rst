@@ -732,9 +732,17 @@ specification and are not counted again here.
        operation that needs the line from memory still waits for every write
        of the line, and the interface specification's rule for writes of
        one line at the memory port changes to match.
-     - None yet. A top-level test of a host write-back stream of absent lines
-       that prints the lines per thousand cycles and the wait of a
-       RecallAck behind them.
+     - top/r4_4_host_wb_stream writes back 48 absent host lines with every
+       B 200 cycles after its W beat and partition 0 at eight write-back
+       entries, so only the two host slots hold the halves back. Lines 4 to
+       28 reached memory at 9.01 lines per 1,000 cycles, against a floor of
+       6.81 that the test derives from the 12-cycle half bound, its own 32
+       cycles for each trip to the memory port and the latency, and the 10
+       that two slots of one round trip each allow. Three GPU writes
+       recalled during the stream were recorded 254, 444 and 262 cycles
+       after their RecallAck was accepted behind three unfinished
+       DirtyEvicts, against a bound of 642. The figures were the same at
+       seeds 440, 1, 2 and 3, and at seed 440 on the small build.
 
 Two lesser points were found on the way and are not counted above:
 

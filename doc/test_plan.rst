@@ -846,6 +846,26 @@ its bound.
        granted before A, and A is granted within 4,000 cycles of its
        request. C's first record falls between the answer's COMPL record
        and A's retry in at least two rounds.
+   * - top/r4_4_host_wb_stream
+     - Partition 0 has eight write-back entries, and memory gives every B
+       200 cycles after its W beat. The host holds 48 lines exclusive and
+       dirty, six of them with poisoned words, which a whole-cache
+       clean-invalidate drops from the slice. It writes them back
+       (DirtyEvict) fast enough to keep the write-back channel buffer full.
+       After lines 32, 38 and 44 are sent, a GPU write to a line that the
+       host holds shared is recalled, so its RecallAck follows the
+       DirtyEvicts on the channel.
+     - Every half reaches memory in one write with WSTRB over the whole half
+       and WUSER the host's poison, memory then matches the reference model,
+       and the lines read back. Lines 4 to 28 reach memory at no less than
+       the floor that the test derives from a host slot's round (the 12-cycle
+       half bound, 32 cycles of its own for each trip to the memory port, and
+       the latency), 6.81 lines per 1,000 cycles at 200 cycles. Each
+       RecallAck is accepted behind two or three unfinished DirtyEvicts, and
+       its write is recorded within the bound for that many lines (642 cycles
+       behind three). At least six WBB_RES records of host halves in the
+       window come while two halves recorded before them have not yet
+       written. The test prints the rate and each wait.
    * - top/r8_3_wake_through_hold
      - Partition 0 has eight ways and the quotas of a one-partition build
        (128 queue entries, 32 MSHRs and 16 write-back entries). Every client

@@ -169,7 +169,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Only one maintenance step holds a write-back entry reservation at a time (interface specification, Write-back entry reservations). Another step sent back WBB_RES meanwhile waits without priority and gets the reservation only at a WBB_RES record after the first one ends. The holder's own wait is now bounded, but the reservation then goes to whichever waiting slot is issued first, so a given step has no stated bound of its own beyond the end of the walk, although ready slots take turns. No test measures it.
 - The maintenance reservation is checked by the wbb bench (wb_reserve and wb_rsv_room, whose step is the bench's own model of the commit stage and the engine), by the maint bench (rsv_hold, with its own model of the commit stage and the buffer) and by the write-back buffer checker in every run. The tag_pipe bench drives no maintenance step, so the commit stage's match of the holding step by its set (``tp_rsv_set_q``), its use of ``wb_mnt_avail`` and its end of a step's reservation run only at the top level, where the slice checker of the step's bound (2 x MNT_INTERVAL + 24 cycles from the free, interface specification, Write-back entry reservations) runs in every test. The checker's exclusions (cycles with another set held for a step, or a completion issued) are wide, and no listed top-level test drives an owner change of the holder's line or a NONE send-back of the holder. Of the 21 default-build tests whose names start with hang_, prog_, fprog_ and mnt_, nine took step reservations (4 to 65 each, 340 in all), each holder's next record came after its room, and the longest wait from the room to that record was 35 cycles (top/mnt_back_to_back@43), where the checker's bound depends on the test's MNT_INTERVAL (26 cycles at 1, 56 at 16).
 - The reservation logic of the write-back buffer (busy counts, room for one to four more writes, the selects by the reservations ahead, and ``wb_rsv_room``) and the maintenance engine's wait for that room and priority for the hold were timed only in the slice's 128 KiB synthesis before placement (commit daa4dbc, met with +225.9 ps, none of the twenty worst paths through them). Like the allocation, the reservation records arrive late in the commit cycle and only select among results worked out ahead.
-- The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built, and no test measures the throughput.
+- The two host slots pass about two absent lines per memory write round trip, because the second half of a line waits for the B of the first (design review record, row R4-4). The slot count stays at two, as more slots gain nothing while partition 0's write-back quota and the per-line write chain limit the same halves (microarchitecture document, write-back buffer). The per-half chain that would fix it is not built. top/r4_4_host_wb_stream measures 9.01 lines per 1,000 cycles at a B latency of 200 cycles, against the 10 that two slots of one round trip each allow, and RecallAck waits of up to 444 cycles behind three DirtyEvicts.
 - A scrub logs its event with the line of the latest read that queued it. If the row is given to another line before the scrub runs and a word the scrub rereads has meanwhile gone uncorrectable, the event names the old line, for a word that may no longer be valid in the new one. No test drives it.
 - The commit stage ignores the failed-fetch marks of a host request whose line was replaced in its last eight commits, which covers a request picked before the replacement reached the queue only because the pipeline from pick to commit has a fixed length. No assertion checks that length against the history. The tag_pipe bench drives no host request, so the replacement event and the grant's mask by half are checked in the tag pipeline at the top level only (top/r3_1_fetch_err_evict), and the queue's side by hnq/fetch_err.
 - The commit stage compares a host request's line with its eight last replaced lines in the commit cycle, ahead of the commit decision. It has been timed only in the tag pipeline alone at 1 MiB with its ports at 30% of the period (+412.0 ps, `make time_unit UNIT=tag_pipe`, commit e7a8fca), not in the slice. If it misses 333 MHz there, the compare can move to the stage before, with the replacement of the commit cycle compared there too.
@@ -216,3 +216,4 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pending-entry write (the fetch term of the directory write and the state select of `dsy_tag_host`) has not been synthesized or timed. It adds one 2-bit select to the grant's entry and uses the commit stage's existing fire signal. The hand-over of row R7-3 has not been synthesized or timed either. It adds a request tag of 30 bits and a valid bit to each of the 16 recall-record slots, a second 41-bit compare per slot in the compare stage beside the first, a one-hot select of the tag into the mask-read stage, 32 flops of the commit stage register, and one more input to the entry select of a recall answer.
 - top/r7_1_half_line_busy@701 fails on the RTL before the early room flag of the write-back buffer (commit 6d82ed2) at the slice checker of the reservation bound, near cycle 32,700, and so do seeds 1 and 2. It passes with the flag at seeds 701, 1 and 2, where 7, 8 and 6 of the 42 halves met a read of their own line between their room and their record, and the longest time from an entry free on the memory port to a half's record was 12, 12 and 11 cycles against the bound of 12. It took 20.4, 21.2 and 19.3 CPU seconds on a machine loaded to about three times its cores, on the default build without the coverage counters, and 9.0 to 9.4 on the RTL before the fix, where it stops at the checker. It runs on the default build only, and the phase of the looping reads against the room is left to the traffic, so how often a half meets a read picked in the cycle before its room is not controlled.
 - The forward-progress tests top/fprog_* (eight), top/r6_1_rsv_lower_way, top/r6_2_rsv_turn, top/r6_3_rsv_full_buffer and top/rsp_hold_fill and top/rsp_hold_parity pass on commit b9dd963 at their listed seeds, on the default build without the coverage counters, and the two rsp_hold tests also on the small build. The wbb unit bench passes its 16 lines there. The hnq unit bench was not run again, because none of its sources changed.
+- top/r4_4_host_wb_stream@440 (design review record, row R4-4) passes on the default build, at seeds 440, 1, 2 and 3 with the same figures, because its timing does not depend on the seed. Its floor on the rate and its bound on a RecallAck's wait rest on allowances of the test's own, since the specification gives no figure for them: 32 cycles from a host half's WRITE record, or from the BVALID of the write it is chained behind, to its W beat, and 12 cycles from one write-back channel record to the next where the message needs no room. It runs one B latency (200 cycles) and took 10 to 13 CPU seconds with the coverage counters on a machine loaded past its cores. On the small build it passes at seed 440 with the same figures in 7.6 CPU seconds and is not listed, and the mixed build has not been run.
