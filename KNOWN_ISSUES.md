@@ -216,4 +216,4 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pending-entry write (the fetch term of the directory write and the state select of `dsy_tag_host`) has not been synthesized or timed. It adds one 2-bit select to the grant's entry and uses the commit stage's existing fire signal. The hand-over of row R7-3 has not been synthesized or timed either. It adds a request tag of 30 bits and a valid bit to each of the 16 recall-record slots, a second 41-bit compare per slot in the compare stage beside the first, a one-hot select of the tag into the mask-read stage, 32 flops of the commit stage register, and one more input to the entry select of a recall answer.
 - top/r7_1_half_line_busy@701 fails on the RTL before the early room flag of the write-back buffer (commit 6d82ed2) at the slice checker of the reservation bound, near cycle 32,700, and so do seeds 1 and 2. It passes with the flag at seeds 701, 1 and 2, where 7, 8 and 6 of the 42 halves met a read of their own line between their room and their record, and the longest time from an entry free on the memory port to a half's record was 12, 12 and 11 cycles against the bound of 12. It took 20.4, 21.2 and 19.3 CPU seconds on a machine loaded to about three times its cores, on the default build without the coverage counters, and 9.0 to 9.4 on the RTL before the fix, where it stops at the checker. It runs on the default build only, and the phase of the looping reads against the room is left to the traffic, so how often a half meets a read picked in the cycle before its room is not controlled.
 - The forward-progress tests top/fprog_* (eight), top/r6_1_rsv_lower_way, top/r6_2_rsv_turn, top/r6_3_rsv_full_buffer and top/rsp_hold_fill and top/rsp_hold_parity pass on commit b9dd963 at their listed seeds, on the default build without the coverage counters, and the two rsp_hold tests also on the small build. The wbb unit bench passes its 16 lines there. The hnq unit bench was not run again, because none of its sources changed.
-- top/r4_4_host_wb_stream@440 (design review record, row R4-4) passes on the default build, at seeds 440, 1, 2 and 3 with the same figures, because its timing does not depend on the seed. Its floor on the rate and its bound on a RecallAck's wait rest on allowances of the test's own, since the specification gives no figure for them: 32 cycles from a host half's WRITE record, or from the BVALID of the write it is chained behind, to its W beat, and 12 cycles from one write-back channel record to the next where the message needs no room. It runs one B latency (200 cycles) and took 10 to 13 CPU seconds with the coverage counters on a machine loaded past its cores. On the small build it passes at seed 440 with the same figures in 7.6 CPU seconds and is not listed, and the mixed build has not been run.
+- top/r4_4_host_wb_stream@440 (design review record, row R4-4) passes on the default build, at seeds 440, 1, 2 and 3 with the same figures, because its timing does not depend on the seed. Its floor on the rate and its bound on a RecallAck's wait rest on allowances of the test's own, since the specification gives no figure for them: 32 cycles from a host half's WRITE record, or from the BVALID of the write it is chained behind, to its W beat, and 12 cycles from one write-back channel record to the next where the message needs no room. It runs one B latency (200 cycles) and took 9 to 11 CPU seconds with the coverage counters on a machine loaded past its cores. A copy of the test with partition 0 at one write-back entry, so that one half at a time holds the only room, fails as it should: 4.50 lines per 1,000 cycles against the floor of 6.81, no WBB_RES record with two halves in flight, and a RecallAck wait of 682 cycles against 642. On the small build it passes at seed 440 with the same figures in 7.6 CPU seconds and is not listed, and the mixed build has not been run.
