@@ -32,7 +32,8 @@ Build           Parameters                                          Tests
                                                                     host_maint_held,
                                                                     fcov_wait_sweep, rsp_hold_fill,
                                                                     rsp_hold_parity,
-                                                                    r8_3_wake_through_hold, soak
+                                                                    r8_3_wake_through_hold,
+                                                                    res_wake_mshr, res_wake_wbb, soak
                                                                     (six seeds, see Soak)
 ``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
                                                                     axi_errors, fair_share,
@@ -867,6 +868,35 @@ its bound.
        three or more WAY waiters of the set were parked, and 64 cycles or
        more passed from the first such send-back to the step's last record
        of that set.
+   * - top/res_wake_mshr
+     - Partition 0's MSHR quota is 1 and memory answers in 40 cycles. Each
+       round, a port other than 0 reads an absent line (the holder) and port
+       0 then reads another, which is sent back MSHR_RES (the waiter). For
+       every fetch on the memory port a read of a new absent line is pushed
+       on the next port in turn, other than 0, timed so that its record
+       comes at a fixed offset from the holder's first response beat, eight
+       such newcomers a round. A calibration read alone measures that timing first, and the
+       23 rounds sweep the offset from -10 to +12 cycles.
+     - The waiter's first record is MSHR_RES. Every later MSHR_RES record of
+       the waiter has an MSHR taken by another read since its previous
+       record, no read accepted after the waiter and sent back MSHR_RES takes
+       an MSHR before the waiter commits, and the waiter commits within
+       T_RSP + 640 + A cycles (T_RSP is zero here) of RVALID of the last
+       holder's fetch plus a wake-up of 32 cycles. The test prints the frees
+       lost to reads that were never sent back, the waiter's send-backs and
+       wait in each round, and fails unless at least one free was lost.
+   * - top/res_wake_wbb
+     - As top/res_wake_mshr, for partition 0's write-back quota of 1 with
+       one way, a full-half write of a new line into a set that holds a dirty
+       line of partition 0 for every operation, and B answered 120 cycles
+       after the W beat, so that partition 0's two writes awaiting B limit
+       it. Two openers fill both slots, the second 60 cycles after the
+       first's W beat, and a newcomer is timed from each write's last W beat
+       to the offset from its B.
+     - As top/res_wake_mshr for WBB_RES. A free is read off the memory port
+       (no write-back in partition 0's entry and fewer than two writes
+       awaiting B), and the waiter commits within 32 cycles of the first
+       free after the last write taken by another operation.
    * - top/r8_1_repair_late_half
      - Partition 0 has one way and memory answers in 40 cycles. For each of
        247 offsets a new line L that is not cached: port 0 reads half 0 (64
