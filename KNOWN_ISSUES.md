@@ -60,7 +60,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The soak's completion bound is an allowance, not a figure of the specification, which bounds no end-to-end latency. It is 10,000 cycles plus a drain term that each quota write can raise for the rest of the phase (test plan, Soak). The drain term assumes that every queued operation may need an MSHR for 400 cycles, twice the memory latency, where the traced misses held theirs for about 230. It does not allow for write-back entries kept from a partition by maintenance steps (seed 1008 above). With all floating-point atomics of the soak on one line, a copy-engine read of that line waited 7,042 cycles behind the atomics queued on it (seed 1003, default build), with none of its chunks sent back, so the soak spreads those atomics over four lines. The interface specification now states that behind its own line an admitted chunk waits only for the chunks and host requests of that line admitted before it (Ordering and visibility, Waiting behind other operations), which the ordering queue's order proof and checker assert. The soak does not measure that wait on its own.
 - A NONE send-back ends an operation's wait for a write-back entry or an MSHR, so a waiter that meets NONE at its retry (a bank without credit, say) is queued again as a new waiter and loses its place. The interface specification (Send-back reasons) does not say whether a waiter's bound survives a NONE, and no test drives it.
 - A rule that made a maintenance walk take turns with its partition's write-back waiters (a step takes no second entry of a partition while the partition's traffic waits, and only a woken waiter takes a freed entry) was built and run outside this tree. It bounded the waiters of a partition behind a walk in a directed test, but top/r6_3_rsv_full_buffer then missed its stress case and more small-build soak seeds ran past the completion allowance (1012, 1019, 1040 and 1048 on the soak's build), so it was not taken. The walk's steps may still take the reservation one after another without a bound for the partition's other waiters.
-- The MSHR_RES and WBB_RES wake-ups choose among the waiters only. An operation that was never sent back for the resource and reaches commit between a free and the woken waiter's commit takes the freed MSHR or write-back entry, and the waiter is sent back again (interface specification, Send-back reasons). The wait of such a waiter is therefore not bounded by the number of waiters ahead of it, and a stream of new misses timed to the frees could hold it back without end. This was found by reading the commit stage, whose MSHR and write-back checks (`tp_ms_ok`, `tp_wb_ok`) take only the partition's free count, and no test drives it. In seed 1031 of the small build, of the 25 MSHR-taking records between the copy-engine read's MSHR_RES record and its commit, 24 were the retries of older waiters in admission order and one was a read miss of another line that had never been sent back (cycle 9,996). Whether that miss took a new MSHR or joined one was not checked. Gating the resource as recall room is gated, so that only the woken waiter can take a freed MSHR or entry while any waits, would close the gap.
+- The MSHR_RES and WBB_RES wake-ups choose among the waiters only. An operation that was never sent back for the resource and reaches commit between a free and the woken waiter's commit takes the freed MSHR or write-back entry, and the waiter is sent back again (interface specification, Send-back reasons). The wait of such a waiter is therefore not bounded by the number of waiters ahead of it, and a stream of new misses timed to the frees could hold it back without end. This was found by reading the commit stage, whose MSHR and write-back checks (`tp_ms_ok`, `tp_wb_ok`) take only the partition's free count. top/res_wake_mshr and top/res_wake_wbb drive it on the default and small builds and pass, because the specification allows it (listed seeds and seeds 1 to 3, with the same figures at every seed, 2.2 to 9.1 CPU seconds with the coverage counters). With partition 0's MSHR or write-back quota at 1, a read miss or evicting write of another port that was recorded 3 to 9 cycles after the holder's first response beat (MSHR) or 2 to 8 cycles after the B that freed a slot (write-back entry) took the free every time, so the waiter lost all eight frees of a round at 6 or 7 of the 23 offsets swept and waited up to 604 cycles from its first send-back to its commit, against 38 to 59 cycles in the rounds where it lost none. It took the next free only because the test sends eight newcomers a round. At the first offset of each window the newcomer took most frees before the waiter was issued again, so the waiter has no record for them. In seed 1031 of the small build, of the 25 MSHR-taking records between the copy-engine read's MSHR_RES record and its commit, 24 were the retries of older waiters in admission order and one was a read miss of another line that had never been sent back (cycle 9,996). Whether that miss took a new MSHR or joined one was not checked. Gating the resource as recall room is gated, so that only the woken waiter can take a freed MSHR or entry while any waits, would close the gap.
 - top_small/soak@1044 and seed 1036 failed the bound checker of the reservation rule: a reserving write-back channel half had no record 12 cycles after its room, at cycles 8,162 and 29,060. Both were traced to one case, row R7-1 of the design review record. A client operation of the half's own line, which the queue had picked in the cycle the half was offered again, went first, and the half was recorded 14 cycles after its room. The write-back buffer now gives the half its room one cycle ahead (`wb_host_next`), and both seeds pass on the soak's build of commit b9dd963 (10.3 and 11.3 CPU seconds). top_small/soak@1044 stays in the test list as a passing test. Its run in `make test`, on the build with the coverage counters, has not been repeated.
 - Seeds 1000 to 1049 of the small build on the soak's build of commit b9dd963 (`scripts/run_soak.sh` flags, run by hand): 48 of 50 passed, with 1,970,357 cycles in the passing seeds and 648 CPU seconds in all. No seed failed a bound checker. top_small/soak@1031 fails as before (a copy-engine read open 10,050 cycles at cycle 13,632), and seed 1008 fails the completion allowance with a client read open 10,025 cycles at cycle 19,072. An earlier version of the fix, which also ended the in-flight table's count of a busy line at the queue's feedback (see the progress proof under Design weaknesses), failed seeds 1012, 1029, 1038 and 1043 on the same allowance instead (10,026 to 10,047 cycles: a copy-engine read that had not issued, a client read and an atomic sent back WBB_RES and MSHR_RES, and a host request sent back MSHR_RES), while 1008, 1026 and 1031 passed there. The four pass on the RTL before the fix. The allowance failures of the small build therefore move between seeds with small changes of timing, and they have not been traced further.
 - Seeds 1000 to 1019 of the default and mixed builds pass on the soak's builds of commit b9dd963 (20 of 20 each, 1,277,073 and 1,538,898 cycles, 582 and 501 CPU seconds). Seeds 1020 to 1049 of those builds were not run on it.
@@ -197,6 +197,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/fprog_recall_room@403 fails on the RTL before freed recall room went to the RCL_FULL waiters first (commit ee57218): one recall of a new write was taken ahead of the parked write's at the first freed room (also at seeds 1 and 2), though the parked write was answered within the latency bound (1,993 cycles against 2,632), because the answers come in one burst. It passes with the rule, at seeds 403, 1 and 2.
 - top/fprog_host_wb_quota@401 passes with and without the reservations (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. top/hang_host_wb_reserve@209 is the test that fails without the reservations.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. Where the specification frees an entry at a B (the partition at twice its quota of writes awaiting B), the tests count the write of that W among those awaiting B, which can only make the free later. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
+- The write-back entry free that the forward-progress tests read off the memory port (`fp_free_after` of dv/top/tests_fprog.svh, which the fprog, r6 and r7 tests use) counts a B as a free only after a W beat that it had to defer. When the partition already has twice its quota of writes awaiting B at the cycle it starts from, the next B is skipped and a later free is returned, so a bound measured from it starts late and can hide a late record. It was found by reading the function after a first version of top/res_wake_wbb, which used it, put newcomers' records up to 79 cycles ahead of the free it returned. That test now reads room off the port itself. How often the other tests start from such a cycle was not measured.
 - The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters, except those of top/fprog_way_hits, which ran on the default build with the counters, as make test builds it.
 - top/fprog_mnt_rsv_none@405 fails on the RTL before the write-back reservation was kept through NONE send-backs (commit 2197a53): the step of set 178 was sent back WBB_RES at cycle 14398, the entry it had kept freed 6 cycles later, and the step was sent back WBB_RES again three times after that free while three partition 1 writes went to memory ahead of its write-back. It fails there at seeds 1 and 2 too, each with one such WBB_RES record, and in every case the clean itself was done within its bound (about 2,650 cycles against 6,400). An earlier version of the test, whose hot steps met the writes at one phase only, failed there at seeds 405 and 2 with a step sent back WBB_RES 343 and 59 times, and its clean took 9,637 cycles against 5,420 at seed 405, but it passed at seed 1. The test's check of each record of the holder against the free (2N + 24 cycles) relies on no other set being held for a step and no completion issuing in that time, which the commit stream cannot show, so the hot sets are 57 sets apart and the test fails if two hot steps overlap. A step's NONE send-backs under its hold for a bank without credit have no bound in the specification, so the clean's bound allows two NONE issues per hot line only.
 - top/fprog_alloc_hold_compl@406 fails on the RTL before completions passed the allocation hold (commit 2197a53), at the slice checker of the reservation bound (a reserving host half with no record 12 cycles after its room), before the test's own checks run. Its hold windows are taken from the commit stream (an allocation's second NONE record in a row to its next record), so they can include cycles in which the set was not held, and a NONE record for an operation ahead that was sent back counts toward them too.
