@@ -397,6 +397,27 @@ task automatic soak_err_line(bit dirty, output bit [47:0] a, output int way);
   find_way(a, way);
 endtask
 
+// A write's data can reach its bank after the write is acknowledged, and would
+// then replace a flip made before it, so the flip waits until the word is stored
+task automatic soak_wait_stored(bit [47:0] w);
+  dloc_t loc;
+  logic [71:0] cw;
+  bit [511:0] half = img_get(w[47:6]);
+  longint t0 = cycle;
+  data_loc(w, loc);
+  cw = dram_get(loc.bank, loc.word, loc.row);
+  while (cw[63:0] !== half[w[5:3]*64+:64]) begin
+    @(posedge clk);
+    if (cycle - t0 > soak_req_bound)
+      sb_fail($sformatf("word %h not stored %0d cycles after its write was acknowledged", w,
+                        cycle - t0));
+    cw = dram_get(loc.bank, loc.word, loc.row);
+  end
+  if (cycle != t0)
+    $display("[%0d] soak: word %h stored %0d cycles after its write was acknowledged", cycle, w,
+             cycle - t0);
+endtask
+
 // Single- and double-bit data errors, found by a read, an atomic, the copy
 // engine, or left for a later write-back
 task automatic soak_ecc();
@@ -411,6 +432,7 @@ task automatic soak_ecc();
   if (way < 0) sb_fail($sformatf("line %h written whole is not cached", a));
   w = a + 48'(($urandom % 16) * 8);
   flip = double ? (one_bit(b0) | one_bit(b1)) : one_bit(b0);
+  soak_wait_stored(w);
   inject_data(w, flip, orig);
   if (double) soak_n_ecc2++;
   else soak_n_ecc1++;
