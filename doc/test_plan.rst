@@ -1038,9 +1038,9 @@ carry it unmarked with its written data. For example, a client read's fetch of
 half 0 fails, a full-half write then fills half 0 again, and a ReadShared of
 the line is granted without a fetch: no word of half 0 may be marked. Last, a
 host data half of an absent line commits without waiting for a write-back of
-its line that was recorded just before it, so the first memory write of the
-half within 2,000 cycles of the half's record may carry the data from before
-it. The half's own write follows that write's B and is checked against the
+its line that was recorded just before it, so a memory write of the half
+within 2,000 cycles of the half's record may carry the data from before it,
+unless a write carrying later data has gone first. The half's own write follows that write's B and is checked against the
 order as usual. The REPAIR record of a failed fetch can come after the reads
 of its miss are answered, so a read answered ERR before any REPAIR record of
 its half since its commit is judged against every memory error since the last

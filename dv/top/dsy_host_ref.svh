@@ -334,12 +334,8 @@ function automatic bit host_commit(cs_rec_t rec);
     if (!m.pois[rec.half*8+w] && rec.data[w*64+:64] != m.data[rec.half*512+w*64+:64])
       host_fail(line, $sformatf("host data word %0d of half %0d changed on the way to commit", w,
                                 rec.half));
-    if (!host_prior_data.exists(hh) || rec.cyc - host_prior_cycle[hh] > 2000) begin
-      host_prior_cycle[hh] = rec.cyc;
-      host_prior_data[hh] = img_get(hh);
-      host_prior_pois[hh] = img_pget(hh);
-      host_prior_unk[hh]  = img_uget(hh);
-    end
+    host_prior[hh].push_back('{cyc: rec.cyc, data: img_get(hh), pois: img_pget(hh),
+                               unk: img_uget(hh)});
     img_write(hh, rec.mask, rec.data);
 
     // Poisoned words are stored as poison whatever data came with them

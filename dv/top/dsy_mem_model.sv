@@ -105,12 +105,21 @@ module dsy_mem_model (
     bit [511:0] img = img_get(h);
     bit [  7:0] ip = img_pget(h);
     bit [  7:0] iu = img_uget(h);
-    if (!e.from_maint && host_prior_data.exists(h) && cycle - host_prior_cycle[h] <= 2000 &&
-        !writeback_matches(wd, ws, wu, img, ip, iu) &&
-        writeback_matches(wd, ws, wu, host_prior_data[h], host_prior_pois[h], host_prior_unk[h])) begin
-      st_host_prior_wb++;
-      return;
-    end
+    if (host_prior.exists(h))
+      while (host_prior[h].size() > 0 && cycle - host_prior[h][0].cyc > 2000)
+        void'(host_prior[h].pop_front());
+    if (!e.from_maint && host_prior.exists(h) && !writeback_matches(wd, ws, wu, img, ip, iu))
+      foreach (host_prior[h][k])
+      if (writeback_matches(wd, ws, wu, host_prior[h][k].data, host_prior[h][k].pois,
+                            host_prior[h][k].unk)) begin
+        if (trace_on && h[41:1] == trace_line)
+          $display("[%0d] trace: write-back of half %0d carries the data from before the host half of cycle %0d",
+                   cycle, h[0], host_prior[h][k].cyc);
+        st_host_prior_wb++;
+        repeat (k + 1) void'(host_prior[h].pop_front());
+        return;
+      end
+    host_prior.delete(h);
     if (e.from_maint) begin
       img = e.copy.data[h[0]];
       ip  = e.copy.pois[h[0]];
@@ -308,10 +317,7 @@ module dsy_mem_model (
                   ws & ~mem_w_limit[h]
                   ));
         if (wb_check_image) check_writeback(h, wd, ws, wu, aw_q[0]);
-        host_prior_cycle.delete(h);
-        host_prior_data.delete(h);
-        host_prior_pois.delete(h);
-        host_prior_unk.delete(h);
+        else host_prior.delete(h);
         for (int b = 0; b < 64; b++) if (ws[b]) d[b*8+:8] = wd[b*8+:8];
         for (int w = 0; w < 8; w++)
         if (ws[w*8+:8] == 8'hFF) p[w] = wu[w];

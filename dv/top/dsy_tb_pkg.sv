@@ -212,12 +212,16 @@ package dsy_tb_pkg;
   // Bytes written since the latest REPAIR of their sector, for the host grant check
   bit [63:0] host_rewritten[bit [41:0]];
 
-  // A half's image before a host data half committed over it, kept until the
-  // next memory write of the half, for 2,000 cycles at most
-  longint host_prior_cycle[bit [41:0]];
-  bit [511:0] host_prior_data[bit [41:0]];
-  bit [7:0] host_prior_pois[bit [41:0]];
-  bit [7:0] host_prior_unk[bit [41:0]];
+  // A half's image before each host data half committed over it, oldest first.
+  // An entry lasts 2,000 cycles, and a memory write of the half drops the
+  // entries it may carry and those before them.
+  typedef struct {
+    longint cyc;
+    bit [511:0] data;
+    bit [7:0] pois;
+    bit [7:0] unk;
+  } host_prior_t;
+  host_prior_t host_prior[bit [41:0]][$];
   int st_host_prior_wb;
 
   // Scoreboard state
@@ -996,6 +1000,7 @@ package dsy_tb_pkg;
     mnt_wb_copy.delete();
     mnt_snap.delete();
     mnt_rewritten.delete();
+    host_prior.delete();
     foreach (part_enabled[i]) part_enabled[i] = 1'b1;
     img_from_memory();
     host_ref_reset();
