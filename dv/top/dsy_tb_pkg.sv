@@ -237,6 +237,7 @@ package dsy_tb_pkg;
   int in_hand_part[8];
   bit [40:0] trace_line;
   bit trace_on;
+  int trace_src = -1;
   string img_hist[bit [41:0]][$];
   int last_sb_reason[bit [47:0]];
   longint last_sb_cycle[bit [47:0]];
@@ -569,15 +570,17 @@ package dsy_tb_pkg;
     bit [41:0] h = {rec.line, rec.half};
     bit is_wr;
     last_progress = cycle;
-    if (trace_on && rec.line == trace_line)
+    if (trace_on && rec.line == trace_line || trace_src == int'(rec.src))
       $display(
-          "[%0d] trace: %s src %0d opc %0d outcome %0d half %0d mask %h reason %0d hwr %0d hseq %0d",
+          "[%0d] trace: %s src %0d opc %0d outcome %0d line %h half %0d part %0d mask %h reason %0d hwr %0d hseq %0d",
           rec.cyc,
           rec.sb_valid ? "sent back" : "commit",
           rec.src,
           rec.opc,
           rec.outcome,
+          rec.line,
           rec.half,
+          rec.part,
           rec.mask,
           rec.sb_reason,
           rec.hwr,

@@ -629,6 +629,7 @@ module tb_top;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("mem_latency=%d", mem_latency));
     trace_on = $value$plusargs("trace_line=%h", trace_line);
+    void'($value$plusargs("trace_src=%d", trace_src));
     void'($value$plusargs("rsp_ready_pct=%d", cp_rsp_ready_pct[0]));
     for (int i = 1; i < 16; i++) cp_rsp_ready_pct[i] = cp_rsp_ready_pct[0];
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=<name> given");

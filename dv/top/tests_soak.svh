@@ -352,6 +352,7 @@ task automatic soak_config();
       if (m == 0) m = 16'h1;
       if ($urandom % 3 == 0) m = 16'((32'h1 << NUM_WAYS) - 1);
       set_ways(p, m);
+      $display("[%0d] soak: partition %0d ways %h", cycle, p, m);
       soak_n_ways++;
     end
     // A write-back or MSHR quota of zero stops the partition's misses until it is
@@ -366,12 +367,16 @@ task automatic soak_config();
     end
     2: begin
       reg_write(reg_part(p, 3), {16'b0, 8'(1 + $urandom % 255), 8'(1 + $urandom % 255)});
+      $display("[%0d] soak: partition %0d weights", cycle, p);
       soak_n_weight++;
     end
     default: begin
       reg_write(reg_part(p, 2), {8'b0, 8'd1, 8'd0, 8'd32});
+      $display("[%0d] soak: partition %0d quotas 00010020", cycle, p);
       wait_cycles(200 + $urandom % 300);
       reg_write(reg_part(p, 2), {8'b0, 8'd2, 8'(NUM_MSHRS / NUM_PARTS), 8'd16});
+      $display("[%0d] soak: partition %0d quotas %h", cycle, p,
+               {8'b0, 8'd2, 8'(NUM_MSHRS / NUM_PARTS), 8'd16});
       soak_drain_allowance(p, 32, NUM_MSHRS / NUM_PARTS);
       soak_n_mshr_zero++;
     end
