@@ -2,11 +2,12 @@
 // write-back entry reservation. From the first cycle with room kept for it, its next record
 // must come within RSV_BOUND cycles, counting only cycles in which its own EvictAck room
 // lets it issue. A NONE record keeps the reservation and its room, so the half must not be
-// sent back for an entry later either.
+// sent back for an entry later either. A quota write starts the wait again.
 module dsy_wb_rsv_sva #(
     parameter int WAIT_W = 4,
     parameter int CLS_W = 2,
     parameter int SRC_W = 4,
+    parameter int QUOTA_BITS = 64,
     parameter logic [CLS_W-1:0] CLS_AUX = 1,
     parameter logic [SRC_W-1:0] SRC_HCPL = 14,
     parameter logic [WAIT_W-1:0] WAIT_NONE = 0,
@@ -21,7 +22,8 @@ module dsy_wb_rsv_sva #(
     input logic cmt_done,
     input logic [WAIT_W-1:0] cmt_reason,
     input logic wb_host_avail,
-    input logic head_blocked
+    input logic head_blocked,
+    input logic [QUOTA_BITS-1:0] wb_quota
 );
 
   logic own_record;
@@ -30,6 +32,7 @@ module dsy_wb_rsv_sva #(
   logic holder_q;
   logic room_seen_q;
   logic retried_q;
+  logic [QUOTA_BITS-1:0] quota_q;
   int unsigned wait_q;
 
   assign own_record = cmt_valid && (cmt_cls == CLS_AUX) && (cmt_src == SRC_HCPL);
@@ -41,8 +44,10 @@ module dsy_wb_rsv_sva #(
       holder_q <= 1'b0;
       room_seen_q <= 1'b0;
       retried_q <= 1'b0;
+      quota_q <= '0;
       wait_q <= 0;
     end else begin
+      quota_q <= wb_quota;
       if (own_record && own_none && holder_q) begin
         retried_q <= 1'b1;
         wait_q <= 0;
@@ -50,6 +55,10 @@ module dsy_wb_rsv_sva #(
         holder_q <= own_wbb;
         room_seen_q <= 1'b0;
         retried_q <= 1'b0;
+        wait_q <= 0;
+      end else if (wb_quota != quota_q) begin
+        // The bound holds while no quota is lowered, so a quota write starts it again
+        room_seen_q <= 1'b0;
         wait_q <= 0;
       end else if (holder_q && (room_seen_q || wb_host_avail)) begin
         room_seen_q <= 1'b1;
@@ -72,6 +81,7 @@ bind dsy_l2_slice dsy_wb_rsv_sva #(
     .SRC_W(SRC_W),
     .CLS_AUX(CLS_AUX),
     .SRC_HCPL(SRC_HCPL),
+    .QUOTA_BITS(MAX_PARTS * QUOTA_W),
     .WAIT_NONE(WAIT_NONE),
     .WAIT_WBB_RES(WAIT_WBB_RES)
 ) u_sva (
@@ -83,7 +93,8 @@ bind dsy_l2_slice dsy_wb_rsv_sva #(
     .cmt_done(u_hod.u_wb.cmt_done),
     .cmt_reason(u_hod.u_wb.cmt_reason),
     .wb_host_avail(wb_host_avail),
-    .head_blocked(u_hod.u_wb.hwb_head_evict & u_hod.u_wb.hwb_head_last & ~u_hod.u_wb.eack_room)
+    .head_blocked(u_hod.u_wb.hwb_head_evict & u_hod.u_wb.hwb_head_last & ~u_hod.u_wb.eack_room),
+    .wb_quota(cfg_wb_quota)
 );
 
 // Checker bound into dsy_l2_slice: the maintenance step that holds the write-back entry
