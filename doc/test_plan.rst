@@ -1040,8 +1040,8 @@ the line is granted without a fetch: no word of half 0 may be marked. Last, a
 host data half of an absent line commits without waiting for a write-back of
 its line that was recorded just before it, so a memory write of the half
 within 2,000 cycles of the half's record may carry the data from before it,
-unless a write carrying later data has gone first. The half's own write follows that write's B and is checked against the
-order as usual. The REPAIR record of a failed fetch can come after the reads
+unless a write carrying later data has gone first. The half's own write
+follows that write's B and is checked against the order as usual. The REPAIR record of a failed fetch can come after the reads
 of its miss are answered, so a read answered ERR before any REPAIR record of
 its half since its commit is judged against every memory error since the last
 REPAIR before its commit.
