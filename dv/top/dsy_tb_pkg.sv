@@ -212,12 +212,16 @@ package dsy_tb_pkg;
   // Bytes written since the latest REPAIR of their sector, for the host grant check
   bit [63:0] host_rewritten[bit [41:0]];
 
-  // A half's image before a host data half committed over it, kept until the
-  // next memory write of the half, for 2,000 cycles at most
-  longint host_prior_cycle[bit [41:0]];
-  bit [511:0] host_prior_data[bit [41:0]];
-  bit [7:0] host_prior_pois[bit [41:0]];
-  bit [7:0] host_prior_unk[bit [41:0]];
+  // A half's image before each host data half committed over it, oldest first.
+  // An entry lasts 2,000 cycles, and a memory write of the half drops the
+  // entries it may carry and those before them.
+  typedef struct {
+    longint cyc;
+    bit [511:0] data;
+    bit [7:0] pois;
+    bit [7:0] unk;
+  } host_prior_t;
+  host_prior_t host_prior[bit [41:0]][$];
   int st_host_prior_wb;
 
   // Scoreboard state
@@ -233,6 +237,7 @@ package dsy_tb_pkg;
   int in_hand_part[8];
   bit [40:0] trace_line;
   bit trace_on;
+  int trace_src = -1;
   string img_hist[bit [41:0]][$];
   int last_sb_reason[bit [47:0]];
   longint last_sb_cycle[bit [47:0]];
@@ -565,15 +570,17 @@ package dsy_tb_pkg;
     bit [41:0] h = {rec.line, rec.half};
     bit is_wr;
     last_progress = cycle;
-    if (trace_on && rec.line == trace_line)
+    if (trace_on && rec.line == trace_line || trace_src == int'(rec.src))
       $display(
-          "[%0d] trace: %s src %0d opc %0d outcome %0d half %0d mask %h reason %0d hwr %0d hseq %0d",
+          "[%0d] trace: %s src %0d opc %0d outcome %0d line %h half %0d part %0d mask %h reason %0d hwr %0d hseq %0d",
           rec.cyc,
           rec.sb_valid ? "sent back" : "commit",
           rec.src,
           rec.opc,
           rec.outcome,
+          rec.line,
           rec.half,
+          rec.part,
           rec.mask,
           rec.sb_reason,
           rec.hwr,
@@ -996,6 +1003,7 @@ package dsy_tb_pkg;
     mnt_wb_copy.delete();
     mnt_snap.delete();
     mnt_rewritten.delete();
+    host_prior.delete();
     foreach (part_enabled[i]) part_enabled[i] = 1'b1;
     img_from_memory();
     host_ref_reset();
