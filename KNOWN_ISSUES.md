@@ -78,10 +78,10 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - In the two-core `.ci/run` of commit 494d14a (builds with the coverage counters), the listed seeds top_small/soak@1012, top_small/soak@3017 and top_small/soak@3051 passed and top/hang_host_wb_reserve@209 failed its setup check as before. On this tree's RTL (commit 113af24) `make soak SEEDS=10 SOAK_FIRST=5000` passed all 30 new seeds (1,860,253 cycles, 578 CPU seconds).
 - On the soak's build of commit a43e1ed, which has the mended MSHR file and the plain give-back turn, every `top_small soak` line of the test list was run with its plusargs, and so were seeds 3063, 3070 and 3073 and, with `+soak_wide`, seeds 4011, 4013, 4014, 4025, 4027 and 4029. Three listed seeds still fail, each with the same message at the same cycle as on the soak's build of commit 2071925. top_small/soak@1012 fails the bound checker of the reservation rule (a reserving write-back channel half with no record 12 cycles after its room, simulation time 52,863, about cycle 26,431). top_small/soak@3017 fails with a maintenance command not done 17,680 cycles into the soak (cycle 25,216). top_small/soak@3051 fails with a copy-engine write that waited 16,221 cycles against the derived bound of 16,166 (cycle 37,504). The other 17 listed seeds and all nine seeds outside the test list pass there, in 7.9 to 20.7 CPU seconds each. Of the seeds 3000 to 4029 above, only 3017 and 3051 fail on that build, as on the soak's build of commit 2071925.
 - Seeds 6000 to 6039 of the three builds, seeds 7000 to 7029 of each with `+soak_wide`, and seeds 8000 to 8009 of each with `+soak_extra=35` (44 actions a phase instead of 11, which gave 2.6 times the cycles of a seed of the usual length on average), on the soak's builds of commit a43e1ed with the flags of `scripts/run_soak.sh`, run by hand: 230 of 240 runs passed (default 78 of 80, small 72 of 80, mixed 80 of 80), 18,251,088 cycles and 6,264 CPU seconds in all, counting each failing run to its failure. Three of the ten failures were faults of the testbench, mended since (the next three lines), and the other seven are of the two kinds above, the reservation rule's bound checker and the allowance with partition 0's write-back quota at 1.
-- Seed 6024 of the default build failed with an atomic on a poisoned word answered OK. The soak flipped two bits of the word three cycles after the write of its line was acknowledged, before the write's data reached the bank, and the write then replaced the flip. When a committed write's data reach the array is not seen at the ports (interface specification, Ordering and visibility), so the soak now waits until the word holds the written value before it flips bits. The seed passes with that wait.
-- Seed 6012 of the small build failed the write-back check on line 0x1400. A host data half of the line was written into the cached line at cycle 24,803, and a second one at 25,629 found the line just evicted, so the eviction's memory write carried the data from before the second half, as a host half of an absent line allows (interface specification, Host ownership channels). The testbench kept only the image from before the first half, and the check failed. It now keeps the image from before every host data half (test plan, Soak), and the seed passes.
+- Seed 6024 of the default build (top/soak@6024 in the test list) failed with an atomic on a poisoned word answered OK. The soak flipped two bits of the word three cycles after the write of its line was acknowledged, before the write's data reached the bank, and the write then replaced the flip. When a committed write's data reach the array is not seen at the ports (interface specification, Ordering and visibility), so the soak now waits until the word holds the written value before it flips bits. The seed passes with that wait.
+- Seed 6012 of the small build (top_small/soak@6012 in the test list) failed the write-back check on line 0x1400. A host data half of the line was written into the cached line at cycle 24,803, and a second one at 25,629 found the line just evicted, so the eviction's memory write carried the data from before the second half, as a host half of an absent line allows (interface specification, Host ownership channels). The testbench kept only the image from before the first half, and the check failed. It now keeps the image from before every host data half (test plan, Soak), and the seed passes.
 - Seed 8003 of the small build with `+soak_extra=35` stopped at the host half checker of the reservation rule (a reserving half sent back for an entry after room was kept for it). The soak lowered partition 0's write-back quota from 2 to 1 two cycles after the half's WBB_RES record, and the half was sent back WBB_RES again. The reservation bounds hold only while no write-back quota is lowered (interface specification, Write-back entry reservations), which the step checker allowed for and the half checker did not. The half checker now starts its wait again at a quota write, and the seed passes.
-- Seeds 6032, 7016 and 7022 (the last two with `+soak_wide`) and 8009 (with `+soak_extra=35`) of the small build, and seed 7013 of the default build with `+soak_wide`, fail the reservation rule's bound checker (a reserving half with no record 12 cycles after its room). This is the checker's first failure on the default build. All five were traced on the half's line and show one case. The host writes back a line that is not cached, and a half of it waits WBB_RES for partition 0's entry. Once the checker sees room (cycle f), a queue operation of the same line (a client read or write, a host ReadUnique, a host I/O read) is recorded at f+5 and sent back RECALL, and the half is recorded at f+13, one cycle past the bound (interface specification, Write-back entry reservations). With the fix of row R7-1 of the design review record such an operation is recorded at f+4 at the latest and the half at f+12, so these halves look captured in cycle f instead of f-1. That was not checked in the RTL. Run with `+verilator+error+limit+1000`, every one of the five seeds passes to its end.
+- Seeds 6032, `top_small/soak@7016` and 7022 (the last two with `+soak_wide`, and 7016 in the test list) and 8009 (with `+soak_extra=35`) of the small build, and seed 7013 of the default build with `+soak_wide`, fail the reservation rule's bound checker (a reserving half with no record 12 cycles after its room). This is the checker's first failure on the default build. All five were traced on the half's line and show one case. The host writes back a line that is not cached, and a half of it waits WBB_RES for partition 0's entry. Once the checker sees room (cycle f), a queue operation of the same line (a client read or write, a host ReadUnique, a host I/O read) is recorded at f+5 and sent back RECALL, and the half is recorded at f+13, one cycle past the bound (interface specification, Write-back entry reservations). With the fix of row R7-1 of the design review record such an operation is recorded at f+4 at the latest and the half at f+12, so these halves look captured in cycle f instead of f-1. That was not checked in the RTL. Run with `+verilator+error+limit+1000`, every one of the five seeds passes to its end.
 - Seed 6008 of the small build fails the soak's maintenance limit (a command not done 16,400 cycles after acceptance), and seed 7018 with `+soak_wide` the completion allowance (a host ReadShared sent back WBB_RES at cycle 30,857 had no record for 16,201 cycles, bound 16,166). In both, partition 0's write-back quota is 1 while a command walks the cache. By its MAINT records the walk of seed 6008 did not stop: in those 16,400 cycles it committed 726 steps, 47 of them with nothing to do, was sent back WBB_RES 2,486 times and reached set 96 of 128, so its steps took partition 0's one entry in turn. This is the wait above for which the specification gives no bound (Write-back entry reservations), and the soak's limit for a command does not allow for a write-back quota of 1.
 - The write-back check accepts, for 2,000 cycles after each host data half, a memory write of that half carrying the image from before it, because the testbench cannot see whether the line was cached at the half's record. A write-back that lost the data of a host half written into a cached line within that time would therefore pass.
 
