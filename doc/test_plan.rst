@@ -907,6 +907,41 @@ its bound.
        quiet. At least one read must join its half after the close, which
        the MSHR checker counts (a read merged into a half from the cycle of
        its fill event on), and the test prints how many do in each mode.
+   * - top/wb_bound_repair
+     - Partition 0 keeps one way and one write-back entry, which two ports
+       keep busy with dirty evictions. In each of four rounds the memory
+       stops offering B responses, so partition 0's writes awaiting B keep
+       its room, and the host writes back a dirty line that is absent from
+       the slice. Once half 0 is sent back WBB_RES, twelve reads of
+       partition 2 miss on lines of their own, and memory (40-cycle latency)
+       holds their data. It then returns all twelve with SLVERR back to
+       back, and B is released 16, 22, 10 or 4 cycles later, so room frees
+       while the repairs of the failed fetches wait for the completion class.
+     - The slice checker of the reservation bound stays quiet: half 0's next
+       record comes within 12 cycles of its room and is not WBB_RES. The
+       case counts as reached in a round where at least two repairs were
+       requested before the half's earliest offer and issued only after the
+       latest cycle of its room, which comes one or two cycles after the
+       first B handshake. Every read gets ERR, and the host's data read back.
+   * - top/wb_bound_mnt_step
+     - Partition 0 keeps one way and one write-back entry, busy with dirty
+       evictions. Partition 3 has one way, and its ordering-queue weight is 1
+       against 255 for partitions 1 and 2, which read back to back, partition
+       2 in other sets. In each of twelve rounds partition 3 reads a new line
+       H of set 101 into its way, two ports of partition 1 keep reading H,
+       the memory stops offering B responses, and the host writes back a
+       dirty line X of set 101 that is absent from the slice, so half 0 of X
+       is sent back WBB_RES. Partition 3 then reads another line of the set.
+       When the commit stream shows that read sent back NONE twice (it then
+       holds the set), a range clean of X alone is written, and B is
+       released 2 to 8 cycles later.
+     - The slice checker of the reservation bound stays quiet. The case
+       counts as reached in a round where the clean's line step would have
+       been taken into the in-flight table before the half's earliest offer
+       (from the latency of an unheld line step measured at the start), the
+       step issued only after the latest cycle of the half's room, and its
+       record came after the record of partition 3's read that ended the
+       hold. Every clean finishes with DONE, and the host's data read back.
    * - top/prog_mask_walk_order
      - A command waiting behind a way-mask walk while another mask write
        arrives. Then a command written while the walk of partition 3 runs,

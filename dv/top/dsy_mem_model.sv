@@ -362,7 +362,7 @@ module dsy_mem_model (
           mem_berr_log_cmd.push_back(b_cmd);
         end
       end
-      if (!bvalid || bready) begin
+      if ((!bvalid || bready) && !mem_b_stall) begin
         automatic int pick = -1;
         automatic int n = 0;
         foreach (b_q[i])

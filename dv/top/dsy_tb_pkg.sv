@@ -43,6 +43,8 @@ package dsy_tb_pkg;
   int mem_rerr_pct = 0;
   int mem_berr_pct = 0;
   int mem_ready_pct = 100;
+  // No new B response is offered while set
+  bit mem_b_stall = 1'b0;
 
   localparam int LINE_W_TB = 41;
 

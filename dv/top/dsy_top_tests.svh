@@ -1150,6 +1150,7 @@ endtask
 `include "tests_soak.svh"
 `include "tests_cover3.svh"
 `include "tests_r8_wake.svh"
+`include "tests_wb_bound.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
