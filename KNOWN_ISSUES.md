@@ -69,9 +69,9 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - `top_small/soak@3051` fails the allowance on a host ReadShared of another line (no record for 9,300 cycles), while a floating-point atomic of the soak's fp lines, sent back MSHR at cycle 20,375, and a copy-engine read of the same line, accepted at 21,431 with two of its four beats given, are still open at 31,040. This looks like the copy-engine read behind a line's atomics (seeds 1008, 1026 and 1031 above). Why the host request waited was not traced.
 - top_small/soak@3068, top_small/soak@3016 and seed 3070 (not in the test list), and with `+soak_wide` seed 4029 (not in the test list) and seed 4011 (not in the test list), fail the allowance with partition 0's queue quota at 1 to 4. A host I/O write (3068, 3070), a host I/O read (3016) and copy-engine reads (4029, 4011) have no record on their line for about 9,000 cycles, and in 4029 a host I/O write of the same line accepted later commits first. The specification bounds no end-to-end latency, and whether admission under a full queue quota should bound such a wait was not traced.
 - top_small/soak@3024 fails the allowance on a copy-engine write of line 0x1401, accepted at about cycle 30,530 while a maintenance command walked, with partition 0's write-back quota at 1 and MSHR quota at 2. Its last record is an MSHR_RES send-back at 39,733. top_small/soak@3033 fails it on a client atomic accepted at 6,344, with the write-back quota at 1 and a command written at 9,595. Neither was traced.
-- seed 3073 (not in the test list) (cycle 33,304), top_small/soak@3052 (29,713) and top_small/soak@3062 (24,985), and with `+soak_wide` seed 4025 (not in the test list) (cycle 18,511) and seed 4027 (not in the test list) (cycle 31,604), fail the bound checker of the reservation rule as top_small/soak@1044 does. They were not traced.
+- Seed 3073, top_small/soak@3052 and top_small/soak@3062, and with `+soak_wide` seeds 4025 and 4027, listed here earlier as failing the bound checker of the reservation rule, pass on the soak's small build of commit a43e1ed (run by hand with the plusargs of `scripts/run_soak.sh`, 10 to 14 CPU seconds each). They were not run on the builds of `make test`, and seeds 3073, 4025 and 4027 are not in the test list.
 - `top/hang_host_wb_reserve@209` fails its own setup check in the `.ci/run` of commit d548a14: neither half of the host's evict of an absent line was sent back WBB_RES (halves written 11 and 19 cycles after the evict), so the case it was written for, a half that waits for partition 0's one write-back entry under an eviction stream, was not reached, and none of its bounds was shown broken. It passed on the RTL before the early room flag of the write-back buffer, the quiet fills of the MSHR file and the host directory's pending entry and hand-over, and which of those moved its timing was not traced.
-- `top_small/soak@1012` fails the bound checker of the reservation rule on the soak's build of commit 2071925: a reserving write-back channel half has no record 12 cycles after its room (cycle 52,863 of simulation time). It was not traced. The two cases in which a half can still miss the bound, found by reading the RTL (an MSHR repair offered in the same cycle goes first, and an earlier maintenance line step of the half's line waits behind an allocation hold), are the likely causes. That run of `make soak SEEDS=50` passed 149 of 150 seeds (default and mixed 50 of 50, small 49 of 50, 8,906,719 cycles, 3,540 CPU seconds).
+- `top_small/soak@1012` fails the bound checker of the reservation rule (a reserving write-back channel half with no record 12 cycles after its room), on the soak's small build of commit a43e1ed at cycle 26,431 (simulation time 52,863) as on commit 2071925. Traced there: half 0 of a RecallAckData of line 0x1402 was sent back WBB_RES at cycle 26,415 while the maintenance step of set 0x2c held the other reservation (from its WBB_RES record at 26,358), and its room showed on `wb_host_avail` at 26,418. The write-back buffer raises the early room flag `wb_host_next` only while no step holds a reservation, so the half was offered in the cycle of its room and not the cycle before, and a copy-engine write of line 0x1402 that the queue picked in that cycle issued first (at 26,419, sent back RECALL at 26,423). The half issued at 26,427 and is recorded at 26,431, 13 cycles after its room. This is the case of row R7-1 of the design review record, still open while a step holds a reservation, and the interface specification (Write-back entry reservations) makes no exception for it, so the RTL breaks the bound. No repair and no maintenance step of the line went ahead of the half. Raising the flag while a step holds a reservation too, with the step's entry counted when the step is ahead of the half as `wb_host_avail` counts it, looks like the mend, and it has not been built.
 - On this tree's RTL (commit d548a14, the same RTL as commit 2071925) the seeds above were run again. In the `.ci/run` of commit d548a14 (builds with the coverage counters) the listed seeds 1030, 1044, 3000, 3004, 3013, 3016, 3024, 3033, 3042, 3051, 3052, 3062 and 3068 passed. On the soak's build of commit 2071925 every one of the 21 seeds 3000 to 4029 above passed except two: `top_small/soak@3017` (a maintenance command not done 17,680 cycles into the soak, with partition 0's write-back and MSHR quotas at 1) and `top_small/soak@3051` (a copy-engine write waited 16,221 cycles against the derived bound of 16,166). Neither was traced. Those two stay listed, and 3017 is now in the test list.
 - Of the seeds 3000 to 4029 above, two of each kind are in the test list and the others are not, to keep `.ci/run` within its time on two cores. They failed on builds without the coverage counters, as `make soak` builds them, and were not run in the builds of `make test`, where they may pass (see above). There each stops at its failure after 3 to 16 CPU seconds, and a whole small-build soak takes 10 to 20.
 
@@ -136,12 +136,13 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The run time of the coverage counters (`--coverage-line --coverage-user`, in every build) has been measured on the mshr bench only, where the bench without them was slower (mshr/fetch_only@11 43.6 and 46.7 CPU seconds with them, 60.0 and 67.1 without), which was not looked into.
 
 ## Design weaknesses found and not yet fixed
-- A write-back channel half can still miss its 12-cycle reservation bound in two cases that the interface specification (Write-back entry reservations) does not set apart. Both were found by reading the RTL, and no test drives them. An MSHR repair offered on the completion class in the same cycle goes ahead of the half, because `dsy_hod` prefers the repairs. A maintenance line step of the half's own line that the in-flight table captured earlier holds the half behind it, and that step waits while its set is held for an allocation.
+- `top/wb_bound_repair@901` fails at the slice checker of the reservation bound (interface specification, Write-back entry reservations): a write-back channel half of an absent line whose room comes while MSHR repairs wait for the completion class is not recorded within 12 cycles, because `dsy_hod` gives the class to a repair whenever one is offered and no operation holds it, so the half waits for every queued repair, about 3 cycles each (round 0 has 12 failed fetches and the room at cycle 11,918, and in a run with the checkers off the half was recorded at 11,946, after 9 repairs). The specification gives no order between repairs and write-back channel messages and no exception to the bound, so the RTL breaks it. It also fails at seeds 1 and 2, run outside the test list.
+- `top/wb_bound_mnt_step@902` fails at the slice checker of the reservation bound: a maintenance line step of the half's own line, taken into the in-flight table while an allocation holds their set, holds the half behind it after its room, because the table orders a completion after every older slot of its line and the step does not issue while the set is held (in round 0 the room came at cycle 20,965, the allocation's record ended the hold at 20,968, and in a run with the checkers off the step was recorded at 20,976 and the half at 20,984). The interface specification (Send-back reasons) states that completions pass the allocation hold so that a half keeps this bound, so the RTL breaks it. It also fails at seeds 1 and 2, run outside the test list.
 - The ordering-queue progress proof (hnq_progress_bmc13) passes at its depth of 13, but on the queue of commit 6d82ed2 it fails at step 13 once its depth is raised to 16, in a probe run outside CI. A woken way waiter that has not been able to issue for three cycles gives no way back in the third (the assertion at line 495 of `formal/hnq/dsy_hnq_fv.sv`). Ending the in-flight table's count of a busy line at the queue's feedback, which was tried for row R7-1 of the design review record, brings the same failure to step 12, so that change was left out. The proof now states the give-back turn, and it has not been run at depth 16 on this queue.
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
-- Completions pass an allocation hold (interface specification, Send-back reasons), so the holder's retry can meet a way held in flight by a completion of its set issued just ahead of it, and each such retry allows one more NONE send-back. Under a stream of write-back channel messages to one set, the allocation's send-backs are bounded by that stream and not by a constant. hnq/alloc_hold_cpl drives completions into held sets with the bench's own commit model, and no top-level test drives a write-back channel half into a set held for an allocation. The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
+- Completions pass an allocation hold (interface specification, Send-back reasons), so the holder's retry can meet a way held in flight by a completion of its set issued just ahead of it, and each such retry allows one more NONE send-back. Under a stream of write-back channel messages to one set, the allocation's send-backs are bounded by that stream and not by a constant. hnq/alloc_hold_cpl drives completions into held sets with the bench's own commit model, and top/wb_bound_mnt_step drives a write-back channel half into a set held for an allocation, with a maintenance step of the half's line waiting in the in-flight table (above). The recall-room priority, the allocation hold and the write-back entry reservations were read again from the documents alone, with the findings in rows R5-1 to R5-5 of the design review record (below, Forward-progress bounds).
 - The ordering-queue proofs drive `cmt_way_held` freely (only with a send-back without a reason), so the allocation hold is inside their progress and order properties, but no proof states the bound on send-backs for held ways. The proof hnq_cpl_pass_bmc13 shows that a completion passes the hold, and the first hold is reached only at step 12, so no proof reaches the record of a retry under the hold. The bound is asserted per entry by the allocation hold checker in every unit and top-level test, and hnq/alloc_hold, hnq/alloc_hold_cpl and tag_pipe/way_retry check it against their own models.
 - The allocation hold's set compare over every queue entry, its busy OR feeding the holder's readiness, the way give-back's turn pointer (a mask from the pointer, a first-one search, the encoders of the giver and of a freed position, a compare and a decrement) and the MSHR file's per-half repair marks are timed only before placement, by `make synth` at 1 MiB on this tree's RTL (commit ecb5cbb): timing is met with +283.9 ps, and the worst path inside a unit (+297.2 ps) runs from the allocation hold's set register into the queue's fair scheduler, the tightest margin of the slice before placement. They have not been placed.
 - The review tests top/r3_1_fetch_err_evict@301, top/r3_2_rcl_room_stall@302, top/r3_2_way_pass_stall@303, top/r3_3_way_pass_mask@304, top/r3_4_mnt_hold_stall@305, top/r3_5_host_part0_empty@306 and top/prog_recall_flood@201 pass in the `.ci/run` of commit 05496b2. r3_1, r3_2_way_pass_stall and r3_5 failed on the RTL before their fixes. r3_2_rcl_room_stall and r3_4_mnt_hold_stall have not been run on the RTL before the fixes since their reach checks were added. They run on the default build only.
@@ -190,7 +191,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The holder's set step is issued on the way it was charged for only, and the set is issued once more afterwards for its other ways (design review record, row R6-1), which costs one maintenance slot for each reservation of a set step. The commit stage passes that way to the engine in the MSHR field of the step's WBB_RES record. maint/rsv_hold makes a lower way dirty under the hold, and no test frees an MSHR of the set during the hold.
 - wbb/wb_rsv_room and wbb/wb_rsv_full check the room output to the engine, the second with partition quotas that sum above the buffer (design review record, row R6-3). Both fail on the buffer before the reservation changes only because that output is missing there.
 - The maintenance engine picked the lowest ready slot, so steps sent back WBB_RES without priority could keep the slot that holds the reservation from issuing (row R5-2). Ready slots now issue again in turn, except that the holder of the reservation goes first once its entry is kept and its set held. maint/rsv_turn passes on the engine before and after the change, so it does not show the starvation, and the change rests on the case of row R5-2.
-- Rows R5-3 to R5-5 of the design review record are fixed in the interface specification (Send-back reasons, Held sets), and R5-3 also in the queue, whose completions now pass an allocation hold. hnq/alloc_hold_cpl@32 and @33 fail on the queue before that change (commit 2197a53, run with the new bench and checkers), where a completion of a held set was not taken within 6 cycles with its line idle (cycles 52 and 50), and pass on the new queue. The proof hnq_cpl_pass_bmc13 fails on the old queue at step 12 and passes on the new one. hnq/rcl_adm_order@34 and @35 and hnq/wake_hold@36 and @37 pass on the old queue too, with the same cycle counts, because the queue already woke recall-room waiters by admission and already took a wake-up back from a waiter whose set was held. Only the specification changed there, and its Held sets rule had said the opposite of the queue for woken waiters. No top-level test drives a write-back channel half into a set held for an allocation, so the 12-cycle bound of the slice checker has not been reached in that case. The six new hnq lines took 5.0 and 5.5 (alloc_hold_cpl), 10.3 and 10.2 (rcl_adm_order) and 7.2 and 6.2 (wake_hold) CPU seconds, 44 in all, and the two new proofs 6 and 8, on a machine loaded to about three times its cores. The whole hnq bench (39 lines) took 370 CPU seconds there.
+- Rows R5-3 to R5-5 of the design review record are fixed in the interface specification (Send-back reasons, Held sets), and R5-3 also in the queue, whose completions now pass an allocation hold. hnq/alloc_hold_cpl@32 and @33 fail on the queue before that change (commit 2197a53, run with the new bench and checkers), where a completion of a held set was not taken within 6 cycles with its line idle (cycles 52 and 50), and pass on the new queue. The proof hnq_cpl_pass_bmc13 fails on the old queue at step 12 and passes on the new one. hnq/rcl_adm_order@34 and @35 and hnq/wake_hold@36 and @37 pass on the old queue too, with the same cycle counts, because the queue already woke recall-room waiters by admission and already took a wake-up back from a waiter whose set was held. Only the specification changed there, and its Held sets rule had said the opposite of the queue for woken waiters. top/wb_bound_mnt_step drives a write-back channel half into a set held for an allocation, with a maintenance line step of the half's line waiting in the in-flight table, and the 12-cycle bound of the slice checker fails there (Design weaknesses found and not yet fixed). The six new hnq lines took 5.0 and 5.5 (alloc_hold_cpl), 10.3 and 10.2 (rcl_adm_order) and 7.2 and 6.2 (wake_hold) CPU seconds, 44 in all, and the two new proofs 6 and 8, on a machine loaded to about three times its cores. The whole hnq bench (39 lines) took 370 CPU seconds there.
 - hnq/alloc_hold_mix@31 once failed the queue checker's former 64-cycle bound on a woken way waiter, when two older way waiters each alone in its set took turns giving back and a younger one in a held set was never reached. Give-backs now go in plain turn by position, and a waiter counts from its first cycle not ready, which is what the progress proof needed (design review record, row R8-3). The test passes.
 - top/fprog_way_hits@404 passes, at seeds 404, 1, 2, 3, 4 and 5. Partition 3, whose one own way of a set holds a line that six ports keep hitting, allocates another line of the set, first with a read miss and then with a full-half write. The read is sent back NONE twice and answered after 244 cycles (bound 416), as the allocation hold of the interface specification (Send-back reasons) bounds it. The hits are recorded every 8 cycles, and an allocation meets the held way only when it is recorded 1 to 4 cycles after one, so attempt n sends its allocation 300 + n cycles after the hits start and the eight attempts meet every phase of the period. Write attempts 0 and 1 took the way on their first pass, as fast as with no hits (9 cycles), and attempt 2 was sent back NONE twice and answered after 33 cycles (34 at seeds 1, 2 and 4, bound 201). With a fixed wait of 300 cycles for every attempt, each write was recorded 5 or 6 cycles after a hit, because a full-half write takes one cycle more than a read from the port to issue (its second data beat), and none of the eight was sent back NONE, so the test's reach check for writes failed. On the RTL before the hold (commit ee57218) the read was sent back NONE 802 times and not answered while the hits went on (6,000 cycles, bound 416), at seeds 404, 1 and 2. That run had the fixed wait, which is also the wait of the read's first attempt now, and it was not repeated with the new wait. The six seeds differ only in that write's latency (33 or 34 cycles), so the seed changes little in this test.
 - top/fprog_maint_wb_quota@402 fails on the RTL before the write-back entry reservations (commit ee57218): a step sent back WBB_RES was sent back WBB_RES again at an issue after the next free of partition 1's only entry, which a partition 1 eviction took first (one such reservation of 23 at seed 402, one at seed 1 and four at seed 2), though the clean finished within its bound (409 cycles against 1,656). It passes with the reservations, at seeds 402, 1 and 2.
