@@ -1153,6 +1153,7 @@ endtask
 `include "tests_soak_drain.svh"
 `include "tests_r4_4.svh"
 `include "tests_res_wake.svh"
+`include "tests_wb_bound.svh"
 
 // Tests of this file, each started by an initial block of its own
 `DSY_TEST("smoke", t_smoke())
