@@ -14,7 +14,7 @@ prep -flatten -top dsy_mshr_fv
 opt -full
 techmap
 opt -fast
-memory_map -formal
+memory_map
 opt -fast
 setundef -anyseq
 
