@@ -168,8 +168,12 @@ module dsy_mshr_fv (
     ma_rd_valid = ma_valid;
   end
 
-  // Memory: any outstanding read may answer, and a beat is held until taken
-  assign mr_valid = mr_hold_q | (env_mr_go & mem_out_q[env_mr_id]);
+  // Memory: a read may answer from the cycle its request is taken, and a beat is held
+  // until taken. The slice's memory port always takes longer, so answering in that
+  // cycle only adds cases, and it takes a cycle off every fetch of a trace.
+  wire [NUM_IDS-1:0] mem_ask = mem_out_q |
+      ({{(NUM_IDS - 1) {1'b0}}, rd_valid & env_rd_ready} << rd_id[2:0]);
+  assign mr_valid = mr_hold_q | (env_mr_go & mem_ask[env_mr_id]);
   assign mr_id = {{(MEM_ID_W - 3) {1'b0}}, mr_hold_q ? mr_id_q : env_mr_id};
   assign mr_err = mr_hold_q ? mr_err_q : env_mr_err;
 
