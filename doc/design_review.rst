@@ -1392,7 +1392,8 @@ WAY waiter keeps was restated (interface specification, Send-back reasons).
        the same with one fetch failing. mshr/error_late_half drives second
        repairs in the unit bench. The MSHR checker fails an MSHR freed
        before the repair of each failed half has committed, and the MSHR
-       proof states the same rule.
+       proof states the same rule and fails it at step 15 on the MSHR file
+       before this fix.
    * - R8-2
      - Half H of MSHR m closes in cycle c: its fill is written and its last
        read answered. A 32-byte read of a sector of H, looked up before the

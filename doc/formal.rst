@@ -52,8 +52,8 @@ Proof                      Unit and size                     Kind         Proper
 ``mshr_bmc16``             MSHR file, 4 entries,             depth 16     one MSHR per line; allocation, fill and free name the right
                            2 partitions, 4 lines, commit                  entries; every waiting read answered once and never lost
                            one to three cycles after the                  with its entry; MSHR quota never exceeded; a half with a
-                           lookup                                         waiting read shows both sectors pending; every failed half
-                                                                          is named by a repair, and the entry frees only after that
+                           lookup, memory answering from                  waiting read shows both sectors pending; every failed half
+                           the cycle of the request                       is named by a repair, and the entry frees only after that
                                                                           repair has committed
 ``ingress_quota``          ingress arbiter, 4 sources,       unbounded    queue capacity; at most one admission per cycle, only of a
                            2 partitions, abstract queue of                complete chunk; work conserving; queue quota at all times,
@@ -142,21 +142,24 @@ harness lines are zero, so it stores an entry in ten bits and checks that every
 write fits.
 
 The depths are chosen so that ``make formal`` stays within about five minutes
-on two cores. The MSHR proof ran to depth 17 on this RTL once, outside CI, in
-about eleven minutes on a loaded machine. The directory proofs were also tried
+on two cores. The MSHR proof also passed at depth 17 on this RTL, outside CI,
+in 694 s beside one other proof. The directory proofs were also tried
 unbounded, by PDR and by k-induction with the entry-bit checks as induction
 aids, and neither finished within ten minutes. The three-partition proof of
 the fair scheduler did not finish within 20 minutes and is not in the suite.
 The MSHR harness commits an operation one to three cycles after its lookup and
 passes it the MSHR events of the cycles between, as the tag pipeline does, so
-that a read can join a half that closed after its lookup. With that delay and
-the pending and repair properties, the proof took 125 s of wall time at depth
-16 beside other builds. On the MSHR file before a reopened half was made
-pending again, it fails the pending property at step 15. The repair property
-finds nothing within 16 cycles on the MSHR file before failed halves were
-repaired one by one, because a second failed fetch after a repair takes longer
-than that, so that fault is caught only in simulation (the MSHR unit test
-``error_late_half`` and the bound checker).
+that a read can join a half that closed after its lookup. Its memory may
+answer a read in the same cycle as the read's request. The slice's memory port
+always takes longer, so this only adds cases, and it takes a cycle off every
+fetch of a trace, which brings a second failed fetch after a repair within the
+depth. On the MSHR file before failed halves were repaired one by one and a
+reopened half was made pending again, the proof fails the pending property at
+step 14. With that property taken out, it fails the repair property at step
+15: a read of half 1 joins the miss and adds its fetch in the cycle the repair
+of half 0 is loaded, that fetch fails too, and the entry is freed with half 1
+never repaired. On this RTL the proof took 117 s of wall time at depth 16,
+beside one other proof at a load average near 8.
 
 Checker twins
 -------------

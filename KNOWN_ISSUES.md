@@ -39,7 +39,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/r8_1_repair_late_half, top/r8_1_repair_one_half and top/r8_2_read_after_close (design review record, rows R8-1 and R8-2) failed on the MSHR file before its per-half repairs and its pending reopened halves, on both builds at their listed seeds and at seeds 1, 2 and 3, and pass on this RTL at their listed seeds. On this RTL the second fetch joined after the first half's data at 161 of 247 offsets on the default build (82 of them after the first REPAIR record) and 158 (80) on the small build, and 2 reads on the default build and 9 on the small build joined a half after its close. Seeds 1, 2 and 3 were not run on this RTL.
 - top/r8_2_read_after_close counts a read as joining after the close from the cycle of its half's fill event on, as the MSHR checker sees it. A merge one cycle before that event, if the slice has one, is counted as joining the pending fill. The test's modes and offsets are calibrated against the first read's answer in each mode, and the held-port phase did not make the late read's own answer wait for response space, because the late read comes from port 1, whose responses are taken.
 - top/r8_1_repair_late_half and top/r8_1_repair_one_half require at least one offset whose fetch of half 1 joins the MSHR of half 0 after half 0's data came back, which the test reads from ARID on the memory port. An RTL that sent such a read back until the entry is freed would meet the specification and fail that reach check.
-- The repair property of the MSHR proof (depth 16) finds nothing within its depth on the MSHR file before the per-half repairs, because that case needs a longer trace. The rule is checked in simulation by the MSHR checker, mshr/error_late_half and top/r8_1_repair_late_half. The pending property fails at step 15 on the file before the mend.
+- The MSHR proof (depth 16) reaches the case of row R8-1 only because its memory may answer a read in the cycle of the request, which the slice's memory port never does. With the memory a cycle later at the earliest, the repair property first failed at step 17 of a depth-20 run (766 s) on the MSHR file before the per-half repairs, with the pending property taken out. With the same-cycle answer that file fails the repair property at step 15 (87 s) and, with the pending property in, the pending property at step 14 (29 s), and this RTL passes (117 s). The file before the mend was run as a copy outside the tree. The rule is also checked in simulation by the MSHR checker, mshr/error_late_half and top/r8_1_repair_late_half.
 - mshr/error_late_half@15 reaches 2 second repairs, and mshr/late_merge_write@16 2 to 5 writes that waited on a reopened half, per seed (seeds 16, 1, 2 and 3 of the second). Both ran on their listed seeds only in the test list.
 - A merge that reopens a half makes both of its sectors pending again, including a sector that the joining read does not read, so a write to that sector waits (sent back MSHR) until the half closes again. This costs only time.
 
@@ -80,7 +80,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
-- Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16. The MSHR proof passed at depth 17 on this RTL once, outside CI, in about eleven minutes.
+- Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16. On this RTL the MSHR proof passed at depth 17 outside CI in 694 s, and in 121 s with a harness memory that answers a cycle after the request at the earliest, each beside one other proof at a load average near 8.
 - The ingress wait bound (eight other admissions with equal weights) has no twin in the ingress checker, because the bound depends on the numbers of sources and partitions and holds only with equal weights.
 - The three-partition proof of the fair scheduler did not finish within 20 minutes and is not in the suite.
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
