@@ -143,7 +143,8 @@ write fits.
 
 The depths are chosen so that ``make formal`` stays within about five minutes
 on two cores. The MSHR proof also passed at depth 17 on this RTL, outside CI,
-in 694 s beside one other proof. The directory proofs were also tried
+in 694 s beside one other proof, and the ordering-queue progress proof at
+depth 16 in 10,002 s. The directory proofs were also tried
 unbounded, by PDR and by k-induction with the entry-bit checks as induction
 aids, and neither finished within ten minutes. The three-partition proof of
 the fair scheduler did not finish within 20 minutes and is not in the suite.
@@ -209,6 +210,10 @@ time. On the queue with the plain way give-back turn, and with the turn rule
 in the progress proof, the five ordering-queue proofs were run alone, two at
 a time, and were proved at the same depths in 23 s (count), 29 s (order), 54 s
 (progress), 13 s (completion pass) and 17 s (recall order) of wall time.
+After the MSHR harness memory began to answer in the cycle of the request, a
+whole ``make formal`` proved all eleven, two at a time at a load average near
+7, in 151 s of wall time and 298 s of process time, 151 s of it in the MSHR
+proof.
 
 =========================  ===========  ==========================================  =======
 Proof                      Kind         Result                                      Time

@@ -80,7 +80,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
-- Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16. On this RTL the MSHR proof passed at depth 17 outside CI in 694 s, and in 121 s with a harness memory that answers a cycle after the request at the earliest, each beside one other proof at a load average near 8.
+- Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16. On this RTL the MSHR proof passed at depth 17 outside CI in 694 s, and in 121 s with a harness memory that answers a cycle after the request at the earliest, each beside one other proof at a load average near 8. `make formal JOBS=2` on this tree proved all eleven proofs in 151 s of wall time and 298 CPU seconds, with the MSHR proof the longest at 150 s. In the two-core `.ci/run` of commit 494d14a the proofs took 66 s, so the `.ci/run` of this tree is expected to take about a minute and a half longer. It has not been timed.
+- The ordering-queue progress proof (hnq_progress_bmc13) passes at depth 16 on this queue, in a run outside CI of a copy of its `.sby` with the depth raised (10,002 s with abc bmc3, 9,997 s of them in the last frame, beside one other proof at a load average near 8), and `make formal` keeps it at depth 13 for time. On the queue of commit 6d82ed2, before the plain give-back turn, it failed at step 13 at depth 16, where a woken way waiter that had not been able to issue for three cycles gave no way back in the third. Ending the in-flight table's count of a busy line at the queue's feedback, tried for row R7-1 of the design review record, brought that failure to step 12 on that queue and was left out. It has not been tried on this queue.
 - The ingress wait bound (eight other admissions with equal weights) has no twin in the ingress checker, because the bound depends on the numbers of sources and partitions and holds only with equal weights.
 - The three-partition proof of the fair scheduler did not finish within 20 minutes and is not in the suite.
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
@@ -137,7 +138,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 
 ## Design weaknesses found and not yet fixed
 - A write-back channel half can still miss its 12-cycle reservation bound in two cases that the interface specification (Write-back entry reservations) does not set apart. Both were found by reading the RTL, and no test drives them. An MSHR repair offered on the completion class in the same cycle goes ahead of the half, because `dsy_hod` prefers the repairs. A maintenance line step of the half's own line that the in-flight table captured earlier holds the half behind it, and that step waits while its set is held for an allocation.
-- The ordering-queue progress proof (hnq_progress_bmc13) passes at its depth of 13, but on the queue of commit 6d82ed2 it fails at step 13 once its depth is raised to 16, in a probe run outside CI. A woken way waiter that has not been able to issue for three cycles gives no way back in the third (the assertion at line 495 of `formal/hnq/dsy_hnq_fv.sv`). Ending the in-flight table's count of a busy line at the queue's feedback, which was tried for row R7-1 of the design review record, brings the same failure to step 12, so that change was left out. The proof now states the give-back turn, and it has not been run at depth 16 on this queue.
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
