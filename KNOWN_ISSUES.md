@@ -39,7 +39,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/r8_1_repair_late_half, top/r8_1_repair_one_half and top/r8_2_read_after_close (design review record, rows R8-1 and R8-2) failed on the MSHR file before its per-half repairs and its pending reopened halves, on both builds at their listed seeds and at seeds 1, 2 and 3, and pass on this RTL at their listed seeds. On this RTL the second fetch joined after the first half's data at 161 of 247 offsets on the default build (82 of them after the first REPAIR record) and 158 (80) on the small build, and 2 reads on the default build and 9 on the small build joined a half after its close. At seeds 1, 2 and 3 all three pass on both builds of this RTL as `make soak` builds them (without the coverage counters), with the same counts of late fetches and late readers as at their listed seeds, in 11.6 to 32.7 CPU seconds each.
 - top/r8_2_read_after_close counts a read as joining after the close from the cycle of its half's fill event on, as the MSHR checker sees it. A merge one cycle before that event, if the slice has one, is counted as joining the pending fill. The test's modes and offsets are calibrated against the first read's answer in each mode, and the held-port phase did not make the late read's own answer wait for response space, because the late read comes from port 1, whose responses are taken.
 - top/r8_1_repair_late_half and top/r8_1_repair_one_half require at least one offset whose fetch of half 1 joins the MSHR of half 0 after half 0's data came back, which the test reads from ARID on the memory port. An RTL that sent such a read back until the entry is freed would meet the specification and fail that reach check.
-- The repair property of the MSHR proof (depth 16) finds nothing within its depth on the MSHR file before the per-half repairs, because that case needs a longer trace. The rule is checked in simulation by the MSHR checker, mshr/error_late_half and top/r8_1_repair_late_half. The pending property fails at step 15 on the file before the mend.
+- The MSHR proof (depth 16) reaches the case of row R8-1 only because its memory may answer a read in the cycle of the request, which the slice's memory port never does. With the memory a cycle later at the earliest, the repair property first failed at step 17 of a depth-20 run (766 s) on the MSHR file before the per-half repairs, with the pending property taken out. With the same-cycle answer that file fails the repair property at step 15 (87 s) and, with the pending property in, the pending property at step 14 (29 s), and this RTL passes (117 s). The file before the mend was run as a copy outside the tree. The rule is also checked in simulation by the MSHR checker, mshr/error_late_half and top/r8_1_repair_late_half.
 - mshr/error_late_half@15 reaches 2 second repairs, and mshr/late_merge_write@16 2 to 5 writes that waited on a reopened half, per seed (seeds 16, 1, 2 and 3 of the second). Both ran on their listed seeds only in the test list.
 - A merge that reopens a half makes both of its sectors pending again, including a sector that the joining read does not read, so a write to that sector waits (sent back MSHR) until the half closes again. This costs only time.
 
@@ -88,7 +88,8 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Proofs and models
 - The directory proofs are bounded at depth 5 (4 with a parity error), from reset or from a full set, because PDR and k-induction did not finish within ten minutes here. With the recall record, the parity proof passed once at depth 5 outside CI in 280 s on a loaded machine, and the ownership proof at depth 7 in 135 s. The directory's sizes are constants, so the decision logic is proved on one 8-way set, not the RAM and its forwarding.
 - The parity proof does not check that the error is logged, because the log is outside the directory decision. The top-level test dr13_dir_parity reads the error log after such an error.
-- Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16. The MSHR proof passed at depth 17 on this RTL once, outside CI, in about eleven minutes.
+- Proof depths were cut to keep `make formal` near five minutes on two cores: MSHR file 17 to 16 cycles, ordering-queue count proof 14 to 12, ingress wait bound 22 to 16. On this RTL the MSHR proof passed at depth 17 outside CI in 694 s, and in 121 s with a harness memory that answers a cycle after the request at the earliest, each beside one other proof at a load average near 8. `make formal JOBS=2` on this tree proved all eleven proofs in 151 s of wall time and 298 CPU seconds, with the MSHR proof the longest at 150 s. In the two-core `.ci/run` of commit 494d14a the proofs took 66 s, so the `.ci/run` of this tree is expected to take about a minute and a half longer. It has not been timed.
+- The ordering-queue progress proof (hnq_progress_bmc13) passes at depth 16 on this queue, in a run outside CI of a copy of its `.sby` with the depth raised (10,002 s with abc bmc3, 9,997 s of them in the last frame, beside one other proof at a load average near 8), and `make formal` keeps it at depth 13 for time. On the queue of commit 6d82ed2, before the plain give-back turn, it failed at step 13 at depth 16, where a woken way waiter that had not been able to issue for three cycles gave no way back in the third. Ending the in-flight table's count of a busy line at the queue's feedback, tried for row R7-1 of the design review record, brought that failure to step 12 on that queue and was left out. It has not been tried on this queue.
 - The ingress wait bound (eight other admissions with equal weights) has no twin in the ingress checker, because the bound depends on the numbers of sources and partitions and holds only with equal weights.
 - The three-partition proof of the fair scheduler did not finish within 20 minutes and is not in the suite.
 - The recall-wait pool is left out of both protocol models, because it changes only the queue's quota accounting, which the ingress and ordering-queue proofs cover.
@@ -145,7 +146,6 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 ## Design weaknesses found and not yet fixed
 - `top/wb_bound_repair@901` fails at the slice checker of the reservation bound (interface specification, Write-back entry reservations): a write-back channel half of an absent line whose room comes while MSHR repairs wait for the completion class is not recorded within 12 cycles, because `dsy_hod` gives the class to a repair whenever one is offered and no operation holds it, so the half waits for every queued repair, about 3 cycles each (round 0 has 12 failed fetches and the room at cycle 11,918, and in a run with the checkers off the half was recorded at 11,946, after 9 repairs). The specification gives no order between repairs and write-back channel messages and no exception to the bound, so the RTL breaks it. It also fails at seeds 1 and 2, run outside the test list.
 - `top/wb_bound_mnt_step@902` fails at the slice checker of the reservation bound: a maintenance line step of the half's own line, taken into the in-flight table while an allocation holds their set, holds the half behind it after its room, because the table orders a completion after every older slot of its line and the step does not issue while the set is held (in round 0 the room came at cycle 20,965, the allocation's record ended the hold at 20,968, and in a run with the checkers off the step was recorded at 20,976 and the half at 20,984). The interface specification (Send-back reasons) states that completions pass the allocation hold so that a half keeps this bound, so the RTL breaks it. It also fails at seeds 1 and 2, run outside the test list.
-- The ordering-queue progress proof (hnq_progress_bmc13) passes at its depth of 13, but on the queue of commit 6d82ed2 it fails at step 13 once its depth is raised to 16, in a probe run outside CI. A woken way waiter that has not been able to issue for three cycles gives no way back in the third (the assertion at line 495 of `formal/hnq/dsy_hnq_fv.sv`). Ending the in-flight table's count of a busy line at the queue's feedback, which was tried for row R7-1 of the design review record, brings the same failure to step 12, so that change was left out. The proof now states the give-back turn, and it has not been run at depth 16 on this queue.
 - top/err_fill_sources failed at seeds 1 to 6 (round 3, 4 or 5, "the half was not fetched again after the error") because of a race in the test, not in the RTL. Its client read and its partial write come from different ports, whose order is free, so in those runs the write reached the tag pipeline first and the client read came in only after the REPAIR record. That read was a new miss, fetched the half again without error and left it valid, so the reads after the error hit, which the interface specification (Memory read errors) now states. The test now holds the failing memory beat until all three reads have joined the miss and, from round 3 on, the write has been sent back MSHR, and it requires all three reads to wait for the failed fill. That relies on a miss holding four reads of a half, which the specification now gives (Ordering and visibility). It passes at seeds 71 and 1 to 8. No test drives on purpose a read that its port accepted before the fetch failed and that commits after the repair.
 - An allocation sent back NONE for own ways held in flight takes a hold on its set from its second such send-back (interface specification, Send-back reasons). The bound allows one more such send-back after each record with another reason, NONE for a bank without credit included, and after each loss of the ability to issue, so under bank-credit pressure or a port that keeps stalling the retries are bounded by those events and not by a constant. No test measures that case.
 - Only one set is held for an allocation at a time. An allocation that asks while another set is held waits for it without issuing, so with many allocations asking at once their waits add up, one hold each, from its grant until its holder's next record. No test measures waits behind other holds.
