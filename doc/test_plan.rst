@@ -623,11 +623,11 @@ its bound.
        write waits WBB_RES. After each WBB_RES record of a host half, its
        first record after the next entry free comes within 12 cycles of that
        free and is not WBB_RES. Every write of the window is charged to
-       partition 0, so the test reads the frees off the memory port, as the
-       last W handshake of a write or the next B while two writes await B.
-       An entry frees when that beat enters the W queue, so the test's free
-       can be late by up to four beats, or two cycles early while the W
-       queue is full. Partition
+       partition 0, so the test reads the room off the memory port, as the
+       last W handshake of the write in the entry or a B while two writes
+       await B, whichever leaves room for one more write. An entry frees when
+       that beat enters the W queue, so the test's free can be late by up to
+       four beats, or two cycles early while the W queue is full. Partition
        1's read is answered within the sum of the halves' waits, each taken
        at the longest time to a free in the window plus 32 cycles, plus the
        recall, the host's messages and the fetch behind the B. The host's

@@ -25,47 +25,76 @@ task automatic fp_log_start();
   cs_log_on = 1'b1;
 endtask
 
-// Write-back entry frees of a partition whose writes are the only ones on the
-// memory port. We take an entry as free for a waiter at the last W handshake of a
-// write, or at the next B while the partition has twice its quota of writes
-// awaiting B. The entry really frees when that beat enters the memory port's
-// four-beat W queue, so our free can be up to four beats late, or two cycles early
-// while that queue is full. Counting the write whose W it is among those awaiting
-// B can only make it later.
-function automatic longint fp_free_after(longint after, int quota);
+// Room for one more write of a partition whose writes are the only ones on the
+// memory port (or on the given lines): an entry under its write-back quota and a
+// slot under twice that quota for writes awaiting B. A write holds its slot from
+// allocation to B and its entry until its last W beat. We take the cycle before
+// the given one to have no room, so the busy entries follow from the writes
+// awaiting B, and return the first cycle from the given one on with room. We
+// cannot see a last beat enter the memory port's W queue, where its entry frees,
+// and take its W handshake instead, which can be up to four beats later. With a
+// partition 0 quota of one or two a free entry also leaves a host slot for a
+// half, because a half keeps its host slot only as long as its entry.
+function automatic longint fp_room_from(longint from, int quota, bit by_line, bit lines[bit [40:0]]);
   longint w_last[$];
   longint b[$];
   int awaiting = 0;
-  int deferred = 0;
+  int busy;
   foreach (mem_w_log[k])
-    if (mem_w_log[k].last) begin
-      if (mem_w_log[k].cyc <= after) awaiting++;
+    if (mem_w_log[k].last && (!by_line || lines.exists(mem_w_log[k].half[41:1]))) begin
+      if (mem_w_log[k].cyc < from) awaiting++;
       else w_last.push_back(mem_w_log[k].cyc);
     end
   foreach (mem_b_log_cycle[k])
-    if (mem_b_log_cycle[k] <= after) awaiting--;
-    else b.push_back(mem_b_log_cycle[k]);
-  while (w_last.size() > 0 || b.size() > 0) begin
-    if (b.size() == 0 || (w_last.size() > 0 && w_last[0] <= b[0])) begin
-      longint t = w_last.pop_front();
-      awaiting++;
-      if (awaiting < 2 * quota) return t;
-      deferred++;
-    end else begin
-      longint t = b.pop_front();
-      awaiting--;
-      if (deferred > 0) return t;
+    if (!by_line || lines.exists(mem_b_log_line[k])) begin
+      if (mem_b_log_cycle[k] < from) awaiting--;
+      else b.push_back(mem_b_log_cycle[k]);
     end
+  if (quota < 1 || awaiting < 0 || awaiting > 2 * quota) begin
+    sb_fail($sformatf("write-back room: %0d writes await B before cycle %0d, against a quota of %0d",
+                      awaiting, from, quota));
+    return -1;
+  end
+  busy = awaiting > quota ? 2 * quota - awaiting : quota;
+
+  // W beats and B responses a cycle at a time
+  while (w_last.size() > 0 || b.size() > 0) begin
+    longint t = (b.size() == 0 || (w_last.size() > 0 && w_last[0] < b[0])) ? w_last[0] : b[0];
+    while (w_last.size() > 0 && w_last[0] == t) begin
+      void'(w_last.pop_front());
+      busy--;
+      awaiting++;
+    end
+    while (b.size() > 0 && b[0] == t) begin
+      void'(b.pop_front());
+      awaiting--;
+    end
+    if (busy < 0) begin
+      sb_fail($sformatf("write-back room: a write ended at cycle %0d that had no room after cycle %0d", t,
+                        from - 1));
+      return -1;
+    end
+    if (busy < quota && busy + awaiting < 2 * quota) return t;
   end
   return -1;
 endfunction
 
-// Longest time from a cycle of the window to the next write-back entry free
+// The specification's f of a WBB_RES record at the given cycle: the first cycle
+// after it with room
+function automatic longint fp_free_after(longint after, int quota);
+  bit none[bit [40:0]];
+  longint f = fp_room_from(after, quota, 1'b0, none);
+  return f == after ? after + 1 : f;
+endfunction
+
+// Longest time from a cycle of the window to the next room, taking every room
+// as used at once
 function automatic longint fp_max_free_gap(longint first, longint last, int quota);
+  bit none[bit [40:0]];
   longint gap = 0;
   longint t = first;
   while (t < last) begin
-    longint f = fp_free_after(t, quota);
+    longint f = fp_room_from(t + 1, quota, 1'b0, none);
     if (f < 0 || f > last) break;
     if (f - t > gap) gap = f - t;
     t = f;
@@ -76,10 +105,10 @@ endfunction
 // Reservations of one source's WBB_RES waiters (interface specification, Write-back
 // entry reservations). A reservation starts at a WBB_RES record when the source
 // holds none and ends at the holder's next record of another kind. Let f be the
-// first entry free after its start. The holder's first record from f + offset on
-// must not be WBB_RES, and with a limit it must come within limit cycles of f. For
-// a step the offset leaves out records of issues up to f. A step may be sent back
-// WBB_RES again before that and keep the reservation, and so may a half here,
+// first cycle with room after its start. The holder's first record from f + offset
+// on must not be WBB_RES, and with a limit it must come within limit cycles of f.
+// For a step the offset leaves out records of issues up to f. A step may be sent
+// back WBB_RES again before that and keep the reservation, and so may a half here,
 // because our f can be later than the specification's.
 int fp_waited;
 int fp_contested;
@@ -100,6 +129,7 @@ function automatic void fp_reservations(bit [3:0] src, longint since, int quota,
   fp_sb_total = 0;
   fp_worst = 0;
   fp_worst_after_free = 0;
+  if (src == SRC_HCPL && quota > 2) sb_fail("host half reservations: host slots are not followed above a quota of 2");
   foreach (cs_log[i]) begin
     cs_rec_t r = cs_log[i];
     bit wbb;

@@ -10,8 +10,8 @@ endfunction
 
 // Reservations of maintenance steps. The first step sent back WBB_RES while
 // none holds the reservation takes it, and keeps it until it commits or is sent
-// back WAY or MSHR. Let f be the first free of the partition's entry after its
-// WBB_RES record. Each next record of the holder after f must come within
+// back WAY or MSHR. Let f be the first cycle with room for it after its WBB_RES
+// record. Each next record of the holder after f must come within
 // limit cycles of f or of the holder's NONE record before it, and an issue
 // after f must not be sent back WBB_RES. The holder's line must be the next
 // write of the partition on the memory port after the write that held the
@@ -478,35 +478,10 @@ function automatic bit fp2_in_hold(longint t);
   return 1'b0;
 endfunction
 
-// Entry frees of partition 0 from its writes alone, which are those of the given lines
+// The f of a WBB_RES record of a half, from partition 0's writes alone, which are those of the given lines
 function automatic longint fp2_free_after_lines(longint after, int quota, bit lines[bit [40:0]]);
-  longint w_last[$];
-  longint b[$];
-  int awaiting = 0;
-  int deferred = 0;
-  foreach (mem_w_log[k])
-    if (mem_w_log[k].last && lines.exists(mem_w_log[k].half[41:1])) begin
-      if (mem_w_log[k].cyc <= after) awaiting++;
-      else w_last.push_back(mem_w_log[k].cyc);
-    end
-  foreach (mem_b_log_cycle[k])
-    if (lines.exists(mem_b_log_line[k])) begin
-      if (mem_b_log_cycle[k] <= after) awaiting--;
-      else b.push_back(mem_b_log_cycle[k]);
-    end
-  while (w_last.size() > 0 || b.size() > 0) begin
-    if (b.size() == 0 || (w_last.size() > 0 && w_last[0] <= b[0])) begin
-      longint t = w_last.pop_front();
-      awaiting++;
-      if (awaiting < 2 * quota) return t;
-      deferred++;
-    end else begin
-      longint t = b.pop_front();
-      awaiting--;
-      if (deferred > 0) return t;
-    end
-  end
-  return -1;
+  longint f = fp_room_from(after, quota, 1'b1, lines);
+  return f == after ? after + 1 : f;
 endfunction
 
 // A write-back channel half of an absent line in a set under allocation holds.

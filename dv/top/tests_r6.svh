@@ -904,7 +904,7 @@ endtask
 // Set steps of a whole-cache clean that wait for a write-back entry, by set.
 // A reservation starts at a WBB_RES record while no set step holds one, and
 // ends at the holder's commit or at a WAY or MSHR send-back. Its next record
-// after the first free of the partition's entry must come within the bound of
+// after the first cycle with room for it must come within the bound of
 // the interface specification (Write-back entry reservations), less the cycles
 // in which another set is held for a step. We take a holder's set as held from
 // its free to the last commit of its set, when it has nothing left to do.

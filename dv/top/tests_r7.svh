@@ -1,8 +1,8 @@
 // A write-back channel half against a queue operation of its own line, included in dsy_top_tests.svh
 
 // Halves of one host line that met a client record of their line between their
-// room and their next record. Room is the first free of partition 0's entry after
-// the half's WBB_RES record.
+// room and their next record. Room comes in the first cycle after the half's
+// WBB_RES record in which partition 0 has room for it.
 function automatic int r7_halves_met(bit [40:0] line, longint since);
   int met = 0;
   foreach (cs_log[i]) begin
