@@ -628,6 +628,8 @@ module tb_top;
     for (int i = 0; i < 16; i++) cp_rsp_ready_pct[i] = 100;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("mem_latency=%d", mem_latency));
+    void'($value$plusargs("mem_b_delay_min=%d", mem_b_delay_min));
+    void'($value$plusargs("mem_b_delay_max=%d", mem_b_delay_max));
     trace_on = $value$plusargs("trace_line=%h", trace_line);
     void'($value$plusargs("rsp_ready_pct=%d", cp_rsp_ready_pct[0]));
     for (int i = 1; i < 16; i++) cp_rsp_ready_pct[i] = cp_rsp_ready_pct[0];
