@@ -206,7 +206,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - top/fprog_host_wb_quota@401 passes with and without the reservations (also at seeds 1 and 2), so its stimulus does not show the loss of row R4-1 of the design review record. Each of its 13 reservations of host halves started while a partition 0 write waited WBB_RES, and every half's next record came at most 8 cycles after the entry free. top/hang_host_wb_reserve@209 is the test that fails without the reservations.
 - The four fprog tests read write-back entry frees off the memory port, which holds only because every write of their window belongs to the one partition under test. A step is judged by its issue, taken four cycles before its record (microarchitecture, Hit latency budget). The time bounds of top/fprog_recall_room and top/fprog_way_hits, and the time allowed from a free to a step's record in top/fprog_maint_wb_quota, add allowances of the test's own (a wake-up of 32 cycles, 200 cycles for an answer's trip through the write-back channel, 64 cycles a retry), because the specification states no figure for them.
 - The forward-progress tests take f of the interface specification (Write-back entry reservations), the first cycle after a WBB_RES record with room for the waiter, from the memory port (`fp_free_after` and `fp2_free_after_lines`, both on `fp_room_from` of dv/top/tests_fprog.svh, used by top/fprog_host_wb_quota, top/fprog_maint_wb_quota, top/fprog_mnt_rsv_none, top/fprog_alloc_hold_compl, top/r6_2_rsv_turn and top/r7_1_half_line_busy). A write holds a slot for writes awaiting B from its allocation to its B and its entry until its last W beat, and the record shows that the partition had no room, so the entries busy at the record follow from the writes then awaiting B. The function cannot see a last beat enter the W queue and takes the entry as free at its W handshake (above). It follows host slots only through partition 0's entries, which is exact for a quota of one or two, and `fp_reservations` fails on host halves with a higher quota. In those six tests, at their listed seeds on the default build with the coverage counters, none of the 87 reservations started while its partition had twice its quota of writes awaiting B, and no room came from a B, because the memory there answers B within 8 cycles. A build that also printed the slice's own room outputs (`wb_host_avail` for a half, `wb_rsv_room` for a step) showed them rising in the cycle the function returned for all 87. With B delayed 20 to 60 cycles (`+mem_b_delay_min=20 +mem_b_delay_max=60`, run outside the test list), 14 of the 24 reservations of top/fprog_host_wb_quota at seed 401 and 21 of the 36 of top/r7_1_half_line_busy at seed 701 started with the slots full, the function returned the next B for them, and the slice's room output rose two cycles after that B in every one (next line). Because the function takes the record as showing no room, it returns a late f for a half that the slice sends back WBB_RES in the cycle after a B that gave room (next line): it then waits for the next W beat, 29 and 28 cycles after the slice's own room in the two such reservations seen.
-- The slice gives room from a B two cycles after the B handshake, while the interface specification (Write-back entry reservations) frees a slot in the cycle its B arrives, so a write-back channel half whose room comes from a B can be recorded up to 14 cycles after f against the bound of 12. This was found with B delayed 20 to 60 cycles (`+mem_b_delay_min=20 +mem_b_delay_max=60`), where top/r7_1_half_line_busy fails at seeds 701, 1 and 2 on the default build with the coverage counters (13, 14 and 13 cycles). At seed 701 the half of line 0x5dc537 was sent back WBB_RES at cycle 48,372 with partition 0's entry free and both its slots for writes awaiting B taken, the B at cycle 48,383 gave it room, and its next record came at 48,396, where 48,395 at the latest was expected. The slice's `wb_host_avail` rose at 48,385, and the slice checker of the reservation bound counts from that rise, so it did not fire. For the same reason the slice sent a half back WBB_RES in the cycle after a B that, by the specification, had given it room, once in each of seeds 1 and 2 (of 32 and 30 reservations), and its room output rose in the cycle after that record. The microarchitecture document frees a table slot in the cycle after the B handshake (Host agent and directory), and the room outputs follow the registered counts (MSHR file, write-back buffer, memory scheduler). The same tests at the listed B delays of 1 to 8 cycles pass, and no room came from a B in them. top/fprog_host_wb_quota passes with the longer B delays at seed 401 (8 cycles at most), and so do top/fprog_maint_wb_quota, top/fprog_mnt_rsv_none, top/fprog_alloc_hold_compl and top/r6_2_rsv_turn at their listed seeds, run on a build that also printed the room outputs. The runs are not in the test list, because each adds about 22 CPU seconds.
+- The slice gives room from a B two cycles after the B handshake, while the interface specification (Write-back entry reservations) frees a slot in the cycle its B arrives, so a write-back channel half whose room comes from a B can be recorded up to 14 cycles after f against the bound of 12. This was found with B delayed 20 to 60 cycles (`+mem_b_delay_min=20 +mem_b_delay_max=60`), where top/r7_1_half_line_busy fails at seeds 701, 1 and 2 (and `top/r7_1_half_line_busy@702`, in the test list with those plusargs) on the default build with the coverage counters (13, 14 and 13 cycles). At seed 701 the half of line 0x5dc537 was sent back WBB_RES at cycle 48,372 with partition 0's entry free and both its slots for writes awaiting B taken, the B at cycle 48,383 gave it room, and its next record came at 48,396, where 48,395 at the latest was expected. The slice's `wb_host_avail` rose at 48,385, and the slice checker of the reservation bound counts from that rise, so it did not fire. For the same reason the slice sent a half back WBB_RES in the cycle after a B that, by the specification, had given it room, once in each of seeds 1 and 2 (of 32 and 30 reservations), and its room output rose in the cycle after that record. The microarchitecture document frees a table slot in the cycle after the B handshake (Host agent and directory), and the room outputs follow the registered counts (MSHR file, write-back buffer, memory scheduler). The same tests at the listed B delays of 1 to 8 cycles pass, and no room came from a B in them. top/fprog_host_wb_quota passes with the longer B delays at seed 401 (8 cycles at most), and so do top/fprog_maint_wb_quota, top/fprog_mnt_rsv_none, top/fprog_alloc_hold_compl and top/r6_2_rsv_turn at their listed seeds, run on a build that also printed the room outputs. The runs are not in the test list, because each adds about 22 CPU seconds.
 - The fprog tests run on the default build only, each on its listed seed. The extra seeds named above were run outside the test list, on builds without the coverage counters, except those of top/fprog_way_hits, which ran on the default build with the counters, as make test builds it.
 - top/fprog_mnt_rsv_none@405 fails on the RTL before the write-back reservation was kept through NONE send-backs (commit 2197a53): the step of set 178 was sent back WBB_RES at cycle 14398, the entry it had kept freed 6 cycles later, and the step was sent back WBB_RES again three times after that free while three partition 1 writes went to memory ahead of its write-back. It fails there at seeds 1 and 2 too, each with one such WBB_RES record, and in every case the clean itself was done within its bound (about 2,650 cycles against 6,400). An earlier version of the test, whose hot steps met the writes at one phase only, failed there at seeds 405 and 2 with a step sent back WBB_RES 343 and 59 times, and its clean took 9,637 cycles against 5,420 at seed 405, but it passed at seed 1. The test's check of each record of the holder against the free (2N + 24 cycles) relies on no other set being held for a step and no completion issuing in that time, which the commit stream cannot show, so the hot sets are 57 sets apart and the test fails if two hot steps overlap. A step's NONE send-backs under its hold for a bank without credit have no bound in the specification, so the clean's bound allows two NONE issues per hot line only.
 - top/fprog_alloc_hold_compl@406 fails on the RTL before completions passed the allocation hold (commit 2197a53), at the slice checker of the reservation bound (a reserving host half with no record 12 cycles after its room), before the test's own checks run. Its hold windows are taken from the commit stream (an allocation's second NONE record in a row to its next record), so they can include cycles in which the set was not held, and a NONE record for an operation ahead that was sent back counts toward them too.
