@@ -820,8 +820,12 @@ specification and the RTL later, and its tests are named in the row.
        fails on the engine before the fix at its first reservation, because
        the holder is issued again at once without its entry or its hold.
        wbb/wb_rsv_room checks the buffer's new room output. The slice
-       checker of the step's bound runs in every top-level test. No listed
-       top-level test drives this case itself.
+       checker of the step's bound runs in every top-level test, and
+       top/fprog_mnt_rsv_none drives the case itself: a whole-cache clean
+       meets dirty lines that other ports write back to back while a stream
+       of evicting writes fills partition 1's one write-back entry, so the
+       hot steps are sent back WBB_RES and then NONE, and must keep the entry
+       kept for them.
    * - R5-2
      - A set walk has slots on sets X and Y, each with a dirty line of
        partition 2, whose quota of 1 is in use. The slot of Y is sent back

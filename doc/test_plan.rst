@@ -34,7 +34,7 @@ Build           Parameters                                          Tests
                                                                     rsp_hold_parity,
                                                                     r8_3_wake_through_hold,
                                                                     res_wake_mshr, res_wake_wbb, soak
-                                                                    (six seeds, see Soak)
+                                                                    (the listed seeds, see Soak)
 ``top_mixed``   1 MiB, 8 ways, 8 ports, 32 MSHRs, 8 partitions      smoke, random_mix, dirty_evict,
                                                                     axi_errors, fair_share,
                                                                     mnt_scopes, host_random,

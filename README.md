@@ -715,10 +715,11 @@ which CI does not read. Figures from other commits name theirs.
 | Soak on the merged tree, seeds 1000 to 1049 of each build, commit 7df3f96 | no failure | 145 of 150 passed (8,902,914 cycles, 3,134 CPU s): default and mixed 50 of 50, small 45 of 50. The five small-build failures (an AXI read past the then fixed 10,000-cycle bound, seeds 1008, 1026 and 1031, each queued behind the operations its partition held when the soak lowered its quotas, and the 12-cycle bound of a reserving write-back channel half, seeds 1036 and 1044) are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=50` |
 | Soak with the completion bound derived from the quotas, commit 676e35b, seeds 1000 to 1019 of each build and 1020 to 1049 of the small build | no failure | 87 of 90 passed: default and mixed 20 of 20, small 47 of 50. Seed 1008 waits for write-back entries behind maintenance steps past the bound, and seeds 1036 and 1044 fail the reservation rule's bound checker, all three listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=20`, then the small build alone on seeds 1020 to 1049 |
 | Soak after the early room flag of the write-back buffer, commit b9dd963, each build as `make soak` builds it | no failure | 88 of 90 passed: small seeds 1000 to 1049 48 of 50 (1,970,357 cycles in the passing seeds, 648 CPU s), default and mixed seeds 1000 to 1019 20 of 20 each (1,277,073 and 1,538,898 cycles, 582 and 501 CPU s). Small seeds 1008 and 1031 fail the 10,000-cycle completion allowance, and no seed fails a bound checker (`KNOWN_ISSUES.md`, section Soak) | seeds run by hand with the flags of `make soak` |
-| Soak of the same RTL (commit 6d82ed2) on new seeds: 3000 to 3038 on the default build with that commit's bench, 3000 to 3079 (small) and 3000 to 3026 (mixed) with the bench of commit e543db3 | no failure | 130 of 146 passed (7,392,784 cycles, 2,793 CPU s): default 38 of 39, small 65 of 80, mixed 27 of 27. The default failure (seed 3025) was a reference-model rule, corrected since. The 15 small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=3000` |
+| Soak of the RTL of commit 6d82ed2 on new seeds: 3000 to 3038 on the default build with that commit's bench, 3000 to 3079 (small) and 3000 to 3026 (mixed) with the bench of commit e543db3 | no failure | 130 of 146 passed (7,392,784 cycles, 2,793 CPU s): default 38 of 39, small 65 of 80, mixed 27 of 27. The default failure (seed 3025) was a reference-model rule, corrected since. The 15 small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=3000` |
 | Soak with `+soak_wide` (memory write errors and disabled partitions), seeds 4000 to 4039 (small), 4000 to 4020 (mixed) and 24 seeds from 4000 to 4039 (default), bench of commit e543db3 (for the default build, without the reference-model correction of commit e3d519c) | no failure | 79 of 85 passed (5,248,798 cycles, 2,079 CPU s): default 24 of 24, small 34 of 40, mixed 21 of 21. The six small-build failures are listed in `KNOWN_ISSUES.md` (Soak) | `make soak SEEDS=N SOAK_FIRST=4000 SOAK_ARGS=+soak_wide` |
 | Soak of the RTL before the per-half repairs and the give-back turn, seeds 1000 to 1049 of each build, commit 2071925, each build as `make soak` builds it | no failure | 149 of 150 passed (8,906,719 cycles, 3,540 CPU s): default 50 of 50 (3,135,758 cycles), mixed 50 of 50 (3,745,440 cycles), small 49 of 50. Small seed 1012 fails the reservation rule's bound checker (a reserving write-back channel half with no record 12 cycles after its room), listed in `KNOWN_ISSUES.md` and in the test list | `make soak SEEDS=50` |
 | Soak of the RTL with the per-half repairs and the give-back turn, new seeds 5000 to 5009 of each build, commit 113af24, each build as `make soak` builds it | no failure | 30 of 30 passed (1,860,253 cycles, 578 CPU s): default, small and mixed 10 of 10 each | `make soak SEEDS=10 SOAK_FIRST=5000` |
+| Soak of this tree's RTL (commit a43e1ed) on new seeds, each build as `make soak` builds it: 6000 to 6039 of each build, 7000 to 7029 of each with `+soak_wide`, and 8000 to 8009 of each at 44 actions a phase instead of 11 (`+soak_extra=35`) | no failure | 230 of 240 passed (18,251,088 cycles, 6,264 CPU s): default 78 of 80, small 72 of 80, mixed 80 of 80. Three failures were testbench faults, fixed in this tree (an error flip made before a written word reached its bank, a host half's prior image, and the half reservation checker across a quota write). Five small and default seeds fail the reservation rule's 12-cycle bound and two small seeds wait for write-back entries behind maintenance walks (known issues, Soak) | the builds of `make soak`, seeds run by hand with its command per seed |
 | Hit latency of a partition's gpu-scope reads with 16 of its sys-scope reads parked on a host that answers after 5,000 cycles | unloaded latency | 12 cycles worst, as unloaded | `make test` (top/r2_5_recall_pool) |
 
 The streaming test also prints where the miss path spends its cycles (MSHR
