@@ -565,6 +565,28 @@ its first run. Recovery
 and removal are the worst slack of each check at that corner, on extracted
 parasitics.
 
+`axi_port_hio` (commit a43e1ed, the RTL and constraints of bad28b0) met
+sign-off on its first run to the end. The data bank was laid out again with
+these constraints. Its first run (commit a43e1ed) missed hold at BC by 6.5 ps
+on the `mop_take` output, whose path from the scrub's age register through the
+issue logic came out about 27 ps faster on extracted parasitics than on the
+global-route estimate that hold repair works from. The bank's tile now repairs
+hold to 40 ps past zero (`syn/data_bank/config.mk`), and its second run
+(commit 755ee26, the same RTL) met sign-off, with 1,777 more cells. Its
+detailed route took 80 minutes on two threads and peaked at 16.0 GB, against
+16.7 GB on four threads in the earlier run, so on these tiles the router's
+memory hardly depends on its thread count.
+
+The 16-way tag pipeline (commit a43e1ed, 30% with a 4 um halo) passed global
+route with no overflow, and its detailed route was killed by the kernel's
+out-of-memory handler at 22.1 GB, 40% into its first pass, with only test
+builds and another tile's placement beside it. The router reported 2,158 MB
+at the start of the pass and 9,902, 17,961 and 20,793 MB at 10, 20 and 30%. Its global
+route left 849,384 um of wire, against 323,160 um routed in the data bank.
+This was its third attempt, and the tile is a listed miss (`KNOWN_ISSUES.md`,
+Synthesis and timing). The ordering-queue tile, at 71,661 cells, was not run
+for the same reason.
+
 | Tile | Last step reached | Cells, macros | Utilization | Setup WC | Hold WC | Recovery / removal WC | Setup BC | Hold BC | Recovery / removal BC | DRC | Wall time | Peak memory | Sign-off |
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `hod_req`, commit a56e5b4 | final | 1,546 | 35% | +626.7 | +39.6 | +2013.7 / +55.7 | +934.8 | +15.6 | +2057.8 / +25.5 | 0 | 3 min | 1.2 GB | met |
@@ -577,6 +599,10 @@ parasitics.
 | `axi_port_ce`, commit bad28b0 | final | 33,928, 18 | 44% | +771.2 | +72.5 | +1562.4 / +94.4 | +1006.9 | +10.7 | +1813.7 / +100.8 | 0 | 41 min | 13.0 GB | met |
 | `hod_wb`, commit 078ff80 | final | 31,164 | 48% | +676.7 | +94.6 | +2039.8 / +98.3 | +958.0 | +5.2 | +2072.1 / +92.8 | 0 | 44 min | 8.3 GB | met |
 | `mshr_answer`, commit bad28b0 | final | 5,863, 14 | 44% | +747.8 | +64.3 | +1938.8 / +73.3 | +996.7 | +15.4 | +2014.3 / +77.2 | 0 | 24 min | 2.7 GB | met |
+| `axi_port_hio`, commit a43e1ed | final | 33,388, 18 | 44% | +695.4 | +74.4 | +1493.6 / +176.9 | +996.2 | +9.1 | +1785.6 / +142.8 | 0 | 54 min | 11.7 GB | met |
+| `data_bank`, commit a43e1ed | final | 46,216, 24 | 42% | +527.0 | +68.6 | +1923.8 / +78.0 | +887.8 | -6.5 | +1996.8 / +86.3 | 0 | 110 min | 15.8 GB | missed (hold at BC) |
+| `data_bank`, hold repaired 40 ps past zero, second attempt, commit 755ee26 | final | 47,993, 24 | 42% | +453.6 | +79.8 | +1924.8 / +79.8 | +854.8 | +10.3 | +1999.0 / +87.7 | 0 | 108 min | 16.0 GB | met |
+| `tag_pipe16`, 30% with a 4 um halo, third attempt, commit a43e1ed | global route (detailed route killed at 22.1 GB, 40% into its first pass) | 52,867, 48 | 34% | +25.0 | +19.7 | +1412.4 / +60.8 | +619.5 | +16.4 | +1720.7 / +37.6 | - | 47 min | 22.1 GB | missed |
 
 Every output now holds 150 ps after the clock, so the flow adds hold buffers
 behind every output that a register drives: `regs` grew from 6,486 cells to
@@ -699,11 +725,11 @@ which CI does not read. Figures from other commits name theirs.
 | Worst setup, recovery and removal slack at 333 MHz, slow corner, before placement, same run | at least 0 ps | setup +213.4 ps, no failing endpoint; the worst paths run from the commit stage's host check (`u_tag_pipe/u_commit/tp_dir_match_s4`) to the data RAMs' row registers in every bank. Recovery +2112.5 ps and removal +107.2 ps. Worst path into each fair scheduler: ingress +761.4 ps, ordering queue +257.4 ps (from the commit stage's host check), memory port +1526.0 ps | `make synth SYNTH_KIB=128` |
 | Tag pipeline alone at 1 MiB, worst setup slack at 333 MHz, slow corner, before placement, ports at 30% of the period, commit fd375c3 | at least 0 ps | +408.1 ps, from an input through the commit stage's host check to an output | `make time_unit UNIT=tag_pipe` |
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
-| Data-bank tile at 128 KiB, routed, DRC and worst setup and hold slack at WC and BC on extracted parasitics, commit 8271fe9 | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +516.9 ps (WC), hold +7.7 ps (BC) | `make pnr_unit UNIT=data_bank` |
-| Tag-pipeline tile at 128 KiB and 16 ways after the clock tree, placement estimates, 30% utilization, commit 8271fe9 | routed, no DRC violation, at least 0 ps | not met: setup +0.1 ps (WC), hold -23.1 ps (BC); global route did not converge (at 40%, commit 1f821a2, it failed on congestion) | `make pnr_unit UNIT=tag_pipe` |
+| Data-bank tile at 128 KiB, routed, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, commit 755ee26 (the RTL of this tree) | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +453.6 ps (WC), hold +10.3 ps (BC), removal +79.8 ps (WC) | `make pnr_unit UNIT=data_bank` |
+| Tag-pipeline tile at 128 KiB and 16 ways, 30% utilization with a 4 um halo, commit a43e1ed | routed, no DRC violation, at least 0 ps | not met: global route with no overflow (setup +25.0 ps at WC, hold +16.4 ps at BC on estimates), detailed route killed by the out-of-memory handler at 22.1 GB, 40% into its first pass | `make pnr_unit UNIT=tag_pipe16` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
-| Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac, bad28b0 and 078ff80, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `hod_wb` and `mshr_answer` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7, +5.2 and +15.4 ps, worst removal +17.7 ps). The data bank met sign-off only under the earlier constraints (commit 8271fe9). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
-| Routed tiles from X through reset, every control output known | every tile passes | the ten tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
+| Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac, bad28b0, 078ff80, a43e1ed and 755ee26, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer` and `data_bank` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7, +9.1, +5.2, +15.4 and +10.3 ps, worst removal +17.7 ps). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
+| Routed tiles from X through reset, every control output known | every tile passes | the twelve tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 618 s at two job slots | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 494d14a | under 60 minutes | 3,000 s (50.0 minutes), passed: lint 34 s, elaboration 9 s, test 2,263 s (392 passed, the one listed test failed), coverage 10 s, proofs 66 s, mutants 618 s | `taskset -c 0,1 bash .ci/run` |
