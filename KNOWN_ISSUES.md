@@ -113,7 +113,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The data-bank tile (128 KiB) meets sign-off under the present constraints on commit 755ee26, with hold repaired 40 ps past zero (`syn/data_bank/config.mk`): routed with no router DRC violation, and no negative setup, hold, recovery or removal slack at WC or BC on extracted parasitics (+453.6 ps setup at WC, +10.3 ps hold at BC). With the 20 ps margin of the other tiles (commit a43e1ed, the same RTL) it missed hold at BC by 6.5 ps (TNS -6.6 ps) on the `mop_take` output, whose path came out about 27 ps faster on extracted parasitics than on the global-route estimate that hold repair works from. The earlier sign-off of commit 8271fe9 was under constraints that did not time the reset release or the hold between tiles.
 - The tag-pipeline tile is not laid out. At 40% core utilization (commit 1f821a2) its global route failed on congestion (GRT-0116) after 2 hours 54 minutes, with 7,544 overflowing tracks, 4,117 of them on M6. At 30% (commit 8271fe9, `syn/tag_pipe/config.mk`) global route had not cleared the overflow after two rounds of 30 congestion iterations and 3 hours 20 minutes, and it did not finish. After these two attempts its best figures are those of its clock tree step at 30%: setup +0.1 ps at WC on an input-to-output path through the commit stage's host check (`dir_rr_ptr[0]` to `dw_entry[35]`), and hold -23.1 ps at BC (TNS -186.8 ps), on placement estimates (`syn/pnr_sta.tcl` and `scripts/pnr_report.py` run by hand on `4_cts.odb`). The congestion was among the mask and tag RAMs' read data.
 - The 16-way tag pipeline (`make pnr_unit UNIT=tag_pipe16`) does not route on this machine, and after three attempts it is a listed miss. On this tree's RTL (commit a43e1ed, 30% with a 4 um halo) it passed global route with no overflowing track (52,867 cells, 48 macros, 849,384 um of wire, setup +25.0 ps at WC and hold +16.4 ps at BC on global-route estimates), and its detailed route was killed by the kernel's out-of-memory handler at 22.1 GB, 40% into its first pass, with only test builds and another tile's placement beside it. Its second attempt (commit 31af897) was stopped at 21 GB halfway through its first pass, and its first (commit d12fba0) stopped in the clock tree step, where two leaf clock buffers found no legal site between the macros (DPL-0036). The router's memory does not fall with fewer threads here (the data bank peaked at 16.0 GB on two threads and 16.7 GB on four), so routing the tile needs a machine with more memory or a smaller routing problem, such as fewer and larger tag and mask RAMs. Every register-file macro also has its 64 write-mask pins tied high, which the flow serves with one tie cell a pin (3,331 TIEHI cells in the placed 16-way tile of commit 31af897), right in the channels between the macros.
-- The gate-level run of the data array (`make gls`) passes on the routed data-bank tile (`6_final.v` of commit 8271fe9, bench of commit aab4f8f, 15 of 15), and passed earlier on that tile's netlist after global route and on its synthesized netlist.
+- The gate-level run of the data array (`make gls`) passes on the routed data-bank tile of commit 755ee26 (15 of 15, bench of commit a43e1ed, 6 min 30 s and 4.3 GB), and passed earlier on the tile of commit 8271fe9, on that tile's netlist after global route and on its synthesized netlist.
 - The data-array bench of `make gls` covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run, and no netlist of the slice exists on this RTL, so its reset check from X has not been tried either. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
 - The reset check of `make gls` passes on the routed netlists of the twelve tiles that meet sign-off. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.
 - The tag pipeline's routed netlist has not been run under its unit bench at gate level. The tile is not routed, and the bench reads signals inside the commit stage (`dut.cs_valid` and others) that a netlist does not keep, so the bench needs those checks made optional first.

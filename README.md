@@ -668,21 +668,22 @@ the netlist has none of their signals (the array's own assertions still run).
 It covers the 128 KiB tile only, and not the scrub and throughput tests.
 
 The reset check (`scripts/run_gls.sh`, as `make gls` calls it, with
-`DSY_GLS_PARTS=reset` and `DSY_GLS_TILES="regs hod_rcl ingress"`) passed on the
-routed netlists of `regs`, `hod_rcl` and `ingress` in the table above, in a few
-seconds each. After 200 cycles every output of `regs` and `hod_rcl` was known,
-and 719 data output bits of `ingress` were not. The other tiles have no routed netlist yet,
-so `make gls` fails on them. The harnesses of `client_port`, `hnq` (32 entries,
-and 40 on commit 13af6c9), `data_mop` (4 slots) and `data_rsp_join` were also
-built and run once on synthesized netlists (`1_2_yosys.v`), where all passed
-with between 531 and 3,270 data output bits still unknown, which shows only that
-those harnesses match their tiles' ports.
+`DSY_GLS_PARTS=reset` and the tiles in `DSY_GLS_TILES`) passes on the routed
+netlists of the twelve tiles that meet sign-off under the present
+constraints, in a few seconds to a few minutes each. Their data outputs may
+stay unknown (889 bits of `axi_port_hio` and 843 of `data_bank` after 200
+cycles). The other tiles have no routed netlist, so `make gls` fails on them.
+The harnesses of `client_port`, `hnq` (32 entries, and 40 on commit 13af6c9),
+`data_mop` (4 slots) and `data_rsp_join` were also built and run once on
+synthesized netlists (`1_2_yosys.v`), where all passed with between 531 and
+3,270 data output bits still unknown, which shows only that those harnesses
+match their tiles' ports.
 
-The run of the data-array bench on the routed `6_final.v` of the data-bank
-tile of commit 8271fe9, with the bench of commit aab4f8f, passed all 15 tests.
-Earlier runs on that tile's netlist after global route and on its synthesized
-netlist (`1_2_yosys.v`) had also passed all 15. It has not been run again
-since.
+The data-array bench passes all 15 tests on the routed `6_final.v` of the
+data-bank tile of commit 755ee26 with the bench of commit a43e1ed (6 min 30 s,
+4.3 GB). It passed them earlier on the routed tile of commit 8271fe9, on that
+tile's netlist after global route and on its synthesized netlist
+(`1_2_yosys.v`).
 
 The tag pipeline's routed netlist has not been run under its unit bench,
 because the tile is not routed, and the bench also reads signals inside the
@@ -727,7 +728,7 @@ which CI does not read. Figures from other commits name theirs.
 | Host unit alone (directory and host channels), the same, commit e7a8fca | at least 0 ps | +641.3 ps | `make time_unit UNIT=hod` |
 | Data-bank tile at 128 KiB, routed, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, commit 755ee26 (the RTL of this tree) | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +453.6 ps (WC), hold +10.3 ps (BC), removal +79.8 ps (WC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB and 16 ways, 30% utilization with a 4 um halo, commit a43e1ed | routed, no DRC violation, at least 0 ps | not met: global route with no overflow (setup +25.0 ps at WC, hold +16.4 ps at BC on estimates), detailed route killed by the out-of-memory handler at 22.1 GB, 40% into its first pass | `make pnr_unit UNIT=tag_pipe16` |
-| Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 8271fe9, bench of commit aab4f8f | every test passes | 15 of 15 | `make gls` |
+| Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 755ee26, bench of commit a43e1ed | every test passes | 15 of 15 | `make gls` |
 | Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac, bad28b0, 078ff80, a43e1ed and 755ee26, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer` and `data_bank` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7, +9.1, +5.2, +15.4 and +10.3 ps, worst removal +17.7 ps). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
 | Routed tiles from X through reset, every control output known | every tile passes | the twelve tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
