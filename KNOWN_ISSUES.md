@@ -127,7 +127,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The pool-share assertion of the ordering-queue checker (a partition enters the recall-wait pool only below its share) was first written with `$past` of a compound expression. Under Verilator it fired in hnq/random@4 and hnq/event_offsets@6 on an entry that the RTL admitted legally (pool count 2 to 3 with a share of 3), and it passes in both when written on registered history, as the proof states it. The rewritten form passes in the whole suite.
 
 ## CI time
-- The two-core `.ci/run` of commit 494d14a passed in 3,000 s (lint 34 s, elaboration 9 s, test 2,263 s with 392 of 393 passed and the listed one failed, coverage 10 s, proofs 66 s, mutants 618 s), with layout flows and a synthesis on the other six cores. The margin to the 60-minute target is ten minutes.
+- The two-core `.ci/run` of commit 0d61b97 passed in 3,418 s (57.0 minutes): lint 36 s, elaboration 9 s, test 2,506 s with 400 passed and the four listed tests failed, coverage 13 s, proofs 143 s, mutants 711 s, with 6,800 CPU seconds in all (`time`, user and system), on two cores of their own while layout flows ran on the other six. The margin to the 60-minute target is three minutes. Against the run of commit 494d14a (3,000 s), the tests took 243 s more, with thirteen new test lines and the soak's wait for a stored word, and the proofs 77 s more, because the MSHR proof's memory may now answer in the cycle of the request (Proofs and models). The listed soak seeds top_small/soak@1012, @3017, @3051 and @7016 passed in that run, as they do in the builds with the coverage counters, and top/hang_host_wb_reserve@209, top/r7_1_half_line_busy@702, top/wb_bound_repair@901 and top/wb_bound_mnt_step@902 failed as listed.
 - `.ci/run` of commit aab4f8f on a clean clone, with an empty HOME, under `taskset -c 0,1` on two cores kept free of other work, passed in 3,061 s (51 minutes): lint 37 s, elaboration 13 s beside it, test 2,219 s with 320 of 320 passed, coverage 9 s, proofs 51 s beside coverage, mutants 732 s, with 6,080 CPU seconds in all (`time`, user and system). The commits after it change the maintenance engine's slot order and add one short unit test, and they have not been timed on two cores again (their `.ci/run` on eight free cores took 673 s). The margin to the 60-minute target is small, and the other six cores of the machine were busy with layout and other runs, which share its memory bandwidth. An earlier run of commit 70f5442, before the functional coverage, the forward-progress rules and their tests, passed in the same way in 2,982 s (lint 37 s, elaboration 11 s beside it, test 1,991 s with 301 of 301 passed, coverage 8 s, proofs 52 s beside coverage, mutants 883 s), with 5,830 CPU seconds in all. The tree of commit 0e5e1b1, with the forward-progress fixes and 36 more tests, has not been timed on two cores: its `.ci/run` on eight cores shared with two layout flows and two synthesis runs took 1,387 s and about 6,300 CPU seconds (builds 2,505, tests 1,947, proofs 135, mutants 1,618), against 6,080 for aab4f8f. Scaled from that run, a two-core run would take about 53 to 58 minutes, so the margin to the 60-minute target is now very small.
 - On two free cores a job takes about half the CPU seconds it took on the eight shared cores of the earlier runs (13,170 CPU seconds for the run of commit 70ce597), because those were loaded well past their count. Most of the saving came from the testbench: the MSHR checker compared every pair of the 128 entries in 256 assertions each cycle, and the APB tasks, which Verilator copies into every call site, left about 7,400 nonblocking-assignment flags that every cycle checked. Both are rewritten with the same checks and the same bus timing, and on one shared machine they took top/fair_share@31 from 227.7 to 125.1 CPU seconds, top/fair_idle_return@33 from 286.8 to 159.4 and mshr/fetch_only@11 from 277.2 to 46.9. top/r3_3_way_pass_mask sets MNT_INTERVAL to 1, so its way-mask walks run four times faster (214.9 to 26.7). The client port's identifier allocator, which Verilator settled as circular logic, is now built one vector per tree level (proved equivalent to the old tree with Yosys's equivalence commands, 146 of 146 points). The 100,000-cycle fair-share window and the 300,000-cycle idle return are as before.
 - The three top-level builds are the longest jobs (573, 542 and 505 CPU seconds in the run of commit 70f5442), so on two cores the first 20 minutes go mostly to building. The ordering queue's field updates loop over 128 entries with nonblocking writes to array elements, which Verilator queues at run time (3% of the samples of top/fair_share), and are unchanged.

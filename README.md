@@ -732,8 +732,8 @@ which CI does not read. Figures from other commits name theirs.
 | Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac, bad28b0, 078ff80, a43e1ed and 755ee26, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer` and `data_bank` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7, +9.1, +5.2, +15.4 and +10.3 ps, worst removal +17.7 ps). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
 | Routed tiles from X through reset, every control output known | every tile passes | the twelve tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
-| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 618 s at two job slots | `make mutants` |
-| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 494d14a | under 60 minutes | 3,000 s (50.0 minutes), passed: lint 34 s, elaboration 9 s, test 2,263 s (392 passed, the one listed test failed), coverage 10 s, proofs 66 s, mutants 618 s | `taskset -c 0,1 bash .ci/run` |
+| Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 711 s at two job slots | `make mutants` |
+| `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 0d61b97 | under 60 minutes | 3,418 s (57.0 minutes), passed: lint 36 s, elaboration 9 s, test 2,506 s (400 passed, the four listed tests failed), coverage 13 s, proofs 143 s, mutants 711 s | `taskset -c 6,7 bash .ci/run` |
 | Proofs at small sizes | pass | 11 of 11 proved (ordering queue, ingress, MSHR file, fair scheduler, directory decision) | `make formal` |
 | RTL lines and branches reached by the passing tests (Verilator line and branch counts) | at least 90% each | 100.0% of lines (1,898 statement blocks), 99.9% of branches (1,338 of 1,340), one line excluded with its reason (`dv/coverage/exclusions.txt`) | `make coverage` |
 | Cover points of the test plan | every one hit | 24 of 24 | `make coverage` |
