@@ -587,6 +587,16 @@ This was its third attempt, and the tile is a listed miss (`KNOWN_ISSUES.md`,
 Synthesis and timing). The ordering-queue tile, at 71,661 cells, was not run
 for the same reason.
 
+The memory scheduler (commit a43e1ed, its first run) routed with no DRC
+violation and missed hold at BC by 3.7 ps (TNS -8.0 ps), on the read data
+that passes from its `m_rdata` inputs straight to its `mr_data` outputs. Such
+a path must be 50 ps long at the fast corner, and its four hold buffers gave
+46.3 ps on extracted parasitics, after a repair to 20 ps past zero on the
+global-route estimate. A second run with hold repaired 40 ps past zero, as
+the data bank now has it, was not made, because its global route (44
+minutes, with timing repair) and detailed route (57 minutes) did not fit in
+the time left beside the other route.
+
 | Tile | Last step reached | Cells, macros | Utilization | Setup WC | Hold WC | Recovery / removal WC | Setup BC | Hold BC | Recovery / removal BC | DRC | Wall time | Peak memory | Sign-off |
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
 | `hod_req`, commit a56e5b4 | final | 1,546 | 35% | +626.7 | +39.6 | +2013.7 / +55.7 | +934.8 | +15.6 | +2057.8 / +25.5 | 0 | 3 min | 1.2 GB | met |
@@ -602,6 +612,7 @@ for the same reason.
 | `axi_port_hio`, commit a43e1ed | final | 33,388, 18 | 44% | +695.4 | +74.4 | +1493.6 / +176.9 | +996.2 | +9.1 | +1785.6 / +142.8 | 0 | 54 min | 11.7 GB | met |
 | `data_bank`, commit a43e1ed | final | 46,216, 24 | 42% | +527.0 | +68.6 | +1923.8 / +78.0 | +887.8 | -6.5 | +1996.8 / +86.3 | 0 | 110 min | 15.8 GB | missed (hold at BC) |
 | `data_bank`, hold repaired 40 ps past zero, second attempt, commit 755ee26 | final | 47,993, 24 | 42% | +453.6 | +79.8 | +1924.8 / +79.8 | +854.8 | +10.3 | +1999.0 / +87.7 | 0 | 108 min | 16.0 GB | met |
+| `mem_sched`, commit a43e1ed | final | 53,720, 1 | 47% | +709.3 | +34.6 | +1405.4 / +162.8 | +952.3 | -3.7 | +1760.8 / +120.1 | 0 | 114 min | 13.1 GB | missed (hold at BC) |
 | `tag_pipe16`, 30% with a 4 um halo, third attempt, commit a43e1ed | global route (detailed route killed at 22.1 GB, 40% into its first pass) | 52,867, 48 | 34% | +25.0 | +19.7 | +1412.4 / +60.8 | +619.5 | +16.4 | +1720.7 / +37.6 | - | 47 min | 22.1 GB | missed |
 
 Every output now holds 150 ps after the clock, so the flow adds hold buffers
