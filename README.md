@@ -595,7 +595,8 @@ a path must be 50 ps long at the fast corner, and its four hold buffers gave
 global-route estimate. A second run with hold repaired 40 ps past zero, as
 the data bank now has it, was not made, because its global route (44
 minutes, with timing repair) and detailed route (57 minutes) did not fit in
-the time left beside the other route.
+the time left beside the other route. Its routed netlist passes the reset check of
+`make gls`.
 
 | Tile | Last step reached | Cells, macros | Utilization | Setup WC | Hold WC | Recovery / removal WC | Setup BC | Hold BC | Recovery / removal BC | DRC | Wall time | Peak memory | Sign-off |
 | --- | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
