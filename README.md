@@ -584,8 +584,17 @@ builds and another tile's placement beside it. The router reported 2,158 MB
 at the start of the pass and 9,902, 17,961 and 20,793 MB at 10, 20 and 30%. Its global
 route left 849,384 um of wire, against 323,160 um routed in the data bank.
 This was its third attempt, and the tile is a listed miss (`KNOWN_ISSUES.md`,
-Synthesis and timing). The ordering-queue tile, at 71,661 cells, was not run
-for the same reason.
+Synthesis and timing).
+
+The ordering-queue tile (40 entries, commit a43e1ed, with the plain give-back
+turn) was run through global route only, because its detailed route would
+need more memory than the 16-way tag pipeline's. It grew from 71,661 cells
+after synthesis to 84,765 after placement and the clock tree, where its worst
+setup slack at WC was -3.8 ps (TNS -6.5 ps), from the `rsp_credit[0]` input
+into the occupancy count, on placement estimates. Hold and the reset release
+had positive slack at both corners. Global route then left 124 tracks
+overflowing (five on M2, spread up to M7) after its 30 extra rounds and
+stopped (GRT-0116), after 20 minutes at 2.4 GB. That is its first attempt.
 
 The memory scheduler (commit a43e1ed, its first run) routed with no DRC
 violation and missed hold at BC by 3.7 ps (TNS -8.0 ps), on the read data
@@ -614,6 +623,7 @@ the time left beside the other route. Its routed netlist passes the reset check 
 | `data_bank`, commit a43e1ed | final | 46,216, 24 | 42% | +527.0 | +68.6 | +1923.8 / +78.0 | +887.8 | -6.5 | +1996.8 / +86.3 | 0 | 110 min | 15.8 GB | missed (hold at BC) |
 | `data_bank`, hold repaired 40 ps past zero, second attempt, commit 755ee26 | final | 47,993, 24 | 42% | +453.6 | +79.8 | +1924.8 / +79.8 | +854.8 | +10.3 | +1999.0 / +87.7 | 0 | 108 min | 16.0 GB | met |
 | `mem_sched`, commit a43e1ed | final | 53,720, 1 | 47% | +709.3 | +34.6 | +1405.4 / +162.8 | +952.3 | -3.7 | +1760.8 / +120.1 | 0 | 114 min | 13.1 GB | missed (hold at BC) |
+| `hnq`, 40 entries, commit a43e1ed | clock tree (global route left 124 tracks overflowing after its 30 extra rounds) | 84,765, 32 | 44% | -3.8 | +43.7 | +1303.6 / +54.8 | +1051.8 | +17.1 | +1669.6 / +63.1 | - | 53 min | 2.3 GB | missed |
 | `tag_pipe16`, 30% with a 4 um halo, third attempt, commit a43e1ed | global route (detailed route killed at 22.1 GB, 40% into its first pass) | 52,867, 48 | 34% | +25.0 | +19.7 | +1412.4 / +60.8 | +619.5 | +16.4 | +1720.7 / +37.6 | - | 47 min | 22.1 GB | missed |
 
 Every output now holds 150 ps after the clock, so the flow adds hold buffers
