@@ -593,7 +593,7 @@ after synthesis to 84,765 after placement and the clock tree, where its worst
 setup slack at WC was -3.8 ps (TNS -6.5 ps), from the `rsp_credit[0]` input
 into the occupancy count, on placement estimates. Hold and the reset release
 had positive slack at both corners. Global route then left 124 tracks
-overflowing (five on M2, spread up to M7) after its 30 extra rounds and
+overflowing (6 on M2 to 38 on M6) after its 30 extra rounds and
 stopped (GRT-0116), after 20 minutes at 2.4 GB. That is its first attempt.
 
 The memory scheduler (commit a43e1ed, its first run) routed with no DRC
