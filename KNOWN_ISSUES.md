@@ -102,7 +102,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Every tile port gets 30% of the period for the logic on its other side, so a path from a register of one tile to a register of the next is allowed 70% of the period in each tile run, up to 140% together. Setup across tile boundaries is therefore timed only by `make synth`, before placement. The wiring between tiles, including the synchronized reset's route to each tile, is timed nowhere, and the 150 ps that the hold budget between tiles leaves for clock skew is not measured, because the slice is never laid out whole.
 - `make synth` times the release of the synchronized reset as an ideal net, between 5% and 30% of the period after the clock, because nothing buffers it before placement (README, Synthesis and timing). Its recovery and removal figures therefore check the flops' own recovery and removal times against that window, and the reset tree is timed only in the tiles.
 - An output must hold for 150 ps and an input counts on 100 ps of that, so a path from an input straight to an output needs 50 ps at the fast corner, and every output driven straight from a register needs hold buffers for 150 ps. On `axi_port_ce`, whose read data outputs come from registers, this took the tile from 26,721 cells (commit 6d82ed2) to 33,928 (commit bad28b0), and to 40,619 at global route in a run whose inputs took no hold credit at all. Tiles run with that earlier budget (README, Results by tile) met a stricter input hold check than the constraints now set.
-- `make pnr` lays the slice out unit by unit, and it does not pass. Under the present constraints, which time the reset release at every flop and keep the hold budget between tiles on the driving side, twelve tiles meet sign-off: `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer` and `data_bank` (README, Tiles with the reset release and hold budget timed). These tiles miss after two attempts or more, with their best figures in the README (Place and route, Results by tile): `client_port` (global route overflow around its 25 response-queue RAMs at 40% and 30%), `hod_dir` (-1788.6 ps of setup slack at WC after the clock tree on an input-to-output path through the directory view's write forwarding, then global route overflow) and `tag_pipe16` (below). `tag_pipe` failed global route on congestion twice when it was built at 16 ways (commits 1f821a2 and 8271fe9), and at its present 8 ways it has not been run. `hnq` (40 entries, commit a43e1ed) was run through global route only, because a detailed route of 52,867 cells already needs more than this machine's 23 GB: after the clock tree it had 84,765 cells and -3.8 ps of setup slack at WC (TNS -6.5 ps, from the `rsp_credit[0]` input into the occupancy count, on placement estimates), and global route stopped with 124 tracks overflowing (GRT-0116). That is its first attempt. The plain give-back turn of the queue is therefore timed after placement only within that run, and not on extracted parasitics. `mem_sched` missed on its first run by 3.7 ps of hold at BC (TNS -8.0 ps), on the read data that passes from `m_rdata` straight to `mr_data`, where a repair to 20 ps past zero on the global-route estimate gave 46.3 ps of the 50 ps such a path needs on extracted parasitics. Its second run, with hold repaired 40 ps past zero as in the data bank, has not been made. `data_rsp_join`, `data_mop`, `mshr_fill` and `wbb` have not met sign-off: `data_rsp_join` passed global route once and its detailed route was killed for lack of memory beside another route, and the other three have not been run through the whole flow. A tile without a report fails the target.
+- `make pnr` lays the slice out unit by unit, and it does not pass. Under the present constraints, which time the reset release at every flop and keep the hold budget between tiles on the driving side, thirteen tiles meet sign-off: `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer`, `data_bank` and `data_rsp_join` (README, Tiles with the reset release and hold budget timed). These tiles miss after two attempts or more, with their best figures in the README (Place and route, Results by tile): `client_port` (global route overflow around its 25 response-queue RAMs at 40% and 30%), `hod_dir` (-1788.6 ps of setup slack at WC after the clock tree on an input-to-output path through the directory view's write forwarding, then global route overflow) and `tag_pipe16` (below). `tag_pipe` failed global route on congestion twice when it was built at 16 ways (commits 1f821a2 and 8271fe9), and at its present 8 ways it has not been run. `hnq` (40 entries, commit a43e1ed) was run through global route only, because a detailed route of 52,867 cells already needs more than this machine's 23 GB: after the clock tree it had 84,765 cells and -3.8 ps of setup slack at WC (TNS -6.5 ps, from the `rsp_credit[0]` input into the occupancy count, on placement estimates), and global route stopped with 124 tracks overflowing (GRT-0116). That is its first attempt. The plain give-back turn of the queue is therefore timed after placement only within that run, and not on extracted parasitics. `mem_sched` missed on its first run by 3.7 ps of hold at BC (TNS -8.0 ps), on the read data that passes from `m_rdata` straight to `mr_data`, where a repair to 20 ps past zero on the global-route estimate gave 46.3 ps of the 50 ps such a path needs on extracted parasitics. Its second run, with hold repaired 40 ps past zero as in the data bank, has not been made. `data_mop`, `mshr_fill` and `wbb` have not been run through the whole flow. A tile without a report fails the target.
 - The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement, by `make synth`.
 - The ordering-queue tile is built at 40 of its 128 entries because the unit bench passes all 39 lines there (commit 13af6c9). At 32 entries `alloc_hold_mix@30` and `@31` fail its throughput check behind a stalled source (486 and 487 operations of the other sources finished against 500), and at 36 `wake_hold@37` fails the maintenance-hold assertion. On the RTL before the forward-progress changes (commit 2197a53) 32 entries passed all 33 lines of that list, and 24 and 16 failed throughput checks only.
 - No bench runs the miss-operation table at 4 slots, because the data array fixes its slot count at 8.
@@ -115,7 +115,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - The 16-way tag pipeline (`make pnr_unit UNIT=tag_pipe16`) does not route on this machine, and after three attempts it is a listed miss. On this tree's RTL (commit a43e1ed, 30% with a 4 um halo) it passed global route with no overflowing track (52,867 cells, 48 macros, 849,384 um of wire, setup +25.0 ps at WC and hold +16.4 ps at BC on global-route estimates), and its detailed route was killed by the kernel's out-of-memory handler at 22.1 GB, 40% into its first pass, with only test builds and another tile's placement beside it. Its second attempt (commit 31af897) was stopped at 21 GB halfway through its first pass, and its first (commit d12fba0) stopped in the clock tree step, where two leaf clock buffers found no legal site between the macros (DPL-0036). The router's memory does not fall with fewer threads here (the data bank peaked at 16.0 GB on two threads and 16.7 GB on four), so routing the tile needs a machine with more memory or a smaller routing problem, such as fewer and larger tag and mask RAMs. Every register-file macro also has its 64 write-mask pins tied high, which the flow serves with one tie cell a pin (3,331 TIEHI cells in the placed 16-way tile of commit 31af897), right in the channels between the macros.
 - The gate-level run of the data array (`make gls`) passes on the routed data-bank tile of commit 755ee26 (15 of 15, bench of commit a43e1ed, 6 min 30 s and 4.3 GB), and passed earlier on the tile of commit 8271fe9, on that tile's netlist after global route and on its synthesized netlist.
 - The data-array bench of `make gls` covers the data-bank tile at 128 KiB, without delays, and leaves out the scrub and throughput tests. No gate-level test of the whole slice netlist has been run, and no netlist of the slice exists on this RTL, so its reset check from X has not been tried either. The data-array bench on the tile netlist took 345 s and 3.9 GB in Verilator's front end and 722 s in all, and the small build has 963,066 cells, about 23 times the tile's 41,319, so at that rate its front end would need far more memory than this machine's 23 GiB. It was not attempted.
-- The reset check of `make gls` passes on the routed netlists of the twelve tiles that meet sign-off. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.
+- The reset check of `make gls` passes on the routed netlists of the thirteen tiles that meet sign-off, and on that of `mem_sched`. Every other tile fails it until it is routed. It checks that control outputs are known from the last reset cycle on with every input idle, and says nothing about data outputs or about behaviour under traffic.
 - The tag pipeline's routed netlist has not been run under its unit bench at gate level. The tile is not routed, and the bench reads signals inside the commit stage (`dut.cs_valid` and others) that a netlist does not keep, so the bench needs those checks made optional first.
 - `make synth` at 1 MiB (commit ecb5cbb) and `make synth SYNTH_KIB=128` (commit a43e1ed) have run on this tree's RTL and meet the clock before placement (README, Measured results). The README's breakdown of the small build is from the synthesis step of `make pnr` on commit d9b84e8.
 - The data bank split into its issue, read, merge, scrub and event modules was checked against the earlier bank with Yosys's equivalence commands (every one of 10,462 equivalence points proved, flattened, at the default parameters), and eqy on the same netlists proved 1,442 of 1,451 partitions and failed on nine that sit on ports with two names for one net.

@@ -566,7 +566,9 @@ and removal are the worst slack of each check at that corner, on extracted
 parasitics.
 
 `axi_port_hio` (commit a43e1ed, the RTL and constraints of bad28b0) met
-sign-off on its first run to the end. The data bank was laid out again with
+sign-off on its first run to the end, and so did `data_rsp_join` (commit
+a43e1ed), whose detailed route had been killed for lack of memory in its only
+earlier run and needed 12.9 GB with no other route beside it. The data bank was laid out again with
 these constraints. Its first run (commit a43e1ed) missed hold at BC by 6.5 ps
 on the `mop_take` output, whose path from the scrub's age register through the
 issue logic came out about 27 ps faster on extracted parasitics than on the
@@ -622,6 +624,7 @@ the time left beside the other route. Its routed netlist passes the reset check 
 | `axi_port_hio`, commit a43e1ed | final | 33,388, 18 | 44% | +695.4 | +74.4 | +1493.6 / +176.9 | +996.2 | +9.1 | +1785.6 / +142.8 | 0 | 54 min | 11.7 GB | met |
 | `data_bank`, commit a43e1ed | final | 46,216, 24 | 42% | +527.0 | +68.6 | +1923.8 / +78.0 | +887.8 | -6.5 | +1996.8 / +86.3 | 0 | 110 min | 15.8 GB | missed (hold at BC) |
 | `data_bank`, hold repaired 40 ps past zero, second attempt, commit 755ee26 | final | 47,993, 24 | 42% | +453.6 | +79.8 | +1924.8 / +79.8 | +854.8 | +10.3 | +1999.0 / +87.7 | 0 | 108 min | 16.0 GB | met |
+| `data_rsp_join`, commit a43e1ed | final | 46,819 | 45% | +938.1 | +99.7 | +1899.5 / +113.4 | +1480.9 | +6.1 | +2010.7 / +101.1 | 0 | 121 min | 12.9 GB | met |
 | `mem_sched`, commit a43e1ed | final | 53,720, 1 | 47% | +709.3 | +34.6 | +1405.4 / +162.8 | +952.3 | -3.7 | +1760.8 / +120.1 | 0 | 114 min | 13.1 GB | missed (hold at BC) |
 | `hnq`, 40 entries, commit a43e1ed | clock tree (global route left 124 tracks overflowing after its 30 extra rounds) | 84,765, 32 | 44% | -3.8 | +43.7 | +1303.6 / +54.8 | +1051.8 | +17.1 | +1669.6 / +63.1 | - | 53 min | 2.3 GB | missed |
 | `tag_pipe16`, 30% with a 4 um halo, third attempt, commit a43e1ed | global route (detailed route killed at 22.1 GB, 40% into its first pass) | 52,867, 48 | 34% | +25.0 | +19.7 | +1412.4 / +60.8 | +619.5 | +16.4 | +1720.7 / +37.6 | - | 47 min | 22.1 GB | missed |
@@ -691,7 +694,7 @@ It covers the 128 KiB tile only, and not the scrub and throughput tests.
 
 The reset check (`scripts/run_gls.sh`, as `make gls` calls it, with
 `DSY_GLS_PARTS=reset` and the tiles in `DSY_GLS_TILES`) passes on the routed
-netlists of the twelve tiles that meet sign-off under the present
+netlists of the thirteen tiles that meet sign-off under the present
 constraints, in a few seconds to a few minutes each. Their data outputs may
 stay unknown (889 bits of `axi_port_hio` and 843 of `data_bank` after 200
 cycles). The other tiles have no routed netlist, so `make gls` fails on them.
@@ -751,8 +754,8 @@ which CI does not read. Figures from other commits name theirs.
 | Data-bank tile at 128 KiB, routed, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, commit 755ee26 (the RTL of this tree) | every net routed, no DRC violation, at least 0 ps | routed, 0 DRC violations, setup +453.6 ps (WC), hold +10.3 ps (BC), removal +79.8 ps (WC) | `make pnr_unit UNIT=data_bank` |
 | Tag-pipeline tile at 128 KiB and 16 ways, 30% utilization with a 4 um halo, commit a43e1ed | routed, no DRC violation, at least 0 ps | not met: global route with no overflow (setup +25.0 ps at WC, hold +16.4 ps at BC on estimates), detailed route killed by the out-of-memory handler at 22.1 GB, 40% into its first pass | `make pnr_unit UNIT=tag_pipe16` |
 | Data array with all eight banks from the routed data-bank tile (`6_final.v`), gate level, tile of commit 755ee26, bench of commit a43e1ed | every test passes | 15 of 15 | `make gls` |
-| Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac, bad28b0, 078ff80, a43e1ed and 755ee26, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer` and `data_bank` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7, +9.1, +5.2, +15.4 and +10.3 ps, worst removal +17.7 ps). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
-| Routed tiles from X through reset, every control output known | every tile passes | the twelve tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
+| Tiles of the small build through route, DRC and worst setup, hold, recovery and removal slack at WC and BC on extracted parasitics, with the reset release and the hold budget between tiles timed (commits a56e5b4, c777eac, bad28b0, 078ff80, a43e1ed and 755ee26, RTL of this tree) | every tile routed, no DRC violation, at least 0 ps | `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer`, `data_bank` and `data_rsp_join` met (0 DRC violations, worst hold at BC +15.6, +12.3, +10.6, +10.4, +5.3, +11.4, +6.9, +10.7, +9.1, +5.2, +15.4, +10.3 and +6.1 ps, worst removal +17.7 ps). The other tiles have not met it (Place and route, Results by tile, and `KNOWN_ISSUES.md`) | `make pnr`, one tile at a time with `make pnr_unit` |
+| Routed tiles from X through reset, every control output known | every tile passes | the thirteen tiles above pass on their routed netlists under the present constraints; the other tiles have no routed netlist on them | `make gls` (reset check) |
 | Small build, worst setup slack at 333 MHz, slow corner, before placement, commit d9b84e8 | at least 0 ps | +52.7 ps, no failing endpoint | synthesis of the small build, then the first step of `make pnr` |
 | Mutants killed or proved equivalent, at most two waived | all 30 | 21 killed by the test in their row, 7 proved equivalent (M04, M11, M18, M21, M23, M24, M27), 2 waived (M08, M14), 711 s at two job slots | `make mutants` |
 | `.ci/run` on a clean clone, two cores of its own, empty HOME, commit 0d61b97 | under 60 minutes | 3,418 s (57.0 minutes), passed: lint 36 s, elaboration 9 s, test 2,506 s (400 passed, the four listed tests failed), coverage 13 s, proofs 143 s, mutants 711 s | `taskset -c 6,7 bash .ci/run` |
