@@ -496,7 +496,8 @@ minutes of repair at 7.0 GB.
 `data_rsp_join` passed global route, and its detailed route was killed by the
 kernel's out-of-memory handler after 27 minutes of its first pass, at 9.0 GB,
 while the ingress route (6.5 GB) and other work shared the machine. Its second
-attempt is queued, and it must run with no other route beside it.
+attempt, on commit a43e1ed with no other route beside it, met sign-off
+(Tiles with the reset release and hold budget timed).
 
 The data-bank and tag-pipeline rows are from the earlier runs described in the
 known issues (Synthesis and timing). The data bank's detailed route took 72 minutes on four
