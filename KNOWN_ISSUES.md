@@ -102,7 +102,7 @@ One line each, with the reason. A test named here as `bench/test@seed` is run by
 - Every tile port gets 30% of the period for the logic on its other side, so a path from a register of one tile to a register of the next is allowed 70% of the period in each tile run, up to 140% together. Setup across tile boundaries is therefore timed only by `make synth`, before placement. The wiring between tiles, including the synchronized reset's route to each tile, is timed nowhere, and the 150 ps that the hold budget between tiles leaves for clock skew is not measured, because the slice is never laid out whole.
 - `make synth` times the release of the synchronized reset as an ideal net, between 5% and 30% of the period after the clock, because nothing buffers it before placement (README, Synthesis and timing). Its recovery and removal figures therefore check the flops' own recovery and removal times against that window, and the reset tree is timed only in the tiles.
 - An output must hold for 150 ps and an input counts on 100 ps of that, so a path from an input straight to an output needs 50 ps at the fast corner, and every output driven straight from a register needs hold buffers for 150 ps. On `axi_port_ce`, whose read data outputs come from registers, this took the tile from 26,721 cells (commit 6d82ed2) to 33,928 (commit bad28b0), and to 40,619 at global route in a run whose inputs took no hold credit at all. Tiles run with that earlier budget (README, Results by tile) met a stricter input hold check than the constraints now set.
-- `make pnr` lays the slice out unit by unit, and it does not pass. Under the present constraints, which time the reset release at every flop and keep the hold budget between tiles on the driving side, thirteen tiles meet sign-off: `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer`, `data_bank` and `data_rsp_join` (README, Tiles with the reset release and hold budget timed). These tiles miss after two attempts or more, with their best figures in the README (Place and route, Results by tile): `client_port` (global route overflow around its 25 response-queue RAMs at 40% and 30%), `hod_dir` (-1788.6 ps of setup slack at WC after the clock tree on an input-to-output path through the directory view's write forwarding, then global route overflow) and `tag_pipe16` (below). `tag_pipe` failed global route on congestion twice when it was built at 16 ways (commits 1f821a2 and 8271fe9), and at its present 8 ways it has not been run. `hnq` (40 entries, commit a43e1ed) was run through global route only, because a detailed route of 52,867 cells already needs more than this machine's 23 GB: after the clock tree it had 84,765 cells and -3.8 ps of setup slack at WC (TNS -6.5 ps, from the `rsp_credit[0]` input into the occupancy count, on placement estimates), and global route stopped with 124 tracks overflowing (GRT-0116). That is its first attempt. The plain give-back turn of the queue is therefore timed after placement only within that run, and not on extracted parasitics. `mem_sched` missed on its first run by 3.7 ps of hold at BC (TNS -8.0 ps), on the read data that passes from `m_rdata` straight to `mr_data`, where a repair to 20 ps past zero on the global-route estimate gave 46.3 ps of the 50 ps such a path needs on extracted parasitics. Its second run, with hold repaired 40 ps past zero as in the data bank, has not been made. `data_mop`, `mshr_fill` and `wbb` have not been run through the whole flow. A tile without a report fails the target.
+- `make pnr` lays the slice out unit by unit, and it does not pass. Under the present constraints, which time the reset release at every flop and keep the hold budget between tiles on the driving side, thirteen tiles meet sign-off: `hod_req`, `hod_rcl`, `regs`, `maint`, `hod_gnt`, `mshr_fetch`, `ingress`, `axi_port_ce`, `axi_port_hio`, `hod_wb`, `mshr_answer`, `data_bank` and `data_rsp_join` (README, Tiles with the reset release and hold budget timed). These tiles miss after two attempts or more, with their best figures in the README (Place and route, Results by tile): `client_port` (global route overflow around its 25 response-queue RAMs at 40% and 30%), `hod_dir` (-1788.6 ps of setup slack at WC after the clock tree on an input-to-output path through the directory view's write forwarding, then global route overflow) and `tag_pipe16` (below). `tag_pipe` failed global route on congestion twice when it was built at 16 ways (commits 1f821a2 and 8271fe9), and at its present 8 ways it has not been run. `hnq` (40 entries, commit a43e1ed) was run through global route only, because a detailed route of 52,867 cells already needs more than this machine's 23 GB: after the clock tree it had 84,765 cells and -3.8 ps of setup slack at WC (TNS -6.5 ps, from the `rsp_credit[0]` input into the occupancy count, on placement estimates), and global route stopped with 124 tracks overflowing (GRT-0116). That is its first attempt. The plain give-back turn of the queue is therefore timed after placement only within that run, and not on extracted parasitics. `mem_sched` missed on its first run by 3.7 ps of hold at BC (TNS -8.0 ps), on the read data that passes from `m_rdata` straight to `mr_data`, where a repair to 20 ps past zero on the global-route estimate gave 46.3 ps of the 50 ps such a path needs on extracted parasitics. Its second run, with hold repaired 40 ps past zero as in the data bank, has not been made. `data_mop` and `mshr_fill` have not been run. `wbb` (commit a43e1ed, its first run) passed global route and was in its detailed route, with 237 violations left in a later repair pass, when these figures were written, so it has no result. A tile without a report fails the target.
 - The ordering-queue tile is built at 40 of its 128 entries (71,661 cells), the data array's miss-operation table at 4 of its 8 slots (37,900 cells), and the MSHR file's own table and round-robin pickers (about 27,800 cells) not at all. Their full-size paths are timed only before placement, by `make synth`.
 - The ordering-queue tile is built at 40 of its 128 entries because the unit bench passes all 39 lines there (commit 13af6c9). At 32 entries `alloc_hold_mix@30` and `@31` fail its throughput check behind a stalled source (486 and 487 operations of the other sources finished against 500), and at 36 `wake_hold@37` fails the maintenance-hold assertion. On the RTL before the forward-progress changes (commit 2197a53) 32 entries passed all 33 lines of that list, and 24 and 16 failed throughput checks only.
 - No bench runs the miss-operation table at 4 slots, because the data array fixes its slot count at 8.
