@@ -1608,11 +1608,13 @@ operation that loses this after its wake-up and before its issue, for example
 because its client holds ``cp_rsp_ready`` low or its set is held, waits again
 and records nothing in the commit stream, and the wake-up goes to the next
 operation that can issue. It is woken again when it can issue and the resource
-is still free. A woken waiter therefore does not keep its wake-up through a
-hold of its set, and the other waiters of the same resource do not wait for
-that hold. A freed or passed way with no waiter that can issue goes to the
-oldest waiter, which gives it back in the same way, so the way keeps passing
-among the waiters of the set until one of them can issue. A port that does not
+is still free. A woken MSHR_RES, WBB_RES or RCL_FULL waiter therefore does
+not keep its wake-up through a hold of its set, and a woken WAY waiter keeps it
+only until its turn to give it back (below), so the other waiters of the same
+resource wait at most for that give-back, not for the hold. A freed or passed
+way with no waiter that can issue goes to the oldest waiter, which gives it
+back in the same way, so the way keeps passing among the waiters of the set
+until one of them can issue. A port that does not
 drain its responses therefore holds back only its own operations. For example,
 with 16 recalls outstanding, a write of port 1 and a later write of port 2
 wait RCL_FULL while port 1's client holds ``cp_rsp_ready`` low. When a recall
